@@ -1,0 +1,138 @@
+# Gerygone-DBA build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+# Tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+export TMPDIR := /tmp
+
+# Design
+TOP := gd_top
+BUILD_DIR := build
+RTL_FLIST := rtl/gd_top.f
+LIB_FLIST := rtl/lib/gd_lib.f
+MACRO_SIM_FLIST := rtl/lib/sim/gd_macros_sim.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MACRO_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib) \
+  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile*.lib))
+MEMORY_MAX_BITS := 4096
+
+# Shipped builds, each a parameter set, a define set and extra files
+BUILDS := full pnr
+BUILD_PARAMS_full :=
+BUILD_DEFINES_full :=
+BUILD_FILES_full :=
+BUILD_PARAMS_pnr := NUM_PORTS=1 NUM_ONUS=64 NUM_ALLOCS=256
+BUILD_DEFINES_pnr := GD_ASAP7_MACROS
+BUILD_FILES_pnr := -f $(MACRO_SIM_FLIST)
+
+# Format a build's options for each tool
+verilator_args = $(addprefix -G,$(BUILD_PARAMS_$(1))) $(addprefix -D,$(BUILD_DEFINES_$(1)))
+slang_args = $(addprefix -G ,$(BUILD_PARAMS_$(1))) $(addprefix -D ,$(BUILD_DEFINES_$(1)))
+
+# Simulation options for test fragments
+VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique -j 2 $(LINT_WAIVERS)
+
+# Targets added by fragments
+TESTS :=
+COVERAGE_TARGETS :=
+FORMAL_TARGETS :=
+MUTANT_TARGETS :=
+SYNTH_TARGET :=
+PNR_TARGET :=
+
+-include $(sort $(wildcard dv/*/test.mk))
+-include syn/syn.mk
+
+.PHONY: help lint test elab coverage formal mutants synth pnr clean tools-lint tools-elab
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "Targets: lint test elab coverage formal mutants synth pnr clean"
+	@echo "Builds checked by lint and elab: $(BUILDS)"
+
+# A check that cannot run fails
+$(RTL_FLIST):
+	@echo "error: $(RTL_FLIST) is missing, so the design cannot be checked" >&2
+	@exit 1
+
+require_tool = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on PATH" >&2; exit 1; }
+
+tools-lint:
+	@$(call require_tool,$(VERILATOR))
+	@$(call require_tool,$(SLANG))
+
+tools-elab:
+	@$(call require_tool,$(YOSYS))
+
+# Lint every build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: $(words $(BUILDS)) builds passed, 0 failed"
+
+$(addprefix lint-,$(BUILDS)): lint-%: $(RTL_FLIST) tools-lint
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@echo "lint $*: verilator -Wall $(call verilator_args,$*)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(call verilator_args,$*) \
+	  $(LINT_WAIVERS) -f $(RTL_FLIST) $(BUILD_FILES_$*) 2>&1 | tee $(BUILD_DIR)/lint/$*/verilator.log
+	@echo "lint $*: slang $(call slang_args,$*)"
+	@$(SLANG) --top $(TOP) $(call slang_args,$*) -Werror --error-limit 0 \
+	  -f $(RTL_FLIST) $(BUILD_FILES_$*) 2>&1 | tee $(BUILD_DIR)/lint/$*/slang.log
+	@echo "lint $*: passed"
+
+# Elaborate every build as synthesis reads it and check its structure
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: $(words $(BUILDS)) builds passed, 0 failed"
+
+elab-full: elab-%: $(RTL_FLIST) tools-elab
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	@echo "elab $*: yosys read_slang $(call slang_args,$*)"
+	@ELAB_TOP=$(TOP) ELAB_FLIST=$(RTL_FLIST) ELAB_DIR=$(BUILD_DIR)/elab/$* \
+	  ELAB_SLANG_ARGS="$(call slang_args,$*)" \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
+
+elab-pnr: elab-%: $(RTL_FLIST) tools-elab
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME does not name the OpenROAD flow scripts" >&2; exit 1; }
+	@test -n "$(MACRO_LIBS)" || { echo "error: no ASAP7 macro liberty files under $(FLOW_HOME)" >&2; exit 1; }
+	@echo "elab $*: yosys read_slang $(call slang_args,$*) with macro black boxes"
+	@ELAB_TOP=$(TOP) ELAB_FLIST=$(RTL_FLIST) ELAB_DIR=$(BUILD_DIR)/elab/$* \
+	  ELAB_SLANG_ARGS="$(call slang_args,$*)" ELAB_LIBS="$(MACRO_LIBS)" \
+	  ELAB_MEMORY_MAX_BITS=$(MEMORY_MAX_BITS) \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
+
+# Run the test fragments, and fail when there are none
+test: $(TESTS)
+	@if [ -z "$(strip $(TESTS))" ]; then \
+	  echo "error: no tests are defined by dv/*/test.mk" >&2; exit 1; fi
+	@echo "test: $(words $(TESTS)) passed, 0 failed"
+
+coverage: $(COVERAGE_TARGETS)
+	@if [ -z "$(strip $(COVERAGE_TARGETS))" ]; then \
+	  echo "error: coverage is not built yet" >&2; exit 1; fi
+
+formal: $(FORMAL_TARGETS)
+	@if [ -z "$(strip $(FORMAL_TARGETS))" ]; then \
+	  echo "error: formal is not built yet" >&2; exit 1; fi
+
+mutants: $(MUTANT_TARGETS)
+	@if [ -z "$(strip $(MUTANT_TARGETS))" ]; then \
+	  echo "error: mutants is not built yet" >&2; exit 1; fi
+
+synth: $(SYNTH_TARGET)
+	@if [ -z "$(strip $(SYNTH_TARGET))" ]; then \
+	  echo "error: synth is not built yet" >&2; exit 1; fi
+
+pnr: $(PNR_TARGET)
+	@if [ -z "$(strip $(PNR_TARGET))" ]; then \
+	  echo "error: pnr is not built yet" >&2; exit 1; fi
+
+clean:
+	rm -rf $(BUILD_DIR)
