@@ -1,0 +1,320 @@
+Gerygone-DBA allocation and packing
+===================================
+
+This document fixes, to the bit, how a port turns allocation records into demand, how
+each allocation job shares a DBA cycle among the allocs of the port, and how the grants
+are grouped into bursts and packed into frames. The reference model implements these
+rules directly, and the RTL must give the same grants in every case. All arithmetic is
+on unbounded non-negative integers unless a width is stated. ``floor``, ``ceil`` and
+``log2`` have their usual meanings, ``x >> k`` is ``floor(x / 2^k)``, and ``sat(x)`` is
+``max(x, 0)``.
+
+Word conversions
+----------------
+
+For an ONU whose burst profile has FEC enabled, a payload of ``x`` words occupies
+``W(x) = x + 8 * ceil(x / 54)`` wire words, and ``P(w) = sat(w - 8 * ceil(w / 62))`` is
+a payload that fits in ``w`` wire words. It is not always the largest one (``P(63)`` is
+47), and every unit uses this formula as it stands. Without FEC both are the identity.
+``W(P(w)) <= w`` holds for every ``w``. The hardware forms ``ceil(x / 54)`` and
+``ceil(w / 62)`` with a constant multiply and a correction step.
+
+The burst overhead of profile ``r`` is ``OH(r) = guard(r) + preamble(r)``. The spare
+overhead of a port is ``SP = max over its three profiles of (guard + preamble + 16 * fec)``.
+Sixteen words cover the parity codeword that a cut alloc adds and the words lost when
+the first piece of a cut alloc is rounded down to whole codewords.
+
+The est entry
+-------------
+
+Every alloc entry of a port has one est entry. It holds the active SLA fields, the
+demand state in a live copy and a snapshot copy, and the write-back state.
+
+=================  ======  ===================================================================
+Field              Bits    Meaning
+=================  ======  ===================================================================
+SLA fields         90      valid, alloc_id, onu, fixed, assured, maximum, elig, weight, est_mode, timing
+gen                4       Generation, part of the tag
+recip              18      ``floor(2^17 / weight)``, 0 when weight is 0
+rep_valid          1       A report has been received (live and snapshot copy)
+occ                20      Last reported occupancy in words (live and snapshot copy)
+rep_frame          8       Frame of the last report (live and snapshot copy)
+tm                 24      Traffic estimate in words per frame with 4 fraction bits (live and snapshot copy)
+snap_epoch         16      Epoch at which the snapshot copy was taken
+hist               8 x 16  Payload words granted in each of the last eight frames
+hist_last          8       Frame of the newest history slot
+credit             10      Fractional credit of the fill, in 1/256 words
+last_grant_epoch   16      Epoch of the last job that packed words for this alloc
+poll_pending       1       The poll sweep found the alloc due for a poll grant
+=================  ======  ===================================================================
+
+History slot ``k`` holds the frame ``fr`` with ``fr mod 8 = k`` and ``fr`` in
+``(hist_last - 8, hist_last]``, frames taken modulo 256. The granted words of frame
+``f`` are ``hist[f mod 8]`` when ``(hist_last - f) mod 256 < 8`` and 0 otherwise. The
+in-flight words after frame ``f`` are the sum of the slots whose frame ``fr`` has
+``(fr - f) mod 256`` between 1 and 127.
+
+Epoch and snapshot
+~~~~~~~~~~~~~~~~~~
+
+Each port has a 16-bit epoch ``E``. At every snapshot the port closes its inputs, and
+once every record accepted before the snapshot has been applied, ``E`` increments by
+one. When a record is applied to an entry whose ``snap_epoch`` differs from ``E``, the
+live demand state is first copied into the snapshot copy and ``snap_epoch`` is set to
+``E``. A job reads the snapshot copy of an entry when ``snap_epoch`` equals the job's
+epoch, and the live copy otherwise. The demand that a job sees is therefore the state
+after the records accepted before its snapshot, whatever was applied since.
+
+Applying a record
+~~~~~~~~~~~~~~~~~
+
+A record with tag ``(g, i)``, frame ``f``, report bit, occupancy ``o`` and used words
+``u`` is applied to est entry ``i`` as follows.
+
+1. If the entry is invalid or its ``gen`` differs from ``g``, the record is dropped and
+   counted. Nothing else changes.
+2. The snapshot copy is taken if ``snap_epoch`` differs from ``E``.
+3. If the report bit is set, and either ``rep_valid`` is 0 or
+   ``(f - rep_frame) mod 256 < 128``, then ``occ = o``, ``rep_frame = f`` and
+   ``rep_valid = 1``. An older report is ignored.
+4. With ``h`` the granted words of frame ``f``, the traffic estimate becomes
+   ``t1 = tm - (tm >> 3) + 2 * u``, and then ``t2 = t1 + (t1 >> 2) + 16`` when ``h > 0``
+   and ``u >= h``, or ``t2 = t1`` otherwise. ``tm = min(t2, 2^24 - 1)``.
+5. The entry's active bit is set.
+
+Commit copy
+~~~~~~~~~~~
+
+The copy of an SLA entry writes the SLA fields and ``recip``. When the copy changes the
+entry's valid bit or alloc-ID, ``gen`` increments modulo 16, both demand copies and the
+whole write-back state are cleared, ``snap_epoch`` becomes ``E`` and
+``last_grant_epoch`` becomes ``E``. The copy of a valid entry sets its active bit. A
+commit that raises the port's stale limit sets every active bit of the port once the
+copy is done, because reports that had gone stale can count again.
+
+Poll sweep
+~~~~~~~~~~
+
+Each port keeps a sweep pointer, 0 after reset. At every snapshot, after the epoch
+change and the commit copy, the sweep visits ``V = max(1, NUM_ALLOCS >> poll_interval)``
+entries from the pointer on, and the pointer advances by ``V`` modulo ``NUM_ALLOCS``.
+A visited entry that is valid, has dynamic timing, belongs to a valid awake ONU and has
+``poll_pending = 1`` or ``(E - last_grant_epoch) mod 2^16 >= 2^poll_interval`` gets
+``poll_pending = 1`` and its active bit set. A visited valid entry whose live report no
+longer counts, because ``rep_valid = 1`` and ``(F - rep_frame) mod 256`` exceeds the
+stale limit (``F`` being the map frame of this snapshot), gets ``rep_valid = 0``. The
+sweep passes every entry at least once in 128 frames, so a stale report is cleared long
+before its 8-bit frame number could wrap and make it count again.
+
+Demand
+------
+
+A job of port p starts at a cycle boundary. It has epoch ``E``, first frame ``F`` (the
+map frame of the boundary snapshot), cycle length ``N`` and job number ``K``, the count
+of earlier boundaries of the port since reset. It uses the port registers and tables as
+they stand after the boundary's commit.
+
+For each valid est entry with dynamic timing whose ONU is valid and awake, the job
+forms the demand ``d`` from the copy of the demand state that it reads.
+
+* Status-reported (``est_mode = 0``). The report counts when ``rep_valid = 1`` and the
+  age ``(F - rep_frame) mod 256`` is at most the stale limit. Then
+  ``d = sat(occ - inflight(rep_frame))``, and otherwise ``d = 0``.
+* Traffic-monitored (``est_mode = 1``). ``d = (tm >> 4) * N``.
+
+``d`` is capped at ``2^19 - 1``. The entry's grant parts are then, in payload words:
+
+==========  ==================================================================
+Part        Value
+==========  ==================================================================
+fixed       ``fx = fixed``
+assured     ``a = min(sat(d - fx), assured)``
+fill want   ``fw = min(sat(d - fx - a), maximum - fixed - assured)``, and 0 when elig is 0
+poll        ``min(poll_size, maximum)`` when ``poll_pending = 1`` and ``fx + a + fw = 0``, and 0 otherwise
+==========  ==================================================================
+
+An entry with a non-zero part is a work item of the job. The job's ONU set is the set
+of ONUs that have a work item.
+
+Capacity
+~~~~~~~~
+
+With ``FL`` the frame length of the port's rate and ``ds(k)`` the start of the dynamic
+region in frame ``F + k``, the capacity of the cycle in wire words is
+
+``C = sat(sum over k < N of (FL - ds(k)) - sum over the ONU set of OH(profile) - (N - 1) * SP)``.
+
+The guaranteed words are ``G = sum over work items of (W(fx) + W(a) + W(poll))``, each
+converted with the FEC setting of the item's ONU. When ``G > C`` the job is overcommitted:
+the overcommit is counted and raised, and both fills get capacity 0. Otherwise the
+non-assured fill gets ``C - G``.
+
+Fills
+-----
+
+The non-assured fill runs first, over the work items with elig 1 and ``fw > 0``. The
+best-effort fill then runs over the work items with elig 2 and ``fw > 0``, with the
+capacity that the non-assured fill left, ``Cna - Una``, where ``Una`` is the sum of the
+non-assured grants in wire words. In a fill with capacity ``Cc`` each member ``i`` has
+the want ``w = W(fw)`` in wire words, its weight ``wt`` and ``recip``.
+
+All fit
+~~~~~~~
+
+When the sum of the wants is at most ``Cc``, every member is granted ``g = w`` and its
+credit becomes 0.
+
+Level search
+~~~~~~~~~~~~
+
+Otherwise the fill finds a level. Each member has the scaled want level
+``t = w * recip``, with ``e = floor(log2 t)``, ``m`` the bit ``e - 1`` of ``t``, and bin
+``b = min(63, 2e - 8 + m)``. Every member has ``t >= 514``, so its bin is at least 10.
+Bin ``b`` has the lower edge ``Edge(b) = 2^e + m * 2^(e-1)`` with ``e = (b + 8) >> 1``
+and ``m = (b + 8) mod 2``.
+
+1. Histogram. For each bin, ``HW[b]`` is the sum of the wants and ``HF[b]`` the sum of
+   the weights of its members. ``Ftot`` is the sum of all weights.
+2. Bin scan. For ``b`` from 0 to 63, ``Wb(b)`` is the sum of ``HW`` below ``b``,
+   ``Fa(b) = Ftot - (sum of HF below b)`` and
+   ``S(b) = Wb(b) + ((Edge(b) * Fa(b)) >> 17)``. ``b*`` is the largest ``b`` with
+   ``S(b) <= Cc``. When there is none, ``Wsat = 0`` and ``Fabove = Ftot`` and step 3 is
+   skipped. When ``b* < 10``, ``Wsat = Wb(b*)`` and ``Fabove = Fa(b*)`` and step 3 is
+   skipped.
+3. Refine. With ``e`` the exponent of ``b*``, each member of bin ``b*`` falls in
+   sub-bin ``k = (t - Edge(b*)) >> (e - 7)``, from 0 to 63. ``SW[k]`` and ``SF[k]`` sum
+   its wants and weights. For ``k`` from 0 to 63, ``Ws(k) = Wb(b*) + (sum of SW below k)``,
+   ``Fs(k) = Fa(b*) - (sum of SF below k)`` and
+   ``S'(k) = Ws(k) + (((Edge(b*) + k * 2^(e-7)) * Fs(k)) >> 17)``. ``k*`` is the largest
+   ``k`` with ``S'(k) <= Cc``, which exists because ``S'(0) = S(b*)``. Then
+   ``Wsat = Ws(k*)`` and ``Fabove = Fs(k*)``.
+4. Level. When ``Fabove = 0`` every member is granted as in *All fit*. Otherwise, with
+   ``X = Cc - Wsat``, ``z = floor(log2 Fabove)`` and the 18-bit reciprocal
+   ``R = floor(2^(z+17) / Fabove)``, the level with 16 fraction bits is
+   ``L16 = (X * R) >> (z + 1)``. It is kept to 16 significant bits:
+   ``q = sat(bitlen(L16) - 16)`` and ``Lm = L16 >> q``. Sixteen fraction bits keep the
+   level exact to 16 significant bits also when it is below one word, as it is with
+   many allocs of large weight.
+
+Grant
+~~~~~
+
+Each member's share with 16 fraction bits is ``s = (Lm * wt) << q``, from a 16 by 16
+multiply, with ``fl = s >> 16`` and the top eight fraction bits ``fr = (s >> 8) mod 256``.
+The members of each pipeline are taken in the work-list order below, and each pipeline
+keeps its own pool, 0 at the start of the fill. The credit is 10 bits in 1/256 words.
+
+* When ``w <= fl`` the member is granted ``g = w`` and its credit becomes 0.
+* Otherwise ``pool = pool + fr``. When ``credit + fr >= 256`` and ``pool >= 256``, the
+  member is granted ``g = fl + 1``, ``pool = pool - 256`` and
+  ``credit = credit + fr - 256``. Otherwise ``g = fl`` and
+  ``credit = min(credit + fr, 1023)``.
+
+A member that is refused a carried word keeps its whole fraction, up to four words, and
+a later job, in which the rotation puts it earlier in its pipeline, releases it.
+
+The pool releases carried words only up to the words freed by rounding down in the same
+fill, so a fill never grants more than its capacity. The credit carries the rest to
+later cycles. The fill's grant ``g`` is in wire words, and its payload is ``P(g)``.
+Work items that are in no fill keep their credit.
+
+Work-list order
+~~~~~~~~~~~~~~~
+
+The entries of a port are split by index parity into two pipelines of ``H = NUM_ALLOCS / 2``
+entries each, entry ``i`` at position ``j = i >> 1`` of pipeline ``i mod 2``. Each job
+starts both pipelines at position ``Rot = bitrev(K mod H)``, the bit reversal over
+``log2 H`` bits, and takes the work items in the order of ``(j - Rot) mod H``. The grant
+records of the job leave in steps. Step ``s`` carries the ``s``-th work item of pipeline
+0 and then the ``s``-th work item of pipeline 1, when they exist.
+
+Grant record
+~~~~~~~~~~~~
+
+Every work item yields one grant record with the payload
+``gp = fx + a + poll + P(g)``, where ``g`` is 0 for an item in no fill. A fill member's
+record also carries its new credit.
+
+Packing
+-------
+
+The port packs the grant records of the job into the frames ``F`` to ``F + N - 1``. The
+dynamic region of frame ``F + k`` runs from ``ds(k)`` to ``FL``.
+
+Grouping
+~~~~~~~~
+
+The records with ``gp > 0`` are grouped by ONU, each ONU's records in grant record
+order. The ONUs that have such records are taken in the order of
+``(onu - Q) mod NUM_ONUS``, with ``Q = bitrev(K mod NUM_ONUS)`` over ``log2 NUM_ONUS``
+bits.
+
+Placement
+~~~~~~~~~
+
+A cursor starts at frame ``k = 0`` and word ``pos = ds(0)``. Each ONU, with overhead
+``OH`` of its profile, is placed as one or more bursts.
+
+1. Open a burst. The room is ``FL - pos``, and the first record can get ``P(FL - pos - OH)``
+   payload words (``FL - pos - OH`` without FEC). When that is 0 or less, move the cursor
+   to the next frame, ``k = k + 1`` and ``pos = ds(k)``, and try again. When ``k`` reaches
+   ``N``, the rest of this ONU's records and every later ONU's records are shortened:
+   their remaining words are not placed, and each alloc that lost words is counted once.
+2. Place records. The burst's payload starts at ``cur = pos + OH``. Each remaining record
+   with ``r`` words left needs ``W(r)``. When ``cur + W(r) <= FL`` the record is placed
+   whole at ``cur`` and ``cur = cur + W(r)``. Otherwise the piece ``P(FL - cur)`` (or
+   ``FL - cur``) is placed at ``cur`` when it is not 0, the record keeps the rest, and
+   the burst ends. The cursor moves to the next frame and step 1 opens a new burst
+   there.
+3. When every record of the ONU is placed, ``pos = cur``.
+
+Each placed piece becomes one dynamic grant of frame ``F + k`` with the alloc's tag, the
+ONU, its profile, ``start = cur``, ``size`` the piece's payload, ``report_request = 1``
+and ``burst_first`` set on the first piece of each burst. Within a frame the grants are
+in placement order, which is ascending start order.
+
+Because ``C`` already takes off one overhead per ONU and ``N - 1`` spare overheads, and
+at most one burst is cut or moved at each frame end, a job that is not overcommitted
+never shortens a burst.
+
+Write-back
+~~~~~~~~~~
+
+After packing, every grant record with ``gp > 0`` or a new credit is written back into
+its est entry. With ``pk[k]`` the words placed in frame ``F + k`` and ``last = (F + N - 1) mod 256``:
+
+* Each history slot whose frame ``fr`` in ``(last - 8, last]`` has ``(fr - F) mod 256 < N``
+  gets ``pk[fr - F]``. Each other slot whose frame is newer than the old ``hist_last``,
+  that is ``(fr - hist_last) mod 256`` between 1 and 127, gets 0. Other slots keep their
+  value. ``hist_last = last``.
+* ``credit`` takes the record's new credit when it carries one.
+* When the sum of ``pk`` is not 0, ``last_grant_epoch = E`` and ``poll_pending = 0``.
+
+Frame numbers in the history are the ones that the port gave its frames at the
+boundary. A frame counter load inside a cycle does not move them.
+
+The write-back of a job lands after its packing and before the next snapshot of the
+port. A record applied between the job's snapshot and the write-back of its alloc sees
+the history as it was before the write-back. The traffic update of such a record can
+differ only when its frame is more than ``8 - N`` frames older than ``F``, because the
+new slots overwrite exactly those frames.
+
+Active-alloc bitmap
+-------------------
+
+Each port keeps one active bit per alloc entry. Records, the sweep and the commit copy
+set bits as stated above, and only the job's gather clears them. The gather visits only
+entries whose bit is set. It clears the bit of a visited entry that is not a work item,
+has zero demand in its live copy as well as in the copy it read, and received no record,
+sweep mark or commit copy between the gather's read and the clear. A set and a clear of
+one bit in one cycle leave the bit set. An entry whose bit is clear has no fixed words,
+no demand and no pending poll, so it is not a work item, and the grants of every job
+equal those of a gather that visits every entry.
+
+Frame assembly
+--------------
+
+The map of frame ``F + k`` is assembled at the snapshot that closes it, or, at the
+boundary snapshot, as soon as packing is done. It holds the due calendar grants, the
+report grants, the window grants and the dynamic grants of that frame, in that order.
+The map header carries the frame number that the port gives the frame at that snapshot.

@@ -1,0 +1,583 @@
+Gerygone-DBA interface specification
+====================================
+
+Gerygone-DBA builds the upstream bandwidth map of up to four XGS-PON ports. It takes
+allocation records from the upstream deframer of each port, mobile scheduling hints and
+ONU wake requests, and it gives each port's framer one map of grant descriptors per
+125 us frame. Firmware provisions it through a 32-bit AXI4-Lite slave. This document is
+what you see at the ports and registers of the top level ``gd_top``. The arithmetic of
+demand estimation, allocation and packing is fixed to the bit in *Gerygone-DBA
+allocation and packing*, and the unit boundaries are in *Gerygone-DBA units*.
+
+All quantities of upstream time are counted in words. A word is 32 bits of the upstream
+line, so a 125 us frame holds 38,880 words at 9.95328 Gb/s and 9,720 words at
+2.48832 Gb/s. Times inside the block are counted in clock cycles.
+
+Parameters
+----------
+
+=================  =======  ==========================================================
+Parameter          Default  Meaning
+=================  =======  ==========================================================
+``NUM_PORTS``      4        Number of PON ports, 1 to 4.
+``NUM_ONUS``       256      ONUs per port, a power of two from 4 to 256.
+``NUM_ALLOCS``     1024     Alloc entries per port, a power of two from 8 to 1,024.
+=================  =======  ==========================================================
+
+Field widths in descriptors and registers do not change with the parameters. An index
+at or above the parameter is out of range.
+
+Ports
+-----
+
+There is one clock and one active-low asynchronous reset. Every stream is AXI4-Stream
+with 64-bit ``tdata``. One beat carries exactly one descriptor, so streams have no
+``tkeep`` and only the grant stream has ``tlast``.
+
+=========================  ====  =========  ==============================================
+Port                       Dir   Width      Description
+=========================  ====  =========  ==============================================
+``clk_i``                  in    1          Clock, nominally 425 MHz.
+``rst_ni``                 in    1          Asynchronous reset, active low.
+``s_axil_awaddr_i``        in    16         AXI4-Lite write address (byte address).
+``s_axil_awprot_i``        in    3          Ignored.
+``s_axil_awvalid_i``       in    1
+``s_axil_awready_o``       out   1
+``s_axil_wdata_i``         in    32
+``s_axil_wstrb_i``         in    4          Byte strobes, see *Register access*.
+``s_axil_wvalid_i``        in    1
+``s_axil_wready_o``        out   1
+``s_axil_bresp_o``         out   2          OKAY (0) or SLVERR (2).
+``s_axil_bvalid_o``        out   1
+``s_axil_bready_i``        in    1
+``s_axil_araddr_i``        in    16
+``s_axil_arprot_i``        in    3          Ignored.
+``s_axil_arvalid_i``       in    1
+``s_axil_arready_o``       out   1
+``s_axil_rdata_o``         out   32
+``s_axil_rresp_o``         out   2          OKAY (0) or SLVERR (2).
+``s_axil_rvalid_o``        out   1
+``s_axil_rready_i``        in    1
+``irq_o``                  out   1          Level, OR of the enabled interrupt status bits.
+``frame_sync_i``           in    P          One toggle per downstream frame and port.
+``rpt_tdata_i``            in    P x 64     Allocation records and ranging results.
+``rpt_tvalid_i``           in    P
+``rpt_tready_o``           out   P
+``gnt_tdata_o``            out   P x 64     Map headers, grants and truncation markers.
+``gnt_tvalid_o``           out   P
+``gnt_tready_i``           in    P
+``gnt_tlast_o``            out   P          Set on the last beat of every map.
+``hint_tdata_i``           in    64         Mobile scheduling hints for all ports.
+``hint_tvalid_i``          in    1
+``hint_tready_o``          out   1
+``wake_tdata_i``           in    64         Wake requests for all ports.
+``wake_tvalid_i``          in    1
+``wake_tready_o``          out   1
+=========================  ====  =========  ==============================================
+
+P is ``NUM_PORTS``. Per-port vectors are packed arrays with port 0 in the lowest slice.
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released through a reset synchronizer, so the
+logic leaves reset two cycles after the pin rises. After that the block clears its
+shadow and active tables with an initialization sweep of 1,024 cycles. Until the sweep
+has finished, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``, every
+``rpt_tready_o``, ``hint_tready_o`` and ``wake_tready_o`` are held low, and
+``gnt_tvalid_o`` and ``irq_o`` are low. Bit 0 of ``STATUS`` reads 1 once the sweep is
+done. There is one clock domain and one reset, so no part of the block is reset alone.
+
+After reset every register holds its reset value, every table entry is invalid, every
+port is off, and every port is unlocked. A port stays unlocked, issues no frame events
+and emits no map until it sees its first ``frame_sync_i`` edge.
+
+Descriptor formats
+------------------
+
+Bits 63:60 of every beat hold the descriptor type. A beat whose type is not one that the
+stream carries is dropped and counted. Reserved fields are sent as zero and ignored on
+receipt.
+
+======  ========================  ===========================
+Type    Descriptor                Stream
+======  ========================  ===========================
+0x1     Allocation record         ``rpt``
+0x2     Ranging result            ``rpt``
+0x3     Hint                      ``hint``
+0x4     Wake request              ``wake``
+0x8     Map header                ``gnt``
+0x9     Grant                     ``gnt``
+0xE     Truncation marker         ``gnt``
+======  ========================  ===========================
+
+A tag names an alloc entry and its generation. It is 14 bits, the generation in bits
+13:10 and the alloc index in bits 9:0. Each grant carries the tag of its alloc entry, and
+the deframer returns it in the allocation record, so the block needs no search by
+alloc-ID on the upstream side.
+
+Allocation record (type 0x1), one for every allocation received by the deframer:
+
+=======  ===============  ==================================================================
+Bits     Field            Meaning
+=======  ===============  ==================================================================
+63:60    type             0x1
+59       reserved
+58       report_valid     The allocation carried a buffer occupancy report.
+57:44    tag              Tag of the grant that the allocation answered.
+43:36    frame            Bits 7:0 of the number of the frame in which the allocation was sent.
+35:16    occupancy        Reported buffer occupancy in words, valid when report_valid is 1.
+15:0     used             Words of the allocation that carried data (not idle words).
+=======  ===============  ==================================================================
+
+Ranging result (type 0x2):
+
+=======  ===========  ===========================================================
+Bits     Field        Meaning
+=======  ===========  ===========================================================
+63:60    type         0x2
+59:52    onu          ONU index.
+51:44    frame        Bits 7:0 of the frame number of the ranging grant.
+43:20    reserved
+19:0     offset       Signed arrival offset in words, measured by the deframer.
+=======  ===========  ===========================================================
+
+Hint (type 0x3):
+
+=======  ==============  ==========================================================
+Bits     Field           Meaning
+=======  ==============  ==========================================================
+63:60    type            0x3
+59:58    port            Port number.
+57:56    reserved
+55:42    alloc_id        Alloc-ID that the hint names.
+41:32    reserved
+31:16    target_frame    Frame number in which the grant is wanted.
+15:0     size            Payload words wanted in that frame.
+=======  ==============  ==========================================================
+
+Wake request (type 0x4):
+
+=======  ========  ======================
+Bits     Field     Meaning
+=======  ========  ======================
+63:60    type      0x4
+59:58    port      Port number.
+57:56    reserved
+55:48    onu       ONU index.
+47:0     reserved
+=======  ========  ======================
+
+Map header (type 0x8), the first beat of every map:
+
+=======  ============  ===================================================
+Bits     Field         Meaning
+=======  ============  ===================================================
+63:60    type          0x8
+59:58    port          Port number.
+57:56    reserved
+55:40    frame         Number of the frame that the map describes.
+39:24    grant_count   Number of grant beats that follow.
+23:0     reserved
+=======  ============  ===================================================
+
+Grant (type 0x9):
+
+=======  ===============  ==================================================================
+Bits     Field            Meaning
+=======  ===============  ==================================================================
+63:60    type             0x9
+59:58    kind             0 dynamic, 1 calendar, 2 report, 3 window (discovery or ranging).
+57:56    profile          Burst profile of the ONU, 0 to 2.
+55       burst_first      This grant opens a burst. Guard, preamble and delimiter precede it.
+54       report_request   The ONU is asked for a buffer occupancy report in this allocation.
+53:40    tag              Tag of the alloc entry. A discovery grant carries tag 0x3FFF.
+39:32    onu              ONU index. A discovery grant carries 0xFF.
+31:16    start            Word offset in the frame where the allocation's payload starts.
+15:0     size             Payload words of the allocation.
+=======  ===============  ==================================================================
+
+Truncation marker (type 0xE), the last beat of a map that was cut at its deadline:
+
+=======  ============  ===================================================
+Bits     Field         Meaning
+=======  ============  ===================================================
+63:60    type          0xE
+59:58    port          Port number.
+57:56    reserved
+55:40    frame         Number of the frame that the map describes.
+39:24    grants_sent   Grant beats that were sent before the cut.
+23:0     reserved
+=======  ============  ===================================================
+
+Burst layout
+~~~~~~~~~~~~
+
+A burst is the guard time, then the preamble and delimiter of the ONU's burst profile,
+then the payload of its allocations back to back. With FEC enabled in the profile, each
+allocation's payload of ``x`` words occupies ``wire(x) = x + 8 * ceil(x / 54)`` words on
+the line. Without FEC ``wire(x) = x``. A burst whose first grant starts at word ``s``
+therefore occupies the words from ``s - guard - preamble`` up to the end of its last
+allocation, ``start + wire(size)`` of the last grant. Bursts of one map never overlap,
+the guard included, and no burst crosses the frame end. Within a burst the grants are
+contiguous: each grant after the first starts where the previous one's ``wire(size)``
+ends.
+
+Frame timing
+------------
+
+Each port times its frames from its ``frame_sync_i`` input, which toggles once per frame
+and may come from another clock. The input passes a two-flop synchronizer and an edge
+detector. The edge time is the cycle that follows the third rising clock edge at which
+the new level of ``frame_sync_i`` is sampled, and a frame that starts on an edge has
+``c = 0`` in that cycle. The port counts
+the cycles since its current frame started (the frame count ``c``) and keeps a measured
+period ``P``, which starts at the nominal period of the ``SYNC`` register. ``T`` is the
+sync tolerance of the same register.
+
+=================================  ============================================================
+Edge or count                      What happens
+=================================  ============================================================
+First edge while unlocked          The port locks, and frame 0 (or the loaded number) starts.
+Edge with ``P - T <= c <= P``      A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started the previous frame.
+``c`` reaches ``P`` with no edge   A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
+Edge within ``T`` after such start The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` is not changed.
+No edge within ``T`` after it      The edge is missing. ``STATUS.sync_missing`` is set and counted.
+Edge with ``T <= c < P - T``       The port re-locks. A new frame starts at the edge and ``STATUS.sync_relock`` is set and counted. ``P`` is not changed.
+=================================  ============================================================
+
+An edge inside the first ``T`` cycles of a frame that started on an edge is also a
+re-lock edge. Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16.
+Firmware can load the number of the current frame through ``FRAME_NUM``. A load only
+renumbers frames and changes no timing.
+
+Three events per frame are derived from the frame count of frame ``n``. Each fires once
+per frame, even when a late edge restarts the count.
+
+==================  ==============================  ======================================================
+Event               Time in frame n                 What happens
+==================  ==============================  ======================================================
+Snapshot S(n+1)     ``c == snapshot_offset``         The inputs of the map of frame n+1 are closed.
+Cycle boundary      at S(n+1) when frames left = 0   A pending commit is applied, frames left is reloaded with N - 1, and an allocation job for frames n+1 to n+N is posted.
+Deadline D(n+1)     ``c == P - 8,516``               The last beat of the map of frame n+1 must have been accepted.
+==================  ==============================  ======================================================
+
+The frames-left count is 0 after reset, so the first snapshot after lock is a cycle
+boundary. At other snapshots it counts down by one. N is the DBA cycle length of the
+port, 1, 2 or 4 frames, as committed. A new N that is committed at a boundary applies to
+the cycle that starts at that boundary.
+
+Snapshot rule
+~~~~~~~~~~~~~
+
+A beat accepted on ``rpt``, ``hint`` or ``wake`` in a cycle before the snapshot cycle of
+its port belongs to the inputs of the map that the snapshot closes. A beat accepted in
+the snapshot cycle or later does not. The rule applies at acceptance, whatever the depth
+of the queues behind the port. The first map built from a record accepted before S(n+1)
+is the map of frame n+1 when S(n+1) is a cycle boundary, and the map of the next cycle
+otherwise.
+
+Map emission and deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The map of frame n+1 is emitted after S(n+1), once its allocation and packing are done.
+It is a map header, then ``grant_count`` grants in ascending ``start`` order, with
+``gnt_tlast_o`` on the last beat (on the header when there are no grants). When the
+deadline D(n+1) passes before the last beat was accepted, the port stops the map, sends a
+truncation marker with ``gnt_tlast_o`` as its last beat, sets ``STATUS.deadline_miss``
+and counts the miss. A map whose header had not been sent consists of the truncation
+marker alone. Grants that were not sent are lost, and the history of their allocs keeps
+them as granted.
+
+A port whose rate is off emits no maps, posts no jobs, and drops every record that it
+accepts as an unknown tag.
+
+Register access
+---------------
+
+Registers are 32 bits wide and word aligned. Writes with ``wstrb`` other than ``0xF``
+are accepted and ignored with an OKAY response. Reads and writes of an address that is
+not in the map get SLVERR, and a read then returns zero. The write address and write
+data channels are independent, and the slave takes a write when it has both. One
+write and one read can be in progress at once, and they are independent of each other.
+A write's response follows its effect, so a read issued after a write response sees the
+written value.
+
+Registers marked *shadow* are copied into use at the port's next cycle boundary after a
+commit request. Registers marked *live* take effect at once.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=========  ===============  ======  ==============================================================
+Offset     Name             Access  Fields
+=========  ===============  ======  ==============================================================
+0x0000     ``ID``           RO      0x47444241
+0x0004     ``VERSION``      RO      0x00010000
+0x0008     ``CONFIG``       RO      [3:0] NUM_PORTS, [15:4] NUM_ONUS, [31:16] NUM_ALLOCS
+0x000C     ``STATUS``       RO      [0] initialization done
+0x0010     ``IRQ_STATUS``   RW1C    bit 8p + e for port p and event e, see below
+0x0014     ``IRQ_ENABLE``   RW      same layout, reset 0
+0x0020     ``TBL_SEL``      RW      [3:0] table, [9:8] port, [25:16] index
+0x0024     ``TBL_CMD``      WO      1 reads the entry into ``TBL_DATA``, 2 writes ``TBL_DATA`` into the entry
+0x0030     ``TBL_DATA0``    RW      entry word 0
+0x0034     ``TBL_DATA1``    RW      entry word 1
+0x0038     ``TBL_DATA2``    RW      entry word 2
+0x003C     ``TBL_DATA3``    RW      entry word 3
+0x0040     ``HINT_LATE``    RC      hints dropped because their target snapshot had closed
+0x0044     ``HINT_FAR``     RC      hints more than 16 frames ahead
+0x0048     ``HINT_UNKNOWN`` RC      hints for an alloc-ID that is not a low-latency calendar alloc
+0x004C     ``HINT_SIZE``    RC      hints above the alloc's maximum
+0x0050     ``HINT_STALE``   RC      stored hints dropped at use
+0x0054     ``HINT_TYPE``    RC      beats of another type on ``hint``, or with a port out of range
+0x0058     ``WAKE_DROP``    RC      wake requests for an ONU that is not provisioned
+0x005C     ``WAKE_TYPE``    RC      beats of another type on ``wake``, or with a port out of range
+=========  ===============  ======  ==============================================================
+
+Interrupt events, per port: 0 deadline miss, 1 sync missing or re-lock, 2 overcommit,
+3 burst shortened, 4 commit applied, 5 commit refused, 6 record dropped, 7 equalization
+delay update ready. A status bit is set by the event and cleared by writing 1. ``irq_o``
+is the OR of ``IRQ_STATUS & IRQ_ENABLE``. When an event and a clearing write hit the same
+bit in one cycle, the bit stays set.
+
+Counters marked RC saturate at 0xFFFFFFFF and are cleared by a write of any value. An
+event in the cycle of the clearing write is counted after the clear.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port p occupies 0x0100 + 0x100 * p. Access to the block of a port at or above
+``NUM_PORTS`` gets SLVERR.
+
+=======  =================  ======  =======  =========================================================================
+Offset   Name               Access  Reset    Fields
+=======  =================  ======  =======  =========================================================================
+0x00     ``PORT_CTRL``      shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
+0x04     ``COMMIT``         RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
+0x08     ``FRAME_NUM``      live    0        [15:0] number of the current frame. A write renumbers the current frame.
+0x0C     ``SNAPSHOT``       shadow  0        [15:0] snapshot offset in cycles
+0x10     ``SYNC``           live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 4)
+0x14     ``PROFILE0``       shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
+0x18     ``PROFILE1``       shadow  0        same
+0x1C     ``PROFILE2``       shadow  0        same
+0x20     ``POLL``           shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
+0x24     ``STALE``          shadow  6        [3:0] stale limit in frames (1 to 8)
+0x28     ``DISCOVERY``      shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
+0x2C     ``REPORT``         shadow  4        [7:0] report grant words
+0x30     ``STATUS``         RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped. RO level: [16] locked
+0x34     ``PERIOD``         RO      53,125   [16:0] measured period P
+0x38     ``MAP_END``        RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
+0x3C     ``MIN_MARGIN``     RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
+0x40     ``CNT_BAD_TAG``    RC      0        records dropped for an invalid entry or old generation
+0x44     ``CNT_BAD_TYPE``   RC      0        beats of an undefined type on ``rpt``
+0x48     ``CNT_RANGING``    RC      0        ranging results dropped
+0x4C     ``CNT_MISS``       RC      0        maps cut at their deadline
+0x50     ``CNT_SYNC_MISS``  RC      0        missing sync edges
+0x54     ``CNT_RELOCK``     RC      0        re-locks
+0x58     ``CNT_OVERCOMMIT`` RC      0        cycles whose guaranteed grants exceeded the capacity
+0x5C     ``CNT_SHORTENED``  RC      0        allocs whose grant was cut at packing
+0x60     ``CNT_REFUSED``    RC      0        commits refused
+0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep)
+0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU, read [9:8] its state, [31:16] frames left on its timer
+0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range in the next cycle's window
+0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read pops.
+=======  =================  ======  =======  =========================================================================
+
+A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
+interval outside 3 to 7, or to ``STALE`` with a limit outside 1 to 8 gets SLVERR and
+changes nothing.
+
+Tables
+------
+
+Firmware writes only shadow tables. It selects an entry with ``TBL_SEL`` and moves the
+entry through ``TBL_DATA0`` to ``TBL_DATA3`` with ``TBL_CMD``. The response to the
+``TBL_CMD`` write is returned once the command is done. A write command that names an
+index out of range, or whose entry breaks a provisioning rule below, gets SLVERR and
+leaves the entry unchanged. A read command with an index out of range gets SLVERR and
+leaves ``TBL_DATA`` unchanged. Every written entry is marked, and the marks are copied
+into the active tables by the next commit of its port.
+
+======  ========  =========  ==================================================
+Table   Name      Entries    Contents
+======  ========  =========  ==================================================
+0       SLA       NUM_ALLOCS Service level of one alloc entry
+1       ONU       NUM_ONUS   ONU provisioning
+2       CAL       64         Calendar entries
+======  ========  =========  ==================================================
+
+SLA entry:
+
+=======  ==========  ===========  ====================================================
+Word     Bits        Field        Meaning
+=======  ==========  ===========  ====================================================
+0        13:0        alloc_id     Alloc-ID, used by hints and reported to firmware
+0        23:16       onu          ONU index
+0        24          valid        Entry provisioned
+0        26:25       elig         0 none, 1 non-assured, 2 best-effort
+0        27          est_mode     0 status-reported, 1 traffic-monitored
+0        29:28       timing       0 dynamic, 1 fixed-interval, 2 low-latency
+1        17:0        fixed        Fixed payload words per DBA cycle
+1        31:24       weight       Weight of the fill, 1 to 255
+2        17:0        assured      Assured payload words per DBA cycle
+3        17:0        maximum      Maximum payload words per DBA cycle
+=======  ==========  ===========  ====================================================
+
+SLA rules for a valid entry: onu below ``NUM_ONUS``; maximum not zero; fixed plus
+assured at most maximum; elig and timing not 3; weight not zero when elig is not 0;
+timing dynamic exactly when the shadow ONU entry is not a calendar ONU; elig 0, fixed 0
+and assured 0 when timing is not dynamic. An invalid entry may hold any value.
+
+ONU entry:
+
+=======  ==========  ===============  ==================================================
+Word     Bits        Field            Meaning
+=======  ==========  ===============  ==================================================
+0        0           valid            ONU provisioned
+0        2:1         profile          Burst profile, 0 to 2
+0        3           calendar         Calendar ONU, carries only calendar allocs
+0        17:8        report_alloc     Alloc index used for report, ranging and wake grants
+0        25:24       timer_set        Power timer set, 0 to 3
+1        15:0        doze_frames      Frames of doze before the ONU may be granted again
+1        31:16       sleep_frames     Frames of a sleep period
+2        15:0        aware_frames     Frames of the aware window after each sleep period
+=======  ==========  ===============  ==================================================
+
+ONU rules: profile not 3; report_alloc below ``NUM_ALLOCS``; the calendar bit changes
+only while the shadow entry is invalid before the write.
+
+Calendar entry (per port):
+
+=======  ==========  ===============  ==================================================
+Word     Bits        Field            Meaning
+=======  ==========  ===============  ==================================================
+0        9:0         alloc            Alloc index of a fixed-interval or low-latency alloc
+0        16          valid            Entry in use
+0        26:24       interval         Service interval as a power of two of frames, 0 to 4
+1        15:0        fixed_size       Payload words when due (fixed-interval)
+1        19:16       phase            Due when (frame number mod 2^interval) equals phase
+2        15:0        default_size     Low-latency payload words without a hint
+2        31:16       max_size         Low-latency maximum payload words
+=======  ==========  ===============  ==================================================
+
+Calendar rules: phase below 2^interval; default_size at most max_size; a low-latency
+entry has interval 0.
+
+Commit
+------
+
+A write of 1 to ``COMMIT`` bit 0 sets the port's commit pending bit. The commit is
+applied at the first cycle boundary of the port that comes strictly after the cycle in
+which the write response is first valid. A request made while a commit is pending is
+merged with it.
+
+At the boundary the port checks the shadow state. If the check passes, the shadow port
+registers are copied into use in the boundary cycle, and then every marked SLA and ONU
+entry of the port is copied into the active tables. The marks are cleared as the
+entries are copied. The port's allocation job for the new cycle waits for the copy. If
+the check fails, nothing is copied, the marks stay, the pending bit clears, and
+``COMMIT`` reports the refusal with its reason.
+
+====  ==========================================================================
+Code  Refusal reason
+====  ==========================================================================
+1     Calendar and report regions do not fit the frame at the new rate
+2     A fixed-interval alloc's start could move by more than 256 words
+3     A due calendar slot would fall inside a window that is open
+====  ==========================================================================
+
+A commit refused for reason 3 is not refused but held pending until the window has
+closed. The copy of an SLA entry whose alloc-ID or valid bit changes increments the
+entry's generation (modulo 16) and clears its demand state, so a late record that
+carries the old tag fails the tag check.
+
+While the copy of port p runs, a ``TBL_CMD`` write to a table of port p is held, and its
+response follows the copy. The written entry is marked and waits for the next commit.
+A ``TBL_CMD`` of another port is not held.
+
+Requests that meet
+------------------
+
+==========================================================  ===========================================================================
+Case                                                        Outcome
+==========================================================  ===========================================================================
+Commit write response valid in the cycle of the boundary    Applied at the next boundary, not this one.
+Table write during the commit copy of its port              Held until the copy ends, then marked for the next commit.
+Two table writes to one entry before a commit               The last one is committed.
+AXI4-Lite read and write of one register at once            Free order. The read returns the old or the new value.
+Event and W1C clear of the same status bit                  The bit stays set.
+Record and its entry's commit copy at one boundary          Records accepted before the snapshot, then the epoch change, then the copy, then later records.
+Two hints for one alloc and one frame                       The later accepted one replaces the earlier one.
+Wake request and sleep command for one ONU in one frame     The wake wins when it is accepted before the snapshot at which the sleep would take effect. The sleep command is then dropped.
+Two power commands for one ONU before a boundary            The last one applies.
+Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot.
+==========================================================  ===========================================================================
+
+Demand, allocation and packing
+------------------------------
+
+Each alloc entry keeps its demand from the allocation records of its alloc. At each cycle
+boundary the port's allocation job grants fixed words in full, assured words up to the
+demand, and a poll grant to allocs that are due for one, and then shares the rest of the
+cycle's capacity among the non-assured allocs and then the best-effort allocs by
+weighted max-min fairness. The grants are grouped into one burst per ONU, packed into the
+frames of the cycle, and emitted frame by frame. Every step is fixed to the bit in
+*Gerygone-DBA allocation and packing*.
+
+A record is checked when it is applied. It is dropped and counted in ``CNT_BAD_TAG``
+when its entry is invalid or its generation differs from the entry's. A record of a
+port whose rate is off is dropped the same way. A beat of a type other than 0x1 or 0x2
+on ``rpt`` is dropped and counted in ``CNT_BAD_TYPE``. A ranging result is passed to the
+window unit of its port, and while that unit is not present it is dropped and counted
+in ``CNT_RANGING``.
+
+Calendar, hints, power states and windows
+-----------------------------------------
+
+The frame timeline of a port has four regions in this order: the calendar region from
+word 0, the report region, a quiet window when one is open in the frame, and the
+dynamic region to the frame end. Frame assembly takes the due calendar grants, the
+report grants, the window grants and the packed dynamic grants in that order. The
+regions other than the dynamic region are not built yet, and the dynamic region then
+starts at word 0. Their rules are given here so that the model and the tests can be
+written ahead.
+
+Calendar. Each calendar ONU has one slot per frame, in ascending ONU order, placed at an
+anchor that is the running sum of the slot sizes. A slot is the ONU's burst overhead
+plus the wire size of every calendar alloc of the ONU at its largest (fixed size or
+low-latency maximum). Within a slot the allocs with interval 0 and no low latency come
+first, then fixed-interval allocs by ascending interval, then low-latency allocs, with
+ties in calendar entry order. A commit is refused (reason 2) when the sum of maximum
+minus minimum size of the allocs ahead of a fixed-interval alloc in its slot exceeds
+256 words. A slot is reserved in every frame whether or not its allocs are due.
+
+Hints. A hint is stored when its port is in range, its alloc-ID matches a valid
+low-latency calendar entry of that port, its target frame's snapshot has not closed, the
+target is at most 16 frames after the map being built, and its size is at most the
+entry's maximum. Otherwise it is dropped and counted by reason. A stored hint keeps its
+alloc-ID and is checked again when its frame is assembled. It is dropped as stale when
+the entry no longer holds that alloc-ID or its maximum is now below the size. A
+low-latency alloc is granted the stored hint's size in the hinted frame and its default
+size otherwise.
+
+Power states. Each ONU is awake, in doze, in cyclic sleep or in watchful sleep. A
+``PWR_CMD`` to leave the awake state takes effect at the next cycle boundary. A
+sleeping ONU is left out of allocation and the poll sweep. In each frame of its aware
+window it gets one report grant of ``REPORT`` words, in its own calendar slot when it is
+a calendar ONU and otherwise in the report region. A wake request for a provisioned ONU
+makes it awake at the next snapshot. From then on a dynamic ONU gets a report grant in
+every frame until the first frame in which it has a dynamic burst, and a calendar ONU
+gets its report grant in its own slot until its first calendar grant. The report region
+of a frame is sized for the report grants due in that frame alone, so a sleeping ONU
+costs nothing outside its aware window. A wake that needs room in a frame whose cycle
+is already packed takes it by trimming best-effort grants and then non-assured grants
+of that frame, and the history of the trimmed allocs is corrected.
+
+Quiet windows. A discovery window opens every ``DISCOVERY`` period frames, and a
+ranging window for each ONU queued with ``RANGE_CMD``. Each window is placed at the
+first position after the report region where its full length is free of due calendar
+slots, within the frame and the next frame. A window is never shortened. When no such
+position exists in the cycle, no discovery or ranging grant is sent and the failure is
+counted. A window that runs into the next frame moves that frame's report region to
+the window's end. A ranging result updates the ONU's equalization delay and posts it to
+``EQD_FIFO`` with interrupt event 7.

@@ -1,0 +1,9 @@
+-f rtl/lib/gd_lib.f
+rtl/gd_pkg.sv
+-f rtl/cfg/gd_cfg.f
+-f rtl/out/gd_out.f
+-f rtl/rpt/gd_rpt.f
+-f rtl/est/gd_est.f
+-f rtl/alloc/gd_alloc.f
+-f rtl/burst/gd_burst.f
+rtl/top/gd_top.sv

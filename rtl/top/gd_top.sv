@@ -1,0 +1,327 @@
+// Gerygone-DBA top level
+
+module gd_top
+  import gd_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 4,
+  parameter int unsigned NUM_ONUS = 256,
+  parameter int unsigned NUM_ALLOCS = 1024
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+
+  input  logic [15:0]                s_axil_awaddr_i,
+  input  logic [2:0]                 s_axil_awprot_i,
+  input  logic                       s_axil_awvalid_i,
+  output logic                       s_axil_awready_o,
+  input  logic [31:0]                s_axil_wdata_i,
+  input  logic [3:0]                 s_axil_wstrb_i,
+  input  logic                       s_axil_wvalid_i,
+  output logic                       s_axil_wready_o,
+  output logic [1:0]                 s_axil_bresp_o,
+  output logic                       s_axil_bvalid_o,
+  input  logic                       s_axil_bready_i,
+  input  logic [15:0]                s_axil_araddr_i,
+  input  logic [2:0]                 s_axil_arprot_i,
+  input  logic                       s_axil_arvalid_i,
+  output logic                       s_axil_arready_o,
+  output logic [31:0]                s_axil_rdata_o,
+  output logic [1:0]                 s_axil_rresp_o,
+  output logic                       s_axil_rvalid_o,
+  input  logic                       s_axil_rready_i,
+
+  output logic                       irq_o,
+
+  input  logic [NUM_PORTS-1:0]       frame_sync_i,
+
+  input  logic [NUM_PORTS-1:0][63:0] rpt_tdata_i,
+  input  logic [NUM_PORTS-1:0]       rpt_tvalid_i,
+  output logic [NUM_PORTS-1:0]       rpt_tready_o,
+
+  output logic [NUM_PORTS-1:0][63:0] gnt_tdata_o,
+  output logic [NUM_PORTS-1:0]       gnt_tvalid_o,
+  input  logic [NUM_PORTS-1:0]       gnt_tready_i,
+  output logic [NUM_PORTS-1:0]       gnt_tlast_o,
+
+  input  logic [63:0]                hint_tdata_i,
+  input  logic                       hint_tvalid_i,
+  output logic                       hint_tready_o,
+
+  input  logic [63:0]                wake_tdata_i,
+  input  logic                       wake_tvalid_i,
+  output logic                       wake_tready_o
+);
+
+  // Reset release
+  logic rst_sync_n;
+
+  gd_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_sync_n)
+  );
+
+  // Configuration to ports
+  port_cfg_t    [NUM_PORTS-1:0] port_cfg;
+  logic         [NUM_PORTS-1:0] frame_load;
+  frame_t                       frame_load_value;
+  frame_t       [NUM_PORTS-1:0] frame_num;
+  logic         [NUM_PORTS-1:0] init_done_est;
+  logic                         init_done_cfg;
+  logic                         init_done;
+
+  // Per-port status to configuration
+  port_evt_t    [NUM_PORTS-1:0] evt_rpt;
+  port_evt_t    [NUM_PORTS-1:0] evt_est;
+  port_evt_t    [NUM_PORTS-1:0] evt_alloc;
+  port_evt_t    [NUM_PORTS-1:0] evt_burst;
+  port_evt_t    [NUM_PORTS-1:0] evt_out;
+  port_evt_t    [NUM_PORTS-1:0] port_evt;
+  logic         [NUM_PORTS-1:0] sync_locked;
+  period_t      [NUM_PORTS-1:0] sync_period;
+  period_t      [NUM_PORTS-1:0] map_end;
+  period_t      [NUM_PORTS-1:0] min_margin;
+  logic         [NUM_PORTS-1:0] min_margin_clear;
+
+  // Frame events
+  frame_evt_t   [NUM_PORTS-1:0] frame_evt;
+
+  // Commit copies
+  sla_copy_t    [NUM_PORTS-1:0] sla_copy;
+  logic         [NUM_PORTS-1:0] sla_copy_valid;
+  logic         [NUM_PORTS-1:0] sla_copy_ready;
+  onu_copy_t    [NUM_PORTS-1:0] onu_copy;
+  logic         [NUM_PORTS-1:0] onu_copy_valid;
+  logic         [NUM_PORTS-1:0] onu_copy_ready;
+  logic         [NUM_PORTS-1:0] copy_done;
+
+  // Ingest to estimation
+  est_rec_t     [NUM_PORTS-1:0] est_rec;
+  logic         [NUM_PORTS-1:0] est_rec_valid;
+  logic         [NUM_PORTS-1:0] est_rec_ready;
+
+  // Estimation to allocator
+  logic         [NUM_PORTS-1:0]       gather_ready;
+  logic         [NUM_PORTS-1:0]       gather_start;
+  gather_item_t [NUM_PORTS-1:0][1:0]  gather_item;
+  logic         [NUM_PORTS-1:0][1:0]  gather_item_valid;
+  logic         [NUM_PORTS-1:0][1:0]  gather_item_ready;
+  logic         [NUM_PORTS-1:0][1:0]  gather_done;
+
+  // Allocator to burst builder
+  grant_rec_t   [NUM_PORTS-1:0][1:0]  grant_rec;
+  logic         [NUM_PORTS-1:0][1:0]  grant_rec_valid;
+  logic         [NUM_PORTS-1:0]       grant_rec_ready;
+  logic         [NUM_PORTS-1:0]       grant_job_last;
+  job_summary_t [NUM_PORTS-1:0]       grant_summary;
+
+  // Burst builder to estimation
+  hist_wb_t     [NUM_PORTS-1:0] hist_wb;
+  logic         [NUM_PORTS-1:0] hist_wb_valid;
+  logic         [NUM_PORTS-1:0] hist_wb_ready;
+
+  // Region starts of the frames of a cycle
+  words_t       [NUM_PORTS-1:0][MaxCycleFrames-1:0] dyn_start;
+
+  // Burst builder to output
+  logic         [NUM_PORTS-1:0][63:0] map_tdata;
+  logic         [NUM_PORTS-1:0]       map_tvalid;
+  logic         [NUM_PORTS-1:0]       map_tready;
+  logic         [NUM_PORTS-1:0]       map_tlast;
+
+  assign init_done = init_done_cfg & (&init_done_est);
+
+  // Configuration and registers
+  gd_cfg #(
+    .NUM_PORTS (NUM_PORTS),
+    .NUM_ONUS  (NUM_ONUS),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_cfg (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_sync_n),
+    .s_axil_awaddr_i   (s_axil_awaddr_i),
+    .s_axil_awvalid_i  (s_axil_awvalid_i),
+    .s_axil_awready_o  (s_axil_awready_o),
+    .s_axil_wdata_i    (s_axil_wdata_i),
+    .s_axil_wstrb_i    (s_axil_wstrb_i),
+    .s_axil_wvalid_i   (s_axil_wvalid_i),
+    .s_axil_wready_o   (s_axil_wready_o),
+    .s_axil_bresp_o    (s_axil_bresp_o),
+    .s_axil_bvalid_o   (s_axil_bvalid_o),
+    .s_axil_bready_i   (s_axil_bready_i),
+    .s_axil_araddr_i   (s_axil_araddr_i),
+    .s_axil_arvalid_i  (s_axil_arvalid_i),
+    .s_axil_arready_o  (s_axil_arready_o),
+    .s_axil_rdata_o    (s_axil_rdata_o),
+    .s_axil_rresp_o    (s_axil_rresp_o),
+    .s_axil_rvalid_o   (s_axil_rvalid_o),
+    .s_axil_rready_i   (s_axil_rready_i),
+    .irq_o             (irq_o),
+    .init_done_i       (init_done),
+    .init_done_o       (init_done_cfg),
+    .frame_evt_i       (frame_evt),
+    .port_cfg_o        (port_cfg),
+    .frame_load_o      (frame_load),
+    .frame_load_value_o(frame_load_value),
+    .frame_num_i       (frame_num),
+    .port_evt_i        (port_evt),
+    .sync_locked_i     (sync_locked),
+    .sync_period_i     (sync_period),
+    .map_end_i         (map_end),
+    .min_margin_i      (min_margin),
+    .min_margin_clear_o(min_margin_clear),
+    .sla_copy_o        (sla_copy),
+    .sla_copy_valid_o  (sla_copy_valid),
+    .sla_copy_ready_i  (sla_copy_ready),
+    .onu_copy_o        (onu_copy),
+    .onu_copy_valid_o  (onu_copy_valid),
+    .onu_copy_ready_i  (onu_copy_ready),
+    .copy_done_o       (copy_done)
+  );
+
+  // Shared allocator
+  gd_alloc #(
+    .NUM_PORTS (NUM_PORTS),
+    .NUM_ONUS  (NUM_ONUS),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_alloc (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_sync_n),
+    .frame_evt_i        (frame_evt),
+    .port_cfg_i         (port_cfg),
+    .dyn_start_i        (dyn_start),
+    .gather_ready_i     (gather_ready),
+    .gather_start_o     (gather_start),
+    .gather_item_i      (gather_item),
+    .gather_item_valid_i(gather_item_valid),
+    .gather_item_ready_o(gather_item_ready),
+    .gather_done_i      (gather_done),
+    .grant_rec_o        (grant_rec),
+    .grant_rec_valid_o  (grant_rec_valid),
+    .grant_rec_ready_i  (grant_rec_ready),
+    .grant_job_last_o   (grant_job_last),
+    .grant_summary_o    (grant_summary),
+    .port_evt_o         (evt_alloc)
+  );
+
+  // Gate the streams until the tables are initialized
+  assign hint_tready_o = 1'b0;
+  assign wake_tready_o = 1'b0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+
+    // Event merge
+    assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p];
+
+    // Regions ahead of the dynamic region are not built
+    for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_region
+      assign dyn_start[p][k] = '0;
+    end
+
+    // Frame timing and emission
+    gd_out #(
+      .PORT(p)
+    ) u_out (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .init_done_i       (init_done),
+      .frame_sync_i      (frame_sync_i[p]),
+      .port_cfg_i        (port_cfg[p]),
+      .frame_load_i      (frame_load[p]),
+      .frame_load_value_i(frame_load_value),
+      .frame_num_o       (frame_num[p]),
+      .frame_evt_o       (frame_evt[p]),
+      .sync_locked_o     (sync_locked[p]),
+      .sync_period_o     (sync_period[p]),
+      .map_end_o         (map_end[p]),
+      .min_margin_o      (min_margin[p]),
+      .min_margin_clear_i(min_margin_clear[p]),
+      .map_tdata_i       (map_tdata[p]),
+      .map_tvalid_i      (map_tvalid[p]),
+      .map_tready_o      (map_tready[p]),
+      .map_tlast_i       (map_tlast[p]),
+      .gnt_tdata_o       (gnt_tdata_o[p]),
+      .gnt_tvalid_o      (gnt_tvalid_o[p]),
+      .gnt_tready_i      (gnt_tready_i[p]),
+      .gnt_tlast_o       (gnt_tlast_o[p]),
+      .port_evt_o        (evt_out[p])
+    );
+
+    // Record ingest
+    gd_rpt #(
+      .PORT(p)
+    ) u_rpt (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .init_done_i  (init_done),
+      .port_cfg_i   (port_cfg[p]),
+      .frame_evt_i  (frame_evt[p]),
+      .rpt_tdata_i  (rpt_tdata_i[p]),
+      .rpt_tvalid_i (rpt_tvalid_i[p]),
+      .rpt_tready_o (rpt_tready_o[p]),
+      .est_rec_o    (est_rec[p]),
+      .est_rec_valid_o(est_rec_valid[p]),
+      .est_rec_ready_i(est_rec_ready[p]),
+      .port_evt_o   (evt_rpt[p])
+    );
+
+    // Demand estimation
+    gd_est #(
+      .NUM_ONUS  (NUM_ONUS),
+      .NUM_ALLOCS(NUM_ALLOCS)
+    ) u_est (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .init_done_o        (init_done_est[p]),
+      .port_cfg_i         (port_cfg[p]),
+      .frame_evt_i        (frame_evt[p]),
+      .est_rec_i          (est_rec[p]),
+      .est_rec_valid_i    (est_rec_valid[p]),
+      .est_rec_ready_o    (est_rec_ready[p]),
+      .sla_copy_i         (sla_copy[p]),
+      .sla_copy_valid_i   (sla_copy_valid[p]),
+      .sla_copy_ready_o   (sla_copy_ready[p]),
+      .onu_copy_i         (onu_copy[p]),
+      .onu_copy_valid_i   (onu_copy_valid[p]),
+      .onu_copy_ready_o   (onu_copy_ready[p]),
+      .copy_done_i        (copy_done[p]),
+      .gather_ready_o     (gather_ready[p]),
+      .gather_start_i     (gather_start[p]),
+      .gather_item_o      (gather_item[p]),
+      .gather_item_valid_o(gather_item_valid[p]),
+      .gather_item_ready_i(gather_item_ready[p]),
+      .gather_done_o      (gather_done[p]),
+      .hist_wb_i          (hist_wb[p]),
+      .hist_wb_valid_i    (hist_wb_valid[p]),
+      .hist_wb_ready_o    (hist_wb_ready[p]),
+      .port_evt_o         (evt_est[p])
+    );
+
+    // Grouping, packing and frame assembly
+    gd_burst #(
+      .PORT      (p),
+      .NUM_ONUS  (NUM_ONUS),
+      .NUM_ALLOCS(NUM_ALLOCS)
+    ) u_burst (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .port_cfg_i       (port_cfg[p]),
+      .frame_evt_i      (frame_evt[p]),
+      .dyn_start_i      (dyn_start[p]),
+      .grant_rec_i      (grant_rec[p]),
+      .grant_rec_valid_i(grant_rec_valid[p]),
+      .grant_rec_ready_o(grant_rec_ready[p]),
+      .grant_job_last_i (grant_job_last[p]),
+      .grant_summary_i  (grant_summary[p]),
+      .hist_wb_o        (hist_wb[p]),
+      .hist_wb_valid_o  (hist_wb_valid[p]),
+      .hist_wb_ready_i  (hist_wb_ready[p]),
+      .map_tdata_o      (map_tdata[p]),
+      .map_tvalid_o     (map_tvalid[p]),
+      .map_tready_i     (map_tready[p]),
+      .map_tlast_o      (map_tlast[p]),
+      .port_evt_o       (evt_burst[p])
+    );
+  end
+
+endmodule
