@@ -1,0 +1,310 @@
+// Burst builder of one port
+
+`include "gd_assert.svh"
+
+module gd_burst
+  import gd_pkg::*;
+  import gd_burst_pkg::*;
+#(
+  parameter int unsigned PORT = 0,
+  parameter int unsigned NUM_ONUS = 256,
+  parameter int unsigned NUM_ALLOCS = 1024
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input port_cfg_t                       port_cfg_i,
+  input frame_evt_t                      frame_evt_i,
+  input words_t     [MaxCycleFrames-1:0] dyn_start_i,
+
+  // Grant records of the port's jobs
+  input  grant_rec_t   [1:0] grant_rec_i,
+  input  logic         [1:0] grant_rec_valid_i,
+  output logic               grant_rec_ready_o,
+  input  logic               grant_job_last_i,
+  input  job_summary_t       grant_summary_i,
+
+  // History and credit write-back
+  output hist_wb_t hist_wb_o,
+  output logic     hist_wb_valid_o,
+  input  logic     hist_wb_ready_i,
+
+  // Maps to the output unit
+  output logic [63:0] map_tdata_o,
+  output logic        map_tvalid_o,
+  input  logic        map_tready_i,
+  output logic        map_tlast_o,
+
+  output port_evt_t port_evt_o
+);
+
+  localparam int unsigned OnuIdxW = $clog2(NUM_ONUS);
+  localparam int unsigned PieceCountW = $clog2(NUM_ALLOCS + MaxCycleFrames + 1);
+  localparam int unsigned PtrW = CtxW + 1;
+
+  // Cycle context, from its boundary to its last map
+  typedef struct packed {
+    frame_t [MaxCycleFrames-1:0]                frame_num;
+    logic [2:0]                                 seen;
+    logic [OnuIdxW-1:0]                         rotation;
+    port_cfg_t                                  cfg;
+    logic                                       cfg_valid;
+    logic                                       received;
+    logic                                       placed;
+    logic [MaxCycleFrames-1:0][PieceCountW-1:0] count;
+  } ctx_t;
+
+  ctx_t                                             ctx_q          [CtxDepth];
+  logic       [          PtrW-1:0]                  head_q;
+  logic       [          PtrW-1:0]                  job_q;
+  logic       [          PtrW-1:0]                  tail_q;
+  logic       [          PtrW-1:0]                  live;
+  logic       [          PtrW-1:0]                  pending;
+  logic       [          CtxW-1:0]                  head_idx;
+  logic       [          CtxW-1:0]                  job_idx;
+  logic       [          CtxW-1:0]                  tail_idx;
+  logic       [          CtxW-1:0]                  newest_idx;
+  logic                                             cfg_load_q;
+  logic       [          CtxW-1:0]                  cfg_idx_q;
+  logic                                             open_cycle;
+  logic                                             add_snapshot;
+  logic       [       OnuIdxW-1:0]                  rotation_new;
+  logic                                             job_skip;
+  logic                                             job_advance;
+  ctx_t                                             job_ctx;
+  ctx_t                                             head_ctx;
+  logic                                             job_open;
+  logic                                             job_drop;
+  logic                                             job_received;
+  words_t     [MaxCycleFrames-1:0]                  dyn_start_q;
+
+  // Walk and placement
+  logic                                             item_valid;
+  logic                                             item_ready;
+  walk_item_t                                       item;
+  logic                                             map_write;
+  map_entry_t                                       map_entry;
+  logic                                             map_room;
+  logic                                             placed;
+  logic       [MaxCycleFrames-1:0][PieceCountW-1:0] frame_count;
+  logic                                             job_done;
+  logic                                             shortened;
+
+  // Assembly
+  logic                                             retire;
+  logic                                             map_read;
+  logic                                             map_read_grant;
+  logic                                             map_read_valid;
+  map_entry_t                                       map_read_entry;
+  logic                                             map_skip;
+  logic       [   PieceCountW-1:0]                  map_skip_count;
+
+  assign live       = tail_q - head_q;
+  assign pending    = tail_q - job_q;
+  assign head_idx   = head_q[CtxW-1:0];
+  assign job_idx    = job_q[CtxW-1:0];
+  assign tail_idx   = tail_q[CtxW-1:0];
+  assign newest_idx = tail_idx - 1'b1;
+  assign job_ctx    = ctx_q[job_idx];
+  assign head_ctx   = ctx_q[head_idx];
+
+  // Rotation start of the cycle's ONU walk
+  always_comb begin
+    for (int i = 0; i < OnuIdxW; i++) begin
+      rotation_new[i] = frame_evt_i.cycle_count[OnuIdxW-1-i];
+    end
+  end
+
+  // Open a context at each boundary and record the frame of every snapshot
+  assign open_cycle = frame_evt_i.snapshot & frame_evt_i.boundary & (live != PtrW'(CtxDepth));
+  assign add_snapshot = frame_evt_i.snapshot & ~frame_evt_i.boundary & (live != '0);
+
+  // Pass over cycles that post no job
+  assign job_skip = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate == RateOff);
+  assign job_advance = job_done | job_skip;
+  assign job_open    = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate != RateOff) &
+                       ~job_ctx.received;
+  assign job_drop = (pending == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < CtxDepth; c++) begin
+        ctx_q[c] <= '0;
+      end
+      head_q      <= '0;
+      job_q       <= '0;
+      tail_q      <= '0;
+      cfg_load_q  <= 1'b0;
+      cfg_idx_q   <= '0;
+      dyn_start_q <= '0;
+    end else begin
+      if (open_cycle) begin
+        ctx_q[tail_idx]              <= '0;
+        ctx_q[tail_idx].frame_num[0] <= frame_evt_i.map_frame;
+        ctx_q[tail_idx].seen         <= 3'd1;
+        ctx_q[tail_idx].rotation     <= rotation_new;
+        tail_q                       <= tail_q + 1'b1;
+      end
+      cfg_load_q <= open_cycle;
+      if (open_cycle) begin
+        cfg_idx_q <= tail_idx;
+      end
+
+      // Take the settings that the boundary's commit put in use
+      if (cfg_load_q) begin
+        ctx_q[cfg_idx_q].cfg       <= port_cfg_i;
+        ctx_q[cfg_idx_q].cfg_valid <= 1'b1;
+      end
+
+      if (add_snapshot && ctx_q[newest_idx].seen < 3'(MaxCycleFrames)) begin
+        ctx_q[newest_idx].frame_num[ctx_q[newest_idx].seen[1:0]] <= frame_evt_i.map_frame;
+        ctx_q[newest_idx].seen                                   <= ctx_q[newest_idx].seen + 1'b1;
+      end
+
+      if (job_received) begin
+        ctx_q[job_idx].received <= 1'b1;
+        dyn_start_q             <= dyn_start_i;
+      end
+      if (placed) begin
+        ctx_q[job_idx].placed <= 1'b1;
+        ctx_q[job_idx].count  <= frame_count;
+      end
+      if (job_advance) begin
+        job_q <= job_q + 1'b1;
+      end
+      if (retire) begin
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  // Record lists and the ONU walk
+  gd_burst_link #(
+    .NUM_ONUS  (NUM_ONUS),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_link (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job_open_i       (job_open),
+    .job_drop_i       (job_drop),
+    .rotation_i       (job_ctx.rotation),
+    .job_received_o   (job_received),
+    .grant_rec_i      (grant_rec_i),
+    .grant_rec_valid_i(grant_rec_valid_i),
+    .grant_rec_ready_o(grant_rec_ready_o),
+    .grant_job_last_i (grant_job_last_i),
+    .item_valid_o     (item_valid),
+    .item_ready_i     (item_ready),
+    .item_o           (item)
+  );
+
+  // Placement and write-back
+  gd_burst_pack #(
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_pack (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rate_i         (job_ctx.cfg.rate),
+    .cycle_len_i    (job_ctx.cfg.cycle_len),
+    .profiles_i     (job_ctx.cfg.profile),
+    .dyn_start_i    (dyn_start_q),
+    .first_frame_i  (job_ctx.frame_num[0]),
+    .item_valid_i   (item_valid),
+    .item_ready_o   (item_ready),
+    .item_i         (item),
+    .map_write_o    (map_write),
+    .map_entry_o    (map_entry),
+    .map_room_i     (map_room),
+    .placed_o       (placed),
+    .frame_count_o  (frame_count),
+    .job_done_o     (job_done),
+    .hist_wb_o      (hist_wb_o),
+    .hist_wb_valid_o(hist_wb_valid_o),
+    .hist_wb_ready_i(hist_wb_ready_i),
+    .shortened_o    (shortened)
+  );
+
+  // Placed pieces of the cycles in flight
+  gd_burst_map #(
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_map (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_i     (map_write),
+    .entry_i     (map_entry),
+    .room_o      (map_room),
+    .read_i      (map_read),
+    .read_grant_o(map_read_grant),
+    .read_valid_o(map_read_valid),
+    .entry_o     (map_read_entry),
+    .skip_i      (map_skip),
+    .skip_count_i(map_skip_count)
+  );
+
+  // Frame maps in frame order
+  gd_burst_asm #(
+    .PORT      (PORT),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_asm (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .head_valid_i    ((live != '0) && head_ctx.cfg_valid),
+    .head_rate_on_i  (head_ctx.cfg.rate != RateOff),
+    .head_frames_i   (cycle_frames(head_ctx.cfg.cycle_len)),
+    .head_seen_i     (head_ctx.seen),
+    .head_frame_num_i(head_ctx.frame_num),
+    .head_placed_i   (head_ctx.placed),
+    .head_count_i    (head_ctx.count),
+    .head_job_done_i (job_q != head_q),
+    .head_newer_i    (live > PtrW'(1)),
+    .retire_o        (retire),
+    .map_read_o      (map_read),
+    .map_read_grant_i(map_read_grant),
+    .map_read_valid_i(map_read_valid),
+    .map_entry_i     (map_read_entry),
+    .map_skip_o      (map_skip),
+    .map_skip_count_o(map_skip_count),
+    .map_tdata_o     (map_tdata_o),
+    .map_tvalid_o    (map_tvalid_o),
+    .map_tready_i    (map_tready_i),
+    .map_tlast_o     (map_tlast_o)
+  );
+
+  // Events
+  always_comb begin
+    port_evt_o                 = '0;
+    port_evt_o.burst_shortened = shortened;
+  end
+
+  // Inputs that the burst builder does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
+                           frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i};
+
+  // Context fields that one side does not read
+  logic unused_ctx;
+  assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.seen, job_ctx.placed,
+                        job_ctx.count, head_ctx.rotation, head_ctx.received};
+
+  // Parameter checks
+  `GD_ASSERT_PARAM(a_port_param, PORT < MaxPorts)
+  `GD_ASSERT_PARAM(a_onus_param,
+                   NUM_ONUS >= 4 && NUM_ONUS <= MaxOnus && (NUM_ONUS & (NUM_ONUS - 1)) == 0)
+  `GD_ASSERT_PARAM(
+    a_allocs_param,
+    NUM_ALLOCS >= 8 && NUM_ALLOCS <= MaxAllocs && (NUM_ALLOCS & (NUM_ALLOCS - 1)) == 0)
+
+  // Context checks
+  `GD_ASSERT(a_ctx_room,
+             (frame_evt_i.snapshot && frame_evt_i.boundary) |-> (live != PtrW'(CtxDepth)), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_ctx_order, (pending <= live) && (live <= PtrW'(CtxDepth)), clk_i, rst_ni)
+  `GD_ASSERT(a_snapshot_count, add_snapshot |-> (ctx_q[newest_idx].seen < 3'(MaxCycleFrames)),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_retire_done, retire |-> (job_q != head_q), clk_i, rst_ni)
+  `GD_ASSERT(a_placed_job, (placed || job_done) |-> (pending != '0), clk_i, rst_ni)
+  `GD_ASSERT(a_no_skip_busy, job_skip |-> !job_done, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_snapshot_known, frame_evt_i.snapshot, clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_hist_stable, hist_wb_valid_o, hist_wb_ready_i, hist_wb_o, clk_i, rst_ni)
+
+endmodule
