@@ -1,0 +1,1 @@
+rtl/rpt/gd_rpt.sv
