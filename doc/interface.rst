@@ -239,15 +239,17 @@ sync tolerance of the same register.
 Edge or count                      What happens
 =================================  ============================================================
 First edge while unlocked          The port locks, and frame 0 (or the loaded number) starts.
-Edge with ``P - T <= c <= P``      A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started the previous frame.
+Edge with ``P - T <= c <= P``      A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started or realigned the previous frame.
 ``c`` reaches ``P`` with no edge   A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
-Edge within ``T`` after such start The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` is not changed.
+Edge within ``T`` after such start The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge when that edge started or realigned the frame before.
 No edge within ``T`` after it      The edge is missing. ``STATUS.sync_missing`` is set and counted.
 Edge with ``T <= c < P - T``       The port re-locks. A new frame starts at the edge and ``STATUS.sync_relock`` is set and counted. ``P`` is not changed.
 =================================  ============================================================
 
-An edge inside the first ``T`` cycles of a frame that started on an edge is also a
-re-lock edge. Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16.
+An edge inside the first ``T`` cycles of a frame that started or was realigned on an
+edge is also a re-lock edge. The period follows a source that is slower or faster than
+``P`` by up to ``T`` cycles a frame, so the reset tolerance of 8 cycles covers a source
+100 ppm off the nominal period (5.3 cycles). Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16.
 Firmware can load the number of the current frame through ``FRAME_NUM``. A load only
 renumbers frames and changes no timing.
 
@@ -356,7 +358,7 @@ Offset   Name               Access  Reset    Fields
 0x04     ``COMMIT``         RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
 0x08     ``FRAME_NUM``      live    0        [15:0] number of the current frame. A write renumbers the current frame.
 0x0C     ``SNAPSHOT``       shadow  0        [15:0] snapshot offset in cycles
-0x10     ``SYNC``           live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 4)
+0x10     ``SYNC``           live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
 0x14     ``PROFILE0``       shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
 0x18     ``PROFILE1``       shadow  0        same
 0x1C     ``PROFILE2``       shadow  0        same
