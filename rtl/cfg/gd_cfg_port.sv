@@ -1,0 +1,436 @@
+// Registers and commit of one port
+
+`include "gd_assert.svh"
+
+module gd_cfg_port
+  import gd_pkg::*;
+  import gd_reg_pkg::*;
+  import gd_cfg_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  logic        wr_en_i,
+  input  logic        wr_full_i,
+  input  logic  [7:0] wr_offset_i,
+  input  data_t       wr_data_i,
+  output logic        wr_error_o,
+  output logic        check_dirty_o,
+  input  logic  [7:0] rd_offset_i,
+  output data_t       rd_data_o,
+  output logic        rd_error_o,
+
+  input  logic                      boundary_i,
+  output port_cfg_t                 port_cfg_o,
+  output logic                      frame_load_o,
+  input  frame_t                    frame_num_i,
+  input  port_evt_t                 port_evt_i,
+  input  logic                      sync_locked_i,
+  input  period_t                   sync_period_i,
+  input  period_t                   map_end_i,
+  input  period_t                   min_margin_i,
+  output logic                      min_margin_clear_o,
+  output logic      [IrqEvents-1:0] irq_event_o,
+
+  output profile_t [NumProfiles-1:0] shadow_profile_o,
+  input  logic                       cal_any_valid_i,
+  input  logic                       check_stale_i,
+  input  region_t                    region_words_i,
+  input  logic                       jitter_ok_i,
+  input  logic                       copy_busy_i,
+  output logic                       copy_start_o,
+  output logic                       copy_apply_o
+);
+
+  localparam int unsigned Counters = 9;
+  localparam int unsigned StickyBits = 9;
+  localparam int unsigned PollMin = 3;
+  localparam int unsigned PollMax = 10;
+  localparam int unsigned StaleMin = 1;
+  localparam int unsigned StaleMax = 8;
+  localparam int unsigned FirstCounter = 32'(OffCntBadTag) / 4;
+
+  // Decode the offset
+  logic mapped;
+  logic rule_error;
+  logic do_write;
+  logic counter_offset;
+  logic [3:0] counter_index;
+
+  assign counter_offset = (wr_offset_i >= OffCntBadTag) && (wr_offset_i <= OffCntRefused);
+  assign counter_index  = 4'((32'(wr_offset_i) >> 2) - FirstCounter);
+
+  function automatic logic offset_mapped(logic [7:0] offset);
+    logic hit;
+    hit = 1'b0;
+    if (offset[1:0] == 2'b00) begin
+      if (offset <= OffCntRefused) begin
+        hit = 1'b1;
+      end
+      if (offset >= OffPwrCmd && offset <= OffEqdFifo) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  assign mapped = offset_mapped(wr_offset_i);
+
+  // Refuse reserved codes and out-of-range limits
+  logic [    PortCtrlRateW-1:0] ctrl_rate;
+  logic [PortCtrlCycleLenW-1:0] ctrl_cycle;
+  logic [    PollIntervalW-1:0] poll_interval;
+  logic [      StaleLimitW-1:0] stale_limit;
+
+  assign ctrl_rate     = PortCtrlRateW'(wr_data_i >> PortCtrlRateLsb);
+  assign ctrl_cycle    = PortCtrlCycleLenW'(wr_data_i >> PortCtrlCycleLenLsb);
+  assign poll_interval = PollIntervalW'(wr_data_i >> PollIntervalLsb);
+  assign stale_limit   = StaleLimitW'(wr_data_i >> StaleLimitLsb);
+
+  always_comb begin
+    rule_error = 1'b0;
+    unique case (wr_offset_i)
+      OffPortCtrl: rule_error = (ctrl_rate == 2'd3) || (ctrl_cycle == 2'd3);
+      OffPoll:     rule_error = (32'(poll_interval) < PollMin) || (32'(poll_interval) > PollMax);
+      OffStale:    rule_error = (32'(stale_limit) < StaleMin) || (32'(stale_limit) > StaleMax);
+      default:     rule_error = 1'b0;
+    endcase
+  end
+
+  assign wr_error_o = ~mapped | (wr_full_i & rule_error);
+  assign do_write   = wr_en_i & wr_full_i & ~wr_error_o;
+
+  logic write_ctrl;
+  logic write_commit;
+  logic write_frame;
+  logic write_snapshot;
+  logic write_sync;
+  logic write_poll;
+  logic write_stale;
+  logic write_discovery;
+  logic write_report;
+  logic write_status;
+  logic write_margin;
+  logic write_pwr_state;
+  logic [NumProfiles-1:0] write_profile;
+
+  assign write_ctrl      = do_write & (wr_offset_i == OffPortCtrl);
+  assign write_commit    = do_write & (wr_offset_i == OffCommit);
+  assign write_frame     = do_write & (wr_offset_i == OffFrameNum);
+  assign write_snapshot  = do_write & (wr_offset_i == OffSnapshot);
+  assign write_sync      = do_write & (wr_offset_i == OffSync);
+  assign write_poll      = do_write & (wr_offset_i == OffPoll);
+  assign write_stale     = do_write & (wr_offset_i == OffStale);
+  assign write_discovery = do_write & (wr_offset_i == OffDiscovery);
+  assign write_report    = do_write & (wr_offset_i == OffReport);
+  assign write_status    = do_write & (wr_offset_i == OffPortStatus);
+  assign write_margin    = do_write & (wr_offset_i == OffMinMargin);
+  assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
+
+  for (genvar k = 0; k < NumProfiles; k++) begin : g_profile_write
+    assign write_profile[k] = do_write & (wr_offset_i == OffProfile0 + 8'(4 * k));
+  end
+
+  // Wait for the region check when a profile of a port with a calendar changes
+  assign check_dirty_o = (write_profile != '0) & cal_any_valid_i;
+
+  // Shadow and active registers
+  localparam port_cfg_t CfgReset = '{
+    rate: RateOff,
+    cycle_len: Cycle1,
+    profile: '0,
+    snapshot_offset: '0,
+    poll_interval_log2: 4'(ResetPoll >> PollIntervalLsb),
+    poll_size: 8'(ResetPoll >> PollSizeLsb),
+    stale_limit: 4'(ResetStale >> StaleLimitLsb),
+    sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
+    nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
+  };
+
+  port_cfg_t                    shadow_q;
+  port_cfg_t                    active_q;
+  data_t                        discovery_q;
+  logic      [ReportWordsW-1:0] report_q;
+  onu_t                         pwr_select_q;
+
+  // Commit state
+  logic                         request_q;
+  logic                         pending_q;
+  logic                         refused_q;
+  reason_t                      reason_q;
+  count_t                       applied_q;
+  logic                         done_evt_q;
+  logic                         refused_evt_q;
+  logic                         copy_start_q;
+  logic                         copy_apply_q;
+
+  logic                         take;
+  logic                         hold;
+  logic                         fit_fail;
+  logic                         jitter_fail;
+  logic                         apply;
+  logic                         refuse;
+  region_t                      frame_region;
+
+  // Check the regions at the boundary and decide the commit. A commit stays pending for the next
+  // boundary while the previous copy still runs or while the region check of the port has not
+  // seen the latest shadow state, so that no commit applies entries that were not checked.
+  assign frame_region = region_t'(frame_words(shadow_q.rate));
+  assign take         = boundary_i & pending_q;
+  assign hold         = copy_busy_i | copy_start_q | check_stale_i;
+  assign fit_fail     = (shadow_q.rate != RateOff) && (region_words_i > frame_region);
+  assign jitter_fail  = ~jitter_ok_i;
+  assign refuse       = take & ~hold & (fit_fail | jitter_fail);
+  assign apply        = take & ~hold & ~refuse;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q     <= CfgReset;
+      active_q     <= CfgReset;
+      discovery_q  <= '0;
+      report_q     <= ReportWordsW'(ResetReport);
+      pwr_select_q <= '0;
+    end else begin
+      if (write_ctrl) begin
+        shadow_q.rate      <= rate_e'(ctrl_rate);
+        shadow_q.cycle_len <= cycle_len_e'(ctrl_cycle);
+      end
+      if (write_snapshot) begin
+        shadow_q.snapshot_offset <= words_t'(wr_data_i >> SnapshotOffsetLsb);
+      end
+      for (int k = 0; k < NumProfiles; k++) begin
+        if (write_profile[k]) begin
+          shadow_q.profile[k] <= profile_t'(wr_data_i);
+        end
+      end
+      if (write_poll) begin
+        shadow_q.poll_interval_log2 <= poll_interval;
+        shadow_q.poll_size          <= 8'(wr_data_i >> PollSizeLsb);
+      end
+      if (write_stale) begin
+        shadow_q.stale_limit <= stale_limit;
+      end
+      if (write_discovery) begin
+        discovery_q <= wr_data_i;
+      end
+      if (write_report) begin
+        report_q <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
+      end
+      if (write_pwr_state) begin
+        pwr_select_q <= onu_t'(wr_data_i >> PwrStateOnuLsb);
+      end
+
+      // Copy the shadow registers into use in the boundary cycle
+      if (apply) begin
+        active_q <= shadow_q;
+      end
+
+      // Let the live registers take effect at once
+      if (write_sync) begin
+        shadow_q.nominal_period <= period_t'(wr_data_i >> SyncPeriodLsb);
+        shadow_q.sync_tolerance <= 4'(wr_data_i >> SyncToleranceLsb);
+        active_q.nominal_period <= period_t'(wr_data_i >> SyncPeriodLsb);
+        active_q.sync_tolerance <= 4'(wr_data_i >> SyncToleranceLsb);
+      end
+    end
+  end
+
+  assign port_cfg_o       = active_q;
+  assign shadow_profile_o = shadow_q.profile;
+
+  // Make a request pending from the cycle after its response is first valid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q     <= 1'b0;
+      pending_q     <= 1'b0;
+      refused_q     <= 1'b0;
+      reason_q      <= '0;
+      applied_q     <= '0;
+      done_evt_q    <= 1'b0;
+      refused_evt_q <= 1'b0;
+      copy_start_q  <= 1'b0;
+      copy_apply_q  <= 1'b0;
+    end else begin
+      request_q     <= write_commit & wr_data_i[CommitRequestLsb];
+      pending_q     <= (pending_q & ~(apply | refuse)) | request_q;
+      done_evt_q    <= apply;
+      refused_evt_q <= refuse;
+      copy_start_q  <= boundary_i;
+      copy_apply_q  <= apply;
+      if (apply) begin
+        refused_q <= 1'b0;
+        applied_q <= applied_q + 1'b1;
+      end
+      if (refuse) begin
+        refused_q <= 1'b1;
+        reason_q  <= fit_fail ? reason_t'(RefuseRegionFit) : reason_t'(RefuseFixedJitter);
+      end
+    end
+  end
+
+  assign copy_start_o = copy_start_q;
+  assign copy_apply_o = copy_apply_q;
+
+  // Merge the commit events into the port events
+  port_evt_t evt;
+
+  always_comb begin
+    evt                = port_evt_i;
+    evt.commit_done    = port_evt_i.commit_done | done_evt_q;
+    evt.commit_refused = port_evt_i.commit_refused | refused_evt_q;
+  end
+
+  // Keep sticky status bits, and let a new event win over a clear
+  logic [StickyBits-1:0] status_q;
+  logic [StickyBits-1:0] status_set;
+  logic [StickyBits-1:0] status_clear;
+
+  always_comb begin
+    status_set                              = '0;
+    status_set[PortStatusSyncMissingLsb]    = evt.sync_missing;
+    status_set[PortStatusSyncRelockLsb]     = evt.sync_relock;
+    status_set[PortStatusDeadlineMissLsb]   = evt.deadline_miss;
+    status_set[PortStatusOvercommitLsb]     = evt.overcommit;
+    status_set[PortStatusBurstShortenedLsb] = evt.burst_shortened;
+    status_set[PortStatusCommitRefusedLsb]  = evt.commit_refused;
+    status_set[PortStatusBadTagLsb]         = evt.record_bad_tag;
+    status_set[PortStatusBadTypeLsb]        = evt.record_bad_type;
+    status_set[PortStatusRangingDroppedLsb] = evt.ranging_unrouted;
+  end
+
+  assign status_clear = write_status ? StickyBits'(wr_data_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q <= (status_q & ~status_clear) | status_set;
+    end
+  end
+
+  // Count events, saturating, and count an event after a clear in its cycle
+  data_t [Counters-1:0] count_q;
+  logic  [Counters-1:0] count_event;
+
+  assign count_event = {
+    evt.commit_refused,
+    evt.burst_shortened,
+    evt.overcommit,
+    evt.sync_relock,
+    evt.sync_missing,
+    evt.deadline_miss,
+    evt.ranging_unrouted,
+    evt.record_bad_type,
+    evt.record_bad_tag
+  };
+
+  for (genvar i = 0; i < Counters; i++) begin : g_counter
+    logic  clear;
+    data_t base;
+
+    assign clear = do_write & counter_offset & (32'(counter_index) == i);
+    assign base  = clear ? '0 : count_q[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[i] <= '0;
+      end else if (clear || (count_event[i] && count_q[i] != '1)) begin
+        count_q[i] <= base + data_t'(count_event[i]);
+      end
+    end
+  end
+
+  // Pulse the frame number load and the margin clear with the write response
+  logic frame_load_q;
+  logic margin_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_load_q   <= 1'b0;
+      margin_clear_q <= 1'b0;
+    end else begin
+      frame_load_q   <= write_frame;
+      margin_clear_q <= write_margin;
+    end
+  end
+
+  assign frame_load_o       = frame_load_q;
+  assign min_margin_clear_o = margin_clear_q;
+
+  // Raise interrupt events
+  always_comb begin
+    irq_event_o = '0;
+    irq_event_o[IrqDeadlineMiss] = evt.deadline_miss;
+    irq_event_o[IrqSync] = evt.sync_missing | evt.sync_relock;
+    irq_event_o[IrqOvercommit] = evt.overcommit;
+    irq_event_o[IrqBurstShortened] = evt.burst_shortened;
+    irq_event_o[IrqCommitDone] = evt.commit_done;
+    irq_event_o[IrqCommitRefused] = evt.commit_refused;
+    irq_event_o[IrqRecordDropped] = evt.record_bad_tag | evt.record_bad_type | evt.ranging_unrouted;
+    irq_event_o[IrqEqdReady] = 1'b0;
+  end
+
+  // Read a register
+  logic [3:0] read_counter;
+
+  assign read_counter = 4'((32'(rd_offset_i) >> 2) - FirstCounter);
+
+  always_comb begin
+    rd_data_o = '0;
+    unique case (rd_offset_i)
+      OffPortCtrl: begin
+        rd_data_o[PortCtrlRateLsb+:PortCtrlRateW]         = shadow_q.rate;
+        rd_data_o[PortCtrlCycleLenLsb+:PortCtrlCycleLenW] = shadow_q.cycle_len;
+      end
+      OffCommit: begin
+        rd_data_o[CommitPendingLsb] = pending_q | request_q;
+        rd_data_o[CommitRefusedLsb] = refused_q;
+        rd_data_o[CommitReasonLsb+:CommitReasonW] = reason_q;
+        rd_data_o[CommitAppliedLsb+:CommitAppliedW] = applied_q;
+      end
+      OffFrameNum:  rd_data_o[FrameNumNumberLsb+:FrameNumNumberW] = frame_num_i;
+      OffSnapshot:  rd_data_o[SnapshotOffsetLsb+:SnapshotOffsetW] = shadow_q.snapshot_offset;
+      OffSync: begin
+        rd_data_o[SyncPeriodLsb+:SyncPeriodW]       = shadow_q.nominal_period;
+        rd_data_o[SyncToleranceLsb+:SyncToleranceW] = shadow_q.sync_tolerance;
+      end
+      OffProfile0:  rd_data_o = data_t'(shadow_q.profile[0]);
+      OffProfile1:  rd_data_o = data_t'(shadow_q.profile[1]);
+      OffProfile2:  rd_data_o = data_t'(shadow_q.profile[2]);
+      OffPoll: begin
+        rd_data_o[PollIntervalLsb+:PollIntervalW] = shadow_q.poll_interval_log2;
+        rd_data_o[PollSizeLsb+:PollSizeW]         = shadow_q.poll_size;
+      end
+      OffStale:     rd_data_o[StaleLimitLsb+:StaleLimitW] = shadow_q.stale_limit;
+      OffDiscovery: rd_data_o = discovery_q;
+      OffReport:    rd_data_o[ReportWordsLsb+:ReportWordsW] = report_q;
+      OffPortStatus: begin
+        rd_data_o[StickyBits-1:0]      = status_q;
+        rd_data_o[PortStatusLockedLsb] = sync_locked_i;
+      end
+      OffPeriod:    rd_data_o[PeriodValueLsb+:PeriodValueW] = sync_period_i;
+      OffMapEnd:    rd_data_o[MapEndCyclesLsb+:MapEndCyclesW] = map_end_i;
+      OffMinMargin: rd_data_o[MinMarginCyclesLsb+:MinMarginCyclesW] = min_margin_i;
+      OffCntBadTag, OffCntBadType, OffCntRanging, OffCntMiss, OffCntSyncMiss, OffCntRelock,
+      OffCntOvercommit, OffCntShortened, OffCntRefused: begin
+        rd_data_o = count_q[read_counter];
+      end
+      OffPwrState:  rd_data_o[PwrStateOnuLsb+:PwrStateOnuW] = pwr_select_q;
+      default:      rd_data_o = '0;
+    endcase
+  end
+
+  assign rd_error_o = ~offset_mapped(rd_offset_i);
+
+  // Commit checks
+  `GD_ASSERT(a_apply_or_refuse, !(apply && refuse), clk_i, rst_ni)
+  `GD_ASSERT(a_decide_when_pending, (apply || refuse) |-> pending_q, clk_i, rst_ni)
+  `GD_ASSERT(a_apply_not_in_copy, apply |-> !copy_busy_i, clk_i, rst_ni)
+  `GD_ASSERT(a_cfg_stable, !$past(apply) && !$past(write_sync) |-> $stable(port_cfg_o), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_reserved_rate, active_q.rate != rate_e'(2'd3), clk_i, rst_ni)
+  `GD_ASSERT(a_reserved_cycle, active_q.cycle_len != cycle_len_e'(2'd3), clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_boundary_known, boundary_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_events_known, port_evt_i, clk_i, rst_ni)
+
+endmodule
