@@ -24,7 +24,7 @@ package gd_pkg;
   localparam int unsigned OccW = 20;
   localparam int unsigned WeightW = 8;
   localparam int unsigned RecipW = 18;
-  localparam int unsigned CreditW = 8;
+  localparam int unsigned CreditW = 10;
   localparam int unsigned TmW = 24;
   localparam int unsigned HistSlots = 8;
   localparam int unsigned CapW = 20;

@@ -1,0 +1,796 @@
+// Burst builder unit testbench
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <set>
+#include <type_traits>
+
+#include "Vgd_burst.h"
+#include "burst_bench.h"
+#include "verilated.h"
+
+using namespace gd;
+
+namespace burst_tb {
+
+namespace {
+
+// Packed struct widths and fields from the package
+constexpr unsigned kCreditW = TB_CREDIT_W;
+constexpr unsigned kRecW = 44 + kCreditW;
+constexpr unsigned kWordsLsb = 1 + kCreditW;
+constexpr unsigned kPortEvtShortened = 2;
+constexpr unsigned kPortEvtW = 10;
+constexpr int kMaxErrors = 12;
+
+template <typename T>
+uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
+  const uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+  if constexpr (std::is_integral<T>::value) {
+    return lsb >= 64 ? 0 : (uint64_t(sig) >> lsb) & mask;
+  } else {
+    uint64_t value = 0;
+    for (unsigned i = 0; i < width; i++) {
+      const unsigned bit = lsb + i;
+      value |= uint64_t((sig[bit / 32] >> (bit % 32)) & 1u) << i;
+    }
+    return value;
+  }
+}
+
+template <typename T>
+void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
+  if constexpr (std::is_integral<T>::value) {
+    const uint64_t mask = (width >= 64 ? ~0ull : ((1ull << width) - 1)) << lsb;
+    sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
+  } else {
+    for (unsigned i = 0; i < width; i++) {
+      const unsigned bit = lsb + i;
+      const uint32_t one = 1u << (bit % 32);
+      if ((value >> i) & 1) {
+        sig[bit / 32] |= one;
+      } else {
+        sig[bit / 32] &= ~one;
+      }
+    }
+  }
+}
+
+void put_cfg(Vgd_burst& top, const PortCfg& cfg) {
+  set_bits(top.port_cfg_i, 0, 17, cfg.nominal_period);
+  set_bits(top.port_cfg_i, 17, 4, cfg.sync_tolerance);
+  set_bits(top.port_cfg_i, 21, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, 25, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, 33, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, 37, 16, cfg.snapshot_offset);
+  for (int r = 0; r < kNumProfiles; r++) {
+    const unsigned base = 53 + 17 * unsigned(r);
+    set_bits(top.port_cfg_i, base, 8, cfg.profile[r].guard);
+    set_bits(top.port_cfg_i, base + 8, 8, cfg.profile[r].preamble);
+    set_bits(top.port_cfg_i, base + 16, 1, cfg.profile[r].fec);
+  }
+  set_bits(top.port_cfg_i, 104, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, 106, 2, cfg.rate);
+}
+
+void put_rec(Vgd_burst& top, int lane, const GrantRec& rec) {
+  const unsigned base = unsigned(lane) * kRecW;
+  set_bits(top.grant_rec_i, base + 0, 1, rec.credit_write);
+  set_bits(top.grant_rec_i, base + 1, kCreditW, rec.credit);
+  set_bits(top.grant_rec_i, base + kWordsLsb, 19, rec.payload);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 19, 2, rec.profile);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 21, 8, rec.onu);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 29, 4, rec.gen);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 33, 10, rec.index);
+}
+
+void put_summary(Vgd_burst& top, const JobSummary& sum) {
+  set_bits(top.grant_summary_i, 0, 1, sum.overcommit);
+  set_bits(top.grant_summary_i, 1, 20, sum.guaranteed);
+  set_bits(top.grant_summary_i, 21, 20, sum.capacity);
+}
+
+HistWb get_wb(const Vgd_burst& top) {
+  HistWb wb;
+  wb.credit_write = get_bits(top.hist_wb_o, 0, 1);
+  wb.credit = uint16_t(get_bits(top.hist_wb_o, 1, kCreditW));
+  for (int k = 0; k < kMaxCycleFrames; k++) {
+    wb.packed_words[k] = uint16_t(get_bits(top.hist_wb_o, kWordsLsb + 16 * unsigned(k), 16));
+  }
+  wb.cycle_len = uint8_t(get_bits(top.hist_wb_o, kWordsLsb + 64, 2));
+  wb.first_frame = uint16_t(get_bits(top.hist_wb_o, kWordsLsb + 66, 16));
+  wb.index = uint16_t(get_bits(top.hist_wb_o, kWordsLsb + 82, 10));
+  return wb;
+}
+
+std::string wb_str(const HistWb& wb) {
+  char text[160];
+  std::snprintf(text, sizeof(text), "index=%u first=%u len=%u words=[%u %u %u %u] credit=%u cw=%d", wb.index,
+                wb.first_frame, wb.cycle_len, wb.packed_words[0], wb.packed_words[1], wb.packed_words[2],
+                wb.packed_words[3], wb.credit, wb.credit_write);
+  return text;
+}
+
+std::string beat_str(uint64_t beat) {
+  char text[200];
+  const unsigned type = unsigned(beat >> 60);
+  if (type == kDescGrant) return GrantDesc::decode(beat).str();
+  if (type == kDescMapHeader) {
+    std::snprintf(text, sizeof(text), "header port=%u frame=%u count=%u", unsigned(beat >> 58) & 3,
+                  unsigned(beat >> 40) & 0xFFFF, unsigned(beat >> 24) & 0xFFFF);
+    return text;
+  }
+  std::snprintf(text, sizeof(text), "beat %016" PRIx64, beat);
+  return text;
+}
+
+unsigned bit_rev(unsigned value, unsigned bits) {
+  unsigned result = 0;
+  for (unsigned i = 0; i < bits; i++) result |= ((value >> i) & 1u) << (bits - 1 - i);
+  return result;
+}
+
+unsigned log2_of(unsigned value) {
+  unsigned bits = 0;
+  while ((1u << bits) < value) bits++;
+  return bits;
+}
+
+// Wire words of a payload, written out apart from the model
+uint32_t wire_of(uint32_t payload, bool fec) { return fec ? payload + 8 * ((payload + 53) / 54) : payload; }
+
+// One record step as it goes on the two lanes
+struct Step {
+  bool valid[2] = {false, false};
+  GrantRec rec[2];
+  bool last = false;
+};
+
+// Expected map of one frame
+struct ExpMap {
+  int job = 0;
+  int frame_index = 0;
+  uint16_t frame = 0;
+  uint64_t snapshot_cycle = 0;
+  uint64_t deadline_cycle = 0;
+  bool late_reported = false;
+  std::vector<uint64_t> beats;
+};
+
+// One job from its boundary to its last map and write-back
+struct Job {
+  int id = 0;
+  uint32_t k = 0;
+  uint16_t first_frame = 0;
+  int frames = 1;
+  CyclePlan plan;
+  std::vector<GrantRec> records;
+  PackResult expect;
+  std::vector<Step> steps;
+  size_t next_step = 0;
+  uint64_t start_cycle = 0;
+  std::map<uint16_t, HistWb> wb_due;
+  std::map<uint16_t, HistWb> wb_seen;
+  std::map<uint16_t, size_t> by_tag;
+  // Payload words seen per record and frame in the received maps
+  std::vector<std::array<uint32_t, kMaxCycleFrames>> seen_words;
+  int maps_seen = 0;
+  int shortened_seen = 0;
+  bool late_reported = false;
+  bool closed = false;
+};
+
+}  // namespace
+
+struct Bench::Impl {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vgd_burst> top;
+  uint64_t cycle = 0;
+  int errors = 0;
+  int printed = 0;
+  std::string test;
+  Timing timing;
+  Rng rng{1};
+
+  std::deque<Job> jobs;
+  std::deque<ExpMap> maps;
+  std::vector<uint64_t> rx_beats;
+
+  // Held output beats while not ready
+  bool map_held = false;
+  uint64_t map_held_data = 0;
+  bool map_held_last = false;
+  bool wb_held = false;
+  HistWb wb_held_value;
+
+  uint64_t maps_checked = 0;
+  uint64_t wbs_checked = 0;
+  uint64_t grants_checked = 0;
+  uint64_t pulses_seen = 0;
+  uint64_t credit_width_errors = 0;
+
+  void error(const std::string& text) {
+    errors++;
+    printed++;
+    if (printed <= kMaxErrors) {
+      std::printf("burst: %s: ERROR at cycle %" PRIu64 ": %s\n", test.c_str(), cycle, text.c_str());
+    } else if (printed == kMaxErrors + 1) {
+      std::printf("burst: %s: further errors are not printed\n", test.c_str());
+    }
+  }
+
+  void tick() {
+    top->clk_i = 1;
+    top->eval();
+    top->clk_i = 0;
+    top->eval();
+    cycle++;
+  }
+
+  void scramble_inputs() {
+    for (int l = 0; l < 2; l++) {
+      GrantRec junk;
+      junk.index = uint16_t(rng.below(1024));
+      junk.gen = uint8_t(rng.below(16));
+      junk.onu = uint8_t(rng.below(256));
+      junk.profile = uint8_t(rng.below(4));
+      junk.payload = rng.below(1u << 19);
+      junk.credit = uint16_t(rng.below(1u << kCreditW));
+      junk.credit_write = rng.chance(0.5);
+      put_rec(*top, l, junk);
+    }
+    JobSummary junk_sum;
+    junk_sum.capacity = rng.below(1u << 20);
+    junk_sum.guaranteed = rng.below(1u << 20);
+    junk_sum.overcommit = rng.chance(0.5);
+    put_summary(*top, junk_sum);
+  }
+
+  void reset(const PortCfg& cfg) {
+    top.reset();
+    context = std::make_unique<VerilatedContext>();
+    context->randReset(2);
+    context->randSeed(int(timing.seed & 0x7FFFFFFF));
+    top = std::make_unique<Vgd_burst>(context.get(), "tb");
+    cycle = 0;
+    top->clk_i = 0;
+    top->rst_ni = 0;
+    top->frame_evt_i = 0;
+    put_cfg(*top, cfg);
+    top->dyn_start_i = 0;
+    top->grant_rec_valid_i = 0;
+    top->grant_job_last_i = 0;
+    top->hist_wb_ready_i = 0;
+    top->map_tready_i = 0;
+    scramble_inputs();
+    top->eval();
+    for (int i = 0; i < 5; i++) tick();
+    top->rst_ni = 1;
+    top->eval();
+    for (int i = 0; i < 5; i++) tick();
+  }
+
+  // Put the records of a job into work-list order and steps
+  void order_records(Job& job) {
+    const CyclePlan& plan = job.plan;
+    std::vector<GrantRec> lanes[2];
+    if (!plan.lane.empty()) {
+      int steps = 0;
+      for (size_t i = 0; i < plan.records.size(); i++) steps = std::max(steps, plan.step[i] + 1);
+      job.steps.assign(size_t(steps), Step());
+      for (size_t i = 0; i < plan.records.size(); i++) {
+        Step& step = job.steps[size_t(plan.step[i])];
+        step.valid[plan.lane[i]] = true;
+        step.rec[plan.lane[i]] = plan.records[i];
+      }
+    } else {
+      const unsigned half = unsigned(kAllocs / 2);
+      const unsigned rot = bit_rev(job.k % half, log2_of(half));
+      for (const GrantRec& rec : plan.records) lanes[rec.index & 1].push_back(rec);
+      for (auto& lane : lanes) {
+        std::stable_sort(lane.begin(), lane.end(), [&](const GrantRec& a, const GrantRec& b) {
+          return ((unsigned(a.index >> 1) - rot) % half) < ((unsigned(b.index >> 1) - rot) % half);
+        });
+      }
+      const size_t steps = std::max(lanes[0].size(), lanes[1].size());
+      job.steps.assign(steps, Step());
+      for (int l = 0; l < 2; l++) {
+        for (size_t s = 0; s < lanes[l].size(); s++) {
+          job.steps[s].valid[l] = true;
+          job.steps[s].rec[l] = lanes[l][s];
+        }
+      }
+    }
+    if (job.steps.empty()) job.steps.push_back(Step());
+    job.steps.back().last = true;
+    for (const Step& step : job.steps) {
+      for (int l = 0; l < 2; l++) {
+        if (step.valid[l]) job.records.push_back(step.rec[l]);
+      }
+    }
+  }
+
+  void open_job(CyclePlan& plan, uint32_t k, uint16_t first_frame, int id) {
+    Job job;
+    job.id = id;
+    job.k = k;
+    job.first_frame = first_frame;
+    job.plan = plan;
+    job.frames = plan.cfg.frames();
+    order_records(job);
+    PackParams params;
+    params.cfg = plan.cfg;
+    params.dyn_start = plan.dyn_start;
+    params.first_frame = first_frame;
+    params.k = k;
+    params.num_onus = kOnus;
+    job.expect = pack(job.records, params);
+    for (const HistWb& wb : job.expect.writebacks) job.wb_due[wb.index] = wb;
+    for (size_t i = 0; i < job.records.size(); i++) {
+      job.by_tag[uint16_t((job.records[i].gen & 0xF) << 10 | job.records[i].index)] = i;
+    }
+    job.seen_words.assign(job.records.size(), std::array<uint32_t, kMaxCycleFrames>{});
+    job.start_cycle = cycle + 1 + rng.range(timing.record_delay_min, timing.record_delay_max);
+    uint32_t grants = 0;
+    for (int f = 0; f < job.frames; f++) grants += uint32_t(job.expect.frame_grants[f].size());
+    std::printf("burst: %s: job %d K=%u F=%u N=%d rate=%u records=%zu steps=%zu grants=%u write-backs=%zu shortened=%zu\n",
+                test.c_str(), id, k, first_frame, job.frames, plan.cfg.rate, job.records.size(), job.steps.size(),
+                grants, job.expect.writebacks.size(), job.expect.shortened.size());
+    jobs.push_back(std::move(job));
+  }
+
+  Job* job_by_id(int id) {
+    for (Job& job : jobs) {
+      if (job.id == id) return &job;
+    }
+    return nullptr;
+  }
+
+  // Check that the grants of one received map are laid out as bursts
+  void check_layout(Job& job, int frame_index, const std::vector<uint64_t>& beats) {
+    const PortCfg& cfg = job.plan.cfg;
+    const int64_t frame_len = cfg.frame_words();
+    const int64_t region = job.plan.dyn_start[frame_index];
+    int64_t prev_end = region;
+    bool have_prev = false;
+    GrantDesc prev;
+    std::set<unsigned> onus;
+    const std::string where = "frame index " + std::to_string(frame_index) + " of job " + std::to_string(job.id);
+    for (size_t i = 1; i < beats.size(); i++) {
+      if ((beats[i] >> 60) != kDescGrant) {
+        error("beat " + std::to_string(i) + " of the map is not a grant, " + where);
+        continue;
+      }
+      const GrantDesc g = GrantDesc::decode(beats[i]);
+      grants_checked++;
+      const std::string id = where + ", grant " + std::to_string(i - 1) + " " + g.str();
+      if (g.kind != 0 || !g.report_request || g.size == 0 || g.profile >= kNumProfiles) {
+        error("grant fields out of place in " + id);
+      }
+      auto found = job.by_tag.find(g.tag);
+      if (found == job.by_tag.end()) {
+        error("grant for a tag that has no record in " + id);
+        continue;
+      }
+      const GrantRec& rec = job.records[found->second];
+      if (rec.onu != g.onu || rec.profile != g.profile) error("grant ONU or profile differs from its record in " + id);
+      job.seen_words[found->second][frame_index] += g.size;
+      const bool fec = cfg.profile[g.profile].fec;
+      const int64_t end = int64_t(g.start) + wire_of(g.size, fec);
+      if (g.burst_first) {
+        const int64_t open = int64_t(g.start) - cfg.overhead(g.profile);
+        if (open < prev_end) error("burst overlaps the previous burst or the region start in " + id);
+        if (!onus.insert(g.onu).second) error("second burst of one ONU in one frame in " + id);
+      } else if (!have_prev || prev.onu != g.onu || int64_t(g.start) != prev_end) {
+        error("grant does not continue the burst before it in " + id);
+      }
+      if (end > frame_len) error("burst runs past the frame end in " + id);
+      prev_end = end;
+      prev = g;
+      have_prev = true;
+    }
+  }
+
+  // Compare one received map with the expected one
+  void finish_map(const std::vector<uint64_t>& beats) {
+    if (maps.empty()) {
+      error("a whole map arrived with no map due, header " + beat_str(beats[0]));
+      return;
+    }
+    ExpMap exp = maps.front();
+    maps.pop_front();
+    maps_checked++;
+    const std::string where = "map of frame " + std::to_string(exp.frame) + " (job " + std::to_string(exp.job) +
+                              ", frame index " + std::to_string(exp.frame_index) + ")";
+
+    // Header
+    const uint64_t header = beats[0];
+    const unsigned count = unsigned(header >> 24) & 0xFFFF;
+    if ((header >> 60) != kDescMapHeader || ((header >> 58) & 3) != unsigned(kPort) ||
+        ((header >> 40) & 0xFFFF) != exp.frame || (header & 0xFFFFFF) != 0 || ((header >> 56) & 3) != 0) {
+      error(where + " has header " + beat_str(header));
+    }
+    if (count + 1 != beats.size()) {
+      error(where + " has grant_count " + std::to_string(count) + " but " + std::to_string(beats.size() - 1) +
+            " grant beats");
+    }
+    Job* job = job_by_id(exp.job);
+    if (job) {
+      check_layout(*job, exp.frame_index, beats);
+      job->maps_seen++;
+    }
+
+    // Model
+    if (beats != exp.beats) {
+      size_t i = 0;
+      while (i < beats.size() && i < exp.beats.size() && beats[i] == exp.beats[i]) i++;
+      std::string text = where + " differs from the model at beat " + std::to_string(i) + ": expected " +
+                         (i < exp.beats.size() ? beat_str(exp.beats[i]) : std::string("end of map")) + ", seen " +
+                         (i < beats.size() ? beat_str(beats[i]) : std::string("end of map")) + " (" +
+                         std::to_string(exp.beats.size()) + " beats expected, " + std::to_string(beats.size()) +
+                         " seen)";
+      error(text);
+    }
+  }
+
+  void take_map_beat(uint64_t data, bool last) {
+    if (rx_beats.empty()) {
+      if (maps.empty() || maps.front().snapshot_cycle >= cycle) {
+        error("map beat before the snapshot of its frame: " + beat_str(data));
+      }
+    }
+    rx_beats.push_back(data);
+    if (rx_beats.size() > 4096) {
+      error("map runs on without tlast");
+      rx_beats.clear();
+      return;
+    }
+    if (last) {
+      finish_map(rx_beats);
+      rx_beats.clear();
+    }
+  }
+
+  void take_wb(const HistWb& wb) {
+    wbs_checked++;
+    Job* owner = nullptr;
+    for (Job& job : jobs) {
+      if (!job.closed && job.wb_due.size() > job.wb_seen.size()) {
+        owner = &job;
+        break;
+      }
+    }
+    if (!owner) {
+      error("write-back with none due: " + wb_str(wb));
+      return;
+    }
+    auto due = owner->wb_due.find(wb.index);
+    if (due == owner->wb_due.end() || owner->wb_seen.count(wb.index)) {
+      error("write-back of job " + std::to_string(owner->id) + " for an entry with none due or a second one: " +
+            wb_str(wb));
+      return;
+    }
+    owner->wb_seen[wb.index] = wb;
+    const HistWb& exp = due->second;
+    bool same = exp.first_frame == wb.first_frame && exp.cycle_len == wb.cycle_len &&
+                exp.credit_write == wb.credit_write;
+    for (int k = 0; k < owner->frames; k++) same = same && exp.packed_words[k] == wb.packed_words[k];
+    if (!same) error("write-back differs from the model: expected " + wb_str(exp) + ", seen " + wb_str(wb));
+
+    // A credit above the field of the package is reported on its own, so that other errors stay visible
+    if (same && exp.credit_write && exp.credit != wb.credit) {
+      if (exp.credit >> kCreditW && wb.credit == (exp.credit & ((1u << kCreditW) - 1))) {
+        credit_width_errors++;
+        if (credit_width_errors <= 3) {
+          error("write-back credit " + std::to_string(exp.credit) + " of the model does not fit the " +
+                std::to_string(kCreditW) + "-bit credit_t of gd_pkg: " + wb_str(wb));
+        } else {
+          errors++;
+        }
+      } else {
+        error("write-back credit differs from the model: expected " + wb_str(exp) + ", seen " + wb_str(wb));
+      }
+    }
+  }
+
+  // Check a finished job against its own maps, apart from the model
+  void close_job(Job& job) {
+    if (job.closed) return;
+    job.closed = true;
+    int lost = 0;
+    for (size_t i = 0; i < job.records.size(); i++) {
+      const GrantRec& rec = job.records[i];
+      uint32_t sum = 0;
+      for (int f = 0; f < kMaxCycleFrames; f++) sum += job.seen_words[i][f];
+      if (sum > rec.payload) error("record " + rec.str() + " got more words in the maps than its payload");
+      if (sum < rec.payload) lost++;
+      auto wb = job.wb_seen.find(rec.index);
+      if (wb != job.wb_seen.end()) {
+        for (int f = 0; f < job.frames; f++) {
+          if (wb->second.packed_words[f] != job.seen_words[i][f]) {
+            error("write-back " + wb_str(wb->second) + " does not match the words of its grants in frame index " +
+                  std::to_string(f));
+          }
+        }
+      }
+    }
+    if (job.shortened_seen != lost) {
+      error("job " + std::to_string(job.id) + " gave " + std::to_string(job.shortened_seen) +
+            " burst_shortened pulses for " + std::to_string(lost) + " allocs that lost words (model " +
+            std::to_string(job.expect.shortened.size()) + ")");
+    }
+    if (job.plan.fits && lost != 0) {
+      error("job " + std::to_string(job.id) + " fits its capacity but shortened " + std::to_string(lost) + " allocs");
+    }
+  }
+
+  bool job_done(const Job& job) const {
+    return job.maps_seen == job.frames && job.wb_seen.size() == job.wb_due.size() && job.next_step == job.steps.size();
+  }
+
+  int run(const std::string& name, const Timing& run_timing, const PlanSource& source) {
+    test = name;
+    timing = run_timing;
+    rng = Rng(timing.seed);
+    errors = 0;
+    printed = 0;
+    jobs.clear();
+    maps.clear();
+    rx_beats.clear();
+    map_held = wb_held = false;
+    maps_checked = wbs_checked = grants_checked = pulses_seen = credit_width_errors = 0;
+
+    // Reset with a configuration that no cycle uses
+    PortCfg idle;
+    idle.rate = 1;
+    idle.cycle_len = 2;
+    for (auto& prof : idle.profile) prof = Profile{true, 200, 200};
+    reset(idle);
+    std::printf("burst: %s: start (NUM_ONUS=%d NUM_ALLOCS=%d PORT=%d seed=%" PRIu64 ")\n", name.c_str(), kOnus,
+                kAllocs, kPort, timing.seed);
+
+    const uint32_t period = timing.period;
+    uint32_t count = 0;
+    uint16_t next_map_frame = timing.first_frame;
+    uint16_t epoch = timing.first_epoch;
+    uint16_t cycle_count = timing.first_count;
+    uint16_t boundaries = timing.first_count;
+    int frames_left = 0;
+    int frame_index = 0;
+    int job_ids = 0;
+    bool issuing = true;
+    bool offering = false;
+    uint64_t apply_at = ~0ull;
+    CyclePlan apply_plan;
+    uint64_t limit = 0;
+    uint64_t quiet_until = 0;
+    uint64_t last_snapshot = 0;
+    bool stalled_map = false;
+    bool stalled_wb = false;
+    uint64_t last_progress = 0;
+
+    for (;;) {
+      // Frame events of this cycle
+      const bool frame_start = count == 0;
+      const bool snapshot = issuing && count == timing.snapshot_offset;
+      const bool deadline = count == period - timing.deadline_lead;
+      bool boundary = false;
+      if (snapshot) {
+        CyclePlan plan;
+
+        // Write-backs of a job are due before the next snapshot
+        for (Job& job : jobs) {
+          if (!job.closed && !job.late_reported && job.wb_seen.size() != job.wb_due.size()) {
+            job.late_reported = true;
+            error("job " + std::to_string(job.id) + " has " + std::to_string(job.wb_due.size() - job.wb_seen.size()) +
+                  " write-backs missing at the next snapshot");
+          }
+        }
+        if (frames_left == 0) {          if (source(uint32_t(job_ids), boundaries, next_map_frame, plan)) {
+            boundary = true;
+          } else {
+            issuing = false;
+          }
+        }
+        if (issuing) {
+          if (boundary) {
+            plan.cfg.nominal_period = period;
+            plan.cfg.snapshot_offset = uint16_t(timing.snapshot_offset);
+            if (plan.frame_load_at == 0) next_map_frame = plan.frame_load_value;
+            cycle_count = boundaries;
+            open_job(plan, boundaries, next_map_frame, job_ids++);
+            boundaries++;
+            frames_left = plan.cfg.frames() - 1;
+            frame_index = 0;
+            apply_at = cycle + 1;
+            apply_plan = plan;
+          } else {
+            frames_left--;
+            frame_index++;
+            if (jobs.back().plan.frame_load_at == frame_index) next_map_frame = jobs.back().plan.frame_load_value;
+          }
+          epoch++;
+          last_snapshot = cycle;
+          Job& job = jobs.back();
+          ExpMap exp;
+          exp.job = job.id;
+          exp.frame_index = frame_index;
+          exp.frame = next_map_frame;
+          exp.snapshot_cycle = cycle;
+          exp.deadline_cycle = cycle + (period - timing.deadline_lead - timing.snapshot_offset);
+          const std::vector<GrantDesc>& grants = job.expect.frame_grants[size_t(frame_index)];
+          exp.beats.push_back(encode_map_header(kPort, next_map_frame, uint16_t(grants.size())));
+          for (const GrantDesc& g : grants) exp.beats.push_back(g.encode());
+          maps.push_back(exp);
+          set_bits(top->frame_evt_i, 32, 16, next_map_frame);
+          set_bits(top->frame_evt_i, 16, 16, epoch);
+          if (boundary) set_bits(top->frame_evt_i, 0, 16, cycle_count);
+          next_map_frame++;
+        } else {
+          limit = cycle + 4 * uint64_t(period);
+          std::printf("burst: %s: last cycle issued, draining\n", name.c_str());
+        }
+      }
+      set_bits(top->frame_evt_i, 51, 1, frame_start);
+      set_bits(top->frame_evt_i, 50, 1, snapshot && issuing);
+      set_bits(top->frame_evt_i, 49, 1, boundary);
+      set_bits(top->frame_evt_i, 48, 1, deadline);
+
+      // Maps due by this deadline
+      if (deadline) {
+        for (ExpMap& exp : maps) {
+          if (exp.deadline_cycle <= cycle && !exp.late_reported) {
+            exp.late_reported = true;
+            error("map of frame " + std::to_string(exp.frame) + " is not complete at its deadline");
+          }
+        }
+      }
+
+      // Committed settings of the new cycle
+      if (cycle == apply_at) {
+        put_cfg(*top, apply_plan.cfg);
+        for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, apply_plan.dyn_start[k]);
+      }
+
+      // Grant record steps with random gaps
+      Job* feeding = nullptr;
+      for (Job& job : jobs) {
+        if (job.next_step < job.steps.size()) {
+          feeding = &job;
+          break;
+        }
+      }
+      if (!offering) {
+        scramble_inputs();
+        top->grant_rec_valid_i = 0;
+        top->grant_job_last_i = 0;
+        if (feeding && cycle >= feeding->start_cycle && !rng.chance(timing.record_gap)) {
+          const Step& step = feeding->steps[feeding->next_step];
+          for (int l = 0; l < 2; l++) {
+            if (step.valid[l]) put_rec(*top, l, step.rec[l]);
+          }
+          top->grant_rec_valid_i = uint8_t((step.valid[0] ? 1 : 0) | (step.valid[1] ? 2 : 0));
+          top->grant_job_last_i = step.last;
+          if (step.last) put_summary(*top, feeding->plan.summary);
+          offering = true;
+        }
+      }
+
+      // Output pressure, with rare long stalls
+      if (rng.chance(timing.stall)) stalled_map = !stalled_map;
+      if (rng.chance(timing.stall)) stalled_wb = !stalled_wb;
+      top->map_tready_i = !stalled_map && rng.chance(timing.map_ready);
+      top->hist_wb_ready_i = !stalled_wb && rng.chance(timing.wb_ready);
+      top->eval();
+
+      // Output holds while not ready
+      const bool map_valid = top->map_tvalid_o;
+      const uint64_t map_data = top->map_tdata_o;
+      const bool map_last = top->map_tlast_o;
+      if (map_held && (!map_valid || map_data != map_held_data || map_last != map_held_last)) {
+        error("map beat changed or dropped while not ready");
+      }
+      map_held = map_valid && !top->map_tready_i;
+      map_held_data = map_data;
+      map_held_last = map_last;
+      const bool wb_valid = top->hist_wb_valid_o;
+      const HistWb wb = get_wb(*top);
+      if (wb_held && (!wb_valid || wb_str(wb) != wb_str(wb_held_value))) {
+        error("write-back changed or dropped while not ready");
+      }
+      wb_held = wb_valid && !top->hist_wb_ready_i;
+      wb_held_value = wb;
+
+      // Moves
+      if (map_valid && top->map_tready_i) {
+        take_map_beat(map_data, map_last);
+        last_progress = cycle;
+      }
+      if (wb_valid && top->hist_wb_ready_i) {
+        take_wb(wb);
+        last_progress = cycle;
+      }
+      if (offering && top->grant_rec_ready_o) {
+        feeding->next_step++;
+        offering = false;
+        last_progress = cycle;
+      }
+      const uint64_t port_evt = get_bits(top->port_evt_o, 0, kPortEvtW);
+      if (port_evt & ~(1ull << kPortEvtShortened)) error("port_evt raised a flag other than burst_shortened");
+      if (port_evt >> kPortEvtShortened & 1) {
+        pulses_seen++;
+        if (jobs.empty() || jobs.back().closed) {
+          error("burst_shortened with no job open");
+        } else {
+          jobs.back().shortened_seen++;
+        }
+      }
+
+      // Retire finished jobs
+      for (Job& job : jobs) {
+        if (!job.closed && job_done(job) && (&job != &jobs.back() || !issuing)) close_job(job);
+      }
+      while (jobs.size() > 2 && jobs.front().closed) jobs.pop_front();
+
+      tick();
+      count = count + 1 == period ? 0 : count + 1;
+
+      // End of test
+      if (!issuing) {
+        bool all = maps.empty() && rx_beats.empty();
+        for (const Job& job : jobs) all = all && job.closed;
+        if (all && quiet_until == 0) quiet_until = cycle + 3000;
+        if (quiet_until && cycle >= quiet_until) break;
+        if (cycle >= limit) {
+          error("watchdog: the unit did not finish its maps and write-backs within " +
+                std::to_string(4 * uint64_t(period)) + " cycles after the last cycle");
+          break;
+        }
+      }
+      if (cycle - last_progress > 8 * uint64_t(period) && cycle - last_snapshot > uint64_t(period)) {
+        error("watchdog: no progress");
+        break;
+      }
+    }
+
+    // Nothing may follow the last job
+    for (Job& job : jobs) {
+      if (!job.closed) {
+        error("job " + std::to_string(job.id) + " did not finish: " + std::to_string(job.maps_seen) + " of " +
+              std::to_string(job.frames) + " maps, " + std::to_string(job.wb_seen.size()) + " of " +
+              std::to_string(job.wb_due.size()) + " write-backs, " + std::to_string(job.next_step) + " of " +
+              std::to_string(job.steps.size()) + " record steps");
+      }
+    }
+    top->final();
+    if (credit_width_errors) {
+      std::printf("burst: %s: %" PRIu64 " write-backs carry a credit above the credit_t field\n", name.c_str(),
+                  credit_width_errors);
+    }
+    std::printf("burst: %s: %s after %" PRIu64 " cycles, %d jobs, %" PRIu64 " maps, %" PRIu64 " grants, %" PRIu64
+                " write-backs, %" PRIu64 " shortened pulses, %d errors\n",
+                name.c_str(), errors ? "FAILED" : "passed", cycle, job_ids, maps_checked, grants_checked, wbs_checked,
+                pulses_seen, errors);
+    return errors;
+  }
+};
+
+Bench::Bench() : impl_(new Impl) {}
+Bench::~Bench() = default;
+int Bench::run(const std::string& name, const Timing& timing, const PlanSource& source) {
+  return impl_->run(name, timing, source);
+}
+
+}  // namespace burst_tb
+
+// Test list and main
+int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv);
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  burst_tb::Bench bench;
+  return run_burst_tests(bench, argc, argv);
+}

@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+# Mutant draw and run
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+BUILD = ROOT / "build/mutants"
+RANDOM_SOURCE = BUILD / "random-source.bin"
+RESULTS = BUILD / "results.tsv"
+SEED = b"gerygone-dba mutants"
+HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
+          "and the test target of the row must catch it.\n")
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
+
+UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst"]
+PER_UNIT = 3
+TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst"}
+BUILD_TARGETS = {"test-alloc": "alloc-tb", "test-burst": "burst-tb", "test-top": "top-tb"}
+SHARED = ["Makefile", "dv", "doc", "include", "scripts", "syn"]
+
+SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|wire|reg|parameter|localparam|"
+                  r"typedef|import|package|endpackage|function|endfunction|task|endtask|genvar|struct|enum|"
+                  r"always_ff|always_comb|always|generate|endgenerate)\b)")
+BLOCK = re.compile(r"^(begin|end|endcase|else)\b")
+CHECK = re.compile(r"\|->|\|=>|##|\$past|\$stable|\$rose|\$fell|\bassert\b|\bassume\b|\bcover\b|\bproperty\b|\$error|\$fatal|\$display")
+CONTROL = re.compile(r"\bif\b|\?|==|!=|&&|\|\||(?<![<>=!-])(>=|<(?![<=])|>(?![>=]))|valid|ready|state|last|done|start|busy|pend|evt|snapshot|boundary|"
+                     r"enable|_en\b|_we\b|\bwe\b|req|ack|full|empty|sel|phase|mode|stall|first|flag|\bfire|hold")
+
+
+def unit_dir(unit):
+    return ROOT / "rtl" / unit[len("gd_"):]
+
+
+def target_of(unit):
+    return TARGETS.get(unit, "test-top")
+
+
+# Table access
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for text in TABLE.read_text().splitlines():
+            if not text or text.startswith("#") or text.startswith("id\t"):
+                continue
+            rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    lines = [HEADER, "\t".join(COLUMNS) + "\n"]
+    lines += ["\t".join(str(row[c]) for c in COLUMNS) + "\n" for row in rows]
+    TABLE.write_text("".join(lines))
+
+
+# Fault operators, tried in this order on the code part of a line
+def op_eq(code):
+    m = re.search(r"(?<![=!<>])(==|!=)(?!=)", code)
+    return m and code[:m.start()] + ("!=" if m.group(1) == "==" else "==") + code[m.end():]
+
+
+def op_rel(code):
+    m = re.search(r"(?<![<>=!-])(>=|<(?![<=])|>(?![>=]))", code)
+    swap = {">=": ">", "<": "<=", ">": ">="}
+    return m and code[:m.start()] + swap[m.group(1)] + code[m.end():]
+
+
+def op_logic(code):
+    m = re.search(r"&&|\|\|", code)
+    if m:
+        return code[:m.start()] + ("||" if m.group() == "&&" else "&&") + code[m.end():]
+    m = re.search(r"(?<![&|~])([&|])(?![&|=-])", code)
+    return m and code[:m.start()] + ("|" if m.group(1) == "&" else "&") + code[m.end():]
+
+
+def op_add(code):
+    m = re.search(r"(?<=\s)([+-])(?=\s)", code)
+    return m and code[:m.start()] + ("-" if m.group(1) == "+" else "+") + code[m.end():]
+
+
+def op_invert(code):
+    m = re.search(r"\bif\s*\(", code)
+    if not m:
+        return None
+    depth = 0
+    for i in range(m.end() - 1, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[i], 0)
+        if depth == 0:
+            return code[:m.end()] + "!(" + code[m.end():i] + "))" + code[i + 1:]
+    return None
+
+
+def literal_value(m):
+    base = {"b": 2, "d": 10, "h": 16, "o": 8}[m.group(3).lower()]
+    digits = m.group(4).replace("_", "")
+    if re.search(r"[xzXZ?]", digits):
+        return None
+    return int(digits, base)
+
+
+def format_literal(m, value):
+    base = m.group(3).lower()
+    width = int(m.group(1))
+    text = {"b": format(value, "0%db" % width), "d": str(value), "h": format(value, "x"), "o": format(value, "o")}[base]
+    return "%s'%s%s%s" % (m.group(1), m.group(2), m.group(3), text)
+
+
+SIZED = re.compile(r"(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_xzXZ?]+)")
+
+
+def op_reset(code, in_reset):
+    m = re.match(r"(\s*\w+(?:\[[^\]]*\])?\s*<=\s*)(.*?)(\s*;.*)$", code)
+    if not in_reset or not m:
+        return None
+    lit = SIZED.fullmatch(m.group(2).strip())
+    if lit:
+        value = literal_value(lit)
+        if not value:
+            return None
+        return m.group(1) + format_literal(lit, value & (value - 1)) + m.group(3)
+    if re.fullmatch(r"\d+", m.group(2).strip()) and int(m.group(2)):
+        value = int(m.group(2))
+        return m.group(1) + str(value & (value - 1)) + m.group(3)
+    return None
+
+
+def op_const(code):
+    outside = re.sub(r"\[[^\]]*\]", lambda b: " " * len(b.group()), code)
+    for m in SIZED.finditer(outside):
+        value = literal_value(m)
+        if value is None:
+            continue
+        width = int(m.group(1))
+        new = value + 1 if value + 1 < (1 << width) else value - 1
+        return code[:m.start()] + format_literal(m, new) + code[m.end():]
+    m = re.search(r"(?<![\w'$.])'([01])(?!\w)", outside)
+    if m:
+        return code[:m.start()] + "'" + ("1" if m.group(1) == "0" else "0") + code[m.end():]
+    m = re.search(r"(?<![\w'$.])(\d+)(?![\w'.])", outside)
+    if m:
+        return code[:m.start()] + str(int(m.group(1)) + 1) + code[m.end():]
+    return None
+
+
+OPERATORS = [("eq-swap", op_eq), ("rel-swap", op_rel), ("and-or", op_logic), ("add-sub", op_add),
+             ("invert-cond", op_invert), ("reset-bit", None), ("const-step", op_const)]
+
+
+def in_reset_branch(lines, index):
+    indent = len(lines[index]) - len(lines[index].lstrip())
+    for i in range(index - 1, max(index - 40, -1), -1):
+        text = lines[i].strip()
+        level = len(lines[i]) - len(lines[i].lstrip())
+        if level < indent and text:
+            return "!rst_ni" in text
+    return False
+
+
+def mutate(lines, index):
+    code, _, comment = lines[index].rstrip("\n").partition("//")
+    for name, op in OPERATORS:
+        new = op_reset(code, in_reset_branch(lines, index)) if op is None else op(code)
+        if new and new != code:
+            return name, (new + ("//" + comment if comment else "")).strip()
+    return None
+
+
+def classify(text):
+    return "control" if CONTROL.search(text.partition("//")[0]) else "data"
+
+
+def candidates(unit):
+    for path in sorted(unit_dir(unit).glob("*.sv")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            stripped = text.strip()
+            if not stripped or SKIP.match(stripped) or CHECK.search(stripped) or "\t" in text:
+                continue
+            if not BLOCK.match(stripped) or re.search(r"\bif\b", stripped):
+                yield "%s\t%s\t%d" % (unit, path.relative_to(ROOT), number)
+
+
+# Deterministic random bytes for shuf
+def make_random_source():
+    BUILD.mkdir(parents=True, exist_ok=True)
+    blocks = [hashlib.sha256(SEED + i.to_bytes(8, "big")).digest() for i in range(1 << 15)]
+    RANDOM_SOURCE.write_bytes(b"".join(blocks))
+
+
+def draw(args):
+    rows = read_table()
+    units = [u for u in UNITS if list(unit_dir(u).glob("*.sv"))]
+    print("mutants: drawing for units with RTL: %s" % " ".join(units))
+    make_random_source()
+    pool = "\n".join(c for u in units for c in candidates(u)) + "\n"
+    shuffled = subprocess.run(["shuf", "--random-source=%s" % RANDOM_SOURCE], input=pool, text=True,
+                              capture_output=True, check=True).stdout.splitlines()
+    used = {(r["file"], r["line"]) for r in rows}
+    need = {}
+    for position, unit in enumerate(UNITS):
+        control = 2 if position % 2 == 0 else 1
+        have = [r for r in rows if r["unit"] == unit]
+        need[unit] = {"control": control - sum(r["class"] == "control" for r in have),
+                      "data": PER_UNIT - control - sum(r["class"] == "data" for r in have)}
+    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    cache = {}
+    added = 0
+    for entry in shuffled:
+        unit, file, line = entry.split("\t")
+        if (file, line) in used:
+            continue
+        lines = cache.setdefault(file, (ROOT / file).read_text().splitlines())
+        kind = classify(lines[int(line) - 1])
+        if need[unit][kind] <= 0:
+            continue
+        fault = mutate(lines, int(line) - 1)
+        if not fault:
+            continue
+        row = {"id": "M%03d" % next_id, "file": file, "line": line, "unit": unit, "class": kind,
+               "operator": fault[0], "old": lines[int(line) - 1].strip(), "new": fault[1], "target": target_of(unit)}
+        rows.append(row)
+        used.add((file, line))
+        need[unit][kind] -= 1
+        next_id += 1
+        added += 1
+        print("mutants: drew %s %s:%s %s %s" % (row["id"], file, line, kind, fault[0]))
+    write_table(rows)
+    print("mutants: %d rows added, %d in the table" % (added, len(rows)))
+
+
+# Run one target in a tree whose RTL is a copy
+def make_tree(name):
+    tree = BUILD / name
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    for item in SHARED:
+        if (ROOT / item).exists():
+            os.symlink(ROOT / item, tree / item)
+    return tree
+
+
+def make(tree, target, log, deadline):
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    left = deadline - time.monotonic()
+    if left <= 0:
+        return "timeout"
+    with open(log, "a") as out:
+        proc = subprocess.Popen(["make", "-C", str(tree), target], stdout=out, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        try:
+            return proc.wait(timeout=left)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            return "timeout"
+
+
+def locate(lines, row):
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def run_row(row, timeout, baseline):
+    source = (ROOT / row["file"]).read_text().splitlines(keepends=True) if (ROOT / row["file"]).exists() else []
+    index = locate(source, row)
+    if index is None:
+        return "line-gone"
+    target = row["target"]
+    if target not in baseline:
+        print("mutants: checking %s on the unchanged RTL" % target, flush=True)
+        baseline[target] = check_baseline(target, timeout)
+        print("mutants: %s baseline %s" % (target, baseline[target]), flush=True)
+    if baseline[target] != "ok":
+        return baseline[target]
+    tree = make_tree(row["id"])
+    lines = source[:]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (tree / row["file"]).write_text("".join(lines))
+    log = tree / "mutant.log"
+    deadline = time.monotonic() + timeout
+    built = make(tree, BUILD_TARGETS[target], log, deadline)
+    if built != 0:
+        return "timeout" if built == "timeout" else "build-error"
+    tested = make(tree, target, log, deadline)
+    if tested == "timeout":
+        return "timeout"
+    return "survived" if tested == 0 else "killed"
+
+
+def check_baseline(target, timeout):
+    tree = make_tree("base-" + target)
+    log = tree / "mutant.log"
+    deadline = time.monotonic() + timeout
+    if make(tree, BUILD_TARGETS[target], log, deadline) != 0:
+        return "no-bench"
+    return "ok" if make(tree, target, log, deadline) == 0 else "bench-fails"
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units]
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+    baseline = {}
+    results = []
+    for row in rows:
+        start = time.monotonic()
+        print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"], row["operator"],
+                                                 row["target"]), flush=True)
+        status = run_row(row, args.timeout, baseline)
+        results.append((row["id"], status, int(time.monotonic() - start)))
+        print("mutants: %s %s after %d s" % results[-1], flush=True)
+    # Keep the last result of every row
+    merged = {}
+    if RESULTS.exists():
+        for line in RESULTS.read_text().splitlines():
+            merged[line.split("\t")[0]] = line + "\n"
+    for result in results:
+        merged[result[0]] = "%s\t%s\t%d\n" % result
+    RESULTS.write_text("".join(merged[key] for key in sorted(merged)))
+    killed = sum(status == "killed" for _, status, _ in results)
+    print("mutants: %d passed, %d failed" % (killed, len(results) - killed))
+    return 0 if killed == len(results) else 1
+
+
+def prune(args):
+    if not RESULTS.exists():
+        print("mutants: no results to prune from")
+        return 1
+    gone = {line.split("\t")[0] for line in RESULTS.read_text().splitlines()
+            if line.split("\t")[1] in ("build-error", "line-gone")}
+    rows = read_table()
+    kept = [r for r in rows if r["id"] not in gone]
+    write_table(kept)
+    print("mutants: %d rows removed, %d kept" % (len(rows) - len(kept), len(kept)))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw mutants into the table, or run them against their tests")
+    sub = parser.add_subparsers(dest="mode", required=True)
+    sub.add_parser("draw", help="append rows for units that have fewer than three")
+    runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
+    runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
+    runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
+    runner.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one build and run")
+    sub.add_parser("prune", help="drop rows whose last run did not build or whose line is gone")
+    args = parser.parse_args()
+    return {"draw": draw, "run": run, "prune": prune}[args.mode](args) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
