@@ -167,7 +167,8 @@ credit becomes 0.
 Level search
 ~~~~~~~~~~~~
 
-Otherwise the fill finds a level. Each member has the scaled want level
+Otherwise the fill finds a level for the capacity ``Cl = sat(Cc - 2)``, which keeps one
+word for the carried fraction of each pipeline (see *Grant*). Each member has the scaled want level
 ``t = w * recip``, with ``e = floor(log2 t)``, ``m`` the bit ``e - 1`` of ``t``, and bin
 ``b = min(63, 2e - 8 + m)``. Every member has ``t >= 514``, so its bin is at least 10.
 Bin ``b`` has the lower edge ``Edge(b) = 2^e + m * 2^(e-1)`` with ``e = (b + 8) >> 1``
@@ -178,7 +179,7 @@ and ``m = (b + 8) mod 2``.
 2. Bin scan. For ``b`` from 0 to 63, ``Wb(b)`` is the sum of ``HW`` below ``b``,
    ``Fa(b) = Ftot - (sum of HF below b)`` and
    ``S(b) = Wb(b) + ((Edge(b) * Fa(b)) >> 17)``. ``b*`` is the largest ``b`` with
-   ``S(b) <= Cc``. When there is none, ``Wsat = 0`` and ``Fabove = Ftot`` and step 3 is
+   ``S(b) <= Cl``. When there is none, ``Wsat = 0`` and ``Fabove = Ftot`` and step 3 is
    skipped. When ``b* < 10``, ``Wsat = Wb(b*)`` and ``Fabove = Fa(b*)`` and step 3 is
    skipped.
 3. Refine. With ``e`` the exponent of ``b*``, each member of bin ``b*`` falls in
@@ -186,10 +187,10 @@ and ``m = (b + 8) mod 2``.
    its wants and weights. For ``k`` from 0 to 63, ``Ws(k) = Wb(b*) + (sum of SW below k)``,
    ``Fs(k) = Fa(b*) - (sum of SF below k)`` and
    ``S'(k) = Ws(k) + (((Edge(b*) + k * 2^(e-7)) * Fs(k)) >> 17)``. ``k*`` is the largest
-   ``k`` with ``S'(k) <= Cc``, which exists because ``S'(0) = S(b*)``. Then
+   ``k`` with ``S'(k) <= Cl``, which exists because ``S'(0) = S(b*)``. Then
    ``Wsat = Ws(k*)`` and ``Fabove = Fs(k*)``.
 4. Level. When ``Fabove = 0`` every member is granted as in *All fit*. Otherwise, with
-   ``X = Cc - Wsat``, ``z = floor(log2 Fabove)`` and the 18-bit reciprocal
+   ``X = Cl - Wsat``, ``z = floor(log2 Fabove)`` and the 18-bit reciprocal
    ``R = floor(2^(z+17) / Fabove)``, the level with 16 fraction bits is
    ``L16 = (X * R) >> (z + 1)``. It is kept to 16 significant bits:
    ``q = sat(bitlen(L16) - 16)`` and ``Lm = L16 >> q``. Sixteen fraction bits keep the
@@ -201,8 +202,10 @@ Grant
 
 Each member's share with 16 fraction bits is ``s = (Lm * wt) << q``, from a 16 by 16
 multiply, with ``fl = s >> 16`` and the top eight fraction bits ``fr = (s >> 8) mod 256``.
-The members of each pipeline are taken in the work-list order below, and each pipeline
-keeps its own pool, 0 at the start of the fill. The credit is 10 bits in 1/256 words.
+The members of each pipeline are taken in the work-list order below. Each pipeline
+keeps its own pool for every port and fill class. A fill's pool starts with the carried
+fraction that the previous fill of the same port, class and pipeline left, and 0 after
+reset. The credit is 10 bits in 1/256 words.
 
 * When ``w <= fl`` the member is granted ``g = w`` and its credit becomes 0.
 * Otherwise ``pool = pool + fr``. When ``credit + fr >= 256`` and ``pool >= 256``, the
@@ -213,9 +216,13 @@ keeps its own pool, 0 at the start of the fill. The credit is 10 bits in 1/256 w
 A member that is refused a carried word keeps its whole fraction, up to four words, and
 a later job, in which the rotation puts it earlier in its pipeline, releases it.
 
-The pool releases carried words only up to the words freed by rounding down in the same
-fill, so a fill never grants more than its capacity. The credit carries the rest to
-later cycles. The fill's grant ``g`` is in wire words, and its payload is ``P(g)``.
+At the end of the fill each pipeline's carried fraction becomes ``min(pool, 255)``. A
+fill that is all fit leaves its carried fractions unchanged. The pool releases carried
+words only up to the words freed by rounding down in the same fill plus less than one
+carried word, and the level was found for two words less than the capacity, so a fill
+never grants more than its capacity. The credit carries the rest to later cycles. A
+member that is the only one with a fraction in its pipeline is served from the
+fraction carried across jobs. The fill's grant ``g`` is in wire words, and its payload is ``P(g)``.
 Work items that are in no fill keep their credit.
 
 Work-list order

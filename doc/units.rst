@@ -71,8 +71,9 @@ gd_rpt
 marker (``est_rec_t.marker = 1``) behind the beats accepted before that cycle. When the
 FIFO is full at the snapshot, ``rpt_tready_o`` stays low until the marker is in. It
 drops beats of undefined type and ranging results (while ``gd_qwin`` is not present)
-and counts them, and it drops every record of a port whose rate is off as a bad tag.
-Records and markers go to ``gd_est`` in acceptance order.
+and counts them. Records and markers go to ``gd_est`` in acceptance order, and
+``gd_est`` drops the records of a port whose rate is off, as of the last commit copy,
+as bad tags without reading their entries.
 
 gd_est
 ------

@@ -58,8 +58,9 @@ module gd_est
   logic                                    copy_done_q;
   logic         [              IndexW-1:0] sweep_pos_q;
   logic         [              SweepW-1:0] sweep_left_q;
+  rec_frame_t                              sweep_frame_q;
   logic                                    gather_ready_q;
-  logic         [                     3:0] stale_seen_q;
+  logic                                    rate_on_q;
   logic         [                     3:0] job_stale_q;
   cycle_len_e                              job_cycle_len_q;
   logic         [                     7:0] job_poll_size_q;
@@ -148,41 +149,44 @@ module gd_est
   est_op_t wb_op;
 
   always_comb begin
-    rec_op                          = '0;
-    rec_op.kind                     = OpRecord;
-    rec_op.index                    = est_rec_i.tag.index;
-    rec_op.in_range                 = (32'(est_rec_i.tag.index) < NUM_ALLOCS);
-    rec_op.epoch                    = epoch_q;
-    rec_op.data.rec.op.report_valid = est_rec_i.report_valid;
-    rec_op.data.rec.op.gen          = est_rec_i.tag.gen;
-    rec_op.data.rec.op.frame        = est_rec_i.frame;
-    rec_op.data.rec.op.occupancy    = est_rec_i.occupancy;
-    rec_op.data.rec.op.used         = est_rec_i.used;
+    rec_op                               = '0;
+    rec_op.kind                          = OpRecord;
+    rec_op.index                         = est_rec_i.tag.index;
+    rec_op.access                        = (32'(est_rec_i.tag.index) < NUM_ALLOCS) && rate_on_q;
+    rec_op.epoch                         = epoch_q;
+    rec_op.data.rec.op.report_valid      = est_rec_i.report_valid;
+    rec_op.data.rec.op.gen               = est_rec_i.tag.gen;
+    rec_op.data.rec.op.frame             = est_rec_i.frame;
+    rec_op.data.rec.op.occupancy         = est_rec_i.occupancy;
+    rec_op.data.rec.op.used              = est_rec_i.used;
 
-    copy_op                         = '0;
-    copy_op.kind                    = OpCopy;
-    copy_op.index                   = sla_copy_i.index;
-    copy_op.in_range                = (32'(sla_copy_i.index) < NUM_ALLOCS);
-    copy_op.epoch                   = epoch_q;
-    copy_op.data.copy.sla           = sla_copy_i.sla;
-    copy_op.data.copy.recip         = sla_copy_i.recip;
+    copy_op                              = '0;
+    copy_op.kind                         = OpCopy;
+    copy_op.index                        = sla_copy_i.index;
+    copy_op.access                       = (32'(sla_copy_i.index) < NUM_ALLOCS);
+    copy_op.epoch                        = epoch_q;
+    copy_op.data.copy.sla                = sla_copy_i.sla;
+    copy_op.data.copy.recip              = sla_copy_i.recip;
 
-    sweep_op                        = '0;
-    sweep_op.kind                   = OpSweep;
-    sweep_op.index                  = alloc_idx_t'(sweep_pos_q);
-    sweep_op.in_range               = 1'b1;
-    sweep_op.epoch                  = epoch_q;
+    sweep_op                             = '0;
+    sweep_op.kind                        = OpSweep;
+    sweep_op.index                       = alloc_idx_t'(sweep_pos_q);
+    sweep_op.access                      = 1'b1;
+    sweep_op.epoch                       = epoch_q;
+    sweep_op.data.sweep.op.frame         = sweep_frame_q;
+    sweep_op.data.sweep.op.stale_limit   = port_cfg_i.stale_limit;
+    sweep_op.data.sweep.op.poll_interval = port_cfg_i.poll_interval_log2;
 
-    wb_op                           = '0;
-    wb_op.kind                      = OpWriteBack;
-    wb_op.index                     = hist_wb_i.index;
-    wb_op.in_range                  = (32'(hist_wb_i.index) < NUM_ALLOCS);
-    wb_op.epoch                     = wb_epoch;
-    wb_op.data.wb.op.first_frame    = hist_wb_i.first_frame[RecFrameW-1:0];
-    wb_op.data.wb.op.cycle_len      = hist_wb_i.cycle_len;
-    wb_op.data.wb.op.packed_words   = hist_wb_i.packed_words;
-    wb_op.data.wb.op.credit         = hist_wb_i.credit;
-    wb_op.data.wb.op.credit_write   = hist_wb_i.credit_write;
+    wb_op                                = '0;
+    wb_op.kind                           = OpWriteBack;
+    wb_op.index                          = hist_wb_i.index;
+    wb_op.access                         = (32'(hist_wb_i.index) < NUM_ALLOCS);
+    wb_op.epoch                          = wb_epoch;
+    wb_op.data.wb.op.first_frame         = hist_wb_i.first_frame[RecFrameW-1:0];
+    wb_op.data.wb.op.cycle_len           = hist_wb_i.cycle_len;
+    wb_op.data.wb.op.packed_words        = hist_wb_i.packed_words;
+    wb_op.data.wb.op.credit              = hist_wb_i.credit;
+    wb_op.data.wb.op.credit_write        = hist_wb_i.credit_write;
   end
 
   // Take the epoch of the job that packed the write-back. A write-back of the last job can
@@ -253,24 +257,21 @@ module gd_est
   assign init_end = (state_q == EstInit) && (init_pos_q == PosW'(Half - 1));
 
   // A larger stale limit can give demand again to an entry whose bit the gather cleared for a
-  // stale report, so set every bit when a commit raises the limit
-  assign rearm = copy_end && (port_cfg_i.stale_limit > stale_seen_q);
+  // stale report, so set every bit when a commit raises the limit over that of the last copy.
+  // The first commit always sets them, which costs one walk over every entry.
+  assign rearm = copy_end && (port_cfg_i.stale_limit > job_stale_q);
 
+  // Hold the settings of the job, so that a gather that starts late still uses them. Records
+  // take the rate of the last commit copy, so a record ahead of a boundary marker sees the rate
+  // of the DBA cycle that accepted it and a record behind it sees the rate of the commit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_seen_q <= '1;
-    end else if (copy_end) begin
-      stale_seen_q <= port_cfg_i.stale_limit;
-    end
-  end
-
-  // Hold the settings of the job, so that a gather that starts late still uses them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      rate_on_q       <= 1'b0;
       job_stale_q     <= '0;
       job_cycle_len_q <= Cycle1;
       job_poll_size_q <= '0;
     end else if (copy_end) begin
+      rate_on_q       <= (port_cfg_i.rate != RateOff);
       job_stale_q     <= port_cfg_i.stale_limit;
       job_cycle_len_q <= port_cfg_i.cycle_len;
       job_poll_size_q <= port_cfg_i.poll_size;
@@ -292,6 +293,7 @@ module gd_est
       copy_done_q      <= 1'b0;
       sweep_pos_q      <= '0;
       sweep_left_q     <= '0;
+      sweep_frame_q    <= '0;
       gather_ready_q   <= 1'b0;
     end else begin
       copy_done_q <= copy_seen && !copy_end;
@@ -307,8 +309,9 @@ module gd_est
 
         EstRun: begin
           if (marker_take) begin
-            epoch_q    <= epoch_q + 1'b1;
-            boundary_q <= evt.boundary;
+            epoch_q       <= epoch_q + 1'b1;
+            boundary_q    <= evt.boundary;
+            sweep_frame_q <= evt.map_frame[RecFrameW-1:0];
             if (evt.boundary) begin
               job_epoch_q      <= epoch_q + 1'b1;
               job_frame_q      <= evt.map_frame;
@@ -337,7 +340,7 @@ module gd_est
           end
           if (sweep_end) begin
             state_q <= EstRun;
-            if (boundary_q && (port_cfg_i.rate != RateOff)) begin
+            if (boundary_q && rate_on_q) begin
               gather_ready_q <= 1'b1;
             end
           end
@@ -373,25 +376,24 @@ module gd_est
     .NUM_ONUS  (NUM_ONUS),
     .NUM_ALLOCS(NUM_ALLOCS)
   ) u_apply (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .op_i           (op),
-    .op_valid_i     (op_valid),
-    .op_ready_o     (op_ready),
-    .block_i        (lane_busy),
-    .onu_valid_i    (onu_valid_q),
-    .poll_interval_i(port_cfg_i.poll_interval_log2),
-    .read_o         (apply_read),
-    .read_pos_o     (apply_read_pos),
-    .rdata_i        (ram_rdata),
-    .write_o        (apply_write),
-    .write_pos_o    (apply_write_pos),
-    .write_data_o   (apply_write_data),
-    .inflight_o     (apply_inflight),
-    .set_o          (apply_set),
-    .set_half_o     (apply_set_half),
-    .set_pos_o      (apply_set_pos),
-    .bad_tag_o      (apply_bad_tag)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .op_i        (op),
+    .op_valid_i  (op_valid),
+    .op_ready_o  (op_ready),
+    .block_i     (lane_busy),
+    .onu_valid_i (onu_valid_q),
+    .read_o      (apply_read),
+    .read_pos_o  (apply_read_pos),
+    .rdata_i     (ram_rdata),
+    .write_o     (apply_write),
+    .write_pos_o (apply_write_pos),
+    .write_data_o(apply_write_data),
+    .inflight_o  (apply_inflight),
+    .set_o       (apply_set),
+    .set_half_o  (apply_set_half),
+    .set_pos_o   (apply_set_pos),
+    .bad_tag_o   (apply_bad_tag)
   );
 
   // Rotation start of the job
@@ -521,7 +523,7 @@ module gd_est
                            onu_copy_i.entry.calendar, onu_copy_i.entry.report_alloc,
                            onu_copy_i.entry.timer_set,
                            job_frame_q[FrameW-1:RecFrameW], job_count_q[CountW-1:PosW],
-                           evt.epoch, evt_count};
+                           evt.map_frame[FrameW-1:RecFrameW], evt.epoch, evt_count};
 
   // Parameter checks
   `GD_ASSERT_PARAM(
@@ -553,6 +555,11 @@ module gd_est
   `GD_ASSERT(a_copy_done_once, copy_done_i |-> !copy_done_q, clk_i, rst_ni)
   `GD_ASSERT(a_copy_after_marker, sla_copy_ready_o |-> boundary_q, clk_i, rst_ni)
   `GD_ASSERT(a_rearm_idle, rearm |-> (lane_active == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_poll_range,
+             (state_q == EstSweep) |-> (port_cfg_i.poll_interval_log2 inside {[4'd3 : 4'd7]}),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_sweep_alone, (state_q == EstSweep) |-> !sel_rec && !sel_wb && (lane_active == '0),
+             clk_i, rst_ni)
   `GD_ASSERT(a_no_ops_in_init, state_q == EstInit |-> !op_valid, clk_i, rst_ni)
   `GD_ASSERT(a_lanes_together, gather_done_o != '0 |-> gather_ready_q == 1'b0, clk_i, rst_ni)
 

@@ -18,7 +18,6 @@ module gd_est_apply
   output logic                      op_ready_o,
   input  logic       [         1:0] block_i,
   input  logic       [NUM_ONUS-1:0] onu_valid_i,
-  input  logic       [         3:0] poll_interval_i,
   output logic       [         1:0] read_o,
   output logic       [    PosW-1:0] read_pos_o,
   input  est_entry_t [         1:0] rdata_i,
@@ -46,7 +45,7 @@ module gd_est_apply
   logic                    a3_valid_q;
   est_op_e                 a3_kind_q;
   alloc_idx_t              a3_index_q;
-  logic                    a3_in_range_q;
+  logic                    a3_access_q;
   est_entry_t              a3_entry_q;
   logic       [TmSumW-1:0] a3_t1_q;
   logic                    a3_boost_q;
@@ -71,12 +70,12 @@ module gd_est_apply
   // Hold an operation whose half is written this cycle, whose entry was read in the last cycle,
   // or whose half is taken by the gather
   assign port_busy  = a4_valid_q && a4_write_q && (a4_index_q[0] == op_half);
-  assign hazard     = a1_valid_q && a1_op_q.in_range && (a1_op_q.index == op_i.index);
-  assign op_ready_o = !op_i.in_range || !(port_busy || hazard || block_i[op_half]);
+  assign hazard     = a1_valid_q && a1_op_q.access && (a1_op_q.index == op_i.index);
+  assign op_ready_o = !op_i.access || !(port_busy || hazard || block_i[op_half]);
   assign issue      = op_valid_i && op_ready_o;
 
-  assign read_o[0]  = issue && op_i.in_range && !op_half;
-  assign read_o[1]  = issue && op_i.in_range && op_half;
+  assign read_o[0]  = issue && op_i.access && !op_half;
+  assign read_o[1]  = issue && op_i.access && op_half;
   assign read_pos_o = op_i.index[PosW:1];
 
   // Capture the entry, taking the write of A4 over the RAM data
@@ -95,6 +94,7 @@ module gd_est_apply
   logic                    write;
   logic                    set;
   logic                    bad;
+  logic                    stale;
 
   assign fwd_a2 = a4_valid_q && a4_write_q && (a4_index_q == a2_op_q.index);
   assign entry  = fwd_a2 ? a4_entry_q : a2_entry_q;
@@ -102,6 +102,7 @@ module gd_est_apply
   always_comb begin
     rec_op_t                         rec;
     copy_op_t                        copy;
+    sweep_op_t                       sweep;
     wb_op_t                          wb;
     rec_frame_t                      report_age;
     rec_frame_t                      hist_age;
@@ -110,6 +111,7 @@ module gd_est_apply
     epoch_t                          age;
     logic                            onu_ok;
     logic                            due;
+    rec_frame_t                      stale_age;
     rec_frame_t                      frames;
     rec_frame_t                      last;
     rec_frame_t                      slot_frame;
@@ -119,6 +121,7 @@ module gd_est_apply
 
     rec        = a2_op_q.data.rec.op;
     copy       = a2_op_q.data.copy;
+    sweep      = a2_op_q.data.sweep.op;
     wb         = a2_op_q.data.wb.op;
     next       = entry;
     t1         = '0;
@@ -134,6 +137,8 @@ module gd_est_apply
     age        = '0;
     onu_ok     = 1'b0;
     due        = 1'b0;
+    stale_age  = '0;
+    stale      = 1'b0;
     frames     = '0;
     last       = '0;
     slot_frame = '0;
@@ -143,7 +148,7 @@ module gd_est_apply
 
     unique case (a2_op_q.kind)
       OpRecord: begin
-        tag_ok = a2_op_q.in_range && entry.sla.valid && (entry.gen == rec.gen);
+        tag_ok = a2_op_q.access && entry.sla.valid && (entry.gen == rec.gen);
 
         // Take the snapshot copy
         if (entry.snap_epoch != a2_op_q.epoch) begin
@@ -184,18 +189,30 @@ module gd_est_apply
         end
         next.sla   = copy.sla;
         next.recip = copy.recip;
-        write      = a2_op_q.in_range;
-        set        = a2_op_q.in_range && copy.sla.valid;
+        write      = a2_op_q.access;
+        set        = a2_op_q.access && copy.sla.valid;
       end
 
       OpSweep: begin
+        // Mark a due poll
         age = a2_op_q.epoch - entry.last_grant_epoch;
         onu_ok = ((32'(entry.sla.onu) >> OnuIdxW) == 0) && onu_valid_i[entry.sla.onu[OnuIdxW-1:0]];
         due    = entry.sla.valid && (entry.sla.timing == TimingDynamic) && onu_ok &&
-                 (entry.poll_pending || ((age >> poll_interval_i) != '0));
+                 (entry.poll_pending || ((age >> sweep.poll_interval) != '0));
         next.poll_pending = entry.poll_pending || due;
-        write = a2_op_q.in_range && due && !entry.poll_pending;
-        set = a2_op_q.in_range && due;
+
+        // Drop a stale report before its frame number can wrap. The sweep runs after the epoch
+        // change and before the records of the new epoch, so the job reads this live copy and the
+        // next record copies it into the snapshot.
+        stale_age = sweep.frame - entry.live.rep_frame;
+        stale = entry.sla.valid && entry.live.rep_valid &&
+                (stale_age > rec_frame_t'(sweep.stale_limit));
+        if (stale) begin
+          next.live.rep_valid = 1'b0;
+        end
+
+        write = a2_op_q.access && ((due && !entry.poll_pending) || stale);
+        set   = a2_op_q.access && due;
       end
 
       OpWriteBack: begin
@@ -226,7 +243,7 @@ module gd_est_apply
           next.last_grant_epoch = a2_op_q.epoch;
           next.poll_pending     = 1'b0;
         end
-        write = a2_op_q.in_range;
+        write = a2_op_q.access;
       end
 
       default: begin
@@ -283,12 +300,12 @@ module gd_est_apply
       a2_entry_q <= a1_entry;
     end
     if (a2_valid_q) begin
-      a3_kind_q     <= a2_op_q.kind;
-      a3_index_q    <= a2_op_q.index;
-      a3_in_range_q <= a2_op_q.in_range;
-      a3_entry_q    <= next;
-      a3_t1_q       <= t1;
-      a3_boost_q    <= boost;
+      a3_kind_q   <= a2_op_q.kind;
+      a3_index_q  <= a2_op_q.index;
+      a3_access_q <= a2_op_q.access;
+      a3_entry_q  <= next;
+      a3_t1_q     <= t1;
+      a3_boost_q  <= boost;
     end
     if (a3_valid_q) begin
       a4_index_q <= a3_index_q;
@@ -309,9 +326,9 @@ module gd_est_apply
   // Count the RAM accesses still to come on each half
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      inflight_o[h] = (a1_valid_q && a1_op_q.in_range && (a1_op_q.index[0] == h[0])) ||
-                      (a2_valid_q && a2_op_q.in_range && (a2_op_q.index[0] == h[0])) ||
-                      (a3_valid_q && a3_in_range_q && (a3_index_q[0] == h[0])) ||
+      inflight_o[h] = (a1_valid_q && a1_op_q.access && (a1_op_q.index[0] == h[0])) ||
+                      (a2_valid_q && a2_op_q.access && (a2_op_q.index[0] == h[0])) ||
+                      (a3_valid_q && a3_access_q && (a3_index_q[0] == h[0])) ||
                       (a4_valid_q && a4_write_q && (a4_index_q[0] == h[0]));
     end
   end
@@ -322,13 +339,22 @@ module gd_est_apply
   `GD_ASSERT(a_read_write_1, !(read_o[1] && write_o[1]), clk_i, rst_ni)
   `GD_ASSERT(a_read_block, (read_o & block_i) == '0, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_op_valid_known, op_valid_i, clk_i, rst_ni)
-  `GD_ASSERT(a_index_range, issue && op_i.in_range |-> 32'(op_i.index) < NUM_ALLOCS, clk_i, rst_ni)
+  `GD_ASSERT(a_index_range, issue && op_i.access |-> 32'(op_i.index) < NUM_ALLOCS, clk_i, rst_ni)
 
   // Hazard checks: no entry is modified while a newer copy of it is still being computed
   `GD_ASSERT(
     a_no_a3_hazard,
-    a2_valid_q && a3_valid_q && a3_write_q && a2_op_q.in_range |-> (a3_index_q != a2_op_q.index),
+    a2_valid_q && a3_valid_q && a3_write_q && a2_op_q.access |-> (a3_index_q != a2_op_q.index),
     clk_i, rst_ni)
+
+  // Sweep checks: a stale report is dropped only from an entry whose snapshot copy the job does
+  // not read
+  `GD_ASSERT(
+    a_sweep_live_only,
+    a2_valid_q && (a2_op_q.kind == OpSweep) && stale |-> (entry.snap_epoch != a2_op_q.epoch),
+    clk_i, rst_ni)
+  `GD_ASSERT(a_sweep_access, a2_valid_q && (a2_op_q.kind == OpSweep) |-> a2_op_q.access, clk_i,
+             rst_ni)
 
   // Outcome checks
   `GD_ASSERT(a_set_range, set_o |-> 32'(a4_index_q) < NUM_ALLOCS, clk_i, rst_ni)

@@ -73,6 +73,12 @@ package gd_est_pkg;
   } copy_op_t;
 
   typedef struct packed {
+    rec_frame_t frame;
+    logic [3:0] stale_limit;
+    logic [3:0] poll_interval;
+  } sweep_op_t;
+
+  typedef struct packed {
     rec_frame_t                  first_frame;
     cycle_len_e                  cycle_len;
     words_t [MaxCycleFrames-1:0] packed_words;
@@ -88,21 +94,27 @@ package gd_est_pkg;
   } rec_op_pad_t;
 
   typedef struct packed {
+    logic [OpDataW-$bits(sweep_op_t)-1:0] pad;
+    sweep_op_t                            op;
+  } sweep_op_pad_t;
+
+  typedef struct packed {
     logic [OpDataW-$bits(wb_op_t)-1:0] pad;
     wb_op_t                            op;
   } wb_op_pad_t;
 
   typedef union packed {
-    rec_op_pad_t rec;
-    copy_op_t    copy;
-    wb_op_pad_t  wb;
+    rec_op_pad_t   rec;
+    copy_op_t      copy;
+    sweep_op_pad_t sweep;
+    wb_op_pad_t    wb;
   } est_op_data_u;
 
-  // One operation on one entry
+  // One operation on one entry. An operation without access reads and writes no entry.
   typedef struct packed {
     est_op_e      kind;
     alloc_idx_t   index;
-    logic         in_range;
+    logic access;
     epoch_t       epoch;
     est_op_data_u data;
   } est_op_t;

@@ -31,20 +31,19 @@ module gd_rpt
     est_rec_t rec;
   } ingest_t;
 
-  // Classify the beat
+  // Classify the beat. Records of a port whose rate is off go on as well, and gd_est drops and
+  // counts them, so that one unit raises every bad-tag event.
   rec_desc_t desc;
   logic      accept;
   logic      is_record;
   logic      is_ranging;
-  logic      rate_on;
   logic      keep;
 
   assign desc       = rec_desc_t'(rpt_tdata_i);
   assign accept     = rpt_tvalid_i && rpt_tready_o;
   assign is_record  = (desc.dtype == DescAllocRecord);
   assign is_ranging = (desc.dtype == DescRangingResult);
-  assign rate_on    = (port_cfg_i.rate != RateOff);
-  assign keep       = accept && is_record && rate_on;
+  assign keep       = accept && is_record;
 
   // Put the marker behind every beat accepted before the snapshot cycle. Markers that find the
   // queue full wait in a count, and no beat is accepted until they are in.
@@ -130,7 +129,6 @@ module gd_rpt
   // Count the dropped beats
   always_comb begin
     port_evt_o                  = '0;
-    port_evt_o.record_bad_tag   = accept && is_record && !rate_on;
     port_evt_o.ranging_unrouted = accept && is_ranging;
     port_evt_o.record_bad_type  = accept && !is_record && !is_ranging;
   end
@@ -138,11 +136,7 @@ module gd_rpt
   // Unused fields
   logic unused_inputs;
 
-  assign unused_inputs = ^{desc.reserved, port_cfg_i.cycle_len, port_cfg_i.profile,
-                           port_cfg_i.snapshot_offset, port_cfg_i.poll_interval_log2,
-                           port_cfg_i.poll_size, port_cfg_i.stale_limit,
-                           port_cfg_i.sync_tolerance, port_cfg_i.nominal_period,
-                           frame_evt_i.frame_start, frame_evt_i.boundary,
+  assign unused_inputs = ^{desc.reserved, port_cfg_i, frame_evt_i.frame_start, frame_evt_i.boundary,
                            frame_evt_i.deadline, frame_evt_i.map_frame, frame_evt_i.epoch,
                            frame_evt_i.cycle_count, fifo_count};
 
@@ -163,7 +157,8 @@ module gd_rpt
              rst_ni)
 
   // Event checks
-  `GD_ASSERT_ONEHOT0(a_one_event, {port_evt_o.record_bad_tag, port_evt_o.ranging_unrouted,
-                                   port_evt_o.record_bad_type}, clk_i, rst_ni)
+  `GD_ASSERT_ONEHOT0(a_one_event, {port_evt_o.ranging_unrouted, port_evt_o.record_bad_type}, clk_i,
+                     rst_ni)
+  `GD_ASSERT(a_records_pass, accept && is_record |-> push && push_entry.record, clk_i, rst_ni)
 
 endmodule
