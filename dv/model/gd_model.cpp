@@ -1,0 +1,663 @@
+// Block-level reference model
+
+#include "gd_model.h"
+
+#include <algorithm>
+#include <cassert>
+
+namespace gd {
+
+namespace {
+
+enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2 };
+
+// Register offsets
+constexpr uint16_t kRegId = 0x00;
+constexpr uint16_t kRegVersion = 0x04;
+constexpr uint16_t kRegConfig = 0x08;
+constexpr uint16_t kRegStatus = 0x0C;
+constexpr uint16_t kRegIrqStatus = 0x10;
+constexpr uint16_t kRegIrqEnable = 0x14;
+constexpr uint16_t kRegTblSel = 0x20;
+constexpr uint16_t kRegTblCmd = 0x24;
+constexpr uint16_t kRegTblData0 = 0x30;
+constexpr uint16_t kRegHintLate = 0x40;
+constexpr uint16_t kRegWakeType = 0x5C;
+
+constexpr uint16_t kPortCtrl = 0x00;
+constexpr uint16_t kPortCommit = 0x04;
+constexpr uint16_t kPortFrameNum = 0x08;
+constexpr uint16_t kPortSnapshot = 0x0C;
+constexpr uint16_t kPortSync = 0x10;
+constexpr uint16_t kPortProfile0 = 0x14;
+constexpr uint16_t kPortPoll = 0x20;
+constexpr uint16_t kPortStale = 0x24;
+constexpr uint16_t kPortDiscovery = 0x28;
+constexpr uint16_t kPortReport = 0x2C;
+constexpr uint16_t kPortStatus = 0x30;
+constexpr uint16_t kPortPeriod = 0x34;
+constexpr uint16_t kPortMinMargin = 0x3C;
+constexpr uint16_t kPortCntBadTag = 0x40;
+constexpr uint16_t kPortCntRefused = 0x60;
+constexpr uint16_t kPortPwrCmd = 0x80;
+constexpr uint16_t kPortEqdFifo = 0x8C;
+
+// Port status bits
+constexpr int kStatusOvercommit = 3;
+constexpr int kStatusShortened = 4;
+constexpr int kStatusBadTag = 6;
+constexpr int kStatusBadType = 7;
+constexpr int kStatusRanging = 8;
+
+constexpr int kMaxMaps = 64;
+
+bool port_offset_mapped(uint16_t offset) {
+  if (offset & 3) return false;
+  return offset <= kPortCntRefused || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
+}
+
+bool global_mapped(uint16_t addr) {
+  if (addr & 3) return false;
+  switch (addr) {
+    case kRegId:
+    case kRegVersion:
+    case kRegConfig:
+    case kRegStatus:
+    case kRegIrqStatus:
+    case kRegIrqEnable:
+    case kRegTblSel:
+    case kRegTblCmd:
+      return true;
+    default:
+      return (addr >= kRegTblData0 && addr <= kRegTblData0 + 12) || (addr >= kRegHintLate && addr <= kRegWakeType);
+  }
+}
+
+uint64_t saturate_add(uint64_t value) { return value < 0xFFFFFFFFull ? value + 1 : value; }
+
+}  // namespace
+
+Model::Model(int ports, int onus, int allocs) : num_ports_(ports), num_onus_(onus), num_allocs_(allocs) {
+  reset();
+}
+
+void Model::reset() {
+  ports_.assign(num_ports_, PortState());
+  for (PortState& port : ports_) {
+    port.sla_shadow.assign(num_allocs_, SlaEntry());
+    port.onu_shadow.assign(num_onus_, OnuEntry());
+    port.cal_shadow.assign(kCalEntries, CalEntry());
+    port.sla_mark.assign(num_allocs_, false);
+    port.onu_mark.assign(num_onus_, false);
+    port.est.assign(num_allocs_, EstEntry());
+    port.onu.assign(num_onus_, OnuEntry());
+  }
+  front_ = ports_;
+  events_.clear();
+  seq_ = 0;
+  tbl_sel_ = 0;
+  tbl_data_.fill(0);
+  front_tbl_sel_ = 0;
+  front_tbl_data_.fill(0);
+  irq_status_ = 0;
+  irq_enable_ = 0;
+}
+
+// Register writes
+int Model::check_write(const std::vector<PortState>& state, uint32_t sel, uint16_t addr, uint32_t data,
+                       uint8_t wstrb) const {
+  if (wstrb != 0xF) return kRespOkay;
+  if (addr < 0x100) {
+    if (!global_mapped(addr)) return kRespSlvErr;
+    if (addr == kRegTblCmd && data == 2) return check_table_write(state, sel);
+    if (addr == kRegTblCmd && data == 1) return table_index_ok(sel) ? kRespOkay : kRespSlvErr;
+    return kRespOkay;
+  }
+  const int port = (addr >> 8) - 1;
+  const uint16_t offset = addr & 0xFF;
+  if (port >= num_ports_ || !port_offset_mapped(offset)) return kRespSlvErr;
+  if (offset == kPortCtrl) {
+    if ((data & 3) == 3 || ((data >> 4) & 3) == 3) return kRespSlvErr;
+  } else if (offset == kPortPoll) {
+    if ((data & 0xF) < 3 || (data & 0xF) > 7) return kRespSlvErr;
+  } else if (offset == kPortStale) {
+    if ((data & 0xF) < 1 || (data & 0xF) > 8) return kRespSlvErr;
+  }
+  return kRespOkay;
+}
+
+bool Model::table_index_ok(uint32_t sel) const {
+  const unsigned table = sel & 0xF;
+  const int port = (sel >> 8) & 3;
+  const unsigned index = (sel >> 16) & 0x3FF;
+  if (port >= num_ports_) return false;
+  if (table == 0) return index < unsigned(num_allocs_);
+  if (table == 1) return index < unsigned(num_onus_);
+  if (table == 2) return index < unsigned(kCalEntries);
+  return false;
+}
+
+int Model::check_table_write(const std::vector<PortState>& state, uint32_t sel) const {
+  if (!table_index_ok(sel)) return kRespSlvErr;
+  const unsigned table = sel & 0xF;
+  const PortState& port = state[(sel >> 8) & 3];
+  const unsigned index = (sel >> 16) & 0x3FF;
+  const std::array<uint32_t, 4>& words = (&state == &front_) ? front_tbl_data_ : tbl_data_;
+  if (table == 0) {
+    const SlaEntry sla = SlaEntry::decode(words.data());
+    if (!sla.valid) return kRespOkay;
+    if (sla.onu >= num_onus_) return kRespSlvErr;
+    if (sla.maximum == 0) return kRespSlvErr;
+    if (uint64_t(sla.fixed) + sla.assured > sla.maximum) return kRespSlvErr;
+    if (sla.elig == 3 || sla.timing == 3) return kRespSlvErr;
+    if (sla.elig != 0 && sla.weight == 0) return kRespSlvErr;
+    if ((sla.timing == 0) == port.onu_shadow[sla.onu].calendar) return kRespSlvErr;
+    if (sla.timing != 0 && (sla.elig != 0 || sla.fixed != 0 || sla.assured != 0)) return kRespSlvErr;
+    return kRespOkay;
+  }
+  if (table == 1) {
+    const OnuEntry onu = OnuEntry::decode(words.data());
+    const OnuEntry& old = port.onu_shadow[index];
+    if (onu.profile == 3) return kRespSlvErr;
+    if (onu.report_alloc >= num_allocs_) return kRespSlvErr;
+    if (old.valid && old.calendar != onu.calendar) return kRespSlvErr;
+    return kRespOkay;
+  }
+  const CalEntry cal = CalEntry::decode(words.data());
+  if (!cal.valid) return kRespOkay;
+  if (cal.interval > 4) return kRespSlvErr;
+  if (cal.phase >= (1u << cal.interval)) return kRespSlvErr;
+  if (cal.default_size > cal.max_size) return kRespSlvErr;
+  if (cal.alloc < num_allocs_ && port.sla_shadow[cal.alloc].timing == 2 && cal.interval != 0) {
+    return kRespSlvErr;
+  }
+  return kRespOkay;
+}
+
+// Apply a write to one view of the shadow state
+void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<uint32_t, 4>& data_regs,
+                       uint16_t addr, uint32_t data, bool back) {
+  if (addr < 0x100) {
+    if (addr == kRegTblSel) {
+      sel = data & 0x03FF030F;
+    } else if (addr >= kRegTblData0 && addr <= kRegTblData0 + 12) {
+      data_regs[(addr - kRegTblData0) >> 2] = data;
+    } else if (addr == kRegTblCmd) {
+      PortState& port = state[(sel >> 8) & 3];
+      const unsigned table = sel & 0xF;
+      const unsigned index = (sel >> 16) & 0x3FF;
+      if (data == 1) {
+        uint32_t words[4] = {0, 0, 0, 0};
+        if (table == 0) port.sla_shadow[index].encode(words);
+        if (table == 1) port.onu_shadow[index].encode(words);
+        if (table == 2) port.cal_shadow[index].encode(words);
+        for (int w = 0; w < 4; w++) data_regs[w] = words[w];
+      } else if (data == 2) {
+        if (table == 0) {
+          port.sla_shadow[index] = SlaEntry::decode(data_regs.data());
+          port.sla_mark[index] = true;
+        } else if (table == 1) {
+          port.onu_shadow[index] = OnuEntry::decode(data_regs.data());
+          port.onu_mark[index] = true;
+        } else {
+          port.cal_shadow[index] = CalEntry::decode(data_regs.data());
+        }
+      }
+    } else if (back && addr == kRegIrqStatus) {
+      irq_status_ &= ~data;
+    } else if (back && addr == kRegIrqEnable) {
+      irq_enable_ = data;
+    }
+    return;
+  }
+
+  PortState& port = state[(addr >> 8) - 1];
+  const uint16_t offset = addr & 0xFF;
+  PortCfg& cfg = port.shadow;
+  if (offset == kPortCtrl) {
+    cfg.rate = data & 3;
+    cfg.cycle_len = (data >> 4) & 3;
+  } else if (offset == kPortCommit) {
+    if (data & 1) port.commit_pending = true;
+  } else if (offset == kPortFrameNum) {
+    port.frame_num = data & 0xFFFF;
+  } else if (offset == kPortSnapshot) {
+    cfg.snapshot_offset = data & 0xFFFF;
+  } else if (offset == kPortSync) {
+    port.sync_word = data & 0x0F01FFFF;
+  } else if (offset >= kPortProfile0 && offset < kPortPoll) {
+    Profile& prof = cfg.profile[(offset - kPortProfile0) >> 2];
+    prof.guard = data & 0xFF;
+    prof.preamble = (data >> 8) & 0xFF;
+    prof.fec = (data >> 16) & 1;
+  } else if (offset == kPortPoll) {
+    cfg.poll_interval_log2 = data & 0xF;
+    cfg.poll_size = (data >> 8) & 0xFF;
+  } else if (offset == kPortStale) {
+    cfg.stale_limit = data & 0xF;
+  } else if (offset == kPortDiscovery) {
+    cfg.discovery_period = data & 0xFFFF;
+    cfg.discovery_words = data >> 16;
+  } else if (offset == kPortReport) {
+    cfg.report_words = data & 0xFF;
+  } else if (back && offset == kPortStatus) {
+    port.counters.status &= ~(data & 0x1FF);
+  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntRefused) {
+    PortCounters& cnt = port.counters;
+    switch (offset) {
+      case 0x40: cnt.bad_tag = 0; break;
+      case 0x44: cnt.bad_type = 0; break;
+      case 0x48: cnt.ranging = 0; break;
+      case 0x58: cnt.overcommit = 0; break;
+      case 0x5C: cnt.shortened = 0; break;
+      case 0x60: cnt.refused = 0; break;
+      default: break;
+    }
+  }
+}
+
+int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb) {
+  const int resp = check_write(front_, front_tbl_sel_, addr, data, wstrb);
+  if (resp == kRespOkay && wstrb == 0xF) {
+    write_view(front_, front_tbl_sel_, front_tbl_data_, addr, data, false);
+    Event event{resp_cycle, seq_++, kEventWrite, 0, addr, data, 0};
+    events_.push_back(event);
+  }
+  return resp;
+}
+
+// Register reads
+bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
+  advance(cycle);
+  data = 0;
+  resp = kRespOkay;
+  if (addr < 0x100) {
+    if (!global_mapped(addr)) {
+      resp = kRespSlvErr;
+      return true;
+    }
+    switch (addr) {
+      case kRegId: data = 0x47444241; return true;
+      case kRegVersion: data = 0x00010000; return true;
+      case kRegConfig:
+        data = uint32_t(num_ports_) | (uint32_t(num_onus_) << 4) | (uint32_t(num_allocs_) << 16);
+        return true;
+      case kRegIrqEnable: data = irq_enable_; return true;
+      case kRegTblSel: data = front_tbl_sel_; return true;
+      case kRegTblCmd: return true;
+      default: break;
+    }
+    if (addr >= kRegTblData0 && addr <= kRegTblData0 + 12) {
+      data = front_tbl_data_[(addr - kRegTblData0) >> 2];
+      return true;
+    }
+    return false;
+  }
+  const int port = (addr >> 8) - 1;
+  const uint16_t offset = addr & 0xFF;
+  if (port >= num_ports_ || !port_offset_mapped(offset)) {
+    resp = kRespSlvErr;
+    return true;
+  }
+  const PortState& state = front_[port];
+  const PortState& back = ports_[port];
+  const PortCfg& cfg = state.shadow;
+  switch (offset) {
+    case kPortCtrl: data = cfg.rate | (uint32_t(cfg.cycle_len) << 4); return true;
+    case kPortCommit:
+      data = uint32_t(back.commit_pending) | (uint32_t(back.last_refused) << 1) |
+             (uint32_t(back.last_reason) << 4) | (uint32_t(back.counters.commits & 0xFFFF) << 16);
+      return true;
+    case kPortSnapshot: data = cfg.snapshot_offset; return true;
+    case kPortSync: data = state.sync_word; return true;
+    case kPortPoll: data = cfg.poll_interval_log2 | (uint32_t(cfg.poll_size) << 8); return true;
+    case kPortStale: data = cfg.stale_limit; return true;
+    case kPortDiscovery: data = cfg.discovery_period | (uint32_t(cfg.discovery_words) << 16); return true;
+    case kPortReport: data = cfg.report_words; return true;
+    case 0x40: data = uint32_t(back.counters.bad_tag); return true;
+    case 0x44: data = uint32_t(back.counters.bad_type); return true;
+    case 0x48: data = uint32_t(back.counters.ranging); return true;
+    case 0x58: data = uint32_t(back.counters.overcommit); return true;
+    case 0x5C: data = uint32_t(back.counters.shortened); return true;
+    case 0x60: data = uint32_t(back.counters.refused); return true;
+    default: break;
+  }
+  if (offset >= kPortProfile0 && offset < kPortPoll) {
+    const Profile& prof = cfg.profile[(offset - kPortProfile0) >> 2];
+    data = prof.guard | (uint32_t(prof.preamble) << 8) | (uint32_t(prof.fec) << 16);
+    return true;
+  }
+  (void)kPortPeriod;
+  (void)kPortMinMargin;
+  return false;
+}
+
+// Record ingest
+void Model::rpt_accepted(int port, uint64_t beat, uint64_t cycle) {
+  Event event{cycle, seq_++, kEventRecord, port, 0, 0, beat};
+  events_.push_back(event);
+}
+
+void Model::advance(uint64_t cycle) {
+  std::stable_sort(events_.begin(), events_.end(), [](const Event& a, const Event& b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.seq < b.seq;
+  });
+  while (!events_.empty() && events_.front().cycle < cycle) {
+    const Event event = events_.front();
+    events_.pop_front();
+    apply_event(event);
+  }
+}
+
+void Model::apply_event(const Event& event) {
+  if (event.kind == kEventWrite) {
+    write_view(ports_, tbl_sel_, tbl_data_, event.addr, event.data, true);
+  } else if (event.kind == kEventRecord) {
+    apply_record(event.port, event.beat);
+  } else {
+    PortState& state = ports_[event.port];
+    auto it = state.pending_wb.find(event.addr);
+    if (it == state.pending_wb.end()) return;
+    apply_writeback(state.est[it->first], it->second, state.pending_epoch);
+    state.pending_wb.erase(it);
+  }
+}
+
+// Write-back timing
+void Model::writeback_landed(int port, uint16_t index, uint64_t cycle) {
+  Event event{cycle, seq_++, kEventWriteback, port, index, 0, 0};
+  events_.push_back(event);
+}
+
+void Model::land_writebacks(int port) {
+  PortState& state = ports_[port];
+  for (const auto& pending : state.pending_wb) {
+    apply_writeback(state.est[pending.first], pending.second, state.pending_epoch);
+  }
+  state.pending_wb.clear();
+}
+
+void Model::set_status(int port, int bit) { ports_[port].counters.status |= 1u << bit; }
+
+void Model::apply_record(int port, uint64_t beat) {
+  PortState& state = ports_[port];
+  PortCounters& cnt = state.counters;
+  const unsigned type = unsigned(beat >> 60);
+  if (type == kDescRanging) {
+    cnt.ranging = saturate_add(cnt.ranging);
+    set_status(port, kStatusRanging);
+    return;
+  }
+  if (type != kDescRecord) {
+    cnt.bad_type = saturate_add(cnt.bad_type);
+    set_status(port, kStatusBadType);
+    return;
+  }
+  const bool report = (beat >> 58) & 1;
+  const unsigned gen = (beat >> 54) & 0xF;
+  const unsigned index = (beat >> 44) & 0x3FF;
+  const uint8_t frame = (beat >> 36) & 0xFF;
+  const uint32_t occ = (beat >> 16) & 0xFFFFF;
+  const uint32_t used = beat & 0xFFFF;
+
+  // Check the tag
+  if (state.active.rate == 0 || index >= unsigned(num_allocs_) || !state.est[index].sla.valid ||
+      state.est[index].gen != gen) {
+    cnt.bad_tag = saturate_add(cnt.bad_tag);
+    set_status(port, kStatusBadTag);
+    return;
+  }
+  EstEntry& entry = state.est[index];
+
+  // Take the snapshot copy
+  if (entry.snap_epoch != state.epoch) {
+    entry.snap = entry.live;
+    entry.snap_epoch = state.epoch;
+  }
+
+  // Take a newer report
+  if (report && (!entry.live.rep_valid || uint8_t(frame - entry.live.rep_frame) < 128)) {
+    entry.live.occ = occ;
+    entry.live.rep_frame = frame;
+    entry.live.rep_valid = true;
+  }
+
+  // Update the traffic estimate
+  const uint32_t h = entry.granted(frame);
+  const uint64_t tm = entry.live.tm;
+  const uint64_t t1 = tm - (tm >> 3) + 2ull * used;
+  const bool full = h > 0 && used >= h;
+  const uint64_t t2 = full ? t1 + (t1 >> 2) + 16 : t1;
+
+  // Count a record that the old history would have judged otherwise
+  auto prior = state.prior_hist.find(uint16_t(index));
+  if (prior != state.prior_hist.end()) {
+    EstEntry old;
+    old.hist = prior->second.first;
+    old.hist_last = prior->second.second;
+    const uint32_t h_old = old.granted(frame);
+    if ((h_old > 0 && used >= h_old) != full) state.history_races++;
+  }
+  entry.live.tm = uint32_t(std::min<uint64_t>(t2, (1u << 24) - 1));
+  cnt.records_applied++;
+}
+
+// Commit at a boundary
+void Model::commit(int port, uint64_t cycle) {
+  (void)cycle;
+  PortState& state = ports_[port];
+  if (!state.commit_pending) return;
+  state.commit_pending = false;
+  state.last_refused = false;
+  state.last_reason = 0;
+  state.active = state.shadow;
+  for (int i = 0; i < num_allocs_; i++) {
+    if (!state.sla_mark[i]) continue;
+    state.sla_mark[i] = false;
+    EstEntry& entry = state.est[i];
+    const SlaEntry old = entry.sla;
+    entry.sla = state.sla_shadow[i];
+    entry.recip = recip_of(entry.sla.weight);
+    if (old.valid != entry.sla.valid || old.alloc_id != entry.sla.alloc_id) {
+      entry.gen = (entry.gen + 1) & 0xF;
+      entry.live = DemandState();
+      entry.snap = DemandState();
+      entry.hist.fill(0);
+      entry.hist_last = 0;
+      entry.credit = 0;
+      entry.poll_pending = false;
+      entry.snap_epoch = state.epoch;
+      entry.last_grant_epoch = state.epoch;
+    }
+  }
+  for (int i = 0; i < num_onus_; i++) {
+    if (!state.onu_mark[i]) continue;
+    state.onu_mark[i] = false;
+    state.onu[i] = state.onu_shadow[i];
+  }
+  state.counters.commits++;
+}
+
+// Poll sweep
+void Model::sweep(int port, uint16_t map_frame) {
+  PortState& state = ports_[port];
+  const unsigned interval = state.active.poll_interval_log2;
+  const uint32_t visits = std::max(1u, unsigned(num_allocs_) >> interval);
+  for (uint32_t v = 0; v < visits; v++) {
+    EstEntry& entry = state.est[(state.sweep + v) % unsigned(num_allocs_)];
+    if (!entry.sla.valid) continue;
+
+    // Drop a live report that no longer counts
+    const uint8_t report_age = uint8_t(uint8_t(map_frame) - entry.live.rep_frame);
+    if (entry.live.rep_valid && report_age > state.active.stale_limit) entry.live.rep_valid = false;
+
+    // Mark a due poll
+    if (entry.sla.timing != 0) continue;
+    if (entry.sla.onu >= num_onus_ || !state.onu[entry.sla.onu].valid) continue;
+    const uint16_t age = uint16_t(state.epoch - entry.last_grant_epoch);
+    if (entry.poll_pending || age >= (1u << interval)) entry.poll_pending = true;
+  }
+  state.sweep = (state.sweep + visits) % unsigned(num_allocs_);
+}
+
+// Demand of one entry
+ItemParts Model::entry_parts(int port, int index, uint16_t first_frame, uint32_t& demand) const {
+  const PortState& state = ports_[port];
+  const EstEntry& entry = state.est[index];
+  const PortCfg& cfg = state.active;
+  demand = 0;
+  if (!entry.sla.valid || entry.sla.timing != 0) return ItemParts();
+  if (entry.sla.onu >= num_onus_ || !state.onu[entry.sla.onu].valid) return ItemParts();
+  const DemandState& copy = entry.snap_epoch == state.epoch ? entry.snap : entry.live;
+  uint64_t d = 0;
+  if (entry.sla.est_mode == 0) {
+    const uint8_t age = uint8_t(uint8_t(first_frame) - copy.rep_frame);
+    if (copy.rep_valid && age <= cfg.stale_limit) {
+      const int64_t left = int64_t(copy.occ) - entry.inflight(copy.rep_frame);
+      d = left > 0 ? uint64_t(left) : 0;
+    }
+  } else {
+    d = uint64_t(copy.tm >> 4) * cfg.frames();
+  }
+  demand = uint32_t(std::min<uint64_t>(d, (1u << 19) - 1));
+  return item_parts(demand, entry.sla, entry.poll_pending, cfg.poll_size);
+}
+
+// Allocation job, packing and write-back of one boundary
+void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
+  PortState& state = ports_[port];
+  JobTrace& trace = state.last_job;
+  trace = JobTrace();
+  trace.valid = true;
+  trace.cycle = cycle;
+  trace.epoch = state.epoch;
+  trace.k = state.boundaries - 1;
+  trace.first_frame = first_frame;
+
+  // Gather every entry
+  std::vector<GatherItem> items;
+  for (int i = 0; i < num_allocs_; i++) {
+    uint32_t demand = 0;
+    const ItemParts parts = entry_parts(port, i, first_frame, demand);
+    if (!parts.is_work()) continue;
+    const EstEntry& entry = state.est[i];
+    GatherItem item;
+    item.index = uint16_t(i);
+    item.gen = entry.gen;
+    item.onu = entry.sla.onu;
+    item.profile = state.onu[entry.sla.onu].profile;
+    item.fixed = entry.sla.fixed;
+    item.assured = entry.sla.assured;
+    item.maximum = entry.sla.maximum;
+    item.elig = entry.sla.elig;
+    item.weight = entry.sla.weight;
+    item.recip = entry.recip;
+    item.demand = demand;
+    item.credit = entry.credit;
+    item.poll_pending = entry.poll_pending;
+    items.push_back(item);
+  }
+  worklist_order(items, num_allocs_, trace.k, trace.lane0, trace.lane1);
+
+  // Allocate
+  JobParams job;
+  job.cfg = state.active;
+  job.carried = state.carried;
+  trace.alloc = alloc_job(trace.lane0, trace.lane1, job);
+  state.carried = trace.alloc.carried;
+  if (trace.alloc.summary.overcommit) {
+    state.counters.overcommit = saturate_add(state.counters.overcommit);
+    set_status(port, kStatusOvercommit);
+  }
+
+  // Pack and write back
+  PackParams pk;
+  pk.cfg = state.active;
+  pk.first_frame = first_frame;
+  pk.k = trace.k;
+  pk.num_onus = num_onus_;
+  trace.pack = pack(trace.alloc.records, pk);
+  for (size_t i = 0; i < trace.pack.shortened.size(); i++) {
+    state.counters.shortened = saturate_add(state.counters.shortened);
+  }
+  if (!trace.pack.shortened.empty()) set_status(port, kStatusShortened);
+  state.pending_epoch = state.epoch;
+  for (const HistWb& wb : trace.pack.writebacks) {
+    if (report_writebacks_) {
+      state.pending_wb[wb.index] = wb;
+      continue;
+    }
+    EstEntry& entry = state.est[wb.index];
+    state.prior_hist[wb.index] = {entry.hist, entry.hist_last};
+    apply_writeback(entry, wb, state.epoch);
+  }
+  state.cycle_pack = trace.pack;
+}
+
+// Snapshot
+SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
+  advance(cycle);
+  PortState& state = ports_[port];
+  SnapInfo info;
+
+  // Land the last job's write-backs
+  land_writebacks(port);
+  state.prior_hist.clear();
+
+  // Close the epoch
+  state.epoch++;
+  info.epoch = state.epoch;
+
+  // Count down to the boundary
+  if (state.frames_left == 0) {
+    info.boundary = true;
+    commit(port, cycle);
+    state.frames_left = uint32_t(state.active.frames() - 1);
+    state.boundaries++;
+    state.frame_index = 0;
+  } else {
+    state.frames_left--;
+    state.frame_index++;
+  }
+  info.job_number = state.boundaries - 1;
+  info.frame_index = state.frame_index;
+
+  // Sweep, then run the job
+  sweep(port, map_frame);
+  if (info.boundary) {
+    state.cycle_has_job = state.active.rate != 0;
+    if (state.cycle_has_job) run_job(port, cycle, map_frame);
+    info.job = state.cycle_has_job;
+  }
+
+  // Assemble the map
+  if (state.cycle_has_job && state.frame_index < kMaxCycleFrames) {
+    const std::vector<GrantDesc>& grants = state.cycle_pack.frame_grants[state.frame_index];
+    MapEntry entry;
+    entry.frame = map_frame;
+    entry.beats.push_back(encode_map_header(port, map_frame, uint16_t(grants.size())));
+    for (const GrantDesc& grant : grants) entry.beats.push_back(grant.encode());
+    state.maps.push_back(entry);
+    if (state.maps.size() > kMaxMaps) state.maps.pop_front();
+    info.map = true;
+  }
+  return info;
+}
+
+std::vector<uint64_t> Model::expected_map(int port, uint16_t frame) const {
+  const std::deque<MapEntry>& maps = ports_[port].maps;
+  for (auto it = maps.rbegin(); it != maps.rend(); ++it) {
+    if (it->frame == frame) return it->beats;
+  }
+  return {};
+}
+
+bool Model::has_map(int port, uint16_t frame) const {
+  const std::deque<MapEntry>& maps = ports_[port].maps;
+  for (const MapEntry& entry : maps) {
+    if (entry.frame == frame) return true;
+  }
+  return false;
+}
+
+}  // namespace gd

@@ -1,0 +1,499 @@
+// Gerygone-DBA reference model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace gd {
+
+// Block sizes
+constexpr int kMaxPorts = 4;
+constexpr int kMaxOnus = 256;
+constexpr int kMaxAllocs = 1024;
+constexpr int kCalEntries = 64;
+constexpr int kMaxCycleFrames = 4;
+constexpr int kNumProfiles = 3;
+
+// Fill credit in 1/256 words
+constexpr unsigned kCreditBits = 10;
+constexpr uint32_t kCreditMax = (1u << kCreditBits) - 1;
+
+// Frame geometry in words
+constexpr uint32_t kFrameWords10G = 38880;
+constexpr uint32_t kFrameWords2G5 = 9720;
+constexpr uint32_t kNominalPeriod = 53125;
+
+// Descriptor types
+constexpr unsigned kDescRecord = 0x1;
+constexpr unsigned kDescRanging = 0x2;
+constexpr unsigned kDescHint = 0x3;
+constexpr unsigned kDescWake = 0x4;
+constexpr unsigned kDescMapHeader = 0x8;
+constexpr unsigned kDescGrant = 0x9;
+constexpr unsigned kDescTruncated = 0xE;
+
+// AXI4-Lite responses
+constexpr int kRespOkay = 0;
+constexpr int kRespSlvErr = 2;
+
+// Word conversions
+uint32_t wire_words(uint32_t payload, bool fec);
+uint32_t payload_words(int64_t wire, bool fec);
+uint32_t recip_of(unsigned weight);
+unsigned bit_reverse(unsigned value, unsigned bits);
+
+struct Profile {
+  bool fec = false;
+  uint8_t preamble = 0;
+  uint8_t guard = 0;
+};
+
+// Active or shadow port registers, the fields of port_cfg_t and the rest
+struct PortCfg {
+  uint8_t rate = 0;
+  uint8_t cycle_len = 0;
+  Profile profile[kNumProfiles];
+  uint16_t snapshot_offset = 0;
+  uint8_t poll_interval_log2 = 7;
+  uint8_t poll_size = 4;
+  uint8_t stale_limit = 6;
+  uint8_t sync_tolerance = 8;
+  uint32_t nominal_period = kNominalPeriod;
+  uint16_t discovery_period = 0;
+  uint16_t discovery_words = 0;
+  uint8_t report_words = 4;
+
+  int frames() const;
+  uint32_t frame_words() const;
+  uint32_t overhead(int profile_index) const;
+  uint32_t spare() const;
+};
+
+struct SlaEntry {
+  bool valid = false;
+  uint16_t alloc_id = 0;
+  uint8_t onu = 0;
+  uint32_t fixed = 0;
+  uint32_t assured = 0;
+  uint32_t maximum = 0;
+  uint8_t elig = 0;
+  uint8_t weight = 0;
+  uint8_t est_mode = 0;
+  uint8_t timing = 0;
+
+  static SlaEntry decode(const uint32_t words[4]);
+  void encode(uint32_t words[4]) const;
+};
+
+struct OnuEntry {
+  bool valid = false;
+  uint8_t profile = 0;
+  bool calendar = false;
+  uint16_t report_alloc = 0;
+  uint8_t timer_set = 0;
+  uint16_t doze_frames = 0;
+  uint16_t sleep_frames = 0;
+  uint16_t aware_frames = 0;
+
+  static OnuEntry decode(const uint32_t words[4]);
+  void encode(uint32_t words[4]) const;
+};
+
+struct CalEntry {
+  uint16_t alloc = 0;
+  bool valid = false;
+  uint8_t interval = 0;
+  uint16_t fixed_size = 0;
+  uint8_t phase = 0;
+  uint16_t default_size = 0;
+  uint16_t max_size = 0;
+
+  static CalEntry decode(const uint32_t words[4]);
+  void encode(uint32_t words[4]) const;
+};
+
+// Demand state, held in a live and a snapshot copy
+struct DemandState {
+  bool rep_valid = false;
+  uint32_t occ = 0;
+  uint8_t rep_frame = 0;
+  uint32_t tm = 0;
+};
+
+struct EstEntry {
+  SlaEntry sla;
+  uint8_t gen = 0;
+  uint32_t recip = 0;
+  DemandState live;
+  DemandState snap;
+  uint16_t snap_epoch = 0;
+  std::array<uint16_t, 8> hist{};
+  uint8_t hist_last = 0;
+  uint16_t credit = 0;
+  uint16_t last_grant_epoch = 0;
+  bool poll_pending = false;
+
+  uint32_t granted(uint8_t frame) const;
+  uint32_t inflight(uint8_t frame) const;
+};
+
+// gather_item_t
+struct GatherItem {
+  uint16_t index = 0;
+  uint8_t gen = 0;
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  uint32_t fixed = 0;
+  uint32_t assured = 0;
+  uint32_t maximum = 0;
+  uint8_t elig = 0;
+  uint8_t weight = 0;
+  uint32_t recip = 0;
+  uint32_t demand = 0;
+  uint16_t credit = 0;
+  bool poll_pending = false;
+};
+
+// grant_rec_t, a record outside the fills carries the credit that its entry keeps
+struct GrantRec {
+  uint16_t index = 0;
+  uint8_t gen = 0;
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  uint32_t payload = 0;
+  uint16_t credit = 0;
+  bool credit_write = false;
+
+  bool operator==(const GrantRec& other) const;
+  std::string str() const;
+};
+
+// job_summary_t, guaranteed saturates at its 20-bit field
+struct JobSummary {
+  uint32_t capacity = 0;
+  uint32_t guaranteed = 0;
+  bool overcommit = false;
+
+  bool operator==(const JobSummary& other) const;
+  std::string str() const;
+};
+
+// hist_wb_t
+struct HistWb {
+  uint16_t index = 0;
+  uint16_t first_frame = 0;
+  uint8_t cycle_len = 0;
+  std::array<uint16_t, kMaxCycleFrames> packed_words{};
+  uint16_t credit = 0;
+  bool credit_write = false;
+};
+
+// Grant descriptor of a map
+struct GrantDesc {
+  uint8_t kind = 0;
+  uint8_t profile = 0;
+  bool burst_first = false;
+  bool report_request = false;
+  uint16_t tag = 0;
+  uint8_t onu = 0;
+  uint16_t start = 0;
+  uint16_t size = 0;
+
+  uint64_t encode() const;
+  static GrantDesc decode(uint64_t beat);
+  std::string str() const;
+};
+
+uint64_t encode_map_header(int port, uint16_t frame, uint16_t grant_count);
+uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent);
+
+// Parts of one work item in payload words
+struct ItemParts {
+  uint32_t fixed = 0;
+  uint32_t assured = 0;
+  uint32_t fill_want = 0;
+  uint32_t poll = 0;
+
+  bool is_work() const { return fixed + assured + fill_want + poll != 0; }
+};
+
+ItemParts item_parts(uint32_t demand, const SlaEntry& sla, bool poll_pending, uint8_t poll_size);
+
+// Carried pool fractions in 1/256 words, one per pipeline
+using PipelineFractions = std::array<uint8_t, 2>;
+
+// Carried pool fractions of one port, by fill class
+struct CarriedFractions {
+  PipelineFractions non_assured{};
+  PipelineFractions best_effort{};
+
+  bool operator==(const CarriedFractions& other) const;
+  std::string str() const;
+};
+
+// Inputs of one allocation job as gd_alloc sees them, the carried fractions being those that the
+// previous job of the port left, and 0 after reset
+struct JobParams {
+  PortCfg cfg;
+  std::array<uint16_t, kMaxCycleFrames> dyn_start{};
+  CarriedFractions carried;
+};
+
+// One member of a fill, in wire words
+struct FillMember {
+  uint32_t want = 0;
+  uint8_t weight = 0;
+  uint32_t recip = 0;
+  uint16_t credit = 0;
+  int pipeline = 0;
+};
+
+struct FillResult {
+  std::vector<uint32_t> grant;
+  std::vector<uint16_t> credit;
+  bool all_fit = false;
+  int bin = -1;
+  int sub_bin = -1;
+  uint64_t wsat = 0;
+  uint64_t fabove = 0;
+  uint64_t level_capacity = 0;
+  uint64_t level16 = 0;
+  uint64_t level_m = 0;
+  unsigned level_shift = 0;
+  uint64_t total = 0;
+  PipelineFractions carried{};
+};
+
+// Run one fill over its members, given in work-list order per pipeline, starting each pipeline's
+// pool from its carried fraction. The result holds the carried fractions that the fill leaves.
+FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity,
+                    const PipelineFractions& carried = PipelineFractions{});
+
+struct AllocResult {
+  std::vector<GrantRec> records;
+  std::vector<int> lane;
+  std::vector<int> step;
+  JobSummary summary;
+  uint64_t capacity = 0;
+  uint64_t guaranteed = 0;
+  uint64_t cap_non_assured = 0;
+  uint64_t used_non_assured = 0;
+  uint64_t cap_best_effort = 0;
+  uint64_t used_best_effort = 0;
+  std::vector<uint32_t> fill_wire;
+  FillResult fill_na;
+  FillResult fill_be;
+  CarriedFractions carried;
+};
+
+// Run one allocation job over work items given per lane in work-list order. The result holds the
+// carried fractions for the next job of the port.
+AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<GatherItem>& lane1,
+                      const JobParams& params);
+
+// Split work items into the two lanes in work-list order for job number k
+void worklist_order(const std::vector<GatherItem>& items, int num_allocs, uint32_t k,
+                    std::vector<GatherItem>& lane0, std::vector<GatherItem>& lane1);
+
+struct PackParams {
+  PortCfg cfg;
+  std::array<uint16_t, kMaxCycleFrames> dyn_start{};
+  uint16_t first_frame = 0;
+  uint32_t k = 0;
+  int num_onus = kMaxOnus;
+};
+
+struct PackResult {
+  std::array<std::vector<GrantDesc>, kMaxCycleFrames> frame_grants;
+  std::vector<HistWb> writebacks;
+  std::vector<uint16_t> shortened;
+};
+
+// Group, place and write back the grant records of one job
+PackResult pack(const std::vector<GrantRec>& records, const PackParams& params);
+
+// Apply one write-back to an est entry with the job's epoch
+void apply_writeback(EstEntry& entry, const HistWb& wb, uint16_t epoch);
+
+// Weighted max-min water-filling in double precision
+std::vector<double> water_fill(const std::vector<double>& wants, const std::vector<double>& weights,
+                               double capacity);
+
+// Counters and sticky status of one port
+struct PortCounters {
+  uint64_t bad_tag = 0;
+  uint64_t bad_type = 0;
+  uint64_t ranging = 0;
+  uint64_t overcommit = 0;
+  uint64_t shortened = 0;
+  uint64_t refused = 0;
+  uint64_t commits = 0;
+  uint64_t records_applied = 0;
+  uint32_t status = 0;
+};
+
+// What one snapshot did
+struct SnapInfo {
+  bool boundary = false;
+  bool job = false;
+  bool map = false;
+  uint16_t epoch = 0;
+  uint32_t job_number = 0;
+  int frame_index = 0;
+};
+
+// Trace of the last job of a port
+struct JobTrace {
+  bool valid = false;
+  uint64_t cycle = 0;
+  uint16_t epoch = 0;
+  uint32_t k = 0;
+  uint16_t first_frame = 0;
+  std::vector<GatherItem> lane0;
+  std::vector<GatherItem> lane1;
+  AllocResult alloc;
+  PackResult pack;
+};
+
+// Transaction-level model of the whole block
+class Model {
+ public:
+  Model(int ports = kMaxPorts, int onus = kMaxOnus, int allocs = kMaxAllocs);
+  void reset();
+
+  // Report events in cycle order. Events of one cycle may come in any order, since a snapshot in
+  // cycle t applies the writes and records of cycles before t and leaves the rest queued.
+
+  // Mirror a write whose response was first valid in resp_cycle, and return the expected bresp
+  int reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb = 0xF);
+
+  // Predict a read issued after every event before cycle, false when the value is not predicted
+  bool reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp);
+
+  // Mirror one beat accepted on rpt of a port
+  void rpt_accepted(int port, uint64_t beat, uint64_t cycle);
+
+  // Close the inputs of map frame map_frame at the snapshot cycle of a port. The model keeps the
+  // frames-left count and decides the boundary itself. A job and its packing are applied at the
+  // boundary snapshot, before any later record. Its write-backs land as report_writebacks says.
+  SnapInfo snapshot(int port, uint64_t cycle, uint16_t map_frame);
+
+  // Header and grant beats of the map closed by the last snapshot of that frame, empty when none
+  std::vector<uint64_t> expected_map(int port, uint16_t frame) const;
+  bool has_map(int port, uint16_t frame) const;
+
+  // Apply every queued event before cycle
+  void advance(uint64_t cycle);
+
+  // A job's write-backs land at its boundary snapshot unless the bench reports when each one
+  // lands. With reports on, a write-back lands at its report or else at the next snapshot, and
+  // records applied before it see the old history, as the design does.
+  void report_writebacks(bool on) { report_writebacks_ = on; }
+  void writeback_landed(int port, uint16_t index, uint64_t cycle);
+
+  // Records whose traffic update would differ had the last write-back of their entry not
+  // landed yet, counted while write-backs land at the boundary snapshot
+  uint64_t history_races(int port) const { return ports_[port].history_races; }
+
+  const PortCounters& counters(int port) const { return ports_[port].counters; }
+  const PortCfg& active_cfg(int port) const { return ports_[port].active; }
+  const PortCfg& shadow_cfg(int port) const { return ports_[port].shadow; }
+  const EstEntry& est(int port, int index) const { return ports_[port].est[index]; }
+  const OnuEntry& active_onu(int port, int onu) const { return ports_[port].onu[onu]; }
+  const JobTrace& last_job(int port) const { return ports_[port].last_job; }
+  const CarriedFractions& carried(int port) const { return ports_[port].carried; }
+  uint16_t epoch(int port) const { return ports_[port].epoch; }
+  bool commit_pending(int port) const { return ports_[port].commit_pending; }
+  int num_ports() const { return num_ports_; }
+  int num_onus() const { return num_onus_; }
+  int num_allocs() const { return num_allocs_; }
+
+  // Demand parts of one est entry as the job of map frame first_frame sees it
+  ItemParts entry_parts(int port, int index, uint16_t first_frame, uint32_t& demand) const;
+
+ private:
+  struct Event {
+    uint64_t cycle;
+    uint64_t seq;
+    int kind;
+    int port;
+    uint16_t addr;
+    uint32_t data;
+    uint64_t beat;
+  };
+
+  struct MapEntry {
+    uint16_t frame;
+    std::vector<uint64_t> beats;
+  };
+
+  struct PortState {
+    PortCfg shadow;
+    PortCfg active;
+    std::vector<SlaEntry> sla_shadow;
+    std::vector<OnuEntry> onu_shadow;
+    std::vector<CalEntry> cal_shadow;
+    std::vector<bool> sla_mark;
+    std::vector<bool> onu_mark;
+    std::vector<EstEntry> est;
+    std::vector<OnuEntry> onu;
+    bool commit_pending = false;
+    bool last_refused = false;
+    uint8_t last_reason = 0;
+    uint16_t epoch = 0;
+    uint32_t sweep = 0;
+    uint32_t frames_left = 0;
+    uint32_t boundaries = 0;
+    int cycle_frames = 1;
+    int frame_index = 0;
+    bool cycle_has_job = false;
+    PackResult cycle_pack;
+    std::deque<MapEntry> maps;
+    PortCounters counters;
+    JobTrace last_job;
+    CarriedFractions carried;
+    uint16_t frame_num = 0;
+    uint32_t sync_word = (8u << 24) | kNominalPeriod;
+    std::map<uint16_t, HistWb> pending_wb;
+    uint16_t pending_epoch = 0;
+    std::map<uint16_t, std::pair<std::array<uint16_t, 8>, uint8_t>> prior_hist;
+    uint64_t history_races = 0;
+  };
+
+  void apply_event(const Event& event);
+  int check_write(const std::vector<PortState>& state, uint32_t sel, uint16_t addr, uint32_t data,
+                  uint8_t wstrb) const;
+  bool table_index_ok(uint32_t sel) const;
+  int check_table_write(const std::vector<PortState>& state, uint32_t sel) const;
+  void write_view(std::vector<PortState>& state, uint32_t& sel, std::array<uint32_t, 4>& data_regs,
+                  uint16_t addr, uint32_t data, bool back);
+  void apply_record(int port, uint64_t beat);
+  void commit(int port, uint64_t cycle);
+  void sweep(int port, uint16_t map_frame);
+  void land_writebacks(int port);
+  void run_job(int port, uint64_t cycle, uint16_t first_frame);
+  void set_status(int port, int bit);
+
+  int num_ports_;
+  int num_onus_;
+  int num_allocs_;
+  // The back view follows the events in cycle order, the front view every write at once
+  std::vector<PortState> ports_;
+  std::vector<PortState> front_;
+  std::deque<Event> events_;
+  uint64_t seq_ = 0;
+  uint32_t tbl_sel_ = 0;
+  std::array<uint32_t, 4> tbl_data_{};
+  uint32_t front_tbl_sel_ = 0;
+  std::array<uint32_t, 4> front_tbl_data_{};
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  bool report_writebacks_ = false;
+};
+
+}  // namespace gd

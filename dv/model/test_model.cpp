@@ -1,0 +1,534 @@
+// Reference model self test
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+
+#include "../alloc/alloc_scenarios.h"
+#include "gd_model.h"
+
+using namespace gd;
+
+namespace {
+
+int failures = 0;
+
+void fail(const std::string& test, const std::string& what) {
+  printf("FAIL %s: %s\n", test.c_str(), what.c_str());
+  failures++;
+}
+
+// Check word conversions
+void test_words() {
+  printf("test words: W and P over 0 to 200000\n");
+  for (uint32_t x = 0; x <= 200000; x++) {
+    const uint32_t w = wire_words(x, true);
+    if (payload_words(w, true) != x) {
+      fail("words", "P(W(x)) != x at x=" + std::to_string(x));
+      return;
+    }
+    if (wire_words(payload_words(x, true), true) > x) {
+      fail("words", "W(P(w)) > w at w=" + std::to_string(x));
+      return;
+    }
+  }
+  printf("test words: passed\n");
+}
+
+// Check the layout rules of packed frames
+int check_layout(const std::string& test, const PackResult& packed, const std::vector<GrantRec>& records,
+                 const PackParams& params, bool overcommit) {
+  int bad = 0;
+  const PortCfg& cfg = params.cfg;
+  const int64_t frame_len = cfg.frame_words();
+  for (int k = 0; k < cfg.frames(); k++) {
+    int64_t last_end = params.dyn_start[k];
+    int64_t burst_end = -1;
+    for (const GrantDesc& grant : packed.frame_grants[k]) {
+      const bool fec = cfg.profile[grant.profile].fec;
+      if (grant.burst_first) {
+        const int64_t burst_start = int64_t(grant.start) - cfg.overhead(grant.profile);
+        if (burst_start < last_end) bad++;
+      } else if (grant.start != burst_end) {
+        bad++;
+      }
+      burst_end = grant.start + wire_words(grant.size, fec);
+      if (burst_end > frame_len || grant.size == 0) bad++;
+      last_end = burst_end;
+    }
+  }
+  if (!overcommit && !packed.shortened.empty()) {
+    fail(test, "a job that is not overcommitted shortened " + std::to_string(packed.shortened.size()) +
+                   " allocs");
+  }
+  if (packed.shortened.empty()) {
+    for (const HistWb& wb : packed.writebacks) {
+      uint32_t sum = 0;
+      for (int k = 0; k < kMaxCycleFrames; k++) sum += wb.packed_words[k];
+      for (const GrantRec& rec : records) {
+        if (rec.index == wb.index && rec.payload != sum) bad++;
+      }
+    }
+  }
+  if (bad) fail(test, std::to_string(bad) + " layout errors");
+  return bad;
+}
+
+// Run a scenario for a number of jobs with credits carried
+void run_scenario(Scenario scen, int jobs, bool verbose) {
+  FairnessTally tally;
+  uint64_t over_capacity = 0;
+  int layout_bad = 0;
+  CarriedFractions carried;
+  tally_credits(tally.credit_start, scen.entries);
+  for (int job = 0; job < jobs; job++) {
+    std::vector<GatherItem> lane0, lane1;
+    worklist_order(scen.entries, kMaxAllocs, uint32_t(job), lane0, lane1);
+    JobParams params;
+    params.cfg = scen.cfg;
+    params.dyn_start = scen.dyn_start;
+    params.carried = carried;
+    const AllocResult res = alloc_job(lane0, lane1, params);
+    carried = res.carried;
+
+    // Check the fill totals
+    if (res.used_non_assured > res.cap_non_assured || res.used_best_effort > res.cap_best_effort) {
+      over_capacity++;
+    }
+
+    // Pack and check the layout
+    PackParams pk;
+    pk.cfg = scen.cfg;
+    pk.dyn_start = scen.dyn_start;
+    pk.first_frame = uint16_t(job * scen.cfg.frames());
+    pk.k = uint32_t(job);
+    const PackResult packed = pack(res.records, pk);
+    layout_bad += check_layout(scen.name, packed, res.records, pk, res.summary.overcommit);
+
+    // Carry credits and tally the fill grants
+    std::map<uint16_t, GatherItem*> by_index;
+    for (GatherItem& item : scen.entries) by_index[item.index] = &item;
+    for (size_t i = 0; i < res.records.size(); i++) {
+      const GrantRec& rec = res.records[i];
+      if (rec.credit_write) by_index[rec.index]->credit = rec.credit;
+    }
+    if (scen.check_fairness) {
+      std::vector<GatherItem> all = lane0;
+      all.insert(all.end(), lane1.begin(), lane1.end());
+      if (job == 0) {
+        tally.share = ideal_shares(all, scen.cfg, res.capacity, res.guaranteed, &tally.want);
+        tally.fill_capacity = double(res.cap_non_assured);
+      }
+      std::map<uint16_t, double> grants;
+      for (size_t i = 0; i < res.records.size(); i++) {
+        if (tally.share.count(res.records[i].index)) grants[res.records[i].index] = res.fill_wire[i];
+      }
+      tally_job(tally, grants);
+    }
+    if (verbose && (job % 16 == 0 || job == jobs - 1)) {
+      printf("  %s job %d: C=%llu G=%llu na %llu/%llu be %llu/%llu level16 %llu carried %s\n", scen.name.c_str(),
+             job, (unsigned long long)res.capacity, (unsigned long long)res.guaranteed,
+             (unsigned long long)res.used_non_assured, (unsigned long long)res.cap_non_assured,
+             (unsigned long long)res.used_best_effort, (unsigned long long)res.cap_best_effort,
+             (unsigned long long)res.fill_na.level16, res.carried.str().c_str());
+    }
+  }
+  if (over_capacity) fail(scen.name, std::to_string(over_capacity) + " fills above capacity");
+  if (scen.check_fairness) {
+    printf("  %s fairness: %zu members\n", scen.name.c_str(), tally.share.size());
+    tally_credits(tally.credit_end, scen.entries);
+    label_groups(tally, scen);
+    const int bad = check_fairness(tally, scen.per_alloc_min_share);
+    if (bad) fail(scen.name, std::to_string(bad) + " allocs outside the fairness rule");
+  }
+}
+
+// Check that a member alone with a fraction in its pipeline gets it from the fraction carried across jobs
+void test_carried_single() {
+  printf("test carried single: one refused member in each pipeline over 64 jobs\n");
+  std::vector<FillMember> members(4);
+  const uint8_t weights[4] = {1, 3, 2, 2};
+  const uint32_t wants[4] = {400, 400, 6, 400};
+  for (int i = 0; i < 4; i++) {
+    members[i].want = wants[i];
+    members[i].weight = weights[i];
+    members[i].recip = recip_of(weights[i]);
+    members[i].pipeline = i < 2 ? 0 : 1;
+  }
+  std::vector<double> want_list, weight_list;
+  for (const FillMember& member : members) {
+    want_list.push_back(member.want);
+    weight_list.push_back(member.weight);
+  }
+
+  // Compare with the shares of the level capacity, two words below the fill capacity
+  const uint64_t capacity = 45;
+  const std::vector<double> share = water_fill(want_list, weight_list, double(capacity - 2));
+  PipelineFractions carried{};
+  std::vector<double> sum(members.size(), 0.0);
+  const int jobs = 64;
+  for (int job = 0; job < jobs; job++) {
+    const FillResult fill = run_fill(members, capacity, carried);
+    if (fill.total > capacity) fail("carried single", "job " + std::to_string(job) + " grants above capacity");
+    for (size_t i = 0; i < members.size(); i++) {
+      members[i].credit = fill.credit[i];
+      sum[i] += fill.grant[i];
+    }
+    carried = fill.carried;
+  }
+  for (size_t i = 0; i < members.size(); i++) {
+    const double avg = sum[i] / jobs;
+    printf("  member %zu pipeline %d weight %u: average %.4f share %.4f\n", i, members[i].pipeline,
+           members[i].weight, avg, share[i]);
+    if (std::fabs(avg - share[i]) > 0.02 * share[i]) {
+      fail("carried single", "member " + std::to_string(i) + " is off its share");
+    }
+  }
+
+  // An all-fit fill leaves the fractions as they were
+  std::vector<FillMember> small = members;
+  for (FillMember& member : small) member.want = 2;
+  const PipelineFractions before = {17, 200};
+  const FillResult fit = run_fill(small, capacity, before);
+  if (!fit.all_fit || fit.carried != before) {
+    fail("carried single", "an all-fit fill changed the carried fractions");
+  }
+  printf("test carried single: done\n");
+}
+
+// Check that random fills with any carried fractions stay within their capacity
+void test_carried_capacity() {
+  printf("test carried capacity: 20000 random fills from full pools\n");
+  Rng rng(77);
+  int over = 0;
+  int carried_bad = 0;
+  for (int n = 0; n < 20000; n++) {
+    const int count = int(rng.range(1, 40));
+    std::vector<FillMember> members(count);
+    uint64_t want_sum = 0;
+    for (FillMember& member : members) {
+      member.want = rng.range(1, rng.chance(0.5) ? 20 : 3000);
+      member.weight = uint8_t(rng.range(1, 255));
+      member.recip = recip_of(member.weight);
+      member.credit = uint16_t(rng.chance(0.5) ? rng.range(200, kCreditMax) : rng.below(kCreditMax + 1));
+      member.pipeline = int(rng.below(2));
+      want_sum += member.want;
+    }
+    const uint64_t capacity = rng.below(uint32_t(want_sum + 3));
+    const PipelineFractions carried = {uint8_t(rng.chance(0.5) ? 255 : rng.below(256)),
+                                       uint8_t(rng.chance(0.5) ? 255 : rng.below(256))};
+    const FillResult fill = run_fill(members, capacity, carried);
+    if (fill.total > capacity) {
+      if (over == 0) printf("  fill %d: %llu words over capacity %llu\n", n, (unsigned long long)fill.total,
+                            (unsigned long long)capacity);
+      over++;
+    }
+    if (fill.all_fit && fill.carried != carried) carried_bad++;
+  }
+  if (over) fail("carried capacity", std::to_string(over) + " fills above capacity");
+  if (carried_bad) fail("carried capacity", std::to_string(carried_bad) + " all-fit fills changed the fractions");
+  printf("test carried capacity: done\n");
+}
+
+// Provision a port through registers and check a few maps
+void test_block() {
+  printf("test block: provision, records and maps\n");
+  Model model(4, 256, 1024);
+  uint64_t cycle = 100;
+  auto write = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    const int resp = model.reg_write(addr, data, cycle);
+    if (resp != kRespOkay) fail("block", "write refused");
+  };
+  const uint16_t port_base = 0x200;
+
+  // Provision one ONU and two allocs
+  write(port_base + 0x00, 2);
+  write(port_base + 0x14, 4 | (6 << 8));
+  write(0x20, (1u << 16) | (1u << 8) | 1);
+  write(0x30, 1 | (5u << 8));
+  write(0x34, 0);
+  write(0x38, 0);
+  write(0x24, 2);
+  for (unsigned i = 0; i < 2; i++) {
+    SlaEntry sla;
+    sla.valid = true;
+    sla.alloc_id = uint16_t(1000 + i);
+    sla.onu = 1;
+    sla.fixed = 100;
+    sla.assured = 200;
+    sla.maximum = 5000;
+    sla.elig = 1;
+    sla.weight = 10;
+    uint32_t words[4];
+    sla.encode(words);
+    write(0x20, (i << 16) | (1u << 8) | 0);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  }
+  write(port_base + 0x04, 1);
+
+  // Read back a table entry
+  write(0x20, (0u << 16) | (1u << 8) | 0);
+  write(0x24, 1);
+  uint32_t data = 0;
+  int resp = 0;
+  model.reg_read(0x30, cycle + 1, data, resp);
+  if ((data & 0x3FFF) != 1000) fail("block", "table read returned the wrong alloc-ID");
+
+  // Boundary applies the commit
+  SnapInfo info = model.snapshot(1, cycle + 10, 1);
+  if (!info.boundary || !info.job) fail("block", "first snapshot is not a boundary with a job");
+  const std::vector<uint64_t> map = model.expected_map(1, 1);
+  printf("  map of frame 1 has %zu beats\n", map.size());
+  if (map.size() != 3) fail("block", "expected two fixed grants");
+  for (size_t b = 1; b < map.size(); b++) printf("    %s\n", GrantDesc::decode(map[b]).str().c_str());
+
+  // Report occupancy for alloc 0 and check the next map
+  const EstEntry& entry = model.est(1, 0);
+  const uint64_t rec = (uint64_t(kDescRecord) << 60) | (1ull << 58) |
+                       (uint64_t((entry.gen << 10) | 0) << 44) | (uint64_t(1) << 36) | (uint64_t(3000) << 16) |
+                       100;
+  model.rpt_accepted(1, rec, cycle + 20);
+  info = model.snapshot(1, cycle + 53125, 2);
+  const std::vector<uint64_t> map2 = model.expected_map(1, 2);
+  printf("  map of frame 2 has %zu beats\n", map2.size());
+  for (size_t b = 1; b < map2.size(); b++) printf("    %s\n", GrantDesc::decode(map2[b]).str().c_str());
+  if (map2.size() != 3 || GrantDesc::decode(map2[1]).size + GrantDesc::decode(map2[2]).size != 100 + 200 + 100 + 2700)
+    fail("block", "map 2 does not grant the reported occupancy");
+
+  // A stale tag is dropped
+  model.rpt_accepted(1, rec ^ (1ull << 54), cycle + 53200);
+  model.advance(cycle + 53300);
+  if (model.counters(1).bad_tag != 1) fail("block", "bad tag not counted");
+  printf("test block: done\n");
+}
+
+// Provision port 1 with one ONU and two status-reported allocs, and commit
+void provision(Model& model, uint64_t& cycle, const std::string& test) {
+  auto write = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(test, "write refused");
+  };
+  const uint16_t port_base = 0x200;
+  write(port_base + 0x00, 2);
+  write(port_base + 0x14, 4 | (6 << 8));
+  write(port_base + 0x20, 3 | (4 << 8));
+  write(port_base + 0x24, 2);
+  write(0x20, (1u << 16) | (1u << 8) | 1);
+  write(0x30, 1 | (5u << 8));
+  write(0x34, 0);
+  write(0x38, 0);
+  write(0x24, 2);
+  for (unsigned i = 0; i < 2; i++) {
+    SlaEntry sla;
+    sla.valid = true;
+    sla.alloc_id = uint16_t(1000 + i);
+    sla.onu = 1;
+    sla.maximum = 5000;
+    sla.elig = 1;
+    sla.weight = 10;
+    uint32_t words[4];
+    sla.encode(words);
+    write(0x20, (i << 16) | (1u << 8) | 0);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  }
+  write(port_base + 0x04, 1);
+}
+
+uint64_t report_record(const Model& model, int index, uint8_t frame, uint32_t occupancy, uint32_t used) {
+  const EstEntry& entry = model.est(1, index);
+  return (uint64_t(kDescRecord) << 60) | (1ull << 58) | (uint64_t((entry.gen << 10) | index) << 44) |
+         (uint64_t(frame) << 36) | (uint64_t(occupancy) << 16) | used;
+}
+
+// Check that the model keeps the carried fractions of each port across jobs
+void test_block_carried() {
+  printf("test block carried: fractions chained across the jobs of the model\n");
+  Model model(4, 256, 1024);
+  uint64_t cycle = 100;
+  auto write = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle) != kRespOkay) fail("block carried", "write refused");
+  };
+  const uint16_t port_base = 0x200;
+  write(port_base + 0x00, 2);
+  write(port_base + 0x14, 4 | (6 << 8));
+  for (unsigned onu = 0; onu < 4; onu++) {
+    write(0x20, (onu << 16) | (1u << 8) | 1);
+    write(0x30, 1);
+    write(0x34, 0);
+    write(0x38, 0);
+    write(0x24, 2);
+  }
+  for (unsigned i = 0; i < 8; i++) {
+    SlaEntry sla;
+    sla.valid = true;
+    sla.alloc_id = uint16_t(1000 + i);
+    sla.onu = uint8_t(i % 4);
+    sla.fixed = i == 0 ? 38000 : 0;
+    sla.maximum = sla.fixed + 20000;
+    sla.elig = 1;
+    sla.est_mode = 1;
+    sla.weight = uint8_t(1 + 2 * i);
+    uint32_t words[4];
+    sla.encode(words);
+    write(0x20, (i << 16) | (1u << 8) | 0);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  }
+  write(port_base + 0x04, 1);
+
+  // Feed traffic so that every alloc wants more than the fill holds
+  uint64_t at = cycle + 10;
+  CarriedFractions expect;
+  int changed = 0;
+  int depends = 0;
+  for (uint16_t frame = 1; frame <= 24; frame++) {
+    for (int i = 0; i < 8; i++) {
+      model.rpt_accepted(1, report_record(model, i, uint8_t(frame - 1), 0, 3000), at - 5);
+    }
+    model.snapshot(1, at, frame);
+    const JobTrace& trace = model.last_job(1);
+    if (trace.valid && trace.first_frame == frame) {
+      JobParams params;
+      params.cfg = model.active_cfg(1);
+      params.carried = expect;
+      const AllocResult again = alloc_job(trace.lane0, trace.lane1, params);
+      if (!(again.carried == trace.alloc.carried) || !(again.records == trace.alloc.records)) {
+        fail("block carried",
+             "the job of frame " + std::to_string(frame) + " did not start from the carried fractions");
+      }
+      if (!(again.carried == expect)) changed++;
+      expect = again.carried;
+
+      // Count the jobs whose grants differ from those of a port fresh from reset
+      params.carried = CarriedFractions();
+      const AllocResult fresh = alloc_job(trace.lane0, trace.lane1, params);
+      if (!(fresh.records == trace.alloc.records)) depends++;
+    }
+    if (!(model.carried(1) == expect)) {
+      fail("block carried", "the port does not hold the fractions of its last job");
+    }
+    at += kNominalPeriod;
+  }
+  printf("  carried fractions changed in %d jobs, %d jobs granted words from them, last %s\n", changed, depends,
+         expect.str().c_str());
+  if (changed == 0) fail("block carried", "no job carried a fraction");
+  if (depends == 0) fail("block carried", "no job granted a word from a carried fraction");
+  if (!(model.carried(0) == CarriedFractions())) fail("block carried", "an idle port carries a fraction");
+  printf("test block carried: done\n");
+}
+
+// Check register reset values and ranges that the frame timing and the sweep depend on
+void test_registers() {
+  printf("test registers: SYNC reset and POLL range\n");
+  Model model(4, 256, 1024);
+  uint32_t data = 0;
+  int resp = 0;
+  model.reg_read(0x110, 10, data, resp);
+  if (data != ((8u << 24) | kNominalPeriod)) fail("registers", "SYNC does not reset to tolerance 8");
+  for (uint32_t interval = 0; interval < 16; interval++) {
+    const int expect = interval >= 3 && interval <= 7 ? kRespOkay : kRespSlvErr;
+    if (model.reg_write(0x120, interval | (4u << 8), 20 + interval) != expect) {
+      fail("registers", "POLL interval " + std::to_string(interval) + " gets the wrong response");
+    }
+  }
+  printf("test registers: done\n");
+}
+
+// Check that the sweep drops a report once it no longer counts, so that any later report counts
+void test_stale_sweep() {
+  printf("test stale sweep: stale limit 2, poll interval 3\n");
+  Model model(4, 256, 1024);
+  uint64_t cycle = 100;
+  provision(model, cycle, "stale sweep");
+  model.snapshot(1, cycle + 10, 1);
+  model.rpt_accepted(1, report_record(model, 0, 1, 2000, 0), cycle + 20);
+  uint64_t at = cycle + 10;
+  for (uint16_t frame = 2; frame <= 9; frame++) {
+    at += kNominalPeriod;
+    model.snapshot(1, at, frame);
+    const bool valid = model.est(1, 0).live.rep_valid;
+    printf("  frame %u: rep_valid %u\n", frame, unsigned(valid));
+    if (frame == 2) {
+      const std::vector<GatherItem>& lane = model.last_job(1).lane0;
+      if (lane.empty() || lane[0].index != 0 || lane[0].demand != 2000) {
+        fail("stale sweep", "the job of frame 2 did not see the reported demand");
+      }
+    }
+    if (frame < 9 && !valid) fail("stale sweep", "the report was dropped before the sweep visited its entry");
+    if (frame == 9 && valid) fail("stale sweep", "the sweep kept a stale report");
+  }
+
+  // A report whose frame looks older than the dropped one counts again
+  model.rpt_accepted(1, report_record(model, 0, 200, 700, 0), at + 20);
+  model.advance(at + 30);
+  if (!model.est(1, 0).live.rep_valid || model.est(1, 0).live.occ != 700) {
+    fail("stale sweep", "a report after the drop was ignored");
+  }
+  printf("test stale sweep: done\n");
+}
+
+// Check that a reported write-back lands at its report and otherwise before the next snapshot
+void test_writeback_timing() {
+  printf("test write-back timing: reported and unreported landing\n");
+  for (int reported = 0; reported < 2; reported++) {
+    Model model(4, 256, 1024);
+    model.report_writebacks(reported);
+    uint64_t cycle = 100;
+    provision(model, cycle, "write-back timing");
+    model.snapshot(1, cycle + 10, 1);
+    model.rpt_accepted(1, report_record(model, 0, 1, 3000, 0), cycle + 20);
+    const uint64_t boundary = cycle + 10 + kNominalPeriod;
+    model.snapshot(1, boundary, 2);
+    const uint8_t after_job = model.est(1, 0).hist_last;
+    if (reported && after_job != 0) fail("write-back timing", "a reported write-back landed before its report");
+    if (!reported && after_job != 2) fail("write-back timing", "an unreported write-back did not land at the job");
+
+    // Record of frame 2 before the write-back, which sees the old history
+    model.rpt_accepted(1, report_record(model, 0, 2, 0, 3000), boundary + 5);
+    if (reported) model.writeback_landed(1, 0, boundary + 100);
+    model.advance(boundary + 200);
+    if (model.est(1, 0).hist_last != 2) fail("write-back timing", "the write-back did not land");
+    const uint32_t tm = model.est(1, 0).live.tm;
+    const uint32_t expect = reported ? 6000 : 6000 + (6000 >> 2) + 16;
+    printf("  %s: traffic estimate %u, history races %llu\n", reported ? "reported" : "unreported", tm,
+           (unsigned long long)model.history_races(1));
+    if (tm != expect) fail("write-back timing", "the traffic estimate used the wrong history");
+    if (!reported && model.history_races(1) != 1) fail("write-back timing", "the history race was not counted");
+    model.snapshot(1, boundary + kNominalPeriod, 3);
+  }
+  printf("test write-back timing: done\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const bool verbose = argc > 1 && std::string(argv[1]) == "-v";
+  test_words();
+  printf("test dr9: 64 jobs\n");
+  run_scenario(scenario_dr9(), 64, verbose);
+  for (int v = 0; v < 3; v++) {
+    printf("test dr10 variant %d: 64 jobs\n", v);
+    run_scenario(scenario_dr10(v), 64, verbose);
+  }
+  for (uint64_t seed = 1; seed <= 40; seed++) {
+    const bool fairness = seed % 2 == 0;
+    Scenario scen = scenario_random(seed, int(1 + (seed * 37) % 1024), !fairness, fairness);
+    printf("test random seed %llu: %zu items, %s\n", (unsigned long long)seed, scen.entries.size(),
+           fairness ? "fairness over 64 jobs" : "capacity and layout over 8 jobs");
+    run_scenario(scen, fairness ? 64 : 8, verbose);
+  }
+  test_carried_single();
+  test_carried_capacity();
+  test_block();
+  test_block_carried();
+  test_registers();
+  test_stale_sweep();
+  test_writeback_timing();
+  printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
+  return failures ? 1 : 0;
+}
