@@ -65,7 +65,7 @@ package gd_reg_pkg;
   // Reset values
   localparam logic [31:0] ResetId = 32'h47444241;
   localparam logic [31:0] ResetVersion = 32'h00010000;
-  localparam logic [31:0] ResetSync = 32'h0400CF85;
+  localparam logic [31:0] ResetSync = 32'h0800CF85;
   localparam logic [31:0] ResetPoll = 32'h00000407;
   localparam logic [31:0] ResetStale = 32'h00000006;
   localparam logic [31:0] ResetReport = 32'h00000004;

@@ -38,7 +38,7 @@ PORT_REGS = [
                          ("REASON", 4, 4), ("APPLIED", 16, 16)]),
     ("FRAME_NUM", 0x08, 0, [("NUMBER", 0, 16)]),
     ("SNAPSHOT", 0x0C, 0, [("OFFSET", 0, 16)]),
-    ("SYNC", 0x10, (4 << 24) | 53125, [("PERIOD", 0, 17), ("TOLERANCE", 24, 4)]),
+    ("SYNC", 0x10, (8 << 24) | 53125, [("PERIOD", 0, 17), ("TOLERANCE", 24, 4)]),
     ("PROFILE0", 0x14, 0, PROFILE_FIELDS),
     ("PROFILE1", 0x18, 0, []),
     ("PROFILE2", 0x1C, 0, []),

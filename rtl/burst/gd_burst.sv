@@ -99,6 +99,12 @@ module gd_burst
   logic                                             map_skip;
   logic       [   PieceCountW-1:0]                  map_skip_count;
 
+  // Pipeline stages that move data this cycle, probed by the activity measurement
+  logic                                             stage_enable;
+
+  assign stage_enable = (|grant_rec_valid_i) | grant_job_last_i | item_valid | map_write |
+                        map_read | hist_wb_valid_o | map_tvalid_o;
+
   assign live       = tail_q - head_q;
   assign pending    = tail_q - job_q;
   assign head_idx   = head_q[CtxW-1:0];

@@ -45,7 +45,7 @@ module gd_cfg_port
   localparam int unsigned Counters = 9;
   localparam int unsigned StickyBits = 9;
   localparam int unsigned PollMin = 3;
-  localparam int unsigned PollMax = 10;
+  localparam int unsigned PollMax = 7;
   localparam int unsigned StaleMin = 1;
   localparam int unsigned StaleMax = 8;
   localparam int unsigned FirstCounter = 32'(OffCntBadTag) / 4;

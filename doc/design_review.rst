@@ -1,0 +1,174 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it
+and read only the requirements and the plan. They worked concrete cases through the
+plan and recomputed its budgets. A second reading of the plan against the requirements
+added six cases. Each finding below gives the failing case, its severity, the fix in
+the specification, and the test or run that covers it. A test named here runs in
+``make test`` unless the entry names ``make accept``, and an entry whose feature is not
+built yet says so. The fixes of the second reading went into the specification before
+the RTL was written, so "fixed" means that the design was built with the fix and that
+its test passes.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A record accepted just before the snapshot waits behind read-modify-writes and is
+       applied after the epoch change, so it misses the map that the rule puts it in.
+       Hints and wakes at S-1 are judged one snapshot late.
+     - serious
+     - The snapshot is applied at acceptance by a marker in every input queue, and the
+       gather waits for the marker.
+     - ``dr1_snapshot_rule`` (top)
+   * - DR-2
+     - Cycle boundaries from the frame number modulo N pack a frame twice when N changes
+       from 1 to 4, and a counter load mid-cycle starts a new cycle over packed frames.
+     - serious
+     - A frames-left count per port, reloaded with the N committed at each boundary. A
+       counter load only renumbers.
+     - ``frame_timing`` (top), N changed 1, 4, 2 and a frame counter load
+   * - DR-3
+     - An alloc with no demand is never granted, so it can never report.
+     - serious
+     - Poll sweep with a minimum poll grant after the poll interval.
+     - ``dr3_idle_poll`` (top)
+   * - DR-4
+     - The two-frame wake bound held only for a fixed number of wakes per frame.
+     - serious
+     - Report grants every frame for woken ONUs until their first dynamic burst, with
+       the report region sized per frame (see case 5 of the second reading).
+     - Power states are not built yet.
+   * - DR-5
+     - A hint keyed by calendar entry is applied to the alloc that a later commit puts in
+       that entry, and its grant overlaps the next slot.
+     - serious
+     - The hint keeps its alloc-ID and is checked against the entry at use.
+     - Hints are not built yet.
+   * - DR-6
+     - A calendar ONU put to sleep keeps its fixed-interval grants.
+     - serious
+     - Frame assembly masks the due calendar grants of a sleeping ONU and keeps its
+       slot reserved.
+     - Power states and the calendar are not built yet.
+   * - DR-7
+     - The gather walked the live bitmap, so a queue that drains after the snapshot hid
+       its alloc from a later port's job.
+     - serious
+     - The estimation unit only sets bits and only the gather clears them.
+     - ``dr7_aligned_drain`` (top)
+   * - DR-8
+     - Five table reads per active alloc per frame.
+     - serious
+     - One allocation record per allocation and the active SLA fields in the est entry.
+     - ``activity`` (top, ``make accept``), table reads per active alloc
+   * - DR-9
+     - One rounding word per alloc regardless of weight gives weight-1 allocs 3.5% over
+       their share.
+     - serious
+     - A fractional credit per alloc carried across cycles.
+     - ``dr9`` (allocator testbench) and ``fairness_a``, ``fairness_b`` (top, ``make accept``)
+   * - DR-10
+     - Iterative water-filling needs a data-dependent number of passes and misses 2%
+       within the deadline.
+     - serious
+     - Level search by a 64-bin log histogram and a 64-sub-bin refine.
+     - ``dr10-0`` to ``dr10-2`` and the random fills (allocator testbench)
+   * - DR-11
+     - A low-latency alloc ahead of a fixed-interval alloc moves its start by up to
+       1,800 words.
+     - serious
+     - Slot order and a commit check of the worst-case start change.
+     - The calendar is not built yet.
+   * - DR-12
+     - A burst cut at a frame end can need more parity words than its alloc was given.
+     - minor
+     - Each spare overhead includes 16 words with FEC, 8 for the extra codeword and 8 for
+       the rounding of the first piece to whole codewords, which the plan's 8 missed.
+     - ``dr12_fec_packed`` (top) and ``dr12_fec_packed_long`` (``make accept``)
+   * - DR-13
+     - A window spilling into the next frame covered the report slot that a wake needed.
+     - minor
+     - In a spill frame the report region follows the window.
+     - Windows are not built yet.
+   * - DR-14
+     - A spilling window was placed before a commit that adds a due slot in that frame.
+     - minor
+     - Such a commit waits until the window has closed.
+     - Windows are not built yet.
+   * - DR-15
+     - The deadline used the nominal period, and an early sync never re-locked.
+     - minor
+     - Measured period, re-lock on an off-period edge, 16-cycle guard.
+     - ``frame_timing`` (top), periods 100 ppm off, missing edge, phase jump
+   * - DR-16
+     - Hints more than eight frames ahead were dropped.
+     - minor
+     - A 16-frame hint store. Hints beyond it are refused and counted.
+     - Hints are not built yet.
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+   * - R2-1
+     - The gather clears the active bit of an alloc whose snapshot demand is zero while a
+       record after the snapshot has reported new demand, so the alloc waits for the poll
+       sweep.
+     - fixed
+     - The gather clears a bit only when the live demand is zero as well, and a set
+       between the gather's read and its clear wins.
+     - ``late_demand`` (top)
+   * - R2-2
+     - A discovery window shortened at a due slot still invites replies that land on the
+       live burst after it.
+     - not built yet
+     - A window is never shortened. It moves to the first place where its full length is
+       free, and is skipped and counted when there is none.
+     - Windows are not built yet.
+   * - R2-3
+     - A sync edge one cycle after the port started a frame on its own timing starts a
+       second frame.
+     - fixed
+     - An edge within the sync tolerance after an own-timing start realigns the frame
+       count without a new frame, and an edge is missing only after the tolerance.
+     - ``frame_timing`` (top), an edge one cycle after an own-timing start
+   * - R2-4
+     - Fractional credits released all at once make a fill exceed its capacity, and the
+       last burst of the cycle, with its assured words, is cut.
+     - fixed
+     - Each pipeline releases carried words only from a pool of the words that its own
+       rounding freed in the same fill, and the rotation of the work list changes who is
+       served first.
+     - fill sums checked against the capacity in every allocator test, ``big_onu`` (top), and shortening checks in the burst builder testbench
+   * - R2-5
+     - A report region sized for every sleeping ONU takes assured capacity and can exceed
+       a 2.5G frame.
+     - not built yet
+     - The report region is sized per frame for the report grants due in it. A wake that
+       needs room in a packed frame trims best-effort and then non-assured grants.
+     - Power states are not built yet.
+   * - R2-6
+     - A woken calendar ONU gets a second burst in the report region in every frame,
+       without end.
+     - not built yet
+     - Its report grant goes in its own slot and ends at its first calendar grant.
+     - Power states and the calendar are not built yet.

@@ -1,0 +1,364 @@
+// Framer model: map format, release margin and grant checkers of one port
+
+#include "tb_framer.h"
+
+#include <algorithm>
+#include <set>
+
+#include "tb_report.h"
+
+namespace tb {
+
+namespace {
+
+constexpr size_t kMaxMapBeats = 4096;
+
+uint32_t type_of(uint64_t beat) { return static_cast<uint32_t>(bits(beat, 63, 60)); }
+
+}  // namespace
+
+void Framer::clear() {
+  expected_.clear();
+  current_.clear();
+  done_.clear();
+  pending_margin_.clear();
+  cycles_.clear();
+  window_slack_ = ~0ULL;
+}
+
+void Framer::expect(const ExpectedMap& map) { expected_.push_back(map); }
+
+void Framer::start_cycle(const CycleCheck& check) {
+  while (cycles_.size() > 2) {
+    rep().error("port %d: allocation cycle %llu ended with %d of %d maps", port_,
+                static_cast<unsigned long long>(cycles_.front().cycle_id), cycles_.front().maps_seen,
+                cycles_.front().frames);
+    cycles_.pop_front();
+  }
+  cycles_.push_back(check);
+}
+
+void Framer::deadline(uint16_t frame, uint64_t cycle) {
+  for (auto it = done_.begin(); it != done_.end(); ++it) {
+    if (it->frame != frame) continue;
+    const uint64_t slack = cycle >= it->last_cycle ? cycle - it->last_cycle : 0;
+    if (it->last_cycle > cycle) {
+      rep().error("port %d: map of frame %u completed %llu cycles after its deadline", port_, frame,
+                  static_cast<unsigned long long>(it->last_cycle - cycle));
+    }
+    stats_.min_slack = std::min(stats_.min_slack, slack);
+    window_slack_ = std::min(window_slack_, slack);
+    done_.erase(done_.begin(), it + 1);
+    return;
+  }
+
+  // Flag a map that is still pending at its deadline
+  for (const ExpectedMap& map : expected_) {
+    if (map.frame != frame) continue;
+    ++stats_.late_maps;
+    if (!allow_truncation_) {
+      rep().error("port %d: map of frame %u not complete at its deadline (snapshot @%llu)", port_,
+                  frame, static_cast<unsigned long long>(map.snapshot_cycle));
+    }
+    return;
+  }
+}
+
+void Framer::real_edge(uint64_t cycle) {
+  while (!pending_margin_.empty() && pending_margin_.front() <= cycle) {
+    const uint64_t margin = cycle - pending_margin_.front();
+    pending_margin_.pop_front();
+    ++stats_.margins;
+    stats_.min_margin = std::min(stats_.min_margin, margin);
+    if (margin < kReleaseMargin) {
+      rep().error("port %d: map released %llu cycles before its frame edge, below %u", port_,
+                  static_cast<unsigned long long>(margin), kReleaseMargin);
+    }
+  }
+}
+
+void Framer::beat(uint64_t data, bool last, uint64_t cycle) {
+  if (current_.empty()) current_first_ = cycle;
+  current_.push_back(data);
+  if (last) {
+    finish_map(cycle);
+  } else if (current_.size() > kMaxMapBeats) {
+    rep().error("port %d: map of %zu beats without tlast", port_, current_.size());
+    current_.clear();
+  }
+}
+
+void Framer::finish_map(uint64_t cycle) {
+  std::vector<uint64_t> beats;
+  beats.swap(current_);
+  ++stats_.maps;
+  const uint32_t first_type = type_of(beats[0]);
+  const uint16_t frame = static_cast<uint16_t>(bits(beats[0], 55, 40));
+  if (first_type != kDescHeader && first_type != kDescTrunc) {
+    rep().error("port %d: map starts with %s", port_, describe_beat(beats[0]).c_str());
+  }
+
+  // Match the map with the snapshot that closed it
+  size_t match = expected_.size();
+  for (size_t i = 0; i < expected_.size() && i < 8; ++i) {
+    if (expected_[i].frame == frame) {
+      match = i;
+      break;
+    }
+  }
+  if (match == expected_.size()) {
+    rep().error("port %d: map of frame %u was not expected (%s)", port_, frame,
+                describe_beat(beats[0]).c_str());
+    ++stats_.mismatched_maps;
+    if (listener_) listener_(port_, beats);
+    return;
+  }
+  for (size_t i = 0; i < match; ++i) {
+    rep().error("port %d: map of frame %u is missing", port_, expected_.front().frame);
+    expected_.pop_front();
+  }
+  const ExpectedMap expected = expected_.front();
+  expected_.pop_front();
+  if (current_first_ <= expected.snapshot_cycle) {
+    rep().error("port %d: map of frame %u began in cycle %llu, not after its snapshot %llu", port_,
+                frame, static_cast<unsigned long long>(current_first_),
+                static_cast<unsigned long long>(expected.snapshot_cycle));
+  }
+
+  bool truncated = false;
+  check_format(beats, expected, truncated);
+
+  // Compare beat for beat with the model
+  if (compare_) {
+    const size_t compared = truncated ? beats.size() - 1 : beats.size();
+    bool differs = !truncated && beats.size() != expected.beats.size();
+    size_t first_diff = std::min(compared, expected.beats.size());
+    for (size_t i = 0; i < std::min(compared, expected.beats.size()); ++i) {
+      if (i == 0 && truncated) continue;
+      if (beats[i] != expected.beats[i]) {
+        differs = true;
+        first_diff = i;
+        break;
+      }
+    }
+    if (truncated && beats.size() > 1 && type_of(beats[0]) == kDescHeader &&
+        beats[0] != expected.beats[0]) {
+      differs = true;
+      first_diff = 0;
+    }
+    if (differs) {
+      ++stats_.mismatched_maps;
+      rep().error("port %d: map of frame %u differs from the model at beat %zu (seen %zu beats, "
+                  "expected %zu)", port_, frame, first_diff, beats.size(), expected.beats.size());
+      for (size_t i = first_diff; i < first_diff + 3; ++i) {
+        rep().info("  beat %zu expected %s", i,
+                   i < expected.beats.size() ? describe_beat(expected.beats[i]).c_str() : "none");
+        rep().info("  beat %zu seen     %s", i,
+                   i < beats.size() ? describe_beat(beats[i]).c_str() : "none");
+      }
+    }
+  }
+
+  check_geometry(beats, expected);
+  account_cycle(beats, expected, truncated);
+
+  // Keep the release for the deadline and margin checks
+  done_.push_back({frame, cycle, expected.snapshot_cycle});
+  if (done_.size() > 16) done_.pop_front();
+  pending_margin_.push_back(cycle);
+  stats_.last_map_end = cycle - expected.snapshot_cycle;
+  stats_.max_map_end = std::max(stats_.max_map_end, stats_.last_map_end);
+  if (listener_) listener_(port_, beats);
+}
+
+void Framer::check_format(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
+                          bool& truncated) {
+  const uint64_t tail = beats.back();
+  truncated = type_of(tail) == kDescTrunc;
+  if (truncated) {
+    ++stats_.truncated_maps;
+    if (!allow_truncation_) {
+      rep().error("port %d: map of frame %u was truncated (%s)", port_, expected.frame,
+                  describe_beat(tail).c_str());
+    }
+  }
+
+  // Header and grant count
+  size_t grants = 0;
+  for (size_t i = 0; i < beats.size(); ++i) {
+    const uint32_t type = type_of(beats[i]);
+    if (i == 0 && type == kDescHeader) continue;
+    if (type == kDescGrant) {
+      ++grants;
+    } else if (!(type == kDescTrunc && i + 1 == beats.size())) {
+      rep().error("port %d: map of frame %u beat %zu is %s", port_, expected.frame, i,
+                  describe_beat(beats[i]).c_str());
+    }
+  }
+  stats_.grants += grants;
+  if (type_of(beats[0]) == kDescHeader) {
+    if (bits(beats[0], 59, 58) != static_cast<uint64_t>(port_) || bits(beats[0], 57, 56) != 0 ||
+        bits(beats[0], 23, 0) != 0) {
+      rep().error("port %d: bad header fields %s", port_, describe_beat(beats[0]).c_str());
+    }
+    if (!truncated && bits(beats[0], 39, 24) != grants) {
+      rep().error("port %d: header of frame %u counts %u grants, map has %zu", port_,
+                  expected.frame, static_cast<unsigned>(bits(beats[0], 39, 24)), grants);
+    }
+  }
+  if (truncated) {
+    if (bits(tail, 59, 58) != static_cast<uint64_t>(port_) ||
+        bits(tail, 55, 40) != expected.frame || bits(tail, 39, 24) != grants) {
+      rep().error("port %d: truncation marker %s does not match frame %u with %zu grants", port_,
+                  describe_beat(tail).c_str(), expected.frame, grants);
+    }
+  }
+}
+
+void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
+  const gd::PortCfg& cfg = expected.cfg;
+  const int64_t frame_words = cfg.frame_words();
+  int64_t previous_end = 0;
+  int64_t previous_start = -1;
+  int64_t burst_end = 0;
+  int burst_onu = -1;
+  std::set<uint32_t> onus;
+
+  for (size_t i = 1; i < beats.size(); ++i) {
+    if (type_of(beats[i]) != kDescGrant) continue;
+    const GrantDesc g = decode_grant(beats[i]);
+    if (g.kind != 0) {
+      rep().error("port %d frame %u: grant kind %u while only dynamic grants are built", port_,
+                  expected.frame, g.kind);
+      continue;
+    }
+    if (g.profile > 2) {
+      rep().error("port %d frame %u: grant profile %u", port_, expected.frame, g.profile);
+      continue;
+    }
+    const gd::OnuEntry& onu = model_.active_onu(port_, static_cast<int>(g.onu));
+    if (!onu.valid || onu.profile != g.profile) {
+      rep().error("port %d frame %u: grant for ONU %u with profile %u, ONU valid %d profile %u",
+                  port_, expected.frame, g.onu, g.profile, onu.valid, onu.profile);
+    }
+    const gd::EstEntry& est = model_.est(port_, static_cast<int>(g.tag & 0x3FF));
+    if (est.sla.onu != g.onu) {
+      rep().error("port %d frame %u: tag %u.%u belongs to ONU %u, grant names ONU %u", port_,
+                  expected.frame, g.tag >> 10, g.tag & 0x3FF, est.sla.onu, g.onu);
+    }
+    if (g.size == 0) rep().error("port %d frame %u: grant of size 0", port_, expected.frame);
+    if (!g.report_request) {
+      rep().error("port %d frame %u: dynamic grant without report request", port_, expected.frame);
+    }
+    if (static_cast<int64_t>(g.start) <= previous_start) {
+      rep().error("port %d frame %u: grant start %u not after %lld", port_, expected.frame, g.start,
+                  static_cast<long long>(previous_start));
+    }
+    previous_start = g.start;
+
+    // Bursts never overlap, guard and preamble included
+    const gd::Profile& prof = cfg.profile[g.profile];
+    const int64_t wire = wire_words(g.size, prof.fec);
+    if (g.burst_first) {
+      const int64_t begin = static_cast<int64_t>(g.start) - prof.guard - prof.preamble;
+      if (begin < previous_end) {
+        rep().error("port %d frame %u: burst of ONU %u begins at %lld inside the previous burst "
+                    "ending at %lld", port_, expected.frame, g.onu, static_cast<long long>(begin),
+                    static_cast<long long>(previous_end));
+      }
+      if (!onus.insert(g.onu).second) {
+        rep().error("port %d frame %u: second burst of ONU %u in one frame", port_, expected.frame,
+                    g.onu);
+      }
+      burst_onu = static_cast<int>(g.onu);
+    } else {
+      if (burst_onu != static_cast<int>(g.onu)) {
+        rep().error("port %d frame %u: grant of ONU %u continues a burst of ONU %d", port_,
+                    expected.frame, g.onu, burst_onu);
+      } else if (static_cast<int64_t>(g.start) != burst_end) {
+        rep().error("port %d frame %u: grant of ONU %u starts at %u, burst continues at %lld", port_,
+                    expected.frame, g.onu, g.start, static_cast<long long>(burst_end));
+      }
+    }
+    burst_end = static_cast<int64_t>(g.start) + wire;
+    if (burst_end > frame_words) {
+      rep().error("port %d frame %u: burst of ONU %u ends at %lld past the frame end %lld", port_,
+                  expected.frame, g.onu, static_cast<long long>(burst_end),
+                  static_cast<long long>(frame_words));
+    }
+    previous_end = burst_end;
+  }
+}
+
+void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
+                           bool truncated) {
+  for (auto it = cycles_.begin(); it != cycles_.end(); ++it) {
+    if (it->cycle_id != expected.cycle_id) continue;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (type_of(beats[i]) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.kind == 0) it->seen[g.tag] += g.size;
+    }
+    it->truncated |= truncated;
+    ++it->maps_seen;
+    if (it->maps_seen == it->frames) {
+      evaluate_cycle(*it);
+      if (cycle_listener_) cycle_listener_(port_, *it);
+      cycles_.erase(it);
+    }
+    return;
+  }
+}
+
+void Framer::evaluate_cycle(CycleCheck& check) {
+  ++stats_.checked_cycles;
+  std::set<uint32_t> tags;
+  const bool exact = !check.overcommit && !check.shortened && !check.truncated;
+  for (const gd::GatherItem& item : check.items) {
+    const uint32_t tag = (static_cast<uint32_t>(item.gen) << 10) | item.index;
+    tags.insert(tag);
+    gd::SlaEntry sla;
+    sla.valid = true;
+    sla.onu = item.onu;
+    sla.fixed = item.fixed;
+    sla.assured = item.assured;
+    sla.maximum = item.maximum;
+    sla.elig = item.elig;
+    sla.weight = item.weight;
+    const gd::ItemParts parts = gd::item_parts(item.demand, sla, item.poll_pending, check.poll_size);
+    const uint64_t need = static_cast<uint64_t>(parts.fixed) + parts.assured + parts.poll;
+    const uint64_t got = check.seen.count(tag) ? check.seen[tag] : 0;
+    if (exact && got < need) {
+      rep().error("port %d cycle %llu: alloc %u got %llu words, below fixed %u + assured %u + poll "
+                  "%u for demand %u", port_, static_cast<unsigned long long>(check.cycle_id),
+                  item.index, static_cast<unsigned long long>(got), parts.fixed, parts.assured,
+                  parts.poll, item.demand);
+    }
+    if (got > item.maximum) {
+      rep().error("port %d cycle %llu: alloc %u got %llu words, above its maximum %u", port_,
+                  static_cast<unsigned long long>(check.cycle_id), item.index,
+                  static_cast<unsigned long long>(got), item.maximum);
+    }
+  }
+  // Totals against the independent job, when nothing was cut
+  if (exact) {
+    for (const auto& entry : check.spec_payload) {
+      const auto seen = check.seen.find(entry.first);
+      const uint64_t got = seen == check.seen.end() ? 0 : seen->second;
+      if (got != entry.second) {
+        rep().error("port %d cycle %llu: alloc %u got %llu words, the allocation document gives %llu",
+                    port_, static_cast<unsigned long long>(check.cycle_id), entry.first & 0x3FF,
+                    static_cast<unsigned long long>(got), static_cast<unsigned long long>(entry.second));
+      }
+    }
+  }
+  for (const auto& entry : check.seen) {
+    if (!tags.count(entry.first)) {
+      rep().error("port %d cycle %llu: tag %u.%u granted %llu words without a work item", port_,
+                  static_cast<unsigned long long>(check.cycle_id), entry.first >> 10,
+                  entry.first & 0x3FF, static_cast<unsigned long long>(entry.second));
+    }
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,112 @@
+// Framer model: map format, release margin and grant checkers of one port
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <vector>
+
+#include "gd_model.h"
+#include "tb_common.h"
+
+namespace tb {
+
+// A map that the model expects after a snapshot
+struct ExpectedMap {
+  uint16_t frame = 0;
+  uint64_t snapshot_cycle = 0;
+  uint64_t cycle_id = 0;
+  int frame_index = 0;
+  int cycle_frames = 1;
+  std::vector<uint64_t> beats;
+  gd::PortCfg cfg;
+};
+
+// One allocation job as the checkers see it
+struct CycleCheck {
+  uint64_t cycle_id = 0;
+  int frames = 1;
+  int maps_seen = 0;
+  bool overcommit = false;
+  bool shortened = false;
+  bool truncated = false;
+  uint8_t poll_size = 0;
+  uint16_t first_frame = 0;
+  gd::PortCfg cfg;
+  std::vector<gd::GatherItem> items;
+  std::map<uint32_t, uint64_t> seen;
+  std::map<uint32_t, uint64_t> spec_payload;
+};
+
+struct FramerStats {
+  uint64_t maps = 0;
+  uint64_t grants = 0;
+  uint64_t mismatched_maps = 0;
+  uint64_t truncated_maps = 0;
+  uint64_t late_maps = 0;
+  uint64_t checked_cycles = 0;
+  uint64_t min_margin = ~0ULL;
+  uint64_t min_slack = ~0ULL;
+  uint64_t last_map_end = 0;
+  uint64_t max_map_end = 0;
+  uint64_t margins = 0;
+};
+
+class Framer {
+ public:
+  using MapListener = std::function<void(int port, const std::vector<uint64_t>& beats)>;
+  using CycleListener = std::function<void(int port, const CycleCheck& check)>;
+
+  Framer(int port, const gd::Model& model) : port_(port), model_(model) {}
+
+  void clear();
+  void set_map_listener(MapListener listener) { listener_ = std::move(listener); }
+  void set_cycle_listener(CycleListener listener) { cycle_listener_ = std::move(listener); }
+  void set_allow_truncation(bool allow) { allow_truncation_ = allow; }
+  void set_compare(bool compare) { compare_ = compare; }
+
+  void expect(const ExpectedMap& map);
+  void start_cycle(const CycleCheck& check);
+  void deadline(uint16_t frame, uint64_t cycle);
+  void real_edge(uint64_t cycle);
+  void beat(uint64_t data, bool last, uint64_t cycle);
+
+  // Smallest slack since the last MIN_MARGIN write
+  void reset_slack_window() { window_slack_ = ~0ULL; }
+  uint64_t window_slack() const { return window_slack_; }
+
+  const FramerStats& stats() const { return stats_; }
+  size_t expected_pending() const { return expected_.size(); }
+  bool in_map() const { return !current_.empty(); }
+
+ private:
+  struct Done {
+    uint16_t frame;
+    uint64_t last_cycle;
+    uint64_t snapshot_cycle;
+  };
+
+  void finish_map(uint64_t cycle);
+  void check_format(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool& truncated);
+  void check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
+  void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
+  void evaluate_cycle(CycleCheck& check);
+
+  int port_;
+  const gd::Model& model_;
+  MapListener listener_;
+  CycleListener cycle_listener_;
+  bool allow_truncation_ = false;
+  bool compare_ = true;
+  std::deque<ExpectedMap> expected_;
+  std::vector<uint64_t> current_;
+  uint64_t current_first_ = 0;
+  std::deque<Done> done_;
+  std::deque<uint64_t> pending_margin_;
+  std::deque<CycleCheck> cycles_;
+  FramerStats stats_;
+  uint64_t window_slack_ = ~0ULL;
+};
+
+}  // namespace tb

@@ -1,0 +1,90 @@
+// ONU and upstream deframer models of one port
+
+#include "tb_onu.h"
+
+#include <algorithm>
+
+namespace tb {
+
+OnuPort::OnuPort(int port, Rng& rng) : port_(port), rng_(rng), sources_(kAllocs) {
+  (void)port_;
+  (void)rng_;
+}
+
+void OnuPort::clear() {
+  maps_.clear();
+  deliveries_.clear();
+  urgent_.clear();
+}
+
+void OnuPort::add_words(int index, uint64_t words) {
+  AllocSource& src = sources_[index];
+  const uint64_t room = src.queue_cap - std::min(src.queue, src.queue_cap);
+  const uint64_t taken = std::min(room, words);
+  src.queue += taken;
+  src.arrived += taken;
+  src.lost += words - taken;
+}
+
+void OnuPort::map_received(const std::vector<uint64_t>& beats) { maps_.push_back(beats); }
+
+void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words) {
+  // Add the arrivals of the last frame
+  for (size_t i = 0; i < sources_.size(); ++i) {
+    AllocSource& src = sources_[i];
+    if (src.rate <= 0) continue;
+    src.fraction += src.rate;
+    const uint64_t whole = static_cast<uint64_t>(src.fraction);
+    src.fraction -= static_cast<double>(whole);
+    add_words(static_cast<int>(i), whole);
+  }
+
+  // Use the newest map, older maps were late
+  if (maps_.empty()) return;
+  maps_dropped_ += maps_.size() - 1;
+  const std::vector<uint64_t> beats = maps_.back();
+  maps_.clear();
+  ++maps_used_;
+  if (!respond_ || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+  const uint32_t frame = static_cast<uint32_t>(bits(beats[0], 55, 40));
+
+  // Answer each grant with one allocation
+  for (size_t b = 1; b < beats.size(); ++b) {
+    if (bits(beats[b], 63, 60) != kDescGrant) continue;
+    const GrantDesc grant = decode_grant(beats[b]);
+    if (grant.kind != 0) continue;
+    AllocSource& src = sources_[grant.tag & 0x3FF];
+    const uint64_t used = std::min<uint64_t>(src.queue, grant.size);
+    src.queue -= used;
+    src.sent += used;
+    ++src.grants;
+
+    UpstreamAlloc alloc;
+    alloc.onu = static_cast<int>(grant.onu);
+    alloc.record.report_valid = grant.report_request;
+    alloc.record.tag = grant.tag;
+    alloc.record.frame = frame & 0xFF;
+    alloc.record.occupancy = static_cast<uint32_t>(std::min<uint64_t>(src.queue, (1u << 20) - 1));
+    alloc.record.used = static_cast<uint32_t>(used);
+    if (filter_ && !filter_(alloc)) continue;
+
+    // Deliver after the line position and the equalization delay
+    const uint64_t offset = static_cast<uint64_t>(grant.start) * period / frame_words;
+    const uint64_t due = cycle + eqd_[alloc.onu] + offset;
+    deliveries_.emplace(due, encode_record(alloc.record));
+    ++records_;
+  }
+}
+
+void OnuPort::tick(uint64_t cycle, RptDriver& driver) {
+  while (!urgent_.empty() && urgent_.begin()->first <= cycle) {
+    driver.push_front(urgent_.begin()->second);
+    urgent_.erase(urgent_.begin());
+  }
+  while (!deliveries_.empty() && deliveries_.begin()->first <= cycle) {
+    driver.push(deliveries_.begin()->second);
+    deliveries_.erase(deliveries_.begin());
+  }
+}
+
+}  // namespace tb

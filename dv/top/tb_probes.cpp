@@ -1,0 +1,79 @@
+// Activity probes read through public signals
+
+#include "tb_probes.h"
+
+#include "verilated.h"
+#include "verilated_syms.h"
+
+namespace tb {
+
+bool Probes::resolve(VerilatedContext* context, std::string& reason) {
+  values_.clear();
+  if (probe_table().empty()) {
+    reason = "the probe table names no signals";
+    return false;
+  }
+  for (const ProbeSpec& spec : probe_table()) {
+    const VerilatedScope* scope = context->scopeFind(spec.scope);
+    if (!scope) {
+      reason = std::string("no scope ") + spec.scope;
+      return false;
+    }
+    VerilatedVar* var = scope->varFind(spec.signal);
+    if (!var) {
+      reason = std::string("no public signal ") + spec.scope + "." + spec.signal;
+      return false;
+    }
+    ProbeValue value;
+    value.label = spec.label;
+    value.kind = spec.kind;
+    value.data = var->datap();
+    value.width = static_cast<int>(var->entBits());
+    if (value.width > 64) {
+      reason = std::string("probe wider than 64 bits: ") + spec.signal;
+      return false;
+    }
+    values_.push_back(value);
+  }
+  return true;
+}
+
+void Probes::sample() {
+  ++cycles_;
+  for (ProbeValue& value : values_) {
+    uint64_t raw = 0;
+    if (value.width <= 8) {
+      raw = *static_cast<const uint8_t*>(value.data);
+    } else if (value.width <= 16) {
+      raw = *static_cast<const uint16_t*>(value.data);
+    } else if (value.width <= 32) {
+      raw = *static_cast<const uint32_t*>(value.data);
+    } else {
+      raw = *static_cast<const uint64_t*>(value.data);
+    }
+    if (value.width < 64) raw &= (1ULL << value.width) - 1;
+    value.total += value.kind == ProbeKind::kActiveCycles ? (raw != 0) : __builtin_popcountll(raw);
+  }
+}
+
+void Probes::clear() {
+  cycles_ = 0;
+  for (ProbeValue& value : values_) value.total = 0;
+}
+
+uint64_t Probes::total(const std::string& label) const {
+  uint64_t sum = 0;
+  for (const ProbeValue& value : values_) {
+    if (value.label == label) sum += value.total;
+  }
+  return sum;
+}
+
+bool Probes::has(const std::string& label) const {
+  for (const ProbeValue& value : values_) {
+    if (value.label == label) return true;
+  }
+  return false;
+}
+
+}  // namespace tb

@@ -1,0 +1,73 @@
+// Activity probes read through public signals
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+class VerilatedContext;
+
+namespace tb {
+
+enum class ProbeKind {
+  kActiveCycles,
+  kBitCount,
+};
+
+// One probed signal. The build marks module.signal public from this table, so keep one entry a
+// line in this exact form.
+struct ProbeSpec {
+  const char* label;
+  ProbeKind kind;
+  const char* module;
+  const char* signal;
+  const char* scope;
+};
+
+// Probe table: allocator enable, burst builder enables and est table reads per port
+// PROBE-TABLE-BEGIN
+inline const std::vector<ProbeSpec>& probe_table() {
+  static const std::vector<ProbeSpec> table = {
+    {"alloc_enable", ProbeKind::kActiveCycles, "gd_alloc", "stage_enable", "TOP.gd_top.u_alloc"},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[0].u_burst"},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[1].u_burst"},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[2].u_burst"},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[3].u_burst"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[0].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[1].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[0].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[1].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[0].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram"},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram"},
+  };
+  return table;
+}
+// PROBE-TABLE-END
+
+struct ProbeValue {
+  std::string label;
+  ProbeKind kind;
+  const void* data = nullptr;
+  int width = 0;
+  uint64_t total = 0;
+};
+
+class Probes {
+ public:
+  // Resolves every table entry, false with a reason when one is missing
+  bool resolve(VerilatedContext* context, std::string& reason);
+  void sample();
+  void clear();
+  uint64_t total(const std::string& label) const;
+  bool has(const std::string& label) const;
+  const std::vector<ProbeValue>& values() const { return values_; }
+  uint64_t cycles() const { return cycles_; }
+
+ private:
+  std::vector<ProbeValue> values_;
+  uint64_t cycles_ = 0;
+};
+
+}  // namespace tb

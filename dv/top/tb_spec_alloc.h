@@ -1,0 +1,29 @@
+// Independent allocation job, written from the allocation document
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <vector>
+
+#include "gd_model.h"
+
+namespace tb {
+
+struct SpecJob {
+  int64_t capacity = 0;
+  int64_t guaranteed = 0;
+  bool overcommit = false;
+  // Payload words and new credit per tag
+  std::map<uint32_t, uint64_t> payload;
+  std::map<uint32_t, uint32_t> credit;
+};
+
+// Fractions that each fill class and pipeline of a port carries to its next fill
+using CarriedPools = std::array<std::array<uint64_t, 2>, 2>;
+
+// Recompute one job from the gather items that the model read, lane by lane
+SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd::GatherItem>& lane1,
+                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried);
+
+}  // namespace tb

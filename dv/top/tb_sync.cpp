@@ -1,0 +1,162 @@
+// Frame sync driver and reference frame timing
+
+#include "tb_sync.h"
+
+#include "tb_report.h"
+
+namespace tb {
+
+void SyncDriver::drive(Vgd_top& dut, uint64_t cycle) {
+  if (running_ && cycle >= next_drive()) {
+    if (skip_ > 0) {
+      --skip_;
+    } else {
+      level_ = !level_;
+      ++toggles_;
+      if (listener_) listener_(port_, cycle + kSyncEdgeDelay);
+    }
+    ideal_ += period_;
+    jitter_ = 0;
+  }
+  const uint8_t mask = static_cast<uint8_t>(1u << port_);
+  dut.frame_sync_i = static_cast<uint8_t>((dut.frame_sync_i & ~mask) | (level_ ? mask : 0));
+}
+
+void FrameTimer::reset() {
+  edges_.clear();
+  locked_ = false;
+  loaded_ = false;
+  nominal_ = kNominalPeriod;
+  tolerance_ = kResetTolerance;
+  period_ = kNominalPeriod;
+  count_ = 0;
+  started_by_edge_ = false;
+  previous_by_edge_ = false;
+  own_wait_ = false;
+  snap_fired_ = false;
+  deadline_fired_ = false;
+  frame_ = 0;
+  map_frame_ = 0;
+  epoch_ = 0;
+  frames_left_ = 0;
+  missing_ = 0;
+  relocks_ = 0;
+  frames_ = 0;
+}
+
+uint32_t FrameTimer::snapshot_offset() const {
+  uint32_t offset = 0;
+  int cycle_frames = 1;
+  if (cfg_query_) cfg_query_(port_, offset, cycle_frames);
+  return offset;
+}
+
+uint64_t FrameTimer::next_snapshot_estimate() const {
+  const uint64_t offset = snapshot_offset();
+  const uint64_t in_frame = frame_start_cycle_ + offset;
+  return snap_fired_ ? frame_start_cycle_ + period_ + offset : in_frame;
+}
+
+uint64_t FrameTimer::next_deadline_estimate() const {
+  const uint64_t in_frame = frame_start_cycle_ + period_ - kDeadlineLead;
+  return deadline_fired_ ? in_frame + period_ : in_frame;
+}
+
+void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge) {
+  event.frame_start = true;
+  if (!event.lock) frame_ = static_cast<uint16_t>(frame_ + 1);
+  count_ = 0;
+  started_by_edge_ = by_edge;
+  if (by_edge) last_edge_ = cycle;
+  snap_fired_ = false;
+  deadline_fired_ = false;
+  frame_start_cycle_ = cycle;
+  ++frames_;
+}
+
+void FrameTimer::tick(uint64_t cycle) {
+  bool edge_now = false;
+  while (!edges_.empty() && edges_.front() <= cycle) {
+    if (edges_.front() < cycle) rep().error("frame timer %d: edge time passed unseen", port_);
+    edge_now = edges_.front() == cycle;
+    edges_.pop_front();
+  }
+  if (!locked_ && !edge_now) return;
+
+  FrameEvent event;
+  event.port = port_;
+  event.cycle = cycle;
+
+  // Apply the edge and count rules
+  if (!locked_) {
+    locked_ = true;
+    event.lock = true;
+    period_ = nominal_;
+    own_wait_ = false;
+    start_frame(event, cycle, true);
+  } else {
+    const uint32_t c = count_ + 1;
+    if (own_wait_ && c > tolerance_) {
+      own_wait_ = false;
+      event.missing = true;
+      ++missing_;
+    }
+    if (edge_now) {
+      if (own_wait_) {
+        if (previous_by_edge_) period_ = static_cast<uint32_t>(cycle - last_edge_);
+        count_ = 0;
+        own_wait_ = false;
+        started_by_edge_ = true;
+        last_edge_ = cycle;
+        frame_start_cycle_ = cycle;
+        event.restart = true;
+      } else if (c + tolerance_ >= period_) {
+        if (started_by_edge_) period_ = c;
+        start_frame(event, cycle, true);
+      } else {
+        event.relock = true;
+        ++relocks_;
+        start_frame(event, cycle, true);
+      }
+    } else if (c >= period_) {
+      previous_by_edge_ = started_by_edge_;
+      start_frame(event, cycle, false);
+      own_wait_ = true;
+    } else {
+      count_ = c;
+    }
+  }
+  event.period = period_;
+
+  // Fire the frame events of this count
+  uint32_t offset = 0;
+  int cycle_frames = 1;
+  if (cfg_query_) cfg_query_(port_, offset, cycle_frames);
+  if (!snap_fired_ && count_ == offset) {
+    snap_fired_ = true;
+    event.snapshot = true;
+    event.boundary = frames_left_ == 0;
+    map_frame_ = static_cast<uint16_t>(frame_ + 1);
+    ++epoch_;
+    last_snapshot_ = cycle;
+  }
+  if (!deadline_fired_ && count_ + kDeadlineLead == period_) {
+    deadline_fired_ = true;
+    event.deadline = true;
+    event.deadline_frame = static_cast<uint16_t>(frame_ + 1);
+  }
+  event.frame = frame_;
+  event.map_frame = map_frame_;
+  event.epoch = epoch_;
+  if (event.any() && listener_) listener_(event);
+
+  // Reload or count down the frames left
+  if (event.boundary) {
+    if (cfg_query_) cfg_query_(port_, offset, cycle_frames);
+    frames_left_ = cycle_frames - 1;
+  } else if (event.snapshot) {
+    --frames_left_;
+  }
+}
+
+}  // namespace tb

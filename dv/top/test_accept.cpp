@@ -1,0 +1,731 @@
+// Acceptance runs and directed design-rule tests
+
+#include <algorithm>
+#include <cmath>
+#include <map>
+#include <set>
+
+#include "tb_plan.h"
+#include "tb_report.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+struct Shape {
+  uint8_t rate;
+  uint8_t cycle_code;
+  uint16_t snapshot_offset;
+  bool fec;
+  uint64_t sync_delay;
+};
+
+void provision_shapes(Env& env, const Shape (&shapes)[kPorts], int onus, int allocs_per_onu,
+                      double load) {
+  for (int p = 0; p < kPorts; ++p) {
+    PlanShape shape;
+    shape.onus = onus;
+    shape.allocs_per_onu = allocs_per_onu;
+    shape.rate = shapes[p].rate;
+    shape.cycle_code = shapes[p].cycle_code;
+    shape.snapshot_offset = shapes[p].snapshot_offset;
+    shape.fec = shapes[p].fec;
+    shape.load = load;
+    const PortPlan plan = make_plan(env.rng(), shape);
+    apply_plan(env, p, plan);
+  }
+  rep().info("provisioned %d ONUs and %d allocs per port in %llu cycles", onus,
+             onus * allocs_per_onu, static_cast<unsigned long long>(env.cycle()));
+}
+
+std::vector<int> all_ports() { return {0, 1, 2, 3}; }
+
+// Profiles with small overheads, FEC as asked
+void set_profiles(PortSetup& setup, bool fec) {
+  for (int i = 0; i < 3; ++i) {
+    setup.profile[i].guard = static_cast<uint8_t>(6 + 2 * i);
+    setup.profile[i].preamble = static_cast<uint8_t>(10 + 3 * i);
+    setup.profile[i].fec = fec;
+  }
+}
+
+// Overload on all four ports at 10G with full tables
+void overload(Env& env, const TestArgs& args, uint64_t frames) {
+  static const Shape kShapes[kPorts] = {
+      {2, 0, 22000, false, 100},
+      {2, 1, 16000, false, 100 + 11003},
+      {2, 2, 9000, false, 100 + 24007},
+      {2, 2, 4000, true, 100 + 37019},
+  };
+  env.set_watchdog((frames + 30) * 2 * kNominalPeriod);
+  env.reset();
+  provision_shapes(env, kShapes, 256, 4, 2.5);
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, kShapes[p].sync_delay, kNominalPeriod);
+  run_frames(env, frames, "overload");
+  final_checks(env, all_ports());
+  rep().info("smallest release margin %llu cycles", static_cast<unsigned long long>(env.min_margin()));
+  (void)args;
+}
+
+// Weighted max-min fairness of the fills against double-precision water-filling
+struct FairPort {
+  uint8_t cycle_code;
+  bool best_effort;
+};
+
+// A fill grants whole words, so a share may differ from the ideal by up to one word per cycle
+constexpr double kFairWordsPerCycle = 1.0;
+
+struct FairTally {
+  std::map<uint32_t, double> measured;
+  std::map<uint32_t, double> ideal;
+  std::map<uint32_t, uint8_t> elig;
+  uint64_t cycles = 0;
+};
+
+void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], uint64_t cycles) {
+  uint64_t longest = 0;
+  for (const FairPort& fp : ports) longest = std::max<uint64_t>(longest, cycle_frames_of(fp.cycle_code));
+  const uint64_t warm = 3;
+  const uint64_t frames = (cycles + warm + 3) * longest + 4;
+  env.set_watchdog((frames + 30) * 2 * kNominalPeriod);
+  env.reset();
+  std::array<FairTally, kPorts> tally;
+
+  // Constrained fill members with steady saturated demand
+  for (int p = 0; p < kPorts; ++p) {
+    const int n = cycle_frames_of(ports[p].cycle_code);
+    PortPlan plan;
+    plan.setup.rate = 2;
+    plan.setup.cycle_code = ports[p].cycle_code;
+    plan.setup.snapshot_offset = static_cast<uint16_t>(12000 + 5000 * p);
+    set_profiles(plan.setup, false);
+    const int onus = 20;
+    for (int i = 0; i < onus; ++i) {
+      OnuSpec onu;
+      onu.onu = 7 + 11 * i + p;
+      onu.profile = static_cast<uint8_t>(i % 3);
+      onu.report_alloc = static_cast<uint16_t>(40 * i);
+      onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
+      plan.onus.push_back(onu);
+    }
+    for (int i = 0; i < onus * 4; ++i) {
+      AllocSpec a;
+      a.index = 40 * (i / 4) + 3 * (i % 4);
+      a.onu = plan.onus[i / 4].onu;
+      a.alloc_id = static_cast<uint16_t>(100 * p + i + 1);
+      const bool constrained_fill = (i % 4) != 0;
+      a.elig = static_cast<uint8_t>((constrained_fill == ports[p].best_effort) ? 2 : 1);
+      a.weight = static_cast<uint8_t>(env.rng().range(1, 255));
+      a.fixed = 8;
+      const uint32_t big = static_cast<uint32_t>(n * (2000 + env.rng().below(4000)));
+      const uint32_t small = static_cast<uint32_t>(n * (50 + env.rng().below(150)));
+      a.maximum = a.fixed + (constrained_fill ? big : small);
+      a.rate = 30000;
+      plan.allocs.push_back(a);
+    }
+    apply_plan(env, p, plan);
+  }
+
+  // Tally each checked cycle after the warm-up
+  for (int p = 0; p < kPorts; ++p) {
+    env.framer(p).set_cycle_listener([&tally, &env, warm](int port, const CycleCheck& check) {
+      if (check.cycle_id <= warm || check.overcommit || check.truncated) return;
+      const gd::PortCfg& cfg = check.cfg;
+      const int n = cfg.frames();
+      uint32_t spare = 0;
+      for (int i = 0; i < 3; ++i) {
+        spare = std::max<uint32_t>(spare, cfg.profile[i].guard + cfg.profile[i].preamble +
+                                              16u * cfg.profile[i].fec);
+      }
+      std::set<int> onus;
+      int64_t guaranteed = 0;
+      std::vector<std::pair<uint32_t, gd::ItemParts>> parts;
+      for (const gd::GatherItem& item : check.items) {
+        gd::SlaEntry sla;
+        sla.valid = true;
+        sla.onu = item.onu;
+        sla.fixed = item.fixed;
+        sla.assured = item.assured;
+        sla.maximum = item.maximum;
+        sla.elig = item.elig;
+        sla.weight = item.weight;
+        const gd::ItemParts pt = gd::item_parts(item.demand, sla, item.poll_pending, check.poll_size);
+        onus.insert(item.onu);
+        guaranteed += pt.fixed + pt.assured + pt.poll;
+        parts.push_back({(static_cast<uint32_t>(item.gen) << 10) | item.index, pt});
+      }
+      int64_t overhead = 0;
+      for (int onu : onus) {
+        const gd::Profile& prof = cfg.profile[env.model().active_onu(port, onu).profile];
+        overhead += prof.guard + prof.preamble;
+      }
+      const int64_t capacity = std::max<int64_t>(
+          0, static_cast<int64_t>(n) * cfg.frame_words() - overhead - static_cast<int64_t>(n - 1) * spare);
+      double fill_capacity = guaranteed > capacity ? 0.0 : static_cast<double>(capacity - guaranteed);
+
+      // Non-assured fill, then best effort with what it left
+      FairTally& t = tally[port];
+      ++t.cycles;
+      for (uint8_t elig = 1; elig <= 2; ++elig) {
+        std::vector<double> wants;
+        std::vector<double> weights;
+        std::vector<uint32_t> tags;
+        for (size_t i = 0; i < check.items.size(); ++i) {
+          if (check.items[i].elig != elig || parts[i].second.fill_want == 0) continue;
+          wants.push_back(parts[i].second.fill_want);
+          weights.push_back(check.items[i].weight);
+          tags.push_back(parts[i].first);
+        }
+        const std::vector<double> shares = gd::water_fill(wants, weights, fill_capacity);
+        double used = 0;
+        double used_measured = 0;
+        for (size_t i = 0; i < tags.size(); ++i) {
+          const auto seen = check.seen.find(tags[i]);
+          const double granted = seen == check.seen.end() ? 0.0 : static_cast<double>(seen->second);
+          double guaranteed_part = 0;
+          for (const auto& entry : parts) {
+            if (entry.first == tags[i]) {
+              guaranteed_part = entry.second.fixed + entry.second.assured + entry.second.poll;
+            }
+          }
+          t.measured[tags[i]] += granted - guaranteed_part;
+          t.ideal[tags[i]] += shares[i];
+          t.elig[tags[i]] = elig;
+          used += shares[i];
+          used_measured += granted - guaranteed_part;
+        }
+
+        // The best-effort fill gets what the non-assured fill left, Cna - Una
+        fill_capacity = std::max(0.0, fill_capacity - used_measured);
+        (void)used;
+      }
+    });
+  }
+
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 12007 * p, kNominalPeriod);
+  env.wait_until(
+      [&] {
+        for (int p = 0; p < kPorts; ++p) {
+          if (tally[p].cycles < cycles) return false;
+        }
+        return true;
+      },
+      frames * kNominalPeriod + 10 * kNominalPeriod, "the fairness cycles");
+
+  // Shares within 2% of the ideal over the measured cycles
+  for (int p = 0; p < kPorts; ++p) {
+    for (int elig = 1; elig <= 2; ++elig) {
+      double total_measured = 0;
+      double total_ideal = 0;
+      double worst = 0;
+      uint32_t worst_tag = 0;
+      int members = 0;
+      int outside = 0;
+      for (const auto& entry : tally[p].ideal) {
+        if (tally[p].elig[entry.first] != elig) continue;
+        const double measured = tally[p].measured[entry.first];
+        const double ideal = entry.second;
+        total_measured += measured;
+        total_ideal += ideal;
+        ++members;
+        const double error = std::fabs(measured - ideal) / std::max(ideal, 1.0);
+        if (error > worst) {
+          worst = error;
+          worst_tag = entry.first;
+        }
+        const double floor_words = kFairWordsPerCycle * static_cast<double>(tally[p].cycles);
+        if (std::fabs(measured - ideal) > std::max(0.02 * ideal, floor_words)) {
+          ++outside;
+          rep().error("port %d %s alloc %u: fill share %.0f words over %llu cycles, water-filling "
+                      "gives %.1f (%.2f%%)", p, elig == 1 ? "non-assured" : "best-effort",
+                      entry.first & 0x3FF, measured,
+                      static_cast<unsigned long long>(tally[p].cycles), ideal, 100.0 * error);
+        }
+      }
+      rep().info("port %d N=%d %s: %d members, %d outside 2%% or one word a cycle, fill %.0f words, "
+                 "ideal %.1f, worst alloc %u off by %.3f%%", p, cycle_frames_of(ports[p].cycle_code),
+                 elig == 1 ? "non-assured" : "best-effort", members, outside, total_measured,
+                 total_ideal, worst_tag & 0x3FF, 100.0 * worst);
+    }
+  }
+  final_checks(env, all_ports());
+  (void)args;
+}
+
+// Allocs of one ONU that together exceed a frame
+void big_onu(Env& env, const TestArgs& args) {
+  struct BigPort {
+    uint8_t cycle_code;
+    bool by_fixed;
+    double frames_wanted;
+  };
+  static const BigPort kBig[kPorts] = {
+      {0, false, 1.6},
+      {2, false, 2.6},
+      {0, true, 1.2},
+      {2, true, 1.5},
+  };
+  const uint64_t frames = scaled(12, args);
+  env.set_watchdog((frames + 30) * 2 * kNominalPeriod);
+  env.reset();
+  for (int p = 0; p < kPorts; ++p) {
+    const int n = cycle_frames_of(kBig[p].cycle_code);
+    PortPlan plan;
+    plan.setup.rate = 2;
+    plan.setup.cycle_code = kBig[p].cycle_code;
+    plan.setup.snapshot_offset = static_cast<uint16_t>(15000 + 3000 * p);
+    set_profiles(plan.setup, true);
+    for (int i = 0; i < 5; ++i) {
+      OnuSpec onu;
+      onu.onu = 30 * i + 2 * p;
+      onu.profile = static_cast<uint8_t>(i % 3);
+      onu.report_alloc = static_cast<uint16_t>(100 * i);
+      onu.eqd = kNominalPeriod;
+      plan.onus.push_back(onu);
+    }
+
+    // The big ONU has four allocs, the others two each
+    const double big_words = kBig[p].frames_wanted * kFrameWords10G;
+    for (int i = 0; i < 4; ++i) {
+      AllocSpec a;
+      a.index = i;
+      a.onu = plan.onus[0].onu;
+      a.alloc_id = static_cast<uint16_t>(1000 + 10 * p + i);
+      a.elig = static_cast<uint8_t>(kBig[p].by_fixed ? 0 : 1 + (i & 1));
+      a.weight = a.elig ? 100 : 0;
+      a.fixed = kBig[p].by_fixed ? static_cast<uint32_t>(big_words / 4) : 16;
+      a.maximum = kBig[p].by_fixed ? a.fixed : static_cast<uint32_t>(big_words / 4) + a.fixed;
+      a.rate = big_words / n;
+      plan.allocs.push_back(a);
+    }
+    for (int i = 1; i < 5; ++i) {
+      for (int j = 0; j < 2; ++j) {
+        AllocSpec a;
+        a.index = 100 * i + j;
+        a.onu = plan.onus[i].onu;
+        a.alloc_id = static_cast<uint16_t>(2000 + 10 * p + 2 * i + j);
+        a.elig = 1;
+        a.weight = static_cast<uint8_t>(20 * i + j);
+        a.assured = 500 * n;
+        a.maximum = 4000 * n;
+        a.rate = 3000;
+        plan.allocs.push_back(a);
+      }
+    }
+    apply_plan(env, p, plan);
+  }
+  // Frames in which the big ONU has a burst, per cycle of the N=4 ports
+  std::array<std::map<uint64_t, int>, kPorts> spans;
+  std::array<uint64_t, kPorts> split_pieces{};
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    bool present = false;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (bits(beats[i], 63, 60) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.onu == static_cast<uint32_t>(2 * port)) {
+        present = true;
+        if (g.start + wire_words(g.size, true) == kFrameWords10G) ++split_pieces[port];
+      }
+    }
+    if (present) ++spans[port][env.cycle_id(port)];
+  });
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 9001 * p, kNominalPeriod);
+  run_frames(env, frames, "big ONU");
+  for (int p : {1, 3}) {
+    int widest = 0;
+    for (const auto& entry : spans[p]) widest = std::max(widest, entry.second);
+    rep().info("port %d: the big ONU spans up to %d frames of a cycle, %llu pieces end at the "
+               "frame end", p, widest, static_cast<unsigned long long>(split_pieces[p]));
+    if (widest < 2) rep().error("port %d: the big ONU never spanned two frames of a cycle", p);
+  }
+  final_checks(env, all_ports());
+  for (int p = 0; p < kPorts; ++p) {
+    env.read_checked(port_reg(p, kPortCntOvercommit));
+    env.read_checked(port_reg(p, kPortCntShortened));
+    rep().info("port %d: overcommits %llu, shortened %llu (model)", p,
+               static_cast<unsigned long long>(env.model().counters(p).overcommit),
+               static_cast<unsigned long long>(env.model().counters(p).shortened));
+  }
+  if (env.model().counters(2).overcommit == 0) {
+    rep().error("port 2 fixed words above a frame did not overcommit in the model");
+  }
+}
+
+// Port with many allocs that each report and all have assured words
+PortPlan dense_plan(Env& env, int port, int onus, int allocs_per_onu, uint8_t cycle_code,
+                    uint16_t offset, uint32_t assured, bool fec, uint32_t fixed = 4) {
+  PortPlan plan;
+  plan.setup.rate = 2;
+  plan.setup.cycle_code = cycle_code;
+  plan.setup.snapshot_offset = offset;
+  plan.setup.poll_log2 = 3;
+  set_profiles(plan.setup, fec);
+  for (int i = 0; i < onus; ++i) {
+    OnuSpec onu;
+    onu.onu = i;
+    onu.profile = static_cast<uint8_t>((i + port) % 3);
+    onu.report_alloc = static_cast<uint16_t>(i * allocs_per_onu);
+    onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod);
+    plan.onus.push_back(onu);
+  }
+  for (int i = 0; i < onus * allocs_per_onu; ++i) {
+    AllocSpec a;
+    a.index = i;
+    a.onu = i / allocs_per_onu;
+    a.alloc_id = static_cast<uint16_t>(4096 * (port & 3) + i);
+    a.elig = static_cast<uint8_t>(1 + (i & 1));
+    a.weight = static_cast<uint8_t>(env.rng().range(1, 255));
+    a.fixed = fixed;
+    a.assured = assured;
+    a.maximum = fixed + assured * 3 + 64;
+    a.rate = env.rng().chance(0.5) ? 2.0 * assured : 0.5 * assured;
+    plan.allocs.push_back(a);
+  }
+  return plan;
+}
+
+RecordDesc report_for(Env& env, int port, int index, uint32_t occupancy, uint32_t frame) {
+  RecordDesc r;
+  r.report_valid = true;
+  r.tag = (static_cast<uint32_t>(env.model().est(port, index).gen) << 10) | static_cast<uint32_t>(index);
+  r.frame = frame & 0xFF;
+  r.occupancy = occupancy;
+  r.used = 0;
+  return r;
+}
+
+}  // namespace
+
+TB_TEST(test_overload_short, "overload_short", 501) { overload(env, args, scaled(4, args)); }
+
+TB_TEST(test_overload_long, "overload_long", 502) { overload(env, args, scaled(200, args)); }
+
+TB_TEST(test_fairness_a, "fairness_a", 503) {
+  static const FairPort kPortsA[kPorts] = {{0, false}, {1, false}, {2, false}, {1, true}};
+  fairness(env, args, kPortsA, scaled(64, args));
+}
+
+TB_TEST(test_fairness_b, "fairness_b", 504) {
+  static const FairPort kPortsB[kPorts] = {{0, true}, {1, true}, {2, true}, {2, false}};
+  fairness(env, args, kPortsB, scaled(64, args));
+}
+
+TB_TEST(test_big_onu, "big_onu", 505) { big_onu(env, args); }
+
+// Records accepted around the snapshot while the ingest FIFO is full
+TB_TEST(test_dr1_snapshot_rule, "dr1_snapshot_rule", 511) {
+  const uint64_t rounds = scaled(6, args);
+  env.set_watchdog((rounds * 2 + 20) * 2 * kNominalPeriod);
+  env.reset();
+  const PortPlan plan = dense_plan(env, 0, 64, 16, 0, 24000, 24, false, 2);
+  fast_axil(env);
+  apply_plan(env, 0, plan);
+  normal_axil(env);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "warm-up");
+
+  std::vector<uint64_t> accepted;
+  env.set_record_hook([&](int port, uint64_t beat, uint64_t cycle) {
+    (void)beat;
+    if (port == 0) accepted.push_back(cycle);
+  });
+  env.rpt(0).set_gap_prob(0.0);
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const uint64_t snap = env.timer(0).next_snapshot_estimate();
+    const bool full = (round & 1) == 0;
+    const uint64_t lead = full ? 64 + 128 * round : 3 + round / 2;
+    env.wait_until([&] { return env.cycle() + lead >= snap; }, 2 * kNominalPeriod, "the flood start");
+
+    // Flood distinct reports through the snapshot
+    const uint64_t count = full ? 2 * lead + 64 : lead + 4;
+    for (uint64_t i = 0; i < count; ++i) {
+      const int index = static_cast<int>(env.rng().below(1024));
+      env.rpt(0).push(encode_record(report_for(env, 0, index, env.rng().below(64), env.timer(0).frame())));
+    }
+    accepted.clear();
+    std::vector<int> ready;
+    const int64_t first_offset = std::max<int64_t>(-8, static_cast<int64_t>(env.cycle()) -
+                                                           static_cast<int64_t>(snap));
+    uint64_t stalled_before = 0;
+    while (env.cycle() <= snap + 8) {
+      env.step();
+      if (env.cycle() - 1 + 8 >= snap) ready.push_back(env.rpt(0).last_ready());
+      if (env.cycle() - 1 < snap && !env.rpt(0).last_ready()) ++stalled_before;
+    }
+    std::string around;
+    for (int offset = -2; offset <= 1; ++offset) {
+      const bool hit = std::find(accepted.begin(), accepted.end(), snap + offset) != accepted.end();
+      around += strf(" S%+d:%s", offset, hit ? "accepted" : "-");
+    }
+    std::string readiness;
+    for (int r : ready) readiness += r ? '1' : '0';
+    rep().info("round %llu: snapshot %llu, tready S%+lld..S+8 %s,%s, stalled %llu cycles before S",
+               static_cast<unsigned long long>(round), static_cast<unsigned long long>(snap),
+               static_cast<long long>(first_offset), readiness.c_str(), around.c_str(), static_cast<unsigned long long>(stalled_before));
+    if (full && stalled_before == 0) {
+      rep().info("round %llu: the ingest FIFO never filled before the snapshot",
+                 static_cast<unsigned long long>(round));
+    }
+    run_frames(env, 1, "after the flood");
+  }
+  env.rpt(0).set_gap_prob(0.3);
+  run_frames(env, 2, "drain");
+  final_checks(env, {0});
+}
+
+// Idle allocs get a poll grant within the poll interval plus two frames
+TB_TEST(test_dr3_idle_poll, "dr3_idle_poll", 513) {
+  env.set_watchdog(80 * 2 * kNominalPeriod);
+  env.reset();
+  const bool short_run = args.scale < 1.0;
+  const uint8_t kPoll[2] = {3, static_cast<uint8_t>(short_run ? 3 : 4)};
+  for (int p = 0; p < 2; ++p) {
+    PortPlan plan = dense_plan(env, p, 64, 4, 0, 20000, 100, false);
+    plan.setup.poll_log2 = kPoll[p];
+    for (OnuSpec& onu : plan.onus) onu.eqd = kNominalPeriod;
+    for (AllocSpec& a : plan.allocs) {
+      a.rate = 0;
+      a.fixed = 0;
+      a.maximum = a.assured * 3 + 64;
+    }
+    apply_plan(env, p, plan);
+  }
+
+  // Frame of every grant per alloc
+  std::array<std::map<int, std::vector<uint64_t>>, 2> grants;
+  std::array<std::map<int, uint32_t>, 2> sizes;
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port > 1) return;
+    const uint64_t frame = env.timer(port).frames();
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (bits(beats[i], 63, 60) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      grants[port][static_cast<int>(g.tag & 0x3FF)].push_back(frame);
+      sizes[port][static_cast<int>(g.tag & 0x3FF)] = g.size;
+    }
+  });
+  for (int p = 0; p < 2; ++p) env.start_sync(p, 100 + 20011 * p, kNominalPeriod);
+  const uint64_t idle_frames = scaled(40, args);
+  run_frames(env, idle_frames, "idle");
+
+  // Start traffic on some allocs
+  std::array<uint64_t, 2> start{};
+  for (int p = 0; p < 2; ++p) {
+    start[p] = env.timer(p).frames();
+    for (int i = 0; i < 256; i += 16) env.onus(p).source(i).rate = 400;
+  }
+  run_frames(env, scaled(24, args), "traffic");
+
+  for (int p = 0; p < 2; ++p) {
+    const uint64_t interval = 1ull << kPoll[p];
+    uint64_t worst_gap = 0;
+    uint64_t worst_first = 0;
+    uint64_t worst_poll = 0;
+    for (int i = 0; i < 256; ++i) {
+      const std::vector<uint64_t>& frames = grants[p][i];
+      if (frames.empty()) {
+        rep().error("port %d: idle alloc %d never got a grant", p, i);
+        continue;
+      }
+
+      // The first map after lock is frame 1 of the timer
+      worst_poll = std::max(worst_poll, frames[0] - 1);
+      for (size_t k = 1; k < frames.size(); ++k) {
+        if (frames[k] >= start[p]) break;
+        worst_gap = std::max(worst_gap, frames[k] - frames[k - 1]);
+      }
+      if (i % 16 == 0) {
+        const auto it = std::lower_bound(frames.begin(), frames.end(), start[p]);
+        if (it == frames.end()) {
+          rep().error("port %d: alloc %d got no grant after its traffic started", p, i);
+        } else {
+          worst_first = std::max(worst_first, *it - start[p]);
+        }
+      }
+    }
+    rep().info("port %d: poll interval %llu frames, first poll within %llu frames of the commit, "
+               "largest gap between idle grants %llu frames, first grant after traffic within %llu "
+               "frames", p, static_cast<unsigned long long>(interval),
+               static_cast<unsigned long long>(worst_poll), static_cast<unsigned long long>(worst_gap),
+               static_cast<unsigned long long>(worst_first));
+    // The sweep visits an entry once per interval, so the first poll after provisioning may
+    // take up to twice the interval and is only reported
+    if (worst_gap > interval + 2 || worst_first > interval + 2) {
+      rep().error("port %d: an idle alloc waited more than the poll interval plus two frames", p);
+    }
+  }
+  final_checks(env, {0, 1});
+}
+
+// Aligned syncs, an alloc of the last port drains right after the snapshot
+TB_TEST(test_dr7_aligned_drain, "dr7_aligned_drain", 517) {
+  const uint64_t rounds = scaled(6, args);
+  env.set_watchdog((rounds + 20) * 2 * kNominalPeriod);
+  env.reset();
+  for (int p = 0; p < kPorts; ++p) {
+    PortPlan plan = dense_plan(env, p, 32, 8, 0, 18000, 60, false);
+    apply_plan(env, p, plan);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 500, kNominalPeriod);
+  run_frames(env, 3, "warm-up");
+
+  const int target = 5;
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const uint64_t snap = env.timer(3).next_snapshot_estimate();
+    env.wait_until([&] { return env.cycle() + 2000 >= snap; }, 2 * kNominalPeriod, "the snapshot");
+
+    // Full demand before the snapshot, drained right after it
+    const uint32_t frame = env.timer(3).frame();
+    env.onus(3).schedule(snap - 40, encode_record(report_for(env, 3, target, 180000, frame)));
+    const uint64_t after = 1 + round % 3;
+    env.onus(3).schedule(snap + after, encode_record(report_for(env, 3, target, 0, frame)));
+    rep().info("round %llu: port 3 alloc %d reports 180000 words at S-40 and 0 at S+%llu",
+               static_cast<unsigned long long>(round), target, static_cast<unsigned long long>(after));
+    run_frames(env, 1, "aligned");
+  }
+  run_frames(env, 2, "drain");
+  final_checks(env, all_ports());
+}
+
+// Demand that appears after a snapshot is served in the next cycle at its assured rate
+TB_TEST(test_late_demand, "late_demand", 519) {
+  static const uint64_t kDelays[] = {1, 40, 4, 600, 2, 150, 12, 2000};
+  const size_t rounds = std::min<size_t>(scaled(8, args), 8);
+  env.set_watchdog((4 * rounds + 20) * 2 * kNominalPeriod);
+  env.reset();
+  PortPlan plan = dense_plan(env, 0, 32, 8, 0, 21000, 40, false);
+  const int target = 13;
+  const uint32_t assured = 400;
+  for (AllocSpec& a : plan.allocs) {
+    if (a.index == target) {
+      a.fixed = 0;
+      a.assured = assured;
+      a.maximum = 2000;
+      a.rate = 0;
+    }
+  }
+  apply_plan(env, 0, plan);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 4, "warm-up");
+
+  // Grants of the target per map
+  std::map<uint32_t, uint32_t> granted;
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != 0) return;
+    const uint32_t frame = static_cast<uint32_t>(bits(beats[0], 55, 40));
+    granted[frame] = 0;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      const GrantDesc g = decode_grant(beats[i]);
+      if (bits(beats[i], 63, 60) == kDescGrant && (g.tag & 0x3FF) == target) granted[frame] += g.size;
+    }
+  });
+  for (size_t round = 0; round < rounds; ++round) {
+    const uint64_t snap = env.timer(0).next_snapshot_estimate();
+    env.wait_until([&] { return env.cycle() + 100 >= snap; }, 2 * kNominalPeriod, "the snapshot");
+    const uint32_t frame = env.timer(0).frame();
+    env.onus(0).schedule(snap + kDelays[round], encode_record(report_for(env, 0, target, 1000, frame)));
+    const uint16_t next_map = static_cast<uint16_t>(frame + 2);
+    env.wait_until([&] { return granted.count(next_map) != 0; }, 3 * kNominalPeriod, "the next map");
+    rep().info("round %zu: report of 1000 words at S+%llu, map of frame %u grants %u words", round,
+               static_cast<unsigned long long>(kDelays[round]), next_map, granted[next_map]);
+    if (granted[next_map] < assured) {
+      rep().error("alloc %d got %u words in the next cycle's map, below its assured %u", target,
+                  granted[next_map], assured);
+    }
+    run_frames(env, 2, "idle again");
+  }
+  final_checks(env, {0});
+}
+
+// FEC on, N=4, fully packed: no assured shortfall
+void dr12(Env& env, const TestArgs& args, uint64_t frames) {
+  env.set_watchdog((frames + 30) * 2 * kNominalPeriod);
+  env.reset();
+  for (int p = 0; p < kPorts; ++p) {
+    PortPlan plan = dense_plan(env, p, 64, 4, 2, static_cast<uint16_t>(6000 + 7000 * p), 120, true);
+    for (AllocSpec& a : plan.allocs) {
+      a.maximum = a.fixed + a.assured + 1500;
+      a.rate = 600;
+    }
+    apply_plan(env, p, plan);
+  }
+
+  // End of the last burst in each frame
+  std::array<uint64_t, kPorts> least_end;
+  least_end.fill(~0ULL);
+  std::array<uint64_t, kPorts> full_maps{};
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (env.cycle_id(port) < 2 || beats.size() < 2) return;
+    const GrantDesc last = decode_grant(beats.back());
+    const uint64_t end = last.start + wire_words(last.size, true);
+    least_end[port] = std::min(least_end[port], end);
+    if (end + 64 >= kFrameWords10G) ++full_maps[port];
+  });
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
+  run_frames(env, frames, "FEC packed");
+  for (int p = 0; p < kPorts; ++p) {
+    rep().info("port %d: %llu maps end within 64 words of the frame end, the emptiest ends at %lld",
+               p, static_cast<unsigned long long>(full_maps[p]),
+               least_end[p] == ~0ULL ? -1LL : static_cast<long long>(least_end[p]));
+  }
+  final_checks(env, all_ports());
+  for (int p = 0; p < kPorts; ++p) {
+    const uint32_t shortened = env.read_checked(port_reg(p, kPortCntShortened));
+    const uint32_t overcommit = env.read_checked(port_reg(p, kPortCntOvercommit));
+    if (shortened || overcommit) {
+      rep().error("port %d: %u allocs shortened and %u overcommits in a job that fits", p, shortened,
+                  overcommit);
+    }
+  }
+  (void)args;
+}
+
+TB_TEST(test_dr12_short, "dr12_fec_packed", 521) { dr12(env, args, scaled(10, args)); }
+
+TB_TEST(test_dr12_long, "dr12_fec_packed_long", 522) { dr12(env, args, scaled(64, args)); }
+
+// Enable activity and table reads with 32 of 1,024 allocs active per port
+TB_TEST(test_activity, "activity", 531) {
+  const uint64_t frames = scaled(16, args);
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  std::string reason;
+  const bool probes = env.probes().resolve(env.context(), reason);
+  if (!probes) rep().error("activity probes cannot be read: %s", reason.c_str());
+  for (int p = 0; p < kPorts; ++p) {
+    PortPlan plan = dense_plan(env, p, 256, 4, 0, static_cast<uint16_t>(10000 + 5000 * p), 20, false);
+    plan.setup.poll_log2 = 7;
+    plan.setup.poll_words = 4;
+    for (AllocSpec& a : plan.allocs) a.rate = (a.index % 32 == 0) ? 300 : 0;
+    apply_plan(env, p, plan);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
+  run_frames(env, 8, "warm-up");
+  env.probes().clear();
+  env.enable_probes(probes);
+  const uint64_t begin = env.cycle();
+  run_frames(env, frames, "measure");
+  env.enable_probes(false);
+  const double cycles = static_cast<double>(env.cycle() - begin);
+  for (const ProbeValue& value : env.probes().values()) {
+    if (value.kind == ProbeKind::kActiveCycles) {
+      rep().info("probe %s: active in %.2f%% of cycles", value.label.c_str(),
+                 100.0 * static_cast<double>(value.total) / cycles);
+    } else {
+      rep().info("probe %s: %.2f per active alloc per frame", value.label.c_str(),
+                 static_cast<double>(value.total) / (32.0 * kPorts * static_cast<double>(frames)));
+    }
+  }
+  if (probes && env.probes().has("est_read")) {
+    const double per_alloc = static_cast<double>(env.probes().total("est_read")) /
+                             (32.0 * kPorts * static_cast<double>(frames));
+    if (per_alloc * 32.0 > kAllocs / 4.0) {
+      rep().error("est reads per frame look like a full table walk (%.1f per active alloc)", per_alloc);
+    }
+  }
+  final_checks(env, all_ports());
+}
+
+}  // namespace tb

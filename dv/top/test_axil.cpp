@@ -1,0 +1,516 @@
+// Register and table access tests
+
+#include <vector>
+
+#include "tb_report.h"
+#include "tb_tables.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+struct RegValue {
+  uint16_t addr;
+  uint32_t value;
+};
+
+struct RwReg {
+  uint16_t offset;
+  uint32_t mask;
+};
+
+void expect_value(const char* what, uint32_t seen, uint32_t expected) {
+  if (seen != expected) rep().error("%s: read 0x%08x, expected 0x%08x", what, seen, expected);
+}
+
+void expect_resp(const char* what, uint8_t seen, uint8_t expected) {
+  if (seen != expected) rep().error("%s: response %u, expected %u", what, seen, expected);
+}
+
+// Reset values of the registers that have one
+std::vector<RegValue> reset_values() {
+  std::vector<RegValue> values = {
+      {kRegId, 0x47444241},
+      {kRegVersion, 0x00010000},
+      {kRegConfig, 4u | (256u << 4) | (1024u << 16)},
+      {kRegStatus, 1},
+      {kRegIrqStatus, 0},
+      {kRegIrqEnable, 0},
+  };
+  for (uint16_t addr = kRegHintLate; addr <= kRegWakeType; addr += 4) values.push_back({addr, 0});
+  for (int p = 0; p < kPorts; ++p) {
+    const RegValue port_values[] = {
+        {kPortCtrl, 0},         {kPortCommit, 0},          {kPortFrameNum, 0},
+        {kPortSnapshot, 0},     {kPortSync, 53125u | (kResetTolerance << 24)},
+        {kPortProfile0, 0},     {kPortProfile0 + 4, 0},    {kPortProfile0 + 8, 0},
+        {kPortPoll, 0x0407},    {kPortStale, 6},           {kPortDiscovery, 0},
+        {kPortReport, 4},       {kPortStatus, 0},          {kPortPeriod, 53125},
+        {kPortMapEnd, 0},       {kPortMinMargin, 0x1FFFF}, {kPortPwrState, 0},
+    };
+    for (const RegValue& v : port_values) values.push_back({port_reg(p, v.addr), v.value});
+    for (uint16_t offset = kPortCntBadTag; offset <= kPortCntRefused; offset += 4) {
+      values.push_back({port_reg(p, offset), 0});
+    }
+  }
+  return values;
+}
+
+// Records dropped after reset set their status, counter and interrupt bits
+bool record_dropped_reg(uint16_t addr) {
+  if (addr == kRegIrqStatus) return true;
+  if (addr < 0x100) return false;
+  const uint16_t offset = addr & 0xFF;
+  return offset == kPortStatus || offset == kPortCntBadTag;
+}
+
+void check_reset_values(Env& env, bool records_dropped) {
+  for (const RegValue& v : reset_values()) {
+    if (records_dropped && record_dropped_reg(v.addr)) {
+      env.read_checked(v.addr);
+      continue;
+    }
+    uint8_t resp = 0;
+    const uint32_t seen = env.read(v.addr, &resp);
+    if (seen != v.value || resp != kRespOkay) {
+      rep().error("register 0x%04x after reset: 0x%08x resp %u, expected 0x%08x", v.addr, seen, resp,
+                  v.value);
+    }
+  }
+}
+
+// Random legal value of a read-write register
+uint32_t legal_value(Env& env, uint16_t offset, uint32_t mask) {
+  uint32_t value = static_cast<uint32_t>(env.rng().next()) & mask;
+  switch (offset) {
+    case kPortCtrl:
+      return env.rng().below(3) | (env.rng().below(3) << 4);
+    case kPortPoll:
+      return (value & 0xFF00) | (3 + env.rng().below(5));
+    case kPortStale:
+      return 1 + env.rng().below(8);
+    default:
+      return value;
+  }
+}
+
+void rw_readback(Env& env, int rounds) {
+  static const RwReg kGlobal[] = {
+      {kRegIrqEnable, 0xFFFFFFFF}, {kRegTblSel, 0x03FF030F},      {kRegTblData0, 0xFFFFFFFF},
+      {kRegTblData0 + 4, 0xFFFFFFFF}, {kRegTblData0 + 8, 0xFFFFFFFF}, {kRegTblData0 + 12, 0xFFFFFFFF},
+  };
+  static const RwReg kPort[] = {
+      {kPortCtrl, 0x33},          {kPortSnapshot, 0xFFFF},   {kPortProfile0, 0x1FFFF},
+      {kPortProfile0 + 4, 0x1FFFF}, {kPortProfile0 + 8, 0x1FFFF}, {kPortPoll, 0xFF0F},
+      {kPortStale, 0xF},          {kPortDiscovery, 0xFFFFFFFF}, {kPortReport, 0xFF},
+  };
+  for (int round = 0; round < rounds; ++round) {
+    for (const RwReg& reg : kGlobal) {
+      const uint32_t value = legal_value(env, reg.offset, reg.mask);
+      expect_resp("global write", env.write(reg.offset, value), kRespOkay);
+      expect_value(strf("global 0x%04x", reg.offset).c_str(), env.read_checked(reg.offset),
+                   value & reg.mask);
+    }
+    for (int p = 0; p < kPorts; ++p) {
+      for (const RwReg& reg : kPort) {
+        const uint16_t addr = port_reg(p, reg.offset);
+        const uint32_t value = legal_value(env, reg.offset, reg.mask);
+        expect_resp("port write", env.write(addr, value), kRespOkay);
+        expect_value(strf("port %d offset 0x%02x", p, reg.offset).c_str(), env.read_checked(addr),
+                     value & reg.mask);
+      }
+    }
+  }
+}
+
+// Concurrent writes and reads with random delays and backpressure
+void overlapped_traffic(Env& env, int count) {
+  struct Pending {
+    AxilOpPtr write;
+    AxilOpPtr read;
+    uint32_t value;
+  };
+  std::vector<Pending> pending;
+  for (int i = 0; i < count; ++i) {
+    const int p = static_cast<int>(env.rng().below(kPorts));
+    const uint16_t data_addr = static_cast<uint16_t>(kRegTblData0 + 4 * env.rng().below(4));
+    const uint32_t value = static_cast<uint32_t>(env.rng().next());
+    Pending entry;
+    entry.write = env.axil().post_write(data_addr, value);
+    entry.read = env.axil().post_read(port_reg(p, kPortPeriod));
+    entry.value = value;
+    pending.push_back(entry);
+    env.wait_until([&] { return entry.write->done && entry.read->done; }, 10000, "overlapped access");
+    expect_resp("overlapped write", entry.write->resp, kRespOkay);
+    expect_value("overlapped PERIOD read", entry.read->rdata, 53125);
+    expect_value("overlapped write readback", env.read(data_addr), value);
+  }
+}
+
+void error_responses(Env& env) {
+  // Unmapped global and port offsets
+  static const uint16_t kUnmapped[] = {0x0018, 0x001C, 0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
+                                       0x0164, 0x0190, 0x01FC, 0x0264, 0x037C, 0x04A0};
+  for (uint16_t addr : kUnmapped) {
+    uint8_t resp = 0;
+    const uint32_t data = env.read(addr, &resp);
+    expect_resp(strf("read of unmapped 0x%04x", addr).c_str(), resp, kRespSlverr);
+    expect_value(strf("read data of unmapped 0x%04x", addr).c_str(), data, 0);
+    expect_resp(strf("write of unmapped 0x%04x", addr).c_str(), env.write(addr, 0x12345678),
+                kRespSlverr);
+  }
+
+  // Port blocks at or above NUM_PORTS
+  static const uint16_t kNoPort[] = {0x0500, 0x0504, 0x0530, 0x0600, 0x0F00, 0xFF00, 0xFFFC};
+  for (uint16_t addr : kNoPort) {
+    uint8_t resp = 0;
+    const uint32_t data = env.read(addr, &resp);
+    expect_resp(strf("read of port block 0x%04x", addr).c_str(), resp, kRespSlverr);
+    expect_value(strf("read data of port block 0x%04x", addr).c_str(), data, 0);
+    expect_resp(strf("write of port block 0x%04x", addr).c_str(), env.write(addr, 1), kRespSlverr);
+  }
+
+  // Reserved codes and limits of the checked registers
+  for (int p = 0; p < kPorts; ++p) {
+    env.write(port_reg(p, kPortCtrl), 0x12);
+    env.write(port_reg(p, kPortPoll), 0x0506);
+    env.write(port_reg(p, kPortStale), 5);
+    static const uint32_t kBadCtrl[] = {0x03, 0x30, 0x33, 0x31, 0x13};
+    for (uint32_t value : kBadCtrl) {
+      expect_resp("PORT_CTRL reserved code", env.write(port_reg(p, kPortCtrl), value), kRespSlverr);
+    }
+    expect_value("PORT_CTRL after refused writes", env.read(port_reg(p, kPortCtrl)), 0x12);
+    static const uint32_t kBadPoll[] = {0x0400, 0x0402, 0x0408, 0x040A, 0x040F};
+    for (uint32_t value : kBadPoll) {
+      expect_resp("POLL interval out of range", env.write(port_reg(p, kPortPoll), value),
+                  kRespSlverr);
+    }
+    expect_value("POLL after refused writes", env.read(port_reg(p, kPortPoll)), 0x0506);
+    static const uint32_t kBadStale[] = {0, 9, 15};
+    for (uint32_t value : kBadStale) {
+      expect_resp("STALE out of range", env.write(port_reg(p, kPortStale), value), kRespSlverr);
+    }
+    expect_value("STALE after refused writes", env.read(port_reg(p, kPortStale)), 5);
+  }
+
+  // Partial strobes are ignored with OKAY
+  env.write(kRegIrqEnable, 0x00FF00FF);
+  static const uint8_t kStrobes[] = {0x0, 0x1, 0x3, 0x7, 0x8, 0xE};
+  for (uint8_t strb : kStrobes) {
+    expect_resp("partial strobe write", env.write(kRegIrqEnable, 0xA5A5A5A5, strb), kRespOkay);
+  }
+  expect_value("IRQ_ENABLE after partial writes", env.read(kRegIrqEnable), 0x00FF00FF);
+  env.write(kRegIrqEnable, 0);
+
+  // MIN_MARGIN write restores its idle value, counters clear on write
+  for (int p = 0; p < kPorts; ++p) {
+    expect_resp("MIN_MARGIN write", env.write(port_reg(p, kPortMinMargin), 0), kRespOkay);
+    expect_value("MIN_MARGIN after write", env.read(port_reg(p, kPortMinMargin)), 0x1FFFF);
+    for (uint16_t offset = kPortCntBadTag; offset <= kPortCntRefused; offset += 4) {
+      expect_resp("counter clear", env.write(port_reg(p, offset), 0xFFFFFFFF), kRespOkay);
+      expect_value("counter after clear", env.read(port_reg(p, offset)), 0);
+    }
+  }
+}
+
+// Table writes and reads with every refusal
+void table_rules(Env& env) {
+  const int p = 2;
+  EntryWords words{};
+  uint32_t back[4];
+
+  auto write_entry = [&](int table, int index, const EntryWords& w) {
+    return env.table_write(table, p, index, w.data());
+  };
+  auto check_entry = [&](const char* what, int table, int index, const EntryWords& expected,
+                         const EntryWords& mask) {
+    const uint8_t resp = env.table_read(table, p, index, back);
+    expect_resp(strf("%s read", what).c_str(), resp, kRespOkay);
+    for (int i = 0; i < 4; ++i) {
+      if ((back[i] & mask[i]) != (expected[i] & mask[i])) {
+        rep().error("%s: table %d entry %d word %d reads 0x%08x, expected 0x%08x", what, table,
+                    index, i, back[i] & mask[i], expected[i] & mask[i]);
+      }
+    }
+  };
+
+  // Legal entries round trip
+  OnuFields onu;
+  onu.profile = 1;
+  onu.report_alloc = 17;
+  onu.doze = 100;
+  onu.sleep = 200;
+  onu.aware = 3;
+  const EntryWords onu_ok = onu_words(onu);
+  expect_resp("legal ONU write", write_entry(1, 5, onu_ok), kRespOkay);
+  check_entry("legal ONU", 1, 5, onu_ok, kOnuMask);
+
+  OnuFields cal_onu;
+  cal_onu.calendar = true;
+  cal_onu.report_alloc = 40;
+  const EntryWords cal_onu_ok = onu_words(cal_onu);
+  expect_resp("calendar ONU write", write_entry(1, 6, cal_onu_ok), kRespOkay);
+
+  SlaFields sla;
+  sla.alloc_id = 0x1234;
+  sla.onu = 5;
+  sla.elig = 1;
+  sla.weight = 9;
+  sla.fixed = 10;
+  sla.assured = 20;
+  sla.maximum = 30;
+  const EntryWords sla_ok = sla_words(sla);
+  expect_resp("legal SLA write", write_entry(0, 17, sla_ok), kRespOkay);
+  check_entry("legal SLA", 0, 17, sla_ok, kSlaMask);
+
+  SlaFields low;
+  low.alloc_id = 0x2001;
+  low.onu = 6;
+  low.timing = 2;
+  low.maximum = 500;
+  const EntryWords low_ok = sla_words(low);
+  expect_resp("low-latency SLA write", write_entry(0, 40, low_ok), kRespOkay);
+
+  SlaFields fixed_interval = low;
+  fixed_interval.alloc_id = 0x2002;
+  fixed_interval.timing = 1;
+  expect_resp("fixed-interval SLA write", write_entry(0, 41, sla_words(fixed_interval)), kRespOkay);
+
+  CalFields cal;
+  cal.alloc = 41;
+  cal.interval = 2;
+  cal.fixed_size = 64;
+  cal.phase = 3;
+  const EntryWords cal_ok = cal_words(cal);
+  expect_resp("legal CAL write", write_entry(2, 9, cal_ok), kRespOkay);
+  check_entry("legal CAL", 2, 9, cal_ok, kCalMask);
+
+  // Invalid SLA entries may hold any value
+  SlaFields junk;
+  junk.valid = false;
+  junk.maximum = 0;
+  junk.elig = 3;
+  junk.timing = 3;
+  expect_resp("invalid SLA with any value", write_entry(0, 18, sla_words(junk)), kRespOkay);
+
+  // SLA rules
+  struct BadSla {
+    const char* what;
+    SlaFields fields;
+  };
+  std::vector<BadSla> bad_sla;
+  auto add_bad = [&](const char* what, auto change) {
+    SlaFields f = sla;
+    change(f);
+    bad_sla.push_back({what, f});
+  };
+  add_bad("maximum zero", [](SlaFields& f) { f.maximum = 0; f.fixed = 0; f.assured = 0; });
+  add_bad("fixed plus assured above maximum", [](SlaFields& f) { f.maximum = 29; });
+  add_bad("elig 3", [](SlaFields& f) { f.elig = 3; });
+  add_bad("timing 3", [](SlaFields& f) { f.timing = 3; });
+  add_bad("weight zero with elig", [](SlaFields& f) { f.weight = 0; });
+  add_bad("weight zero best-effort", [](SlaFields& f) { f.elig = 2; f.weight = 0; });
+  add_bad("fixed-interval on a dynamic ONU", [](SlaFields& f) {
+    f.timing = 1; f.elig = 0; f.fixed = 0; f.assured = 0;
+  });
+  add_bad("dynamic on a calendar ONU", [](SlaFields& f) { f.onu = 6; });
+  add_bad("low latency with elig", [](SlaFields& f) {
+    f.onu = 6; f.timing = 2; f.elig = 1; f.fixed = 0; f.assured = 0;
+  });
+  add_bad("low latency with fixed", [](SlaFields& f) {
+    f.onu = 6; f.timing = 2; f.elig = 0; f.fixed = 5; f.assured = 0;
+  });
+  add_bad("fixed-interval with assured", [](SlaFields& f) {
+    f.onu = 6; f.timing = 1; f.elig = 0; f.fixed = 0; f.assured = 5;
+  });
+  for (const BadSla& bad : bad_sla) {
+    expect_resp(strf("SLA rule: %s", bad.what).c_str(), write_entry(0, 17, sla_words(bad.fields)),
+                kRespSlverr);
+  }
+  check_entry("SLA after refused writes", 0, 17, sla_ok, kSlaMask);
+
+  // ONU rules
+  OnuFields bad_profile = onu;
+  bad_profile.profile = 3;
+  expect_resp("ONU rule: profile 3", write_entry(1, 5, onu_words(bad_profile)), kRespSlverr);
+  OnuFields to_calendar = onu;
+  to_calendar.calendar = true;
+  expect_resp("ONU rule: calendar bit of a valid entry", write_entry(1, 5, onu_words(to_calendar)),
+              kRespSlverr);
+  check_entry("ONU after refused writes", 1, 5, onu_ok, kOnuMask);
+  OnuFields off = onu;
+  off.valid = false;
+  expect_resp("ONU invalidate", write_entry(1, 7, onu_words(off)), kRespOkay);
+  OnuFields on_calendar = onu;
+  on_calendar.calendar = true;
+  expect_resp("ONU calendar bit while invalid", write_entry(1, 7, onu_words(on_calendar)),
+              kRespOkay);
+
+  // Calendar rules
+  CalFields bad_phase = cal;
+  bad_phase.phase = 4;
+  expect_resp("CAL rule: phase at 2^interval", write_entry(2, 9, cal_words(bad_phase)), kRespSlverr);
+  CalFields bad_sizes = cal;
+  bad_sizes.alloc = 40;
+  bad_sizes.interval = 0;
+  bad_sizes.phase = 0;
+  bad_sizes.default_size = 101;
+  bad_sizes.max_size = 100;
+  expect_resp("CAL rule: default above maximum", write_entry(2, 9, cal_words(bad_sizes)),
+              kRespSlverr);
+  CalFields bad_interval = cal;
+  bad_interval.alloc = 40;
+  bad_interval.phase = 0;
+  bad_interval.max_size = 100;
+  expect_resp("CAL rule: low latency with interval 2", write_entry(2, 9, cal_words(bad_interval)),
+              kRespSlverr);
+  check_entry("CAL after refused writes", 2, 9, cal_ok, kCalMask);
+
+  // Index out of range on write and read
+  expect_resp("ONU index 256", write_entry(1, 256, onu_ok), kRespSlverr);
+  expect_resp("ONU index 1023", write_entry(1, 1023, onu_ok), kRespSlverr);
+  expect_resp("CAL index 64", write_entry(2, 64, cal_ok), kRespSlverr);
+  for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), 0xC0DE0000u + i);
+  static const int kBadReads[][2] = {{1, 256}, {1, 700}, {2, 64}, {2, 1023}};
+  for (const auto& bad : kBadReads) {
+    env.write(kRegTblSel, static_cast<uint32_t>(bad[0]) | (static_cast<uint32_t>(p) << 8) |
+                              (static_cast<uint32_t>(bad[1]) << 16));
+    expect_resp(strf("read command table %d index %d", bad[0], bad[1]).c_str(),
+                env.write(kRegTblCmd, 1), kRespSlverr);
+    for (int i = 0; i < 4; ++i) {
+      expect_value("TBL_DATA after refused read",
+                   env.read(static_cast<uint16_t>(kRegTblData0 + 4 * i)), 0xC0DE0000u + i);
+    }
+  }
+
+  // Entries of the other ports are unaffected
+  for (int q = 0; q < kPorts; ++q) {
+    if (q == p) continue;
+    uint32_t other[4];
+    env.table_read(0, q, 17, other);
+    if (other[0] & (1u << 24)) rep().error("SLA entry 17 of port %d became valid", q);
+  }
+}
+
+// Reset in the middle of traffic, then an access in the first cycle after it
+void reset_mid_traffic(Env& env) {
+  for (int p = 0; p < kPorts; ++p) {
+    env.write(port_reg(p, kPortSnapshot), 0x1111 * (p + 1));
+    env.write(port_reg(p, kPortCommit), 1);
+  }
+  env.write(kRegIrqEnable, 0xFFFFFFFF);
+  env.write(kRegTblSel, 0x00050102);
+
+  // Start writes, reads and records, and cut them with reset
+  AxilTiming slow;
+  slow.max_addr_delay = 6;
+  slow.max_data_delay = 12;
+  slow.bready_prob = 0.2;
+  slow.rready_prob = 0.2;
+  env.axil().set_timing(slow);
+  for (int i = 0; i < 6; ++i) {
+    env.axil().post_write(static_cast<uint16_t>(kRegTblData0 + 4 * (i & 3)), 0xDEAD0000u + i);
+    env.axil().post_read(port_reg(i & 3, kPortSync));
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    for (int i = 0; i < 20; ++i) env.rpt(p).push(encode_record(RecordDesc{true, 5u, 1u, 100u, 7u}));
+  }
+  env.run(9);
+  rep().info("asserting reset with %s", env.axil().idle() ? "no access open" : "accesses open");
+  env.assert_reset();
+  env.run(3);
+  env.release_reset();
+
+  // Offer accesses and beats from the first cycle after reset
+  AxilTiming fast;
+  fast.max_addr_delay = 0;
+  fast.max_data_delay = 0;
+  fast.bready_prob = 1.0;
+  fast.rready_prob = 1.0;
+  env.axil().set_timing(fast);
+  env.axil().clear_first_accept();
+  AxilOpPtr status = env.axil().post_read(kRegStatus);
+  AxilOpPtr write = env.axil().post_write(kRegTblData0, 0x5A5A5A5A);
+  for (int p = 0; p < kPorts; ++p) {
+    for (int i = 0; i < 4; ++i) env.rpt(p).push(encode_record(RecordDesc{true, 9u, 2u, 50u, 3u}));
+  }
+  env.hint().push(0x3000000000000000ULL);
+  env.wake().push(0x4000000000000000ULL);
+  env.wait_until([&] { return status->done && write->done; }, 20000, "first accesses after reset");
+  const uint64_t first = env.axil().first_accept_cycle() - env.release_cycle();
+  rep().info("first access accepted %llu cycles after reset release, STATUS 0x%x",
+             static_cast<unsigned long long>(first), status->rdata);
+  if ((status->rdata & 1) == 0) {
+    rep().error("STATUS read accepted before the initialization sweep ended (0x%x)", status->rdata);
+  }
+  if (first < kResetSyncCycles + kInitSweep - 1) {
+    rep().error("access accepted %llu cycles after reset release, inside the sweep",
+                static_cast<unsigned long long>(first));
+  }
+  expect_resp("first write after reset", write->resp, kRespOkay);
+  env.wait_until([&] { return env.rpt(0).pending() == 0; }, 5000, "records after reset");
+  if (env.hint().accepted() || env.wake().accepted()) {
+    rep().error("a hint or wake beat was accepted while their units are absent");
+  }
+  env.hint().clear();
+  env.wake().clear();
+  env.axil().set_timing(AxilTiming());
+
+  // Everything is back at its reset value
+  expect_value("TBL_DATA0 after reset and write", env.read(kRegTblData0), 0x5A5A5A5A);
+  expect_value("TBL_SEL after reset", env.read(kRegTblSel), 0);
+  check_reset_values(env, true);
+}
+
+}  // namespace
+
+TB_TEST(test_axil_access, "axil_access", 101) {
+  (void)args;
+  env.set_watchdog(3000000);
+  env.assert_reset();
+  env.run(5);
+  env.release_reset();
+
+  // First access in the first cycle after reset
+  env.axil().clear_first_accept();
+  AxilOpPtr first_read = env.axil().post_read(kRegStatus);
+  AxilOpPtr first_write = env.axil().post_write(kRegIrqEnable, 0x0000FF00);
+  env.wait_until([&] { return first_read->done && first_write->done; }, 20000, "first access");
+  const uint64_t first = env.axil().first_accept_cycle() - env.release_cycle();
+  rep().info("first access accepted %llu cycles after reset release",
+             static_cast<unsigned long long>(first));
+  if ((first_read->rdata & 1) == 0) {
+    rep().error("STATUS read accepted before the initialization sweep ended (0x%x)",
+                first_read->rdata);
+  }
+  expect_value("IRQ_ENABLE after first write", env.read(kRegIrqEnable), 0x0000FF00);
+  env.write(kRegIrqEnable, 0);
+
+  rep().info("reset values");
+  check_reset_values(env, false);
+
+  rep().info("read-write registers with backpressure");
+  AxilTiming busy;
+  busy.max_addr_delay = 8;
+  busy.max_data_delay = 8;
+  busy.bready_prob = 0.3;
+  busy.rready_prob = 0.3;
+  env.axil().set_timing(busy);
+  rw_readback(env, 3);
+  overlapped_traffic(env, 40);
+
+  rep().info("error responses");
+  error_responses(env);
+  rep().info("table rules");
+  table_rules(env);
+  if (env.irq_level()) rep().error("irq_o is high without an enabled event");
+
+  rep().info("commit while unlocked stays pending");
+  env.write(port_reg(1, kPortCommit), 1);
+  expect_value("COMMIT pending while unlocked", env.read(port_reg(1, kPortCommit)) & 1, 1);
+
+  rep().info("reset in mid-traffic");
+  reset_mid_traffic(env);
+}
+
+}  // namespace tb

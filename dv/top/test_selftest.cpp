@@ -1,0 +1,218 @@
+// Harness self test: every checker flags a broken map
+
+#include "tb_framer.h"
+#include "tb_report.h"
+#include "tb_tables.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kPort = 1;
+constexpr uint32_t kOnuA = 3;
+constexpr uint32_t kOnuB = 9;
+constexpr uint32_t kAllocA = 10;
+constexpr uint32_t kAllocB = 20;
+
+void model_write(gd::Model& model, uint64_t& cycle, uint16_t addr, uint32_t data) {
+  model.reg_write(addr, data, cycle++);
+}
+
+void model_table(gd::Model& model, uint64_t& cycle, int table, int index, const EntryWords& words) {
+  for (int i = 0; i < 4; ++i) model_write(model, cycle, static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
+  model_write(model, cycle, kRegTblSel, static_cast<uint32_t>(table) | (kPort << 8) |
+                                            (static_cast<uint32_t>(index) << 16));
+  model_write(model, cycle, kRegTblCmd, 2);
+}
+
+GrantDesc grant(uint32_t onu, uint32_t alloc, uint32_t start, uint32_t size, bool first) {
+  GrantDesc g;
+  g.profile = onu == kOnuA ? 0 : 1;
+  g.burst_first = first;
+  g.report_request = true;
+  g.tag = alloc;
+  g.onu = onu;
+  g.start = start;
+  g.size = size;
+  return g;
+}
+
+// Feed one map and count the errors it raises
+uint64_t feed(Framer& framer, const gd::PortCfg& cfg, uint16_t frame, uint64_t& cycle,
+              const std::vector<uint64_t>& seen, const std::vector<uint64_t>& expected) {
+  ExpectedMap map;
+  map.frame = frame;
+  map.snapshot_cycle = cycle;
+  map.cycle_id = 0;
+  map.beats = expected;
+  map.cfg = cfg;
+  framer.expect(map);
+  rep().mute(true);
+  for (size_t i = 0; i < seen.size(); ++i) framer.beat(seen[i], i + 1 == seen.size(), ++cycle);
+  framer.deadline(frame, cycle + 20000);
+  framer.real_edge(cycle + 30000);
+  cycle += 60000;
+  const uint64_t errors = rep().muted_errors();
+  rep().mute(false);
+  return errors;
+}
+
+std::vector<uint64_t> with_header(uint16_t frame, const std::vector<GrantDesc>& grants) {
+  std::vector<uint64_t> beats = {encode_header(kPort, frame, static_cast<uint32_t>(grants.size()))};
+  for (const GrantDesc& g : grants) beats.push_back(encode_grant(g));
+  return beats;
+}
+
+}  // namespace
+
+TB_TEST(test_harness_selftest, "harness_selftest", 1) {
+  (void)env;
+  (void)args;
+
+  // Active ONUs and allocs in the model, committed at a snapshot
+  gd::Model model(kPorts, kOnus, kAllocs);
+  uint64_t cycle = 10;
+  model_write(model, cycle, port_reg(kPort, kPortCtrl), 2);
+  model_write(model, cycle, port_reg(kPort, kPortProfile0), 8 | (12 << 8));
+  model_write(model, cycle, port_reg(kPort, kPortProfile0 + 4), 4 | (20 << 8) | (1 << 16));
+  OnuFields onu;
+  onu.report_alloc = kAllocA;
+  model_table(model, cycle, 1, kOnuA, onu_words(onu));
+  onu.profile = 1;
+  onu.report_alloc = kAllocB;
+  model_table(model, cycle, 1, kOnuB, onu_words(onu));
+  SlaFields sla;
+  sla.onu = kOnuA;
+  sla.alloc_id = 1;
+  sla.maximum = 5000;
+  sla.assured = 100;
+  model_table(model, cycle, 0, kAllocA, sla_words(sla));
+  sla.onu = kOnuB;
+  sla.alloc_id = 2;
+  model_table(model, cycle, 0, kAllocB, sla_words(sla));
+  model_write(model, cycle, port_reg(kPort, kPortCommit), 1);
+  model.snapshot(kPort, cycle + 10, 1);
+  cycle += 100;
+  const gd::PortCfg cfg = model.active_cfg(kPort);
+  if (!model.active_onu(kPort, kOnuA).valid || cfg.frame_words() != kFrameWords10G) {
+    rep().fatal("the model did not take the self-test provisioning");
+  }
+
+  Framer framer(kPort, model);
+  struct Case {
+    const char* what;
+    std::vector<uint64_t> seen;
+    std::vector<uint64_t> expected;
+    bool flagged;
+  };
+  std::vector<Case> cases;
+  uint16_t frame = 2;
+
+  // Give each case its own frame number, as consecutive maps have
+  auto add = [&](const char* what, const std::vector<uint64_t>& seen,
+                 const std::vector<uint64_t>& expected, bool flagged) {
+    const uint16_t number = static_cast<uint16_t>(2 + cases.size());
+    auto renumber = [number](std::vector<uint64_t> beats) {
+      for (uint64_t& beat : beats) {
+        if (bits(beat, 63, 60) != kDescGrant) beat = (beat & ~field(0xFFFF, 55, 40)) | field(number, 55, 40);
+      }
+      return beats;
+    };
+    cases.push_back({what, renumber(seen), renumber(expected), flagged});
+  };
+
+  // A clean map: ONU A at 20, ONU B after A's burst with FEC words and its overhead
+  const std::vector<GrantDesc> clean = {grant(kOnuA, kAllocA, 20, 100, true),
+                                        grant(kOnuA, kAllocA + 1024, 120, 50, false),
+                                        grant(kOnuB, kAllocB, 170 + 24, 108, true)};
+  add("clean map", with_header(frame, clean), with_header(frame, clean), false);
+  std::vector<GrantDesc> g = clean;
+  g[2].start = 170 + 23;
+  add("bursts overlap by one word", with_header(frame, g), with_header(frame, g), true);
+  g = clean;
+  g[1].start = 121;
+  add("gap inside a burst", with_header(frame, g), with_header(frame, g), true);
+  g = clean;
+  g[2].start = kFrameWords10G - 123;
+  add("burst past the frame end", with_header(frame, g), with_header(frame, g), true);
+  g = clean;
+  g[2].start = kFrameWords10G - 124;
+  add("burst ending at the frame end", with_header(frame, g), with_header(frame, g), false);
+  g = clean;
+  g[2] = grant(kOnuA, kAllocA, 400, 10, true);
+  add("second burst of one ONU", with_header(frame, g), with_header(frame, g), true);
+  g = clean;
+  g[2].profile = 0;
+  add("grant with the wrong profile", with_header(frame, g), with_header(frame, g), true);
+  std::vector<uint64_t> bad_count = with_header(frame, clean);
+  bad_count[0] = encode_header(kPort, frame, 2);
+  add("header count", bad_count, bad_count, true);
+  g = clean;
+  g[0].size = 101;
+  g[1].start = 121;
+  add("one beat differs from the model", with_header(frame, g), with_header(frame, clean), true);
+  std::vector<uint64_t> trunc = with_header(frame, clean);
+  trunc.resize(2);
+  trunc.push_back(encode_trunc(kPort, frame, 2));
+  add("truncation marker count", trunc, trunc, true);
+
+  for (Case& c : cases) {
+    const uint64_t errors = feed(framer, cfg, frame, cycle, c.seen, c.expected);
+    frame = static_cast<uint16_t>(frame + 1);
+    const bool flagged = errors != 0;
+    rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
+               flagged == c.flagged ? "as expected" : "WRONG");
+    if (flagged != c.flagged) rep().error("checker case '%s' was %sflagged", c.what, flagged ? "" : "not ");
+  }
+
+  // Release margin below 8,500 cycles
+  {
+    ExpectedMap map;
+    map.frame = frame;
+    map.snapshot_cycle = cycle;
+    map.beats = with_header(frame, clean);
+    map.cfg = cfg;
+    framer.expect(map);
+    rep().mute(true);
+    for (size_t i = 0; i < map.beats.size(); ++i) framer.beat(map.beats[i], i + 1 == map.beats.size(), ++cycle);
+    framer.real_edge(cycle + kReleaseMargin - 1);
+    const uint64_t errors = rep().muted_errors();
+    rep().mute(false);
+    rep().info("%-34s %llu errors", "release margin 8,499 cycles", static_cast<unsigned long long>(errors));
+    if (errors == 0) rep().error("a release margin of 8,499 cycles was not flagged");
+    cycle += 60000;
+    frame = static_cast<uint16_t>(frame + 1);
+  }
+
+  // Alloc below its assured words while it has demand
+  {
+    CycleCheck check;
+    check.cycle_id = 7;
+    check.frames = 1;
+    check.cfg = cfg;
+    gd::GatherItem item;
+    item.index = kAllocA;
+    item.onu = kOnuA;
+    item.assured = 100;
+    item.maximum = 5000;
+    item.demand = 300;
+    check.items.push_back(item);
+    framer.start_cycle(check);
+    ExpectedMap map;
+    map.frame = frame;
+    map.snapshot_cycle = cycle;
+    map.cycle_id = 7;
+    map.beats = with_header(frame, {grant(kOnuA, kAllocA, 20, 60, true)});
+    map.cfg = cfg;
+    framer.expect(map);
+    rep().mute(true);
+    for (size_t i = 0; i < map.beats.size(); ++i) framer.beat(map.beats[i], i + 1 == map.beats.size(), ++cycle);
+    const uint64_t errors = rep().muted_errors();
+    rep().mute(false);
+    rep().info("%-34s %llu errors", "alloc below its assured words", static_cast<unsigned long long>(errors));
+    if (errors == 0) rep().error("an alloc below its assured words was not flagged");
+  }
+}
+
+}  // namespace tb
