@@ -698,7 +698,12 @@ TB_TEST(test_activity, "activity", 531) {
     PortPlan plan = dense_plan(env, p, 256, 4, 0, static_cast<uint16_t>(10000 + 5000 * p), 20, false);
     plan.setup.poll_log2 = 7;
     plan.setup.poll_words = 4;
-    for (AllocSpec& a : plan.allocs) a.rate = (a.index % 32 == 0) ? 300 : 0;
+    // Keep fixed words off the idle allocs, which would otherwise be granted every frame
+    for (AllocSpec& a : plan.allocs) {
+      const bool active = (a.index % 32 == 0);
+      a.rate = active ? 300 : 0;
+      if (!active) a.fixed = 0;
+    }
     apply_plan(env, p, plan);
   }
   for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
@@ -711,19 +716,16 @@ TB_TEST(test_activity, "activity", 531) {
   const double cycles = static_cast<double>(env.cycle() - begin);
   for (const ProbeValue& value : env.probes().values()) {
     if (value.kind == ProbeKind::kActiveCycles) {
-      rep().info("probe %s: active in %.2f%% of cycles", value.label.c_str(),
-                 100.0 * static_cast<double>(value.total) / cycles);
-    } else {
-      rep().info("probe %s: %.2f per active alloc per frame", value.label.c_str(),
-                 static_cast<double>(value.total) / (32.0 * kPorts * static_cast<double>(frames)));
+      const double share = 100.0 * static_cast<double>(value.total) / cycles;
+      rep().info("probe %s: active in %.2f%% of cycles", value.label.c_str(), share);
+      if (share > 10.0) rep().error("%s active in %.2f%% of cycles, above 10%%", value.label.c_str(), share);
     }
   }
   if (probes && env.probes().has("est_read")) {
     const double per_alloc = static_cast<double>(env.probes().total("est_read")) /
                              (32.0 * kPorts * static_cast<double>(frames));
-    if (per_alloc * 32.0 > kAllocs / 4.0) {
-      rep().error("est reads per frame look like a full table walk (%.1f per active alloc)", per_alloc);
-    }
+    rep().info("table reads: %.2f per active alloc per frame", per_alloc);
+    if (per_alloc > 4.0) rep().error("table reads %.2f per active alloc per frame, above 4", per_alloc);
   }
   final_checks(env, all_ports());
 }

@@ -1,0 +1,90 @@
+Gerygone-DBA verification
+=========================
+
+The block is checked against one C++ transaction-level reference model, written from
+*Gerygone-DBA interface specification* and *Gerygone-DBA allocation and packing*
+without reading the RTL. Every grant of every map is compared with the model bit for
+bit. The allocator and the burst builder also have testbenches of their own, which
+compare with the same model's job and packing functions. Where the RTL and the model
+disagree, the specification decides which side is fixed.
+
+All testbenches are C++ on Verilator, built with ``--assert``, ``--x-initial unique`` and
+``--x-assign unique`` and run from a random initial state, so the concurrent assertions
+of every module are on. Every test has a cycle watchdog and ends with a PASS or FAIL line.
+
+Reference model
+---------------
+
+The model (``dv/model``) keeps the shadow and active tables, the est entries with their
+live and snapshot copies, the poll sweep, the frames-left count and the carried fill
+fractions of every port. The harness tells it every register write with the cycle in
+which its response was first valid, every accepted ``rpt`` beat with its cycle, and
+every snapshot. It then predicts each map. Its gather visits every valid entry, which
+the specification makes equal to the RTL's bitmap walk. A separate double-precision
+water-filling function gives the fair shares for the fairness checks. ``make test-model``
+runs the model's own checks.
+
+Top-level harness
+-----------------
+
+The harness (``dv/top``) drives the AXI4-Lite port with independent channel delays, the
+four ``rpt`` streams with random gaps, the frame syncs (with a period offset, missing
+edges, phase jumps and one cycle of jitter), and sinks the four ``gnt`` streams with
+random backpressure. ONU models hold per-alloc queues fed by traffic sources and answer
+every grant with one allocation record after an equalization delay of one to two frames.
+The framer model checks the map format, compares every map with the model, measures each
+map's release margin against the real next sync edge, and checks that bursts never
+overlap (guard included), never cross the frame end, stay one per ONU per frame, and that
+no alloc gets less than its fixed, assured and poll words for the model's demand or more
+than its maximum. A second allocation job, written apart from the model, is fed the same
+gather items and names the side that breaks the specification when the two disagree.
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``harness_selftest``        Each framer checker flags a deliberately broken map.
+``axil_access``             Registers, tables, every error response, backpressure, reset in mid-traffic and an access in the first cycle after it.
+``main_small``              All four ports with small tables, bit-exact maps.
+``main_full``               Full tables on all four ports.
+``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load.
+``dr1_snapshot_rule``       Records accepted at S-2, S-1, S and S+1 with the ingest FIFO full.
+``late_demand``             A record after the snapshot reports new demand for an alloc whose snapshot demand was zero.
+``dr7_aligned_drain``       Aligned syncs, an alloc of the last port drains after the snapshot.
+``error_records``           Unknown tags, old generations, a report for a deleted alloc, undefined types, ranging results, reset under traffic.
+``big_onu``                 One ONU whose allocs together exceed a frame, at N = 1 and N = 4 with FEC.
+``overload_short``          All ports overloaded for a short run.
+``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
+``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
+==========================  ==============================================================
+
+``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
+``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),
+``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
+at N = 1, 2 and 4 against double-precision water-filling), ``dr12_fec_packed_long``,
+``dr3_idle_poll``, ``main_full_long`` and ``activity`` (32 of 1,024 allocs active per port,
+enable activity and table reads per active alloc per frame).
+
+Unit testbenches
+----------------
+
+``test-alloc`` drives ``gd_alloc`` as three builds (four ports at full size, one port with
+64 ONUs and 256 allocs, and two ports with 16 ONUs and 64 allocs). It plays the
+estimation unit and the burst builder, with random gaps and backpressure, and compares
+every grant record and job summary with the model. Its tests cover all-fit and
+overcommitted fills, uneven lanes, the design-review cases DR-9 and DR-10, low
+capacities that reach every branch of the level search, random weights, caps and
+demands with and without FEC, a queue of jobs from all ports, and stalls. The fairness
+rule holds every alloc whose fair share is at least 4 words per job, and every alloc of
+the DR-9 case, within 2% of water-filling over 64 jobs.
+
+``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
+directed ones, and compares every map beat and write-back with the model's packing
+function. It also checks overlap, frame ends, contiguity and shortening on its own.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, drawn by ``scripts/mutants.py``
+with ``shuf`` from a fixed random source, three per unit, each applied to a copy of the
+RTL and run against the test target of its row. A build error or a wall-clock time-out
+is not a kill, and a row whose target already fails on the unchanged RTL is not scored.
