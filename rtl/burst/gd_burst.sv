@@ -313,4 +313,6 @@ module gd_burst
   `GD_ASSERT_KNOWN(a_snapshot_known, frame_evt_i.snapshot, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_hist_stable, hist_wb_valid_o, hist_wb_ready_i, hist_wb_o, clk_i, rst_ni)
 
+  `GD_ASSERT_KNOWN(a_stage_enable_known, stage_enable, clk_i, rst_ni)
+
 endmodule
