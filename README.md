@@ -49,7 +49,8 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | unit testbenches of the allocator and the burst builder, the reference model's self-test and the top-level tests |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL |
+| `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL (not run in CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (not run in CI) |
 
 ## Measured results
@@ -65,7 +66,7 @@ counts are at the nominal period of 53,125 cycles per frame.
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill shares over 64 jobs, allocs with a share of 4 words or more | within 2% of water-filling | worst 0.83% (DR-10 cases), 0.39% (DR-9 case) | `make test` (`test-alloc`) |
-| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | FAIRNESS | `make accept` (`fairness_a`, `fairness_b`) |
+| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
 
 Synthesis and layout (`make synth`, `make pnr`) were not run on this release, so no
@@ -90,15 +91,21 @@ a test, a probe or by reasoning.
   Timing at 425 MHz is not measured.
 - Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
   CI, because every row rebuilds a test target and the full table takes about two
-  hours. MUTANTS
-- `make test` takes about 20 minutes, above the 10-minute aim, mostly in the three
-  allocator builds and the top-level build.
+  hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
+  M006 and M013 (burst builder) survived `test-burst` and have neither a new test nor an
+  equivalence proof yet, and the other 14 rows have not been scored.
+- `make lint test elab` took 632 s in a clean clone on an 8-core machine, slightly above
+  the 10-minute aim, mostly in the three allocator builds and the top-level build. A
+  2-core machine will take longer.
 - The acceptance run `main_full_long` was not run on this release.
 - For allocs whose fair share is below 4 words per job, the 64-job average can be more
   than 2% off water-filling (the model shows up to 10% at a level of 1.8 words), because
   whole words are granted and the fraction is carried only up to four words.
 - When the non-assured fill takes almost all of the capacity, the best-effort fill is
-  left a few words, levels for two words less and grants almost nothing.
+  left a few words, levels for two words less and grants almost nothing. In `fairness_a`
+  and `fairness_b` such fills (2 to 13 words a cycle) got 28% to 58% of their
+  water-filling words over 64 cycles, within the harness's allowance of one word a
+  cycle but not within 2%.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
