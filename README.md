@@ -69,8 +69,13 @@ counts are at the nominal period of 53,125 cycles per frame.
 | Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
 
-Synthesis and layout (`make synth`, `make pnr`) were not run on this release, so no
-timing, area or layout figure is claimed.
+`make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
+It gave 276,097 cells and 48,871 um2 including 23 RAM macros. OpenSTA on that netlist
+at the slow (WC) corner, with ideal clocks, no wire load and reset recovery checks
+off, gave a worst data-path setup slack of +794.8 ps at the 2,353 ps clock (an input to
+a `gd_cfg` counter, then the record FIFO to an est RAM address). These are
+pre-placement figures. `make pnr` was not run, so no layout, clock tree or hold figure
+is claimed.
 
 ## Known issues
 
@@ -85,10 +90,12 @@ a test, a probe or by reasoning.
   second-reading cases R2-2, R2-5 and R2-6 wait for these units.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- `make synth` and `make pnr` were not run. A rough Yosys and ABC mapping of the one-port
-  layout build put the allocator near 80,600 cells, above the 40,000-cell guide for a
-  whole-block layout, so the layout will have to be done at reduced size or by unit.
-  Timing at 425 MHz is not measured.
+- `make pnr` was not run. The one-port layout build is 276,097 cells after synthesis
+  (the allocator alone about 99,000 in a hierarchical run), far above the 40,000-cell
+  guide for a whole-block layout, so the layout will have to be done at reduced size or
+  by unit. Many small arrays (the allocator histograms, the FIFOs, the reciprocal table)
+  are flip-flops, and 41,049 of the flip-flops have no reset. Timing is measured only
+  before placement.
 - Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
   CI, because every row rebuilds a test target and the full table takes about two
   hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
