@@ -320,6 +320,8 @@ Offset     Name             Access  Fields
 0x000C     ``STATUS``       RO      [0] initialization done
 0x0010     ``IRQ_STATUS``   RW1C    bit 8p + e for port p and event e, see below
 0x0014     ``IRQ_ENABLE``   RW      same layout, reset 0
+0x0018     ``IRQ_GLB``      RW1C    global events, see *Global interrupts*
+0x001C     ``IRQ_GLB_EN``   RW      same layout, reset 0
 0x0020     ``TBL_SEL``      RW      [3:0] table, [9:8] port, [25:16] index
 0x0024     ``TBL_CMD``      WO      1 reads the entry into ``TBL_DATA``, 2 writes ``TBL_DATA`` into the entry
 0x0030     ``TBL_DATA0``    RW      entry word 0
@@ -327,7 +329,7 @@ Offset     Name             Access  Fields
 0x0038     ``TBL_DATA2``    RW      entry word 2
 0x003C     ``TBL_DATA3``    RW      entry word 3
 0x0040     ``HINT_LATE``    RC      hints dropped because their target snapshot had closed
-0x0044     ``HINT_FAR``     RC      hints more than 16 frames ahead
+0x0044     ``HINT_FAR``     RC      hints 16 or more frames after the map frame
 0x0048     ``HINT_UNKNOWN`` RC      hints for an alloc-ID that is not a low-latency calendar alloc
 0x004C     ``HINT_SIZE``    RC      hints above the alloc's maximum
 0x0050     ``HINT_STALE``   RC      stored hints dropped at use
@@ -339,7 +341,7 @@ Offset     Name             Access  Fields
 Interrupt events, per port: 0 deadline miss, 1 sync missing or re-lock, 2 overcommit,
 3 burst shortened, 4 commit applied, 5 commit refused, 6 record dropped, 7 equalization
 delay update ready. A status bit is set by the event and cleared by writing 1. ``irq_o``
-is the OR of ``IRQ_STATUS & IRQ_ENABLE``. When an event and a clearing write hit the same
+is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and ``IRQ_GLB & IRQ_GLB_EN``. When an event and a clearing write hit the same
 bit in one cycle, the bit stays set.
 
 Counters marked RC saturate at 0xFFFFFFFF and are cleared by a write of any value. An
@@ -510,6 +512,10 @@ AXI4-Lite read and write of one register at once            Free order. The read
 Event and W1C clear of the same status bit                  The bit stays set.
 Record and its entry's commit copy at one boundary          Records accepted before the snapshot, then the epoch change, then the copy, then later records.
 Two hints for one alloc and one frame                       The later accepted one replaces the earlier one.
+Hint accepted in the snapshot cycle of its target frame     Dropped as late.
+Hint accepted in the cycle before that snapshot             Used in that frame.
+Hint stored, then a commit removes or moves its alloc       Dropped as stale at use. The entry gets its default size.
+Hint and the calendar copy of its port                      Judged against the old calendar in the boundary cycle, held until the copy ends after it.
 Wake request and sleep command for one ONU in one frame     The wake wins when it is accepted before the snapshot at which the sleep would take effect. The sleep command is then dropped.
 Two power commands for one ONU before a boundary            The last one applies.
 Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot.
@@ -540,27 +546,108 @@ The frame timeline of a port has four regions in this order: the calendar region
 word 0, the report region, a quiet window when one is open in the frame, and the
 dynamic region to the frame end. Frame assembly takes the due calendar grants, the
 report grants, the window grants and the packed dynamic grants in that order. The
-regions other than the dynamic region are not built yet, and the dynamic region then
-starts at word 0. Their rules are given here so that the model and the tests can be
-written ahead.
+calendar is built. The report region and windows are not built yet and take no room,
+so the dynamic region starts at the end of the calendar region. The rules of the
+regions not built yet are given here so that the model and the tests can be written
+ahead.
 
-Calendar. Each calendar ONU has one slot per frame, in ascending ONU order, placed at an
-anchor that is the running sum of the slot sizes. A slot is the ONU's burst overhead
-plus the wire size of every calendar alloc of the ONU at its largest (fixed size or
-low-latency maximum). Within a slot the allocs with interval 0 and no low latency come
-first, then fixed-interval allocs by ascending interval, then low-latency allocs, with
-ties in calendar entry order. A commit is refused (reason 2) when the sum of maximum
-minus minimum size of the allocs ahead of a fixed-interval alloc in its slot exceeds
-256 words. A slot is reserved in every frame whether or not its allocs are due.
+Calendar
+~~~~~~~~
 
-Hints. A hint is stored when its port is in range, its alloc-ID matches a valid
-low-latency calendar entry of that port, its target frame's snapshot has not closed, the
-target is at most 16 frames after the map being built, and its size is at most the
-entry's maximum. Otherwise it is dropped and counted by reason. A stored hint keeps its
-alloc-ID and is checked again when its frame is assembled. It is dropped as stale when
-the entry no longer holds that alloc-ID or its maximum is now below the size. A
-low-latency alloc is granted the stored hint's size in the hinted frame and its default
-size otherwise.
+At a boundary where a commit of the port applies, the port takes its active calendar
+from the shadow calendar, the shadow SLA and ONU tables and the shadow profiles as
+they stand at that boundary. The calendar stays in use until the next applied commit
+of the port. A calendar entry is *used* when it is valid, the SLA entry of its alloc is
+valid with timing fixed-interval or low-latency, and that entry's ONU is valid and a
+calendar ONU. An entry that is not used takes no room and gets no grant.
+
+Each used entry has a class and a largest size:
+
+=============  =============================================  ==============
+Class          Entries                                        Largest size
+=============  =============================================  ==============
+constant       fixed-interval with interval 0                 ``fixed_size``
+periodic       fixed-interval with interval 1 to 4            ``fixed_size``
+low-latency    low-latency                                    ``max_size``
+=============  =============================================  ==============
+
+Every calendar ONU with at least one used entry has one slot in every frame. The
+slots lie in ascending ONU order from word 0, each at an anchor that is the sum of the
+sizes of the slots before it. A slot's size is the burst overhead (guard plus preamble
+and delimiter) of the ONU's profile plus ``wire(largest size)`` of each of its used
+entries, with the FEC setting of that profile. The calendar region is the sum of the
+slot sizes, and it is the same in every frame of the cycle. The slot order of an ONU's
+entries is the constant entries, then the periodic entries by ascending interval, then
+the low-latency entries, with ties in ascending entry index.
+
+A used entry is due in frame ``f`` when ``f mod 2^interval`` equals its phase, where
+``f`` is the port's frame number. A low-latency entry is due in every frame. Its size in
+frame ``f`` is ``fixed_size`` for a fixed-interval entry. For a low-latency entry it is
+the size of the stored hint for frame ``f`` when there is one that is still good (see
+*Hints*), and ``default_size`` otherwise. A due entry whose size is 0 gets no grant.
+
+In each frame the due entries of one slot with a size above 0 form one burst. Its first
+grant starts at the slot's anchor plus the burst overhead and has ``burst_first`` set,
+and each later grant starts where the previous one's ``wire(size)`` ends. Calendar
+grants have kind 1, ``report_request`` 0, the ONU's profile and the tag of the alloc
+entry (its generation as the est entry holds it after the commit copy, and its index).
+They come first in the map, slot by slot in ascending ONU order and in slot order
+within a slot. A slot with no due entry stays empty and its words are not used by
+other grants.
+
+The commit check refuses a commit whose calendar region does not fit the frame at the
+committed rate (reason 1), and one in which, for some periodic entry, the sum of
+``min(wire(largest size), 257)`` over the periodic entries ahead of it in its slot
+exceeds 256 (reason 2). Because constant entries come first and low-latency entries
+last, the start of every fixed-interval grant then moves by at most 256 words from one
+due frame to the next whatever the hints and the dynamic load. The check uses the same
+shadow state as the copy.
+
+Hints
+~~~~~
+
+Hints arrive on the ``hint`` stream, one descriptor per beat. A hint is judged against
+the state of its port in the cycle in which it is accepted: the map frame ``M`` (the
+frame whose snapshot was the last one at or before that cycle) and the active calendar.
+With ``d = (target_frame - M) mod 2^16``, it is dropped and counted in the first of
+these registers that applies:
+
+==================  =========================================================================
+Counter             Hint dropped because
+==================  =========================================================================
+``HINT_TYPE``       its type is not 0x3, or its port is at or above ``NUM_PORTS``
+``HINT_UNKNOWN``    its port is off, or no used low-latency entry of the port has its alloc-ID
+``HINT_LATE``       ``d = 0`` or ``d >= 2^15``, so the target's snapshot has closed
+``HINT_FAR``        ``16 <= d < 2^15``
+``HINT_SIZE``       its size is above the entry's ``max_size``
+==================  =========================================================================
+
+Otherwise it is stored for its entry (the lowest-numbered used low-latency entry with
+its alloc-ID) and target frame, with its alloc-ID, replacing any hint stored for that
+entry and frame. With the default snapshot offset of 0, a hint accepted in frame ``n``
+may therefore name frames ``n + 2`` to ``n + 16``, and one for frame ``n + 1`` is late
+once the snapshot of frame ``n + 1`` has passed. Each drop raises global interrupt event
+0 to 4 (see *Global interrupts*).
+
+The port keeps one hint per used low-latency entry and frame for the next 15 frames
+after ``M``. When the map of frame ``f`` is assembled, the stored hint of each due
+low-latency entry for frame ``f`` is used when the entry is still used, still holds the
+hint's alloc-ID, and its ``max_size`` is at least the hint's size. A stored hint that
+fails this check is dropped, counted in ``HINT_STALE`` and raises global event 5, and
+the entry gets its default size. A hint accepted in a cycle before the snapshot cycle of
+its target frame is in use for that frame. The ``hint`` stream holds ``tready`` low
+while the logic behind it is in reset, and from the cycle after a boundary at which a
+commit of any port applies until that port's calendar copy has ended, so no hint is
+judged against a calendar that is being copied. A hint accepted in the boundary cycle
+itself is judged against the calendar before the copy.
+
+Global interrupts
+~~~~~~~~~~~~~~~~~
+
+Events that belong to no port set bits of ``IRQ_GLB``: 0 hint late, 1 hint too far,
+2 hint unknown, 3 hint oversized, 4 hint of a bad type or port, 5 stored hint stale,
+6 wake request dropped, 7 wake request of a bad type or port. ``IRQ_GLB`` is RW1C like
+``IRQ_STATUS``, and ``IRQ_GLB_EN`` enables its bits.
 
 Power states. Each ONU is awake, in doze, in cyclic sleep or in watchful sleep. A
 ``PWR_CMD`` to leave the awake state takes effect at the next cycle boundary. A

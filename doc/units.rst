@@ -3,9 +3,9 @@ Gerygone-DBA units
 
 The block is split into one configuration unit, one shared allocator, and a set of
 units per port. Each port has its own frame timing and emission (``gd_out``), record
-ingest (``gd_rpt``), demand estimation (``gd_est``) and burst builder (``gd_burst``).
-The calendar (``gd_cal``), hint intake (``gd_hint``), power states (``gd_pwr``) and
-window (``gd_qwin``) units are not built yet. Every type named here is declared in
+ingest (``gd_rpt``), demand estimation (``gd_est``), calendar (``gd_cal``) and burst
+builder (``gd_burst``). One hint intake (``gd_hint``) serves every port. The power
+state (``gd_pwr``) and window (``gd_qwin``) units are not built yet. Every type named here is declared in
 ``gd_pkg``, and ``gd_top`` connects the units by these names.
 
 .. code-block:: text
@@ -115,3 +115,31 @@ RAM, and sends the history and credit write-backs on ``hist_wb_o``. At the snaps
 each frame of the cycle, and at the boundary snapshot once packing is done, it
 assembles that frame's map and sends it to ``gd_out``. It raises
 ``port_evt_o.burst_shortened`` once for each alloc that lost words.
+
+gd_cal
+------
+
+``gd_cal`` holds the active calendar of its port in flops and the port's hint store in
+a 1R1W RAM. At a boundary where a commit applies, ``gd_cfg`` sends the port's 64
+calendar entries on ``cal_copy_o``, each with the SLA and ONU fields that place it,
+and ``gd_cal`` then reads the generation of each used entry's alloc from ``gd_est``
+through ``gen_req_o`` and ``gen_rsp_i``. It computes the slot anchors, the slot order
+and the calendar region once per copy. It drives ``dyn_start_o`` for ``gd_alloc`` and
+``gd_burst``, raises ``copy_busy_o`` from the cycle after an applied boundary until the
+copy has ended, and gives ``gd_hint`` the alloc-ID and maximum of every used
+low-latency entry on ``ll_view_o``. For each frame that ``gd_burst`` assembles it
+gives the number of calendar grants and then the grants in map order, with the size of
+each low-latency entry from the hint store, and pulses ``hint_stale_o`` for every
+stored hint dropped at use.
+
+gd_hint
+-------
+
+``gd_hint`` takes the ``hint`` stream, one hint per cycle. It stamps each hint with
+the map frame of its port in the cycle of acceptance, compares the alloc-ID with all
+64 entries of the port's ``ll_view_i`` in parallel, and either writes the hint into the
+port's hint store through ``hint_write_o`` or drops it and pulses the matching bit of
+``hint_evt_o``, which ``gd_cfg`` counts and raises in ``IRQ_GLB``. Its latency from
+acceptance to the store write is fixed and shorter than the delay with which
+``gd_cal`` reads the store after a snapshot, so a hint accepted before a snapshot is
+always in the store when that frame is assembled.

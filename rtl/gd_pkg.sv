@@ -65,6 +65,9 @@ package gd_pkg;
   typedef logic [PeriodW-1:0] period_t;
   typedef logic [ProfileW-1:0] profile_idx_t;
 
+  localparam int unsigned CalIdxW = $clog2(CalEntries);
+  typedef logic [CalIdxW-1:0] cal_idx_t;
+
   typedef struct packed {
     gen_t       gen;
     alloc_idx_t index;
@@ -253,6 +256,21 @@ package gd_pkg;
     onu_t       onu;
     onu_entry_t entry;
   } onu_copy_t;
+
+  // Used low-latency calendar entry as gd_hint sees it
+  typedef struct packed {
+    logic      valid;
+    alloc_id_t alloc_id;
+    words_t    max_size;
+  } cal_ll_t;
+
+  // Accepted hint, gd_hint to the hint store of its port
+  typedef struct packed {
+    cal_idx_t  entry;
+    frame_t    target;
+    alloc_id_t alloc_id;
+    words_t    size;
+  } hint_write_t;
 
   // Frame events from gd_out to the units of its port
   typedef struct packed {

@@ -9,7 +9,6 @@ package gd_cfg_pkg;
   localparam int unsigned AddrW = 16;
   localparam int unsigned TblWords = 4;
   localparam int unsigned IrqEvents = 8;
-  localparam int unsigned CalIdxW = $clog2(CalEntries);
   localparam int unsigned IntervalW = 3;
   localparam int unsigned PhaseW = 4;
   localparam int unsigned MaxInterval = 4;
@@ -24,7 +23,6 @@ package gd_cfg_pkg;
   typedef logic [DataW-1:0] data_t;
   typedef logic [AddrW-1:0] addr_t;
   typedef data_t [TblWords-1:0] tbl_data_t;
-  typedef logic [CalIdxW-1:0] cal_idx_t;
   typedef logic [RegionW-1:0] region_t;
   typedef logic [ReasonW-1:0] reason_t;
 
