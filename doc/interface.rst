@@ -320,8 +320,8 @@ Offset     Name             Access  Fields
 0x000C     ``STATUS``       RO      [0] initialization done
 0x0010     ``IRQ_STATUS``   RW1C    bit 8p + e for port p and event e, see below
 0x0014     ``IRQ_ENABLE``   RW      same layout, reset 0
-0x0018     ``IRQ_GLB``      RW1C    global events, see *Global interrupts*
-0x001C     ``IRQ_GLB_EN``   RW      same layout, reset 0
+0x0018     ``IRQ_GLB``      RW1C    [7:0] global events, see *Global interrupts*
+0x001C     ``IRQ_GLB_EN``   RW      [7:0] same layout, reset 0
 0x0020     ``TBL_SEL``      RW      [3:0] table, [9:8] port, [25:16] index
 0x0024     ``TBL_CMD``      WO      1 reads the entry into ``TBL_DATA``, 2 writes ``TBL_DATA`` into the entry
 0x0030     ``TBL_DATA0``    RW      entry word 0
@@ -641,6 +641,13 @@ commit of any port applies until that port's calendar copy has ended, so no hint
 judged against a calendar that is being copied. A hint accepted in the boundary cycle
 itself is judged against the calendar before the copy.
 
+The judgement uses the port's state in the cycle of acceptance alone: its map frame,
+whether its rate is off, and each calendar entry's alloc-ID and ``max_size``. A rate
+change or a calendar copy that starts in a later cycle does not change it. A hint
+accepted in cycle A is stored, or counted with its ``IRQ_GLB`` bit set, at the end of
+cycle A + 2, so its counter reads the new value from cycle A + 3 on. Hints are
+stored and counted in the order in which they were accepted, at one hint per cycle.
+
 Global interrupts
 ~~~~~~~~~~~~~~~~~
 
@@ -648,6 +655,10 @@ Events that belong to no port set bits of ``IRQ_GLB``: 0 hint late, 1 hint too f
 2 hint unknown, 3 hint oversized, 4 hint of a bad type or port, 5 stored hint stale,
 6 wake request dropped, 7 wake request of a bad type or port. ``IRQ_GLB`` is RW1C like
 ``IRQ_STATUS``, and ``IRQ_GLB_EN`` enables its bits.
+Bits 31:8 of both registers read 0 and are ignored on write. Each event also
+increments its counter, ``HINT_LATE`` to ``WAKE_TYPE``, by one. Stored hints of two
+ports that are dropped as stale in the same cycle count 2 in ``HINT_STALE`` and set
+bit 5 once.
 
 Power states. Each ONU is awake, in doze, in cyclic sleep or in watchful sleep. A
 ``PWR_CMD`` to leave the awake state takes effect at the next cycle boundary. A

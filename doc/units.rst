@@ -54,6 +54,12 @@ sends at every boundary even when nothing was copied. ``sla_copy_t.recip`` is
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one.
 
+The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
+per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake
+unit, which is tied to 0 while that unit is not built. Each pulse sets its ``IRQ_GLB``
+bit and increments its counter by one. ``HINT_STALE`` counts every port's pulse, so two
+ports that drop a stored hint in the same cycle add 2.
+
 gd_out
 ------
 
@@ -143,3 +149,28 @@ port's hint store through ``hint_write_o`` or drops it and pulses the matching b
 acceptance to the store write is fixed and shorter than the delay with which
 ``gd_cal`` reads the store after a snapshot, so a hint accepted before a snapshot is
 always in the store when that frame is assembled.
+
+=======================  ====  ==================================================================
+Port                     Dir   Use
+=======================  ====  ==================================================================
+``init_done_i``          in    Initialization sweep done. ``hint_tready_o`` is low until then.
+``frame_evt_i``          in    ``map_frame`` of each port.
+``ll_view_i``            in    Alloc-ID and ``max_size`` of every used low-latency entry, per port.
+``copy_busy_i``          in    Calendar copy of the port in progress. ``hint_tready_o`` is low.
+``port_on_i``            in    The port's rate is not off, from ``port_cfg``.
+``hint_write_o``         out   Entry, target frame, alloc-ID and size of a stored hint.
+``hint_write_valid_o``   out   One bit per port, one port at a time.
+``hint_evt_o``           out   Drop pulses, bit 0 late, 1 far, 2 unknown, 3 size, 4 type.
+=======================  ====  ==================================================================
+
+``gd_hint`` reads ``frame_evt_i``, ``ll_view_i`` and ``port_on_i`` only in the cycle of
+acceptance. Each entry's alloc-ID match and its size check against ``max_size`` are
+taken in that cycle, so ``gd_cal`` may change ``ll_view_o`` and ``gd_cfg`` may change
+``port_cfg`` from the cycle after a boundary on without affecting a hint accepted in the
+boundary cycle.
+
+A hint accepted in cycle A gives its write or its drop pulse in cycle A + 2 and in no
+other cycle, so writes and drops come out in acceptance order. The write has no ready.
+``gd_cal`` takes it in any cycle, also while its calendar copy runs, and reads the store
+for the frame that a snapshot in cycle S closes no earlier than cycle S + 2. A hint
+accepted in cycle S - 1 is then written in cycle S + 1, in time for that read.
