@@ -1,0 +1,1 @@
+rtl/hint/gd_hint.sv
