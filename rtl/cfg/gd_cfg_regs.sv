@@ -35,6 +35,9 @@ module gd_cfg_regs
   input  data_t  [NUM_PORTS-1:0]                port_rd_data_i,
   input  logic   [NUM_PORTS-1:0]                port_rd_error_i,
   input  logic   [NUM_PORTS-1:0][IrqEvents-1:0] irq_event_i,
+  input  logic   [          4:0]                hint_evt_i,
+  input  logic   [NUM_PORTS-1:0]                hint_stale_i,
+  input  logic   [          1:0]                wake_evt_i,
   input  logic   [NUM_PORTS-1:0]                check_current_i,
   output frame_t                                frame_load_value_o,
   output logic                                  irq_o,
@@ -50,6 +53,8 @@ module gd_cfg_regs
 
   localparam int unsigned IrqBits = NUM_PORTS * IrqEvents;
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned GlbCounters = 8;
+  localparam int unsigned StaleW = $clog2(NUM_PORTS + 1);
   localparam data_t ConfigValue = (data_t'(NUM_PORTS) << ConfigNumPortsLsb) |
                                   (data_t'(NUM_ONUS) << ConfigNumOnusLsb) |
                                   (data_t'(NUM_ALLOCS) << ConfigNumAllocsLsb);
@@ -61,8 +66,8 @@ module gd_cfg_regs
     offset = {word, 2'b00};
     unique case (offset)
       RegId[7:0], RegVersion[7:0], RegConfig[7:0], RegStatus[7:0], RegIrqStatus[7:0],
-      RegIrqEnable[7:0], RegTblSel[7:0], RegTblCmd[7:0], RegTblData0[7:0], RegTblData1[7:0],
-      RegTblData2[7:0], RegTblData3[7:0]:
+      RegIrqEnable[7:0], RegIrqGlb[7:0], RegIrqGlbEn[7:0], RegTblSel[7:0], RegTblCmd[7:0],
+      RegTblData0[7:0], RegTblData1[7:0], RegTblData2[7:0], RegTblData3[7:0]:
       hit = 1'b1;
       default: hit = (offset >= RegHintLate[7:0]) && (offset <= RegWakeType[7:0]);
     endcase
@@ -196,17 +201,85 @@ module gd_cfg_regs
   assign irq_set   = irq_event_i;
   assign irq_clear = (wr_global_do && wr_offset == RegIrqStatus[7:0]) ? IrqBits'(wr_data_i) : '0;
 
+  // Gather the global events in their IRQ_GLB bit order
+  logic [IrqGlbEvents-1:0] glb_event;
+  logic [IrqGlbEvents-1:0] glb_status_q;
+  logic [IrqGlbEvents-1:0] glb_enable_q;
+  logic [IrqGlbEvents-1:0] glb_clear;
+
+  always_comb begin
+    glb_event                    = '0;
+    glb_event[IrqGlbHintLate]    = hint_evt_i[IrqGlbHintLate];
+    glb_event[IrqGlbHintFar]     = hint_evt_i[IrqGlbHintFar];
+    glb_event[IrqGlbHintUnknown] = hint_evt_i[IrqGlbHintUnknown];
+    glb_event[IrqGlbHintSize]    = hint_evt_i[IrqGlbHintSize];
+    glb_event[IrqGlbHintType]    = hint_evt_i[IrqGlbHintType];
+    glb_event[IrqGlbHintStale]   = (hint_stale_i != '0);
+    glb_event[IrqGlbWakeDrop]    = wake_evt_i[0];
+    glb_event[IrqGlbWakeType]    = wake_evt_i[1];
+  end
+
+  assign glb_clear = (wr_global_do && wr_offset == RegIrqGlb[7:0]) ? IrqGlbEvents'(wr_data_i) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      glb_status_q <= '0;
+      glb_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      glb_status_q <= (glb_status_q & ~glb_clear) | glb_event;
       if (wr_global_do && wr_offset == RegIrqEnable[7:0]) begin
         irq_enable_q <= IrqBits'(wr_data_i);
       end
-      irq_q <= init_done_i & ((irq_status_q & irq_enable_q) != '0);
+      if (wr_global_do && wr_offset == RegIrqGlbEn[7:0]) begin
+        glb_enable_q <= IrqGlbEvents'(wr_data_i);
+      end
+      irq_q <= init_done_i & (((irq_status_q & irq_enable_q) != '0) ||
+                              ((glb_status_q & glb_enable_q) != '0));
+    end
+  end
+
+  // Count the global events in register order. A stale drop on each of two ports in one
+  // cycle counts 2, so each counter adds a small amount and saturates at all ones.
+  logic  [GlbCounters-1:0][StaleW-1:0] glb_add;
+  data_t [GlbCounters-1:0]             glb_count_q;
+  logic                                glb_counter_write;
+  logic  [            2:0]             glb_counter_index;
+
+  always_comb begin
+    glb_add    = '0;
+    glb_add[0] = StaleW'(glb_event[IrqGlbHintLate]);
+    glb_add[1] = StaleW'(glb_event[IrqGlbHintFar]);
+    glb_add[2] = StaleW'(glb_event[IrqGlbHintUnknown]);
+    glb_add[3] = StaleW'(glb_event[IrqGlbHintSize]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      glb_add[4] += StaleW'(hint_stale_i[p]);
+    end
+    glb_add[5] = StaleW'(glb_event[IrqGlbHintType]);
+    glb_add[6] = StaleW'(glb_event[IrqGlbWakeDrop]);
+    glb_add[7] = StaleW'(glb_event[IrqGlbWakeType]);
+  end
+
+  assign glb_counter_write = wr_global_do && (wr_offset >= RegHintLate[7:0]) &&
+                             (wr_offset <= RegWakeType[7:0]);
+  assign glb_counter_index = 3'((wr_offset - RegHintLate[7:0]) >> 2);
+
+  for (genvar i = 0; i < GlbCounters; i++) begin : g_glb_counter
+    logic           clear;
+    logic [DataW:0] sum;
+
+    assign clear = glb_counter_write && (glb_counter_index == 3'(i));
+    assign sum   = (clear ? '0 : {1'b0, glb_count_q[i]}) + (DataW + 1)'(glb_add[i]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        glb_count_q[i] <= '0;
+      end else if (clear || (glb_add[i] != '0)) begin
+        glb_count_q[i] <= sum[DataW] ? '1 : sum[DataW-1:0];
+      end
     end
   end
 
@@ -226,6 +299,12 @@ module gd_cfg_regs
     assign rd_port[p] = (32'(rd_addr_i[15:8]) == p + 1);
   end
 
+  logic       glb_counter_read;
+  logic [2:0] glb_read_index;
+
+  assign glb_counter_read = (rd_offset >= RegHintLate[7:0]) && (rd_offset <= RegWakeType[7:0]);
+  assign glb_read_index   = 3'((rd_offset - RegHintLate[7:0]) >> 2);
+
   always_comb begin
     unique case (rd_offset)
       RegId[7:0]:        rd_global_data = ResetId;
@@ -234,12 +313,14 @@ module gd_cfg_regs
       RegStatus[7:0]:    rd_global_data = data_t'(init_done_i) << StatusInitDoneLsb;
       RegIrqStatus[7:0]: rd_global_data = data_t'(irq_status_q);
       RegIrqEnable[7:0]: rd_global_data = data_t'(irq_enable_q);
+      RegIrqGlb[7:0]:    rd_global_data = data_t'(glb_status_q);
+      RegIrqGlbEn[7:0]:  rd_global_data = data_t'(glb_enable_q);
       RegTblSel[7:0]:    rd_global_data = tbl_sel_i;
       RegTblData0[7:0]:  rd_global_data = tbl_data_i[0];
       RegTblData1[7:0]:  rd_global_data = tbl_data_i[1];
       RegTblData2[7:0]:  rd_global_data = tbl_data_i[2];
       RegTblData3[7:0]:  rd_global_data = tbl_data_i[3];
-      default:           rd_global_data = '0;
+      default:           rd_global_data = glb_counter_read ? glb_count_q[glb_read_index] : '0;
     endcase
   end
 
@@ -263,5 +344,7 @@ module gd_cfg_regs
   `GD_ASSERT(a_no_start_in_wait, (wait_table_q || wait_check_q) |-> !wr_start_i, clk_i, rst_ni)
   `GD_ASSERT_ONEHOT0(a_one_port_write, wr_port, clk_i, rst_ni)
   `GD_ASSERT(a_irq_low_in_init, !init_done_i |-> !irq_o, clk_i, rst_ni)
+  `GD_ASSERT_ONEHOT0(a_one_hint_event, hint_evt_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_glb_event_known, {hint_evt_i, hint_stale_i, wake_evt_i}, clk_i, rst_ni)
 
 endmodule
