@@ -9,6 +9,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/gd_rst_sync.sv"
 // AXI4-Lite protection bits carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.sv" -match "*s_axil_*prot_i*"
 
-// Hint and wake payloads wait for their units, and their streams are held not ready
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.sv" -match "*hint_t*"
+// Wake payloads wait for their unit, and the wake stream is held not ready
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.sv" -match "*wake_t*"

@@ -48,6 +48,7 @@ enum GlobalReg : uint16_t {
   kRegTblCmd = 0x0024,
   kRegTblData0 = 0x0030,
   kRegHintLate = 0x0040,
+  kRegHintUnknown = 0x0048,
   kRegWakeType = 0x005C,
 };
 

@@ -110,10 +110,9 @@ void Env::step() {
   hint_->sample(dut.hint_tready_o, cycle_, in_reset_);
   wake_->sample(dut.wake_tready_o, cycle_, in_reset_);
   check_init_quiet();
-  if (!side_error_ && !in_reset_ && (dut.hint_tready_o || dut.wake_tready_o)) {
+  if (!side_error_ && !in_reset_ && dut.wake_tready_o) {
     side_error_ = true;
-    rep().error("hint_tready_o %d wake_tready_o %d, both stay low while their units are absent",
-                dut.hint_tready_o, dut.wake_tready_o);
+    rep().error("wake_tready_o %d, stays low while the wake unit is absent", dut.wake_tready_o);
   }
   if (probes_on_) probes_.sample();
 

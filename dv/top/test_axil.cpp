@@ -56,9 +56,9 @@ std::vector<RegValue> reset_values() {
   return values;
 }
 
-// Records dropped after reset set their status, counter and interrupt bits
+// Records and a hint dropped after reset set their status, counter and interrupt bits
 bool record_dropped_reg(uint16_t addr) {
-  if (addr == kRegIrqStatus) return true;
+  if (addr == kRegIrqStatus || addr == kRegHintUnknown) return true;
   if (addr < 0x100) return false;
   const uint16_t offset = addr & 0xFF;
   return offset == kPortStatus || offset == kPortCntBadTag;
@@ -149,7 +149,7 @@ void overlapped_traffic(Env& env, int count) {
 
 void error_responses(Env& env) {
   // Unmapped global and port offsets
-  static const uint16_t kUnmapped[] = {0x0018, 0x001C, 0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
+  static const uint16_t kUnmapped[] = {0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
                                        0x0164, 0x0190, 0x01FC, 0x0264, 0x037C, 0x04A0};
   for (uint16_t addr : kUnmapped) {
     uint8_t resp = 0;
@@ -449,8 +449,9 @@ void reset_mid_traffic(Env& env) {
   }
   expect_resp("first write after reset", write->resp, kRespOkay);
   env.wait_until([&] { return env.rpt(0).pending() == 0; }, 5000, "records after reset");
-  if (env.hint().accepted() || env.wake().accepted()) {
-    rep().error("a hint or wake beat was accepted while their units are absent");
+  env.wait_until([&] { return env.hint().accepted() == 1; }, 5000, "hint after reset");
+  if (env.wake().accepted()) {
+    rep().error("a wake beat was accepted while the wake unit is absent");
   }
   env.hint().clear();
   env.wake().clear();

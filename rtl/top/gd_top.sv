@@ -129,6 +129,16 @@ module gd_top
   logic         [NUM_PORTS-1:0]       map_tready;
   logic         [NUM_PORTS-1:0]       map_tlast;
 
+  // Calendar view and hint store writes
+  cal_ll_t      [NUM_PORTS-1:0][CalEntries-1:0] ll_view;
+  logic         [NUM_PORTS-1:0]                 copy_busy;
+  logic         [NUM_PORTS-1:0]                 port_on;
+  hint_write_t  [NUM_PORTS-1:0]                 hint_write;
+  logic         [NUM_PORTS-1:0]                 hint_write_valid;
+  logic         [NUM_PORTS-1:0]                 hint_stale;
+  logic         [4:0]                           hint_evt;
+  logic         [1:0]                           wake_evt;
+
   assign init_done = init_done_cfg & (&init_done_est);
 
   // Configuration and registers
@@ -170,6 +180,9 @@ module gd_top
     .map_end_i         (map_end),
     .min_margin_i      (min_margin),
     .min_margin_clear_o(min_margin_clear),
+    .hint_evt_i        (hint_evt),
+    .hint_stale_i      (hint_stale),
+    .wake_evt_i        (wake_evt),
     .sla_copy_o        (sla_copy),
     .sla_copy_valid_o  (sla_copy_valid),
     .sla_copy_ready_i  (sla_copy_ready),
@@ -204,14 +217,46 @@ module gd_top
     .port_evt_o         (evt_alloc)
   );
 
-  // Gate the streams until the tables are initialized
-  assign hint_tready_o = 1'b0;
+  // Hint intake
+  gd_hint #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_hint (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_sync_n),
+    .init_done_i       (init_done),
+    .hint_tdata_i      (hint_tdata_i),
+    .hint_tvalid_i     (hint_tvalid_i),
+    .hint_tready_o     (hint_tready_o),
+    .frame_evt_i       (frame_evt),
+    .ll_view_i         (ll_view),
+    .copy_busy_i       (copy_busy),
+    .port_on_i         (port_on),
+    .hint_write_o      (hint_write),
+    .hint_write_valid_o(hint_write_valid),
+    .hint_evt_o        (hint_evt)
+  );
+
+  // The wake stream stays closed while the wake unit is not built
   assign wake_tready_o = 1'b0;
+  assign wake_evt      = '0;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
 
     // Event merge
     assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p];
+
+    // Port state for the hint intake
+    assign port_on[p] = (port_cfg[p].rate != RateOff);
+
+    // Calendar connection point. Without gd_cal the port has no used low-latency entry and
+    // no calendar copy, so every hint of an enabled port is dropped as unknown.
+    assign ll_view[p]    = '0;
+    assign copy_busy[p]  = 1'b0;
+    assign hint_stale[p] = 1'b0;
+
+    logic unused_hint_write;
+
+    assign unused_hint_write = ^{hint_write[p], hint_write_valid[p]};
 
     // Regions ahead of the dynamic region are not built
     for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_region
