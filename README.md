@@ -29,6 +29,9 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
   frame ends.
 - Shadow SLA, ONU and calendar tables with a commit at the DBA-cycle boundary and a
   generation count in every tag, so late records of a deleted alloc are dropped.
+- One hint intake for all ports, which takes a hint every cycle, stamps it with its
+  port's map frame at acceptance and checks it against the port's 64 calendar entries
+  at once.
 - AXI4-Lite registers, a C register header (`include/gd_regs.h`) and interrupts.
 
 The specification is in `doc/`: `interface.rst` (ports, descriptors, registers,
@@ -48,7 +51,7 @@ make lint test elab
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | unit testbenches of the allocator and the burst builder, the reference model's self-test and the top-level tests |
+| `make test` | unit testbenches of the allocator, the burst builder and the hint intake, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL (not run in CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (not run in CI) |
@@ -82,10 +85,13 @@ is claimed.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The calendar, hint, power-state and quiet-window units are not built. The `hint` and
-  `wake` streams hold `tready` low, ranging results are dropped and counted in
-  `CNT_RANGING`, `PWR_CMD`, `PWR_STATE`, `RANGE_CMD` and `EQD_FIFO` store nothing, the
-  report region and windows take no room, and commit refusal reason 3 never occurs.
+- The calendar, power-state and quiet-window units are not built. The hint intake is
+  built, but with no calendar it finds no low-latency entry and drops every hint of a
+  valid type and port as unknown, so `HINT_STALE` stays 0. The `wake` stream holds
+  `tready` low, the wake counters and `IRQ_GLB` bits 6 and 7 stay 0, ranging results
+  are dropped and counted in `CNT_RANGING`, `PWR_CMD`, `PWR_STATE`, `RANGE_CMD` and
+  `EQD_FIFO` store nothing, the report region and windows take no room, and commit
+  refusal reason 3 never occurs.
   The design-review cases DR-4, DR-5, DR-6, DR-11, DR-13, DR-14 and DR-16 and the
   second-reading cases R2-2, R2-5 and R2-6 wait for these units.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
@@ -128,4 +134,6 @@ a test, a probe or by reasoning.
 - `gd_burst` keeps four cycle contexts. A port more than three cycles behind, seen only
   with 150-cycle frames and heavy backpressure in a unit bench, overflows the queue and
   stops on an assertion.
-- The top-level `DR-1` test covers records only, because hints and wakes are not built.
+- The top-level `DR-1` test covers records only, because no hint can be stored before the
+  calendar is built, and wakes are not built. The hint stamps at S-1, S and S+1 are
+  checked only in the hint intake's unit bench.
