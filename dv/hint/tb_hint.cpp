@@ -541,7 +541,9 @@ void test_reset(Bench& bench) {
   const uint64_t taken = bench.accept_cycles().back() - released;
   std::printf("  reset: hint taken %llu cycles after reset release\n",
               static_cast<unsigned long long>(taken));
-  if (taken > 1) error("the first hint after reset waited %llu cycles", static_cast<unsigned long long>(taken));
+  if (taken > 1) {
+    error("the first hint after reset waited %llu cycles", static_cast<unsigned long long>(taken));
+  }
 }
 
 // Hints at S-1, S and S+1 of a snapshot, and the boundary with a calendar copy

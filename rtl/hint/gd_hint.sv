@@ -251,10 +251,13 @@ module gd_hint
              rst_ni)
   `GD_ASSERT(a_store_ahead, store |-> (ahead != '0) && (ahead < frame_t'(HorizonFrames)), clk_i,
              rst_ni)
-  `GD_ASSERT(
-    a_store_match,
-    store |-> s1_match_q[pick.entry] && s1_fits_q[pick.entry] && ((s1_match_q & ((CalEntries'(1) << pick.entry) - 1'b1)) == '0),
-    clk_i, rst_ni)
+  logic [CalEntries-1:0] match_below_pick;
+
+  assign match_below_pick = s1_match_q & ((CalEntries'(1) << pick.entry) - 1'b1);
+
+  `GD_ASSERT(a_store_lowest, store |-> s1_match_q[pick.entry] && s1_fits_q[pick.entry], clk_i,
+             rst_ni)
+  `GD_ASSERT(a_pick_lowest, s1_valid_q && pick.found |-> (match_below_pick == '0), clk_i, rst_ni)
   `GD_ASSERT_KNOWN_IF(a_write_known, write_q, hint_write_valid_o != '0, clk_i, rst_ni)
 
   // Outcomes
