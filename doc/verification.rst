@@ -5,8 +5,9 @@ The block is checked against one C++ transaction-level reference model, written 
 *Gerygone-DBA interface specification* and *Gerygone-DBA allocation and packing*
 without reading the RTL. Every grant of every map is compared with the model bit for
 bit. The allocator and the burst builder also have testbenches of their own, which
-compare with the same model's job and packing functions. Where the RTL and the model
-disagree, the specification decides which side is fixed.
+compare with the same model's job and packing functions. The hint intake has a bench
+that judges each hint on its own. Where the RTL and the model disagree, the
+specification decides which side is fixed.
 
 All testbenches are C++ on Verilator, built with ``--assert``, ``--x-initial unique`` and
 ``--x-assign unique`` and run from a random initial state, so the concurrent assertions
@@ -80,6 +81,16 @@ the DR-9 case, within 2% of water-filling over 64 jobs.
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing
 function. It also checks overlap, frame ends, contiguity and shortening on its own.
+
+``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
+frame timing, the calendar view of every port and the calendar copy, and judges every
+accepted hint on its own from the specification's order of reasons, with the state of
+its acceptance cycle. It expects the store write or the drop pulse exactly two cycles
+later. Its tests cover every drop reason at its bounds and against each later reason,
+the lowest of several matching entries, one hint per cycle without gaps, ready during
+calendar copies, reset in the middle of a stream, hints at S-1, S and S+1 of a snapshot,
+a hint in the boundary cycle against a copy that changes the view and the rate in the
+next cycle, and 20,000 random hints against views that change every cycle.
 
 Mutants
 -------
