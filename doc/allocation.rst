@@ -40,11 +40,11 @@ rep_valid          1       A report has been received (live and snapshot copy)
 occ                20      Last reported occupancy in words (live and snapshot copy)
 rep_frame          8       Frame of the last report (live and snapshot copy)
 tm                 24      Traffic estimate in words per frame with 4 fraction bits (live and snapshot copy)
-snap_epoch         16      Epoch at which the snapshot copy was taken
+snap_epoch         EB      Epoch at which the snapshot copy was taken
 hist               8 x 16  Payload words granted in each of the last eight frames
 hist_last          8       Frame of the newest history slot
 credit             10      Fractional credit of the fill, in 1/256 words
-last_grant_epoch   16      Epoch of the last job that packed words for this alloc
+last_grant_epoch   EB      Epoch of the last job that packed words for this alloc
 poll_pending       1       The poll sweep found the alloc due for a poll grant
 =================  ======  ===================================================================
 
@@ -65,6 +65,15 @@ live demand state is first copied into the snapshot copy and ``snap_epoch`` is s
 epoch, and the live copy otherwise. The demand that a job sees is therefore the state
 after the records accepted before its snapshot, whatever was applied since.
 
+An est entry stores ``snap_epoch`` and ``last_grant_epoch`` in ``EB`` bits, the
+parameter ``EPOCH_BITS`` of ``gd_top`` (16 by default, 9 to 16), and every comparison
+and difference of an entry's epoch with ``E`` is taken modulo ``2^EB``. The poll sweep
+refreshes both fields, so that ``(E - snap_epoch) mod 2^EB`` never exceeds 128 and
+``(E - last_grant_epoch) mod 2^EB`` never exceeds 256 (see *Poll sweep*). Every result
+is then the one that unbounded epochs give, for every ``EB`` from 9 to 16. A build with
+``EPOCH_BITS = 9`` reaches the wrap of the stored epochs after 512 frames instead of
+65,536, and is how a test reaches it. The product build keeps 16 bits.
+
 Applying a record
 ~~~~~~~~~~~~~~~~~
 
@@ -77,7 +86,10 @@ A record with tag ``(g, i)``, frame ``f``, report bit, occupancy ``o`` and used 
 3. If the report bit is set, and either ``rep_valid`` is 0 or
    ``(f - rep_frame) mod 256 < 128``, then ``occ = o``, ``rep_frame = f`` and
    ``rep_valid = 1``. An older report is ignored.
-4. With ``h`` the granted words of frame ``f``, the traffic estimate becomes
+4. ``L`` is the last frame ``(F + N - 1) mod 256`` of the port's newest DBA cycle
+   whose boundary snapshot came before the record was accepted. ``h`` is the granted
+   words of frame ``f`` when ``(L - f) mod 256 < 8``, and 0 otherwise (also before the
+   port's first boundary). The traffic estimate becomes
    ``t1 = tm - (tm >> 3) + 2 * u``, and then ``t2 = t1 + (t1 >> 2) + 16`` when ``h > 0``
    and ``u >= h``, or ``t2 = t1`` otherwise. ``tm = min(t2, 2^24 - 1)``.
 5. The entry's active bit is set.
@@ -98,13 +110,37 @@ Poll sweep
 Each port keeps a sweep pointer, 0 after reset. At every snapshot, after the epoch
 change and the commit copy, the sweep visits ``V = max(1, NUM_ALLOCS >> poll_interval)``
 entries from the pointer on, and the pointer advances by ``V`` modulo ``NUM_ALLOCS``.
-A visited entry that is valid, has dynamic timing, belongs to a valid awake ONU and has
-``poll_pending = 1`` or ``(E - last_grant_epoch) mod 2^16 >= 2^poll_interval`` gets
-``poll_pending = 1`` and its active bit set. A visited valid entry whose live report no
-longer counts, because ``rep_valid = 1`` and ``(F - rep_frame) mod 256`` exceeds the
-stale limit (``F`` being the map frame of this snapshot), gets ``rep_valid = 0``. The
-sweep passes every entry at least once in 128 frames, so a stale report is cleared long
-before its 8-bit frame number could wrap and make it count again.
+Each visited entry is handled in these steps, whether it is valid or not.
+
+1. When ``snap_epoch`` differs from ``E``, the snapshot copy is taken as in step 2 of
+   *Applying a record*.
+2. An entry that is valid, has dynamic timing, belongs to a valid awake ONU and has
+   ``poll_pending = 1`` or ``(E - last_grant_epoch) mod 2^EB >= 2^poll_interval`` gets
+   ``poll_pending = 1`` and its active bit set.
+3. When ``(E - last_grant_epoch) mod 2^EB >= 128``, ``last_grant_epoch`` becomes
+   ``(E - 128) mod 2^EB``.
+4. A valid entry whose live report no longer counts, because ``rep_valid = 1`` and
+   ``(F - rep_frame) mod 256`` exceeds the stale limit (``F`` being the map frame of
+   this snapshot), gets ``rep_valid = 0``.
+
+``V`` is at least ``NUM_ALLOCS / 128``, so the sweep passes every entry at least once
+in 128 snapshots, whatever poll intervals are committed. A stale report is cleared long
+before its 8-bit frame number could wrap and make it count again. Steps 1 and 3 keep the
+stored epochs within the bounds of *Epoch and snapshot* and change no result. The copy
+of step 1 holds the state after every record accepted before this snapshot, which is
+what a job of this epoch reads in either copy. Every poll interval is at most 128
+frames, so a distance of 128 or more makes the poll rule true whether it is kept or
+clamped.
+
+A test of the wrap uses a build with ``EPOCH_BITS = 9`` and one port at N = 1 with
+these two allocs, and compares every map with the model for 600 frames.
+
+* A traffic-monitored alloc gets one record with ``used`` of 400 words in the first
+  frame and none after it, so its live ``tm`` is not its snapshot copy's. Without step
+  1 the job of the epoch 512 snapshots later reads the old copy and grants nothing.
+* A status-reported alloc whose ONU entry is invalid for its first 520 frames is then
+  made valid by a commit. The model finds it due for a poll at its next sweep visit.
+  Without step 3 its epoch distance has wrapped to a few frames and the poll is late.
 
 Demand
 ------
@@ -301,10 +337,28 @@ Frame numbers in the history are the ones that the port gave its frames at the
 boundary. A frame counter load inside a cycle does not move them.
 
 The write-back of a job lands after its packing and before the next snapshot of the
-port. A record applied between the job's snapshot and the write-back of its alloc sees
-the history as it was before the write-back. The traffic update of such a record can
-differ only when its frame is more than ``8 - N`` frames older than ``F``, because the
-new slots overwrite exactly those frames.
+port. A record accepted after the job's snapshot can be applied before or after the
+write-back of its alloc, and step 4 of *Applying a record* gives the same ``h`` in both
+cases for every frame up to ``F - 1``. Before the write-back, a frame more than
+``8 - N`` frames older than ``F`` is still in the history, and the condition on ``L``
+reads it as 0. After the write-back its slot holds a frame of the new cycle, and the
+history reads it as 0. Frames that are at most ``8 - N`` frames older than ``F`` read
+the same slot value before and after. A record for a frame of the new cycle itself is
+applied after the write-back, because its allocation is sent in that frame, after the
+write-back has landed.
+
+A test of this rule runs one port at N = 4 with a traffic-monitored alloc that is
+granted in every frame. Right after the boundary snapshot of a cycle with first frame
+``F``, it sends a record for frame ``F - 6`` with ``report_valid = 0`` and ``used``
+equal to the words granted in frame ``F - 6``. The model applies no boost (``h = 0``),
+and the grants of that alloc in the next cycle must match it. The same record sent just
+before the next snapshot, after the write-back, must give the same grants.
+
+A job that is skipped for want of a burst builder context (see *Cycle without a job* in
+*Gerygone-DBA interface specification*) has no gather, no fill and no write-back. Its
+epoch change, commit copy and sweep take place as at every boundary, and its active
+bits, history, credits, ``last_grant_epoch``, ``poll_pending`` and carried fill
+fractions keep their values.
 
 Active-alloc bitmap
 -------------------

@@ -197,18 +197,21 @@ Bits     Field            Meaning
 15:0     size             Payload words of the allocation.
 =======  ===============  ==================================================================
 
-Truncation marker (type 0xE), the last beat of a map that was cut at its deadline:
+Truncation marker (type 0xE), the last beat of one or more maps that missed their
+deadline (see *Map emission and deadline*):
 
-=======  ============  ===================================================
+=======  ============  ===================================================================
 Bits     Field         Meaning
-=======  ============  ===================================================
+=======  ============  ===================================================================
 63:60    type          0xE
 59:58    port          Port number.
 57:56    reserved
-55:40    frame         Number of the frame that the map describes.
-39:24    grants_sent   Grant beats that were sent before the cut.
-23:0     reserved
-=======  ============  ===================================================
+55:40    frame         Number of the newest frame whose map the marker covers.
+39:24    grants_sent   Grant beats of that map that were sent before the cut.
+23:17    reserved
+16       no_job        At least one covered map belongs to a DBA cycle whose job was skipped.
+15:0     maps_missed   Maps that the marker covers, 1 to 65,535.
+=======  ============  ===================================================================
 
 Burst layout
 ~~~~~~~~~~~~
@@ -284,12 +287,83 @@ Map emission and deadline
 
 The map of frame n+1 is emitted after S(n+1), once its allocation and packing are done.
 It is a map header, then ``grant_count`` grants in ascending ``start`` order, with
-``gnt_tlast_o`` on the last beat (on the header when there are no grants). When the
-deadline D(n+1) passes before the last beat was accepted, the port stops the map, sends a
-truncation marker with ``gnt_tlast_o`` as its last beat, sets ``STATUS.deadline_miss``
-and counts the miss. A map whose header had not been sent consists of the truncation
-marker alone. Grants that were not sent are lost, and the history of their allocs keeps
-them as granted.
+``gnt_tlast_o`` on the last beat (on the header when there are no grants).
+
+When the deadline D(n+1) passes before the last beat of the map was accepted, the map is
+missed. The port stops the map, sets ``STATUS.deadline_miss``, raises interrupt event 0,
+adds one to ``CNT_MISS`` and owes the framer a truncation marker for it. A map whose
+header had not been sent is missed whole, and its beats are dropped when they arrive.
+Grants that were not sent are lost, and the history of their allocs keeps them as
+granted. ``CNT_MISS`` therefore counts missed maps, never markers.
+
+Truncation markers
+~~~~~~~~~~~~~~~~~~
+
+A marker waits in the port until the output can take it, and it goes out ahead of any
+later map. When a map is cut after its header was sent, its marker follows the grants
+that were sent, so the framer sees the header, ``grants_sent`` grants and the marker
+with ``gnt_tlast_o``. A map that is missed whole gets a marker of its own with
+``grants_sent = 0``.
+
+A miss that occurs while an earlier marker is still waiting is merged into that marker.
+The waiting marker takes the ``frame`` and ``grants_sent`` of the newer miss, its
+``maps_missed`` grows by one (it stays at 65,535 once there), and its ``no_job`` bit is
+the OR of both. A marker with ``maps_missed = m`` and ``frame = f`` covers the maps of
+the last ``m`` frames up to and including ``f``. No map is sent between the maps that a
+marker covers, because no header passes a waiting marker. The framer therefore sees
+these rules hold at all times.
+
+* Every missed map is covered by exactly one marker, and the ``maps_missed`` fields of
+  the markers add up to the increase of ``CNT_MISS``.
+* A map that is sent whole is covered by no marker.
+* A framer that takes every beat when it is offered gets one marker per missed map,
+  each with ``maps_missed = 1``.
+
+A marker stops waiting when it enters the two-beat output buffer of the port. While the
+framer holds ``gnt_tready_i`` low, that buffer holds at most two beats of the map or
+marker it had taken, and every later miss is merged into one waiting marker. How a run
+of misses is split between markers depends on where the hold started within the output
+buffer, so a test checks the rules above rather than a marker count.
+
+Cycle without a job
+~~~~~~~~~~~~~~~~~~~
+
+The burst builder of a port holds the packed grants of at most four DBA cycles, each
+from its boundary until every map of the cycle has been taken by the output. At a
+boundary at which it still holds four cycles, the job of the new cycle is skipped. No
+job is posted, so the allocator and the other ports' jobs are not held up, and the
+port's state changes as *Gerygone-DBA allocation and packing* states for a skipped job.
+Every frame of the cycle is missed at its deadline with a marker of its own
+(``grants_sent = 0``, ``no_job = 1``), counted in ``CNT_MISS`` and raised as above.
+The job number ``K`` of later jobs still counts the skipped boundary.
+
+The output takes or drops every beat of a map by the map's deadline, and every deadline
+of a cycle comes before the next boundary. A port whose jobs end before its next
+snapshot (see *Write-back* in *Gerygone-DBA allocation and packing*) therefore holds at
+most one earlier cycle at a boundary, whatever the framer does, and framer backpressure
+never skips a job. A skip needs jobs that end after the next snapshot, which is outside
+the timing rules, or a burst builder run alone against a stream that is never drained.
+A reference model need not follow a skip. Tests of the top level check that no marker
+has ``no_job = 1``, and the burst builder bench checks the skip itself.
+
+Framer backpressure
+~~~~~~~~~~~~~~~~~~~
+
+A framer may hold ``gnt_tready_i`` low for any time. Only its own port is affected, and
+every job of the port runs as usual. Every map whose deadline passes during the hold is
+missed, and its grants stay in the history as granted, so the port's est state and the
+maps of every later job equal the reference model's. A top-level test of this rule
+holds ``gnt_tready_i`` of one port low for eight frames of 53,125 cycles, with all four
+ports at 10G, full tables and overload, and then releases it. It expects the following.
+
+* The maps of the other three ports match the model bit for bit throughout.
+* When the hold ends, the held port sends at most two beats that were in its output
+  buffer, then markers by the rules above with ``no_job = 0``, whose ``maps_missed``
+  add up to the increase of ``CNT_MISS`` and to the number of maps that were not sent
+  whole (at least seven).
+* Every map of the held port whose header is sent after the hold matches the model bit
+  for bit, including the maps of the next DBA cycle.
+* No assertion fires, and ``STATUS.deadline_miss`` is set.
 
 A port whose rate is off emits no maps, posts no jobs, and drops every record that it
 accepts as an unknown tag.
@@ -373,7 +447,7 @@ Offset   Name               Access  Reset    Fields
 0x40     ``CNT_BAD_TAG``    RC      0        records dropped for an invalid entry or old generation
 0x44     ``CNT_BAD_TYPE``   RC      0        beats of an undefined type on ``rpt``
 0x48     ``CNT_RANGING``    RC      0        ranging results dropped
-0x4C     ``CNT_MISS``       RC      0        maps cut at their deadline
+0x4C     ``CNT_MISS``       RC      0        maps missed at their deadline, one per map
 0x50     ``CNT_SYNC_MISS``  RC      0        missing sync edges
 0x54     ``CNT_RELOCK``     RC      0        re-locks
 0x58     ``CNT_OVERCOMMIT`` RC      0        cycles whose guaranteed grants exceeded the capacity

@@ -60,8 +60,11 @@ gd_out
 ``gd_out`` times the port's frames and drives ``frame_evt_o``. It takes whole maps from
 ``gd_burst`` on ``map_t*``, one map per frame in frame order, header first and
 ``map_tlast_i`` on the last beat, and sends them on ``gnt_t*`` through a skid buffer.
-It owns the deadline. A map that is not complete at its deadline is cut with a
-truncation marker, and beats of a map whose deadline has passed are taken and dropped.
+It owns the deadline. A map that is not complete at its deadline is cut, and beats of a
+map whose deadline has passed are taken and dropped. One marker register per port holds
+the marker that waits for the output buffer, and later misses merge into it. While
+``cycle_skipped_i`` is high, the frames that reach their deadline belong to a cycle
+without a job, and their maps are missed whole without waiting for a header.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 gd_rpt
@@ -83,8 +86,11 @@ one for odd alloc indices, the active ONU valid, profile and calendar bits in fl
 the active-alloc bitmap in flops, and the port epoch. It applies records, markers,
 commit copies, the poll sweep and write-backs as *Gerygone-DBA allocation and packing*
 states. After a boundary marker it takes the commit copies until ``copy_done_i``, runs
-the sweep, and raises ``gather_ready_o`` until ``gather_start_i``. After a marker that
-is not a boundary it runs the sweep alone.
+the sweep, and raises ``gather_ready_o`` until ``gather_start_i`` when the boundary
+posted a job. ``gd_burst`` tells it so with ``job_open_i`` in the boundary cycle, and the
+flag waits with the snapshot event for its marker. After a marker that is not a boundary
+it runs the sweep alone. It keeps the last frame ``L`` of the newest cycle for the
+traffic update of each record, taken with the record when it enters the apply pipeline.
 
 On ``gather_start_i`` it walks each half's bitmap from the job's rotation start, reads
 each entry whose bit is set, forms its demand, clears bits as the bitmap rule allows,
@@ -96,7 +102,8 @@ It applies ``hist_wb_i`` write-backs with the job's epoch.
 gd_alloc
 --------
 
-``gd_alloc`` queues a job at every boundary pulse of every port, lower port first when
+``gd_alloc`` queues a job at every boundary pulse of every port for which ``gd_burst``
+opened a context (``gd_top`` clears the boundary flag of the other pulses), lower port first when
 two arrive in one cycle, and serves them in that order. For the job at the head it
 waits for ``gather_ready_i[p]``, pulses ``gather_start_o[p]``, takes the gather items of
 both lanes into its two work lists, and runs the passes of the fills. It sends the grant
@@ -109,7 +116,10 @@ ahead of it are not built.
 gd_burst
 --------
 
-``gd_burst`` takes the grant records of a job, links them per ONU, packs them into the
+``gd_burst`` opens a cycle context at every boundary while it holds fewer than four, and
+drives ``job_open_o`` in that cycle. At a boundary with four contexts held it opens none,
+and ``cycle_skipped_o`` stays high until the next boundary that opens one. It takes the
+grant records of a job, links them per ONU, packs them into the
 frames of the cycle, writes the packed entries with their frame index into the map
 RAM, and sends the history and credit write-backs on ``hist_wb_o``. At the snapshot of
 each frame of the cycle, and at the boundary snapshot once packing is done, it
