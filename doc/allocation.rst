@@ -65,9 +65,10 @@ live demand state is first copied into the snapshot copy and ``snap_epoch`` is s
 epoch, and the live copy otherwise. The demand that a job sees is therefore the state
 after the records accepted before its snapshot, whatever was applied since.
 
-An est entry stores ``snap_epoch`` and ``last_grant_epoch`` in ``EB`` bits, the
-parameter ``EPOCH_BITS`` of ``gd_top`` (16 by default, 9 to 16), and every comparison
-and difference of an entry's epoch with ``E`` is taken modulo ``2^EB``. The poll sweep
+An est entry's ``snap_epoch`` and ``last_grant_epoch`` count modulo ``2^EB``, with
+``EB`` the parameter ``EPOCH_BITS`` of ``gd_top`` (16 by default, 9 to 16). Every
+comparison and difference of an entry's epoch with ``E`` is taken modulo ``2^EB``, and
+the bits above ``EB`` are ignored. The poll sweep
 refreshes both fields, so that ``(E - snap_epoch) mod 2^EB`` never exceeds 128 and
 ``(E - last_grant_epoch) mod 2^EB`` never exceeds 256 (see *Poll sweep*). Every result
 is then the one that unbounded epochs give, for every ``EB`` from 9 to 16. A build with

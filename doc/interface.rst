@@ -22,6 +22,7 @@ Parameter          Default  Meaning
 ``NUM_PORTS``      4        Number of PON ports, 1 to 4.
 ``NUM_ONUS``       256      ONUs per port, a power of two from 4 to 256.
 ``NUM_ALLOCS``     1024     Alloc entries per port, a power of two from 8 to 1,024.
+``EPOCH_BITS``     16       Bits of the epochs that an est entry compares, 9 to 16. Every value gives the same results, and a small one lets a test reach the epoch wrap quickly.
 =================  =======  ==========================================================
 
 Field widths in descriptors and registers do not change with the parameters. An index

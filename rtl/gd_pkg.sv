@@ -188,14 +188,16 @@ package gd_pkg;
     words_t       size;
   } grant_desc_t;
 
-  // Truncation marker, closes a map cut at its deadline
+  // Truncation marker, closes the maps missed since the previous marker
   typedef struct packed {
     desc_type_e  dtype;
     port_t       port;
     logic [1:0]  reserved;
     frame_t      frame;
     count_t      grants_sent;
-    logic [23:0] reserved_b;
+    logic [6:0]  reserved_b;
+    logic        no_job;
+    count_t      maps_missed;
   } map_trunc_t;
 
   // Burst profile, one of three per port

@@ -24,6 +24,10 @@ module gd_burst
   input  logic               grant_job_last_i,
   input  job_summary_t       grant_summary_i,
 
+  // Context of each boundary, and cycles that got none
+  output logic job_open_o,
+  output logic cycle_skipped_o,
+
   // History and credit write-back
   output hist_wb_t hist_wb_o,
   output logic     hist_wb_valid_o,
@@ -67,6 +71,8 @@ module gd_burst
   logic                                             cfg_load_q;
   logic       [          CtxW-1:0]                  cfg_idx_q;
   logic                                             open_cycle;
+  logic                                             skip_cycle;
+  logic                                             skipped_q;
   logic                                             add_snapshot;
   logic       [       OnuIdxW-1:0]                  rotation_new;
   logic                                             job_skip;
@@ -121,9 +127,25 @@ module gd_burst
     end
   end
 
-  // Open a context at each boundary and record the frame of every snapshot
+  // Open a context at each boundary that finds one free, and skip the cycle otherwise. No job
+  // is posted for a skipped cycle, so a port whose maps are not drained cannot hold up the
+  // allocator.
   assign open_cycle = frame_evt_i.snapshot & frame_evt_i.boundary & (live != PtrW'(CtxDepth));
-  assign add_snapshot = frame_evt_i.snapshot & ~frame_evt_i.boundary & (live != '0);
+  assign skip_cycle = frame_evt_i.snapshot & frame_evt_i.boundary & (live == PtrW'(CtxDepth));
+
+  // Record the frame of every later snapshot of an open cycle
+  assign add_snapshot = frame_evt_i.snapshot & ~frame_evt_i.boundary & (live != '0) & ~skipped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skipped_q <= 1'b0;
+    end else if (open_cycle || skip_cycle) begin
+      skipped_q <= skip_cycle;
+    end
+  end
+
+  assign job_open_o      = open_cycle;
+  assign cycle_skipped_o = skipped_q;
 
   // Pass over cycles that post no job
   assign job_skip = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate == RateOff);
@@ -301,9 +323,7 @@ module gd_burst
     NUM_ALLOCS >= 8 && NUM_ALLOCS <= MaxAllocs && (NUM_ALLOCS & (NUM_ALLOCS - 1)) == 0)
 
   // Context checks
-  `GD_ASSERT(a_ctx_room,
-             (frame_evt_i.snapshot && frame_evt_i.boundary) |-> (live != PtrW'(CtxDepth)), clk_i,
-             rst_ni)
+  `GD_COVER(c_cycle_skipped, skip_cycle, clk_i, rst_ni)
   `GD_ASSERT(a_ctx_order, (pending <= live) && (live <= PtrW'(CtxDepth)), clk_i, rst_ni)
   `GD_ASSERT(a_snapshot_count, add_snapshot |-> (ctx_q[newest_idx].seen < 3'(MaxCycleFrames)),
              clk_i, rst_ni)

@@ -7,7 +7,8 @@ module gd_est
   import gd_est_pkg::*;
 #(
   parameter int unsigned NUM_ONUS   = 256,
-  parameter int unsigned NUM_ALLOCS = 1024
+  parameter int unsigned NUM_ALLOCS = 1024,
+  parameter int unsigned EPOCH_BITS = EpochW
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
@@ -24,6 +25,7 @@ module gd_est
   input  logic               onu_copy_valid_i,
   output logic               onu_copy_ready_o,
   input  logic               copy_done_i,
+  input  logic               job_open_i,
   output logic               gather_ready_o,
   input  logic               gather_start_i,
   output gather_item_t [1:0] gather_item_o,
@@ -49,6 +51,9 @@ module gd_est
   logic                                    init_done_q;
   epoch_t                                  epoch_q;
   logic                                    boundary_q;
+  logic                                    job_q;
+  rec_frame_t                              cycle_first_q;
+  rec_frame_t                              cycle_last_q;
   epoch_t                                  job_epoch_q;
   frame_t                                  job_frame_q;
   epoch_t                                  last_job_epoch_q;
@@ -108,6 +113,7 @@ module gd_est
   logic         [$clog2(EventDepth+1)-1:0] evt_count;
 
   assign evt_in.boundary    = frame_evt_i.boundary;
+  assign evt_in.job         = frame_evt_i.boundary & job_open_i;
   assign evt_in.map_frame   = frame_evt_i.map_frame;
   assign evt_in.cycle_count = frame_evt_i.cycle_count;
   assign evt_in.epoch       = frame_evt_i.epoch;
@@ -159,6 +165,7 @@ module gd_est
     rec_op.data.rec.op.frame             = est_rec_i.frame;
     rec_op.data.rec.op.occupancy         = est_rec_i.occupancy;
     rec_op.data.rec.op.used              = est_rec_i.used;
+    rec_op.data.rec.op.cycle_last        = cycle_last_q;
 
     copy_op                              = '0;
     copy_op.kind                         = OpCopy;
@@ -267,11 +274,13 @@ module gd_est
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_on_q       <= 1'b0;
+      cycle_last_q    <= '0;
       job_stale_q     <= '0;
       job_cycle_len_q <= Cycle1;
       job_poll_size_q <= '0;
     end else if (copy_end) begin
       rate_on_q       <= (port_cfg_i.rate != RateOff);
+      cycle_last_q    <= cycle_first_q + RecFrameW'(cycle_frames(port_cfg_i.cycle_len)) - 1'b1;
       job_stale_q     <= port_cfg_i.stale_limit;
       job_cycle_len_q <= port_cfg_i.cycle_len;
       job_poll_size_q <= port_cfg_i.poll_size;
@@ -285,6 +294,8 @@ module gd_est
       init_done_q      <= 1'b0;
       epoch_q          <= '0;
       boundary_q       <= 1'b0;
+      job_q            <= 1'b0;
+      cycle_first_q    <= '0;
       job_epoch_q      <= '0;
       job_frame_q      <= '0;
       last_job_epoch_q <= '0;
@@ -311,17 +322,23 @@ module gd_est
           if (marker_take) begin
             epoch_q       <= epoch_q + 1'b1;
             boundary_q    <= evt.boundary;
+            job_q         <= evt.job;
             sweep_frame_q <= evt.map_frame[RecFrameW-1:0];
             if (evt.boundary) begin
+              cycle_first_q <= evt.map_frame[RecFrameW-1:0];
+              state_q       <= EstCopy;
+            end else begin
+              sweep_left_q <= sweep_count;
+              state_q      <= EstSweep;
+            end
+
+            // Keep the epochs of the last two jobs for their write-backs
+            if (evt.job) begin
               job_epoch_q      <= epoch_q + 1'b1;
               job_frame_q      <= evt.map_frame;
               last_job_epoch_q <= job_epoch_q;
               last_job_frame_q <= job_frame_q;
               job_count_q      <= evt.cycle_count;
-              state_q          <= EstCopy;
-            end else begin
-              sweep_left_q <= sweep_count;
-              state_q      <= EstSweep;
             end
           end
         end
@@ -340,7 +357,7 @@ module gd_est
           end
           if (sweep_end) begin
             state_q <= EstRun;
-            if (boundary_q && rate_on_q) begin
+            if (job_q && rate_on_q) begin
               gather_ready_q <= 1'b1;
             end
           end
@@ -374,7 +391,8 @@ module gd_est
   // Apply records, copies, sweep marks and write-backs
   gd_est_apply #(
     .NUM_ONUS  (NUM_ONUS),
-    .NUM_ALLOCS(NUM_ALLOCS)
+    .NUM_ALLOCS(NUM_ALLOCS),
+    .EPOCH_BITS(EPOCH_BITS)
   ) u_apply (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -450,6 +468,7 @@ module gd_est
     gd_est_gather #(
       .NUM_ONUS  (NUM_ONUS),
       .NUM_ALLOCS(NUM_ALLOCS),
+      .EPOCH_BITS(EPOCH_BITS),
       .LANE      (h)
     ) u_gather (
       .clk_i           (clk_i),

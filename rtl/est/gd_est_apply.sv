@@ -8,6 +8,7 @@ module gd_est_apply
 #(
   parameter int unsigned NUM_ONUS = 256,
   parameter int unsigned NUM_ALLOCS = 1024,
+  parameter int unsigned EPOCH_BITS = EpochW,
   localparam int unsigned Half = NUM_ALLOCS / 2,
   localparam int unsigned PosW = $clog2(Half)
 ) (
@@ -34,6 +35,8 @@ module gd_est_apply
   localparam int unsigned OnuIdxW = $clog2(NUM_ONUS);
   localparam int unsigned TmSumW = TmW + 2;
   localparam tm_est_t TmMax = '1;
+  localparam epoch_t EpochMask = epoch_mask(EPOCH_BITS);
+  localparam epoch_t PollAgeMax = epoch_t'(PollFramesMax);
 
   // Stage registers. A read issued in one cycle returns in A1, and the entry is written back
   // from A4, four cycles after the read.
@@ -106,6 +109,10 @@ module gd_est_apply
     wb_op_t                          wb;
     rec_frame_t                      report_age;
     rec_frame_t                      hist_age;
+    rec_frame_t                      cycle_age;
+    logic                            in_window;
+    logic                            refresh;
+    logic                            clamp;
     words_t                          granted;
     logic                            tag_ok;
     epoch_t                          age;
@@ -132,6 +139,10 @@ module gd_est_apply
 
     report_age = '0;
     hist_age   = '0;
+    cycle_age  = '0;
+    in_window  = 1'b0;
+    refresh    = 1'b0;
+    clamp      = 1'b0;
     granted    = '0;
     tag_ok     = 1'b0;
     age        = '0;
@@ -151,7 +162,7 @@ module gd_est_apply
         tag_ok = a2_op_q.access && entry.sla.valid && (entry.gen == rec.gen);
 
         // Take the snapshot copy
-        if (entry.snap_epoch != a2_op_q.epoch) begin
+        if (((entry.snap_epoch ^ a2_op_q.epoch) & EpochMask) != '0) begin
           next.snap       = entry.live;
           next.snap_epoch = a2_op_q.epoch;
         end
@@ -164,15 +175,19 @@ module gd_est_apply
           next.live.rep_frame = rec.frame;
         end
 
-        // Decay the estimate and add the used words
-        hist_age = entry.hist_last - rec.frame;
-        granted  = (hist_age < rec_frame_t'(HistSlots)) ? entry.hist[rec.frame[2:0]] : '0;
-        t1       = TmSumW'(entry.live.tm) - TmSumW'(entry.live.tm >> 3) + (TmSumW'(rec.used) << 1);
-        boost    = (granted != '0) && (rec.used >= granted);
+        // Decay the estimate and add the used words. A frame that the newest cycle's write-back
+        // overwrites reads 0 before the write-back as well, so the result does not depend on
+        // whether the write-back has landed.
+        hist_age  = entry.hist_last - rec.frame;
+        cycle_age = rec.cycle_last - rec.frame;
+        in_window = (hist_age < rec_frame_t'(HistSlots)) && (cycle_age < rec_frame_t'(HistSlots));
+        granted   = in_window ? entry.hist[rec.frame[2:0]] : '0;
+        t1        = TmSumW'(entry.live.tm) - TmSumW'(entry.live.tm >> 3) + (TmSumW'(rec.used) << 1);
+        boost     = (granted != '0) && (rec.used >= granted);
 
-        write    = tag_ok;
-        set      = tag_ok;
-        bad      = !tag_ok;
+        write     = tag_ok;
+        set       = tag_ok;
+        bad       = !tag_ok;
       end
 
       OpCopy: begin
@@ -194,12 +209,25 @@ module gd_est_apply
       end
 
       OpSweep: begin
+        // Refresh the snapshot copy so that its epoch cannot alias after a wrap
+        refresh = ((entry.snap_epoch ^ a2_op_q.epoch) & EpochMask) != '0;
+        if (refresh) begin
+          next.snap       = entry.live;
+          next.snap_epoch = a2_op_q.epoch;
+        end
+
         // Mark a due poll
-        age = a2_op_q.epoch - entry.last_grant_epoch;
+        age = (a2_op_q.epoch - entry.last_grant_epoch) & EpochMask;
         onu_ok = ((32'(entry.sla.onu) >> OnuIdxW) == 0) && onu_valid_i[entry.sla.onu[OnuIdxW-1:0]];
         due    = entry.sla.valid && (entry.sla.timing == TimingDynamic) && onu_ok &&
                  (entry.poll_pending || ((age >> sweep.poll_interval) != '0));
         next.poll_pending = entry.poll_pending || due;
+
+        // Clamp the grant age at the longest poll interval, which every rule reads alike
+        clamp = (age >= PollAgeMax);
+        if (clamp) begin
+          next.last_grant_epoch = a2_op_q.epoch - PollAgeMax;
+        end
 
         // Drop a stale report before its frame number can wrap. The sweep runs after the epoch
         // change and before the records of the new epoch, so the job reads this live copy and the
@@ -211,7 +239,7 @@ module gd_est_apply
           next.live.rep_valid = 1'b0;
         end
 
-        write = a2_op_q.access && ((due && !entry.poll_pending) || stale);
+        write = a2_op_q.access && ((due && !entry.poll_pending) || stale || refresh || clamp);
         set   = a2_op_q.access && due;
       end
 
@@ -335,6 +363,7 @@ module gd_est_apply
 
   // Port checks
   `GD_ASSERT_PARAM(a_allocs_param, NUM_ALLOCS >= 8 && (NUM_ALLOCS & (NUM_ALLOCS - 1)) == 0)
+  `GD_ASSERT_PARAM(a_epoch_param, EPOCH_BITS >= 9 && EPOCH_BITS <= EpochW)
   `GD_ASSERT(a_read_write_0, !(read_o[0] && write_o[0]), clk_i, rst_ni)
   `GD_ASSERT(a_read_write_1, !(read_o[1] && write_o[1]), clk_i, rst_ni)
   `GD_ASSERT(a_read_block, (read_o & block_i) == '0, clk_i, rst_ni)
@@ -347,14 +376,28 @@ module gd_est_apply
     a2_valid_q && a3_valid_q && a3_write_q && a2_op_q.access |-> (a3_index_q != a2_op_q.index),
     clk_i, rst_ni)
 
+`ifndef GD_NO_ASSERT
+  // Epoch distances of the swept entry
+  logic   check_sweep;
+  epoch_t check_snap_age;
+  epoch_t check_grant_age;
+
+  assign check_sweep     = a2_valid_q && (a2_op_q.kind == OpSweep);
+  assign check_snap_age  = (a2_op_q.epoch - entry.snap_epoch) & EpochMask;
+  assign check_grant_age = (a2_op_q.epoch - entry.last_grant_epoch) & EpochMask;
+`endif
+
   // Sweep checks: a stale report is dropped only from an entry whose snapshot copy the job does
   // not read
-  `GD_ASSERT(
-    a_sweep_live_only,
-    a2_valid_q && (a2_op_q.kind == OpSweep) && stale |-> (entry.snap_epoch != a2_op_q.epoch),
-    clk_i, rst_ni)
-  `GD_ASSERT(a_sweep_access, a2_valid_q && (a2_op_q.kind == OpSweep) |-> a2_op_q.access, clk_i,
-             rst_ni)
+  `GD_ASSERT(a_sweep_live_only, check_sweep && stale |-> (check_snap_age != '0), clk_i, rst_ni)
+  `GD_ASSERT(a_sweep_access, check_sweep |-> a2_op_q.access, clk_i, rst_ni)
+
+  // Refresh checks: the sweep finds every valid entry within the bounds that keep the
+  // comparisons free of aliasing
+  `GD_ASSERT(a_sweep_snap_near, check_sweep && entry.sla.valid |-> (check_snap_age <= PollAgeMax),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_sweep_grant_near,
+             check_sweep && entry.sla.valid |-> (check_grant_age <= 2 * PollAgeMax), clk_i, rst_ni)
 
   // Outcome checks
   `GD_ASSERT(a_set_range, set_o |-> 32'(a4_index_q) < NUM_ALLOCS, clk_i, rst_ni)

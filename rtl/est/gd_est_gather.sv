@@ -8,6 +8,7 @@ module gd_est_gather
 #(
   parameter int unsigned NUM_ONUS = 256,
   parameter int unsigned NUM_ALLOCS = 1024,
+  parameter int unsigned EPOCH_BITS = EpochW,
   parameter int unsigned LANE = 0,
   localparam int unsigned Half = NUM_ALLOCS / 2,
   localparam int unsigned PosW = $clog2(Half)
@@ -42,6 +43,7 @@ module gd_est_gather
 
   localparam int unsigned OnuIdxW = $clog2(NUM_ONUS);
   localparam int unsigned Stages = 5;
+  localparam epoch_t EpochMask = epoch_mask(EPOCH_BITS);
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned StageCountW = $clog2(Stages + 1);
@@ -176,14 +178,15 @@ module gd_est_gather
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[G1]) begin
-      sla_q          <= rdata_i.sla;
-      gen_q          <= rdata_i.gen;
-      recip_q        <= rdata_i.recip;
-      read_copy_q    <= (rdata_i.snap_epoch == job_epoch_i) ? rdata_i.snap : rdata_i.live;
-      live_copy_q    <= rdata_i.live;
-      hist_q         <= rdata_i.hist;
-      hist_last_q    <= rdata_i.hist_last;
-      credit_q       <= rdata_i.credit;
+      sla_q <= rdata_i.sla;
+      gen_q <= rdata_i.gen;
+      recip_q <= rdata_i.recip;
+      read_copy_q    <= (((rdata_i.snap_epoch ^ job_epoch_i) & EpochMask) == '0) ? rdata_i.snap :
+                        rdata_i.live;
+      live_copy_q <= rdata_i.live;
+      hist_q <= rdata_i.hist;
+      hist_last_q <= rdata_i.hist_last;
+      credit_q <= rdata_i.credit;
       poll_pending_q <= rdata_i.poll_pending;
     end
   end

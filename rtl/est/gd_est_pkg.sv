@@ -30,6 +30,7 @@ package gd_est_pkg;
   // Snapshot event, queued until its marker is applied
   typedef struct packed {
     logic   boundary;
+    logic   job;
     frame_t map_frame;
     count_t cycle_count;
     epoch_t epoch;
@@ -65,6 +66,7 @@ package gd_est_pkg;
     rec_frame_t frame;
     occ_t       occupancy;
     words_t     used;
+    rec_frame_t cycle_last;
   } rec_op_t;
 
   typedef struct packed {
@@ -136,6 +138,14 @@ package gd_est_pkg;
     logic          dynamic;
     logic          onu_valid;
   } gather_side_t;
+
+  // Longest poll interval in frames
+  localparam int unsigned PollFramesMax = 128;
+
+  // Stored epoch bits of a build, all others ignored
+  function automatic epoch_t epoch_mask(int unsigned bits);
+    return epoch_t'((32'(1) << bits) - 1);
+  endfunction
 
   // Frames of a cycle as a shift
   function automatic logic [1:0] cycle_shift(cycle_len_e len);

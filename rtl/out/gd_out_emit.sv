@@ -14,6 +14,7 @@ module gd_out_emit
   input  logic           snapshot_i,
   input  logic           deadline_i,
   input  frame_t         map_frame_i,
+  input  logic           cycle_skipped_i,
   output period_t        map_end_o,
   output period_t        min_margin_o,
   input  logic           min_margin_clear_i,
@@ -30,8 +31,8 @@ module gd_out_emit
 
   localparam int unsigned BeatW = 64;
   localparam int unsigned OwedDepth = 4;
-  localparam int unsigned MarkerDepth = 4;
   localparam period_t MarginMax = '1;
+  localparam count_t MissedMax = '1;
 
   typedef enum logic [1:0] {
     InIdle    = 2'd0,
@@ -42,6 +43,8 @@ module gd_out_emit
   typedef struct packed {
     frame_t frame;
     count_t grants_sent;
+    logic   no_job;
+    count_t maps_missed;
   } marker_t;
 
   typedef struct packed {
@@ -50,7 +53,6 @@ module gd_out_emit
     logic [BeatW-1:0] data;
   } out_beat_t;
 
-  localparam int unsigned MarkerW = $bits(marker_t);
   localparam int unsigned OutW = $bits(out_beat_t);
 
   // Input side
@@ -85,14 +87,15 @@ module gd_out_emit
   logic        [2:0] unused_owed_count;
   logic              owed_match;
 
-  // Markers waiting for the output
+  // Marker waiting for the output, merging later misses
   marker_t           marker_in;
-  marker_t           marker_out;
+  marker_t           marker_q;
+  marker_t           marker_d;
   logic              marker_push;
-  logic              unused_marker_ready;
-  logic              marker_valid;
+  logic              marker_valid_q;
+  logic              marker_valid_d;
   logic              push_marker;
-  logic        [2:0] unused_marker_count;
+  logic              marker_merge;
   map_trunc_t        marker_beat;
 
   // Output buffer
@@ -134,29 +137,33 @@ module gd_out_emit
 
   // Send a header only behind the previous map and every waiting marker, and no beat of a
   // map in a deadline cycle, so that the deadline sees a settled map.
-  assign header_send = in_header & ~owed_valid & rate_on & ~deadline & ~inflight_q & ~marker_valid;
-  assign beat_send = (state_q == InForward) & map_tvalid_i & ~deadline & ~marker_valid;
+  assign header_send = in_header & ~owed_valid & rate_on & ~deadline & ~inflight_q &
+                       ~marker_valid_q;
+  assign beat_send = (state_q == InForward) & map_tvalid_i & ~deadline & ~marker_valid_q;
   assign beat_drop = (state_q == InDrop) & map_tvalid_i;
 
   assign want_map = header_send | beat_send;
   assign push_map = want_map & skid_ready;
-  assign push_marker = marker_valid & skid_ready;
+  assign push_marker = marker_valid_q & skid_ready;
   assign map_tready_o = push_map | header_drop | beat_drop;
 
   // Cut the map in flight at its deadline, or send the marker alone when it has not started
   assign cut = deadline & (state_q == InForward);
   assign alone = deadline & (state_q != InForward) & ~cur_pushed_q & rate_on;
 
+  // Owe the framer nothing more for a map of a cycle without a job, which never comes
   assign marker_push = cut | alone;
-  assign owed_push = alone;
+  assign owed_push = alone & ~cycle_skipped_i;
 
   always_comb begin
-    marker_in = '0;
+    marker_in             = '0;
+    marker_in.maps_missed = count_t'(1);
     if (cut) begin
       marker_in.frame       = cur_frame_q;
       marker_in.grants_sent = grants_q;
     end else begin
-      marker_in.frame = map_frame_i;
+      marker_in.frame  = map_frame_i;
+      marker_in.no_job = cycle_skipped_i;
     end
   end
 
@@ -219,36 +226,50 @@ module gd_out_emit
     .count_o    (unused_owed_count)
   );
 
-  // Queue the markers. A framer that holds ready low across more than four deadlines loses
-  // the markers of the later misses, which are still counted.
-  gd_fifo #(
-    .WIDTH(MarkerW),
-    .DEPTH(MarkerDepth)
-  ) u_marker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (marker_push),
-    .in_ready_o (unused_marker_ready),
-    .in_data_i  (marker_in),
-    .out_valid_o(marker_valid),
-    .out_ready_i(push_marker),
-    .out_data_o (marker_out),
-    .count_o    (unused_marker_count)
-  );
+  // Merge a miss into the marker that still waits for the output buffer
+  assign marker_merge = marker_push & marker_valid_q & ~push_marker;
+
+  always_comb begin
+    marker_d       = marker_q;
+    marker_valid_d = marker_valid_q & ~push_marker;
+    if (marker_merge) begin
+      marker_d.frame       = marker_in.frame;
+      marker_d.grants_sent = marker_in.grants_sent;
+      marker_d.no_job      = marker_q.no_job | marker_in.no_job;
+      if (marker_q.maps_missed != MissedMax) begin
+        marker_d.maps_missed = marker_q.maps_missed + 1'b1;
+      end
+    end else if (marker_push) begin
+      marker_d       = marker_in;
+      marker_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_q       <= '0;
+      marker_valid_q <= 1'b0;
+    end else begin
+      marker_q       <= marker_d;
+      marker_valid_q <= marker_valid_d;
+    end
+  end
 
   // Build the marker beat
   always_comb begin
     marker_beat             = '0;
     marker_beat.dtype       = DescMapTruncated;
     marker_beat.port        = port_t'(PORT);
-    marker_beat.frame       = marker_out.frame;
-    marker_beat.grants_sent = marker_out.grants_sent;
+    marker_beat.frame       = marker_q.frame;
+    marker_beat.grants_sent = marker_q.grants_sent;
+    marker_beat.no_job      = marker_q.no_job;
+    marker_beat.maps_missed = marker_q.maps_missed;
   end
 
   // Merge markers and map beats into the output buffer
   always_comb begin
     skid_in = '0;
-    if (marker_valid) begin
+    if (marker_valid_q) begin
       skid_in.marker = 1'b1;
       skid_in.last   = 1'b1;
       skid_in.data   = marker_beat;
@@ -263,7 +284,7 @@ module gd_out_emit
   ) u_skid (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (marker_valid | want_map),
+    .in_valid_i (marker_valid_q | want_map),
     .in_ready_o (skid_ready),
     .in_data_i  (skid_in),
     .out_valid_o(skid_valid),
@@ -395,7 +416,10 @@ module gd_out_emit
 
   // Deadline checks
   `GD_ASSERT(a_cut_own_frame, cut |-> (cur_frame_q == map_frame_i), clk_i, rst_ni)
-  `GD_COVER(c_marker_queue_full, marker_push && !unused_marker_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_marker_counts, marker_valid_q |-> (marker_q.maps_missed != '0), clk_i, rst_ni)
+  `GD_ASSERT(a_marker_blocks_maps, marker_valid_q |-> !(header_send || beat_send), clk_i, rst_ni)
+  `GD_ASSERT(a_skipped_no_cut, cycle_skipped_i |-> !cut, clk_i, rst_ni)
+  `GD_COVER(c_marker_merged, marker_merge, clk_i, rst_ni)
   `GD_ASSERT(a_owed_room, owed_push |-> owed_ready, clk_i, rst_ni)
   `GD_ASSERT(a_owed_in_order, owed_pop |-> owed_match, clk_i, rst_ni)
   `GD_ASSERT(a_one_map_in_buffer, (header_send && skid_ready) |-> !inflight_q, clk_i, rst_ni)

@@ -5,7 +5,8 @@ module gd_top
 #(
   parameter int unsigned NUM_PORTS = 4,
   parameter int unsigned NUM_ONUS = 256,
-  parameter int unsigned NUM_ALLOCS = 1024
+  parameter int unsigned NUM_ALLOCS = 1024,
+  parameter int unsigned EPOCH_BITS = EpochW
 ) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -85,6 +86,9 @@ module gd_top
 
   // Frame events
   frame_evt_t   [NUM_PORTS-1:0] frame_evt;
+  frame_evt_t   [NUM_PORTS-1:0] job_evt;
+  logic         [NUM_PORTS-1:0] job_open;
+  logic         [NUM_PORTS-1:0] cycle_skipped;
 
   // Commit copies
   sla_copy_t    [NUM_PORTS-1:0] sla_copy;
@@ -187,7 +191,7 @@ module gd_top
   ) u_alloc (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
-    .frame_evt_i        (frame_evt),
+    .frame_evt_i        (job_evt),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
     .gather_ready_i     (gather_ready),
@@ -212,6 +216,12 @@ module gd_top
 
     // Event merge
     assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p];
+
+    // Post a job only at a boundary for which the burst builder opened a context
+    always_comb begin
+      job_evt[p]          = frame_evt[p];
+      job_evt[p].boundary = frame_evt[p].boundary & job_open[p];
+    end
 
     // Regions ahead of the dynamic region are not built
     for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_region
@@ -240,6 +250,7 @@ module gd_top
       .map_tvalid_i      (map_tvalid[p]),
       .map_tready_o      (map_tready[p]),
       .map_tlast_i       (map_tlast[p]),
+      .cycle_skipped_i   (cycle_skipped[p]),
       .gnt_tdata_o       (gnt_tdata_o[p]),
       .gnt_tvalid_o      (gnt_tvalid_o[p]),
       .gnt_tready_i      (gnt_tready_i[p]),
@@ -268,7 +279,8 @@ module gd_top
     // Demand estimation
     gd_est #(
       .NUM_ONUS  (NUM_ONUS),
-      .NUM_ALLOCS(NUM_ALLOCS)
+      .NUM_ALLOCS(NUM_ALLOCS),
+      .EPOCH_BITS(EPOCH_BITS)
     ) u_est (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
@@ -285,6 +297,7 @@ module gd_top
       .onu_copy_valid_i   (onu_copy_valid[p]),
       .onu_copy_ready_o   (onu_copy_ready[p]),
       .copy_done_i        (copy_done[p]),
+      .job_open_i         (job_open[p]),
       .gather_ready_o     (gather_ready[p]),
       .gather_start_i     (gather_start[p]),
       .gather_item_o      (gather_item[p]),
@@ -313,6 +326,8 @@ module gd_top
       .grant_rec_ready_o(grant_rec_ready[p]),
       .grant_job_last_i (grant_job_last[p]),
       .grant_summary_i  (grant_summary[p]),
+      .job_open_o       (job_open[p]),
+      .cycle_skipped_o  (cycle_skipped[p]),
       .hist_wb_o        (hist_wb[p]),
       .hist_wb_valid_o  (hist_wb_valid[p]),
       .hist_wb_ready_i  (hist_wb_ready[p]),
