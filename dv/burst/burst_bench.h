@@ -80,6 +80,9 @@ struct Timing {
   uint16_t first_count = 0;
   uint16_t first_epoch = 0;
   uint64_t seed = 1;
+  // Hold the map stream for whole frames, counted from the first frame start
+  uint32_t hold_from_frame = 0;
+  uint32_t hold_frames = 0;
 };
 
 // Returns false when the test has no more cycles

@@ -159,6 +159,18 @@ void model_records(Rng& rng, const Population& pop, uint32_t k, double load, Cyc
   plan.fits = !result.summary.overcommit;
 }
 
+// Cycles at 10G from the model's records, with the cycle length code of each job
+PlanSource model_source(Rng rng, const Population& pop, uint32_t jobs, double load,
+                        const std::function<uint8_t(uint32_t)>& cycle_code) {
+  return [rng, pop, jobs, load, cycle_code](uint32_t job, uint32_t k, uint16_t, CyclePlan& plan) mutable {
+    if (job >= jobs) return false;
+    plan = CyclePlan();
+    plan.cfg = make_cfg(2, cycle_code(job));
+    model_records(rng, pop, k, load, plan);
+    return true;
+  };
+}
+
 // A source that plays a list of plans
 PlanSource play(const std::vector<CyclePlan>& plans) {
   return [plans](uint32_t job, uint32_t, uint16_t, CyclePlan& plan) {
@@ -479,19 +491,26 @@ int test_slow_records(Bench& bench) {
 int test_backpressure(Bench& bench) {
   Rng rng(141);
   const Population pop = make_population(rng, std::min(kOnus, 100), 4);
-  auto source = [rng, pop](uint32_t job, uint32_t k, uint16_t, CyclePlan& plan) mutable {
-    if (job >= 4) return false;
-    plan = CyclePlan();
-    plan.cfg = make_cfg(2, uint8_t(job % 3));
-    model_records(rng, pop, k, 1.1, plan);
-    return true;
-  };
+  const PlanSource source = model_source(rng, pop, 4, 1.1, [](uint32_t job) { return uint8_t(job % 3); });
   Timing timing;
   timing.seed = 142;
   timing.map_ready = 0.08;
   timing.wb_ready = 0.08;
   timing.stall = 0.01;
   return bench.run("backpressure", timing, source);
+}
+
+// A map stream held for seven frames, so that the unit runs out of contexts and skips cycles
+int test_held_output(Bench& bench) {
+  Rng rng(171);
+  const Population pop = make_population(rng, std::min(kOnus, 40), 3);
+  const PlanSource source =
+      model_source(rng, pop, 16, 0.6, [](uint32_t job) { return job < 10 ? uint8_t(0) : uint8_t(job % 3); });
+  Timing timing;
+  timing.seed = 172;
+  timing.hold_from_frame = 2;
+  timing.hold_frames = 7;
+  return bench.run("held_output", timing, source);
 }
 
 // Burst overheads near their field limits, with FEC
@@ -546,6 +565,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"link_heavy_2", [](Bench& b) { return test_link_heavy(b, 2); }},
       {"slow_records", test_slow_records},
       {"backpressure", test_backpressure},
+      {"held_output", test_held_output},
       {"big_overhead", test_big_overhead},
   };
 

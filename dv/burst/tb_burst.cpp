@@ -211,6 +211,8 @@ struct Bench::Impl {
   uint64_t grants_checked = 0;
   uint64_t pulses_seen = 0;
   uint64_t credit_width_errors = 0;
+  uint64_t cycles_skipped = 0;
+  uint64_t release_cycle = 0;
 
   void error(const std::string& text) {
     errors++;
@@ -541,7 +543,8 @@ struct Bench::Impl {
     maps.clear();
     rx_beats.clear();
     map_held = wb_held = false;
-    maps_checked = wbs_checked = grants_checked = pulses_seen = credit_width_errors = 0;
+    maps_checked = wbs_checked = grants_checked = pulses_seen = credit_width_errors = cycles_skipped = 0;
+    release_cycle = 0;
 
     // Reset with a configuration that no cycle uses
     PortCfg idle;
@@ -571,9 +574,13 @@ struct Bench::Impl {
     bool stalled_map = false;
     bool stalled_wb = false;
     uint64_t last_progress = 0;
+    uint64_t frames_started = 0;
+    bool holding = false;
+    bool cycle_skipped = false;
 
     for (;;) {
       // Frame events of this cycle
+      const bool skipped_before = cycle_skipped;
       const bool frame_start = count == 0;
       const bool snapshot = issuing && count == timing.snapshot_offset;
       const bool deadline = count == period - timing.deadline_lead;
@@ -581,9 +588,10 @@ struct Bench::Impl {
       if (snapshot) {
         CyclePlan plan;
 
-        // Write-backs of a job are due before the next snapshot
+        // Write-backs of a job are due before the next snapshot, except while the map stream is held
         for (Job& job : jobs) {
-          if (!job.closed && !job.late_reported && job.wb_seen.size() != job.wb_due.size()) {
+          if (!job.closed && !job.late_reported && job.wb_seen.size() != job.wb_due.size() &&
+              job.start_cycle > release_cycle) {
             job.late_reported = true;
             error("job " + std::to_string(job.id) + " has " + std::to_string(job.wb_due.size() - job.wb_seen.size()) +
                   " write-backs missing at the next snapshot");
@@ -601,7 +609,23 @@ struct Bench::Impl {
             plan.cfg.snapshot_offset = uint16_t(timing.snapshot_offset);
             if (plan.frame_load_at == 0) next_map_frame = plan.frame_load_value;
             cycle_count = boundaries;
-            open_job(plan, boundaries, next_map_frame, job_ids++);
+
+            // Open the job only when the unit opens a context for it
+            set_bits(top->frame_evt_i, 0, 16, cycle_count);
+            set_bits(top->frame_evt_i, 50, 1, 1);
+            set_bits(top->frame_evt_i, 49, 1, 1);
+            top->eval();
+            cycle_skipped = !top->job_open_o;
+            if (cycle_skipped) {
+              cycles_skipped++;
+              std::printf("burst: %s: cycle K=%u F=%u skipped, no context\n", test.c_str(), boundaries, next_map_frame);
+              if (!holding && cycle > release_cycle + 2 * uint64_t(period)) {
+                error("cycle skipped while the map stream is not held");
+              }
+              job_ids++;
+            } else {
+              open_job(plan, boundaries, next_map_frame, job_ids++);
+            }
             boundaries++;
             frames_left = plan.cfg.frames() - 1;
             frame_index = 0;
@@ -610,10 +634,14 @@ struct Bench::Impl {
           } else {
             frames_left--;
             frame_index++;
-            if (jobs.back().plan.frame_load_at == frame_index) next_map_frame = jobs.back().plan.frame_load_value;
+            if (!cycle_skipped && jobs.back().plan.frame_load_at == frame_index) {
+              next_map_frame = jobs.back().plan.frame_load_value;
+            }
           }
           epoch++;
           last_snapshot = cycle;
+        }
+        if (issuing && !cycle_skipped) {
           Job& job = jobs.back();
           ExpMap exp;
           exp.job = job.id;
@@ -625,6 +653,8 @@ struct Bench::Impl {
           exp.beats.push_back(encode_map_header(kPort, next_map_frame, uint16_t(grants.size())));
           for (const GrantDesc& g : grants) exp.beats.push_back(g.encode());
           maps.push_back(exp);
+        }
+        if (issuing) {
           set_bits(top->frame_evt_i, 32, 16, next_map_frame);
           set_bits(top->frame_evt_i, 16, 16, epoch);
           if (boundary) set_bits(top->frame_evt_i, 0, 16, cycle_count);
@@ -642,7 +672,7 @@ struct Bench::Impl {
       // Maps due by this deadline
       if (deadline) {
         for (ExpMap& exp : maps) {
-          if (exp.deadline_cycle <= cycle && !exp.late_reported) {
+          if (exp.deadline_cycle <= cycle && !exp.late_reported && exp.snapshot_cycle > release_cycle) {
             exp.late_reported = true;
             error("map of frame " + std::to_string(exp.frame) + " is not complete at its deadline");
           }
@@ -679,10 +709,17 @@ struct Bench::Impl {
         }
       }
 
-      // Output pressure, with rare long stalls
+      // Output pressure, with rare long stalls and the held frames of the test
+      if (frame_start) frames_started++;
+      const bool hold_now = timing.hold_frames != 0 && frames_started > timing.hold_from_frame &&
+                            frames_started <= uint64_t(timing.hold_from_frame) + timing.hold_frames;
+      if (hold_now && !holding) std::printf("burst: %s: map stream held\n", name.c_str());
+      if (!hold_now && holding) std::printf("burst: %s: map stream released\n", name.c_str());
+      holding = hold_now;
+      if (holding) release_cycle = cycle + uint64_t(period);
       if (rng.chance(timing.stall)) stalled_map = !stalled_map;
       if (rng.chance(timing.stall)) stalled_wb = !stalled_wb;
-      top->map_tready_i = !stalled_map && rng.chance(timing.map_ready);
+      top->map_tready_i = !holding && !stalled_map && rng.chance(timing.map_ready);
       top->hist_wb_ready_i = !stalled_wb && rng.chance(timing.wb_ready);
       top->eval();
 
@@ -718,6 +755,12 @@ struct Bench::Impl {
         offering = false;
         last_progress = cycle;
       }
+      // A skipped cycle stays flagged until the next boundary
+      if (bool(top->cycle_skipped_o) != skipped_before) {
+        error(std::string("cycle_skipped_o is ") + (top->cycle_skipped_o ? "high" : "low") +
+              " in a cycle that " + (skipped_before ? "was" : "was not") + " skipped");
+      }
+
       const uint64_t port_evt = get_bits(top->port_evt_o, 0, kPortEvtW);
       if (port_evt & ~(1ull << kPortEvtShortened)) error("port_evt raised a flag other than burst_shortened");
       if (port_evt >> kPortEvtShortened & 1) {
@@ -770,10 +813,13 @@ struct Bench::Impl {
       std::printf("burst: %s: %" PRIu64 " write-backs carry a credit above the credit_t field\n", name.c_str(),
                   credit_width_errors);
     }
-    std::printf("burst: %s: %s after %" PRIu64 " cycles, %d jobs, %" PRIu64 " maps, %" PRIu64 " grants, %" PRIu64
-                " write-backs, %" PRIu64 " shortened pulses, %d errors\n",
-                name.c_str(), errors ? "FAILED" : "passed", cycle, job_ids, maps_checked, grants_checked, wbs_checked,
-                pulses_seen, errors);
+    if (timing.hold_frames != 0 && cycles_skipped == 0) {
+      error("the map stream was held but no cycle was skipped");
+    }
+    std::printf("burst: %s: %s after %" PRIu64 " cycles, %d jobs, %" PRIu64 " cycles skipped, %" PRIu64
+                " maps, %" PRIu64 " grants, %" PRIu64 " write-backs, %" PRIu64 " shortened pulses, %d errors\n",
+                name.c_str(), errors ? "FAILED" : "passed", cycle, job_ids, cycles_skipped, maps_checked,
+                grants_checked, wbs_checked, pulses_seen, errors);
     return errors;
   }
 };
