@@ -345,11 +345,13 @@ cases for every frame up to ``F - 1``. Before the write-back, a frame more than
 reads it as 0. After the write-back its slot holds a frame of the new cycle, and the
 history reads it as 0. Frames that are at most ``8 - N`` frames older than ``F`` read
 the same slot value before and after. A record for a frame of the new cycle itself is
-applied after the write-back, because its allocation is sent in that frame, after the
-write-back has landed.
+accepted only after that frame has started. The write-back follows the packing that the
+map of frame ``F`` waits for, and the est takes write-backs ahead of records, so the
+write-back has landed long before.
 
 A test of this rule runs one port at N = 4 with a traffic-monitored alloc that is
-granted in every frame. Right after the boundary snapshot of a cycle with first frame
+granted in every frame, with a maximum well above its demand so that its grant follows
+``tm``. Right after the boundary snapshot of a cycle with first frame
 ``F``, it sends a record for frame ``F - 6`` with ``report_valid = 0`` and ``used``
 equal to the words granted in frame ``F - 6``. The model applies no boost (``h = 0``),
 and the grants of that alloc in the next cycle must match it. The same record sent just

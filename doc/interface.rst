@@ -303,7 +303,7 @@ Truncation markers
 A marker waits in the port until the output can take it, and it goes out ahead of any
 later map. When a map is cut after its header was sent, its marker follows the grants
 that were sent, so the framer sees the header, ``grants_sent`` grants and the marker
-with ``gnt_tlast_o``. A map that is missed whole gets a marker of its own with
+with ``gnt_tlast_o``. A map that is missed whole gets a marker with
 ``grants_sent = 0``.
 
 A miss that occurs while an earlier marker is still waiting is merged into that marker.
@@ -311,8 +311,8 @@ The waiting marker takes the ``frame`` and ``grants_sent`` of the newer miss, it
 ``maps_missed`` grows by one (it stays at 65,535 once there), and its ``no_job`` bit is
 the OR of both. A marker with ``maps_missed = m`` and ``frame = f`` covers the maps of
 the last ``m`` frames up to and including ``f``. No map is sent between the maps that a
-marker covers, because no header passes a waiting marker. The framer therefore sees
-these rules hold at all times.
+marker covers, because no header passes a waiting marker. The framer can therefore rely
+on these rules.
 
 * Every missed map is covered by exactly one marker, and the ``maps_missed`` fields of
   the markers add up to the increase of ``CNT_MISS``.
@@ -334,9 +334,10 @@ from its boundary until every map of the cycle has been taken by the output. At 
 boundary at which it still holds four cycles, the job of the new cycle is skipped. No
 job is posted, so the allocator and the other ports' jobs are not held up, and the
 port's state changes as *Gerygone-DBA allocation and packing* states for a skipped job.
-Every frame of the cycle is missed at its deadline with a marker of its own
-(``grants_sent = 0``, ``no_job = 1``), counted in ``CNT_MISS`` and raised as above.
-The job number ``K`` of later jobs still counts the skipped boundary.
+Every frame of the cycle is missed at its deadline, counted in ``CNT_MISS`` and raised
+as above. Its marker has ``grants_sent = 0`` and ``no_job = 1``, unless it is merged
+into a marker that is still waiting. The job number ``K`` of later jobs still counts the
+skipped boundary.
 
 The output takes or drops every beat of a map by the map's deadline, and every deadline
 of a cycle comes before the next boundary. A port whose jobs end before its next

@@ -117,15 +117,23 @@ a test, a probe or by reasoning.
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
-- An est entry whose active bit stays set with no record for 65,536 frames can read its
-  old snapshot copy once, because the epoch is 16 bits.
-- A record for a frame more than 8 - N frames before a job's first frame, applied
-  between the job's snapshot and its write-back, sees the old history in its traffic
-  estimate.
-- `gd_out` queues at most four truncation markers. A framer that holds `tready` low
-  across more than four deadlines loses the later markers, although the misses are
-  still counted.
-- `gd_burst` keeps four cycle contexts. A port more than three cycles behind, seen only
-  with 150-cycle frames and heavy backpressure in a unit bench, overflows the queue and
-  stops on an assertion.
+- The poll sweep refreshes the stored epochs of every entry it visits, so they no longer
+  alias after 65,536 frames. The assertions on the refresh bounds run in every test, but
+  no test reaches the wrap yet. The top-level test with `EPOCH_BITS = 9` that the
+  allocation specification describes under *Poll sweep* is not written, and the
+  reference model does not take `EPOCH_BITS`.
+- A record now reads 0 words for a frame that the newest cycle's write-back overwrites,
+  whether or not the write-back has landed. The reference model still reads the history
+  as it stands, and the top-level test of this case (*Write-back* in the allocation
+  specification) is not written. A record for a frame of the newest cycle that was
+  applied before that cycle's write-back would still read 0. The timing rules exclude
+  this case, but no check enforces it.
+- `gd_out` merges the misses that occur while a truncation marker waits for the output
+  into that marker, which counts them in `maps_missed`. The top-level framer model
+  expects one marker per map and does not check merged markers. The held-port test of
+  *Framer backpressure* in the interface specification is not written.
+- `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
+  its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
+  `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
+  that end after the next snapshot, and the reference model does not follow one.
 - The top-level `DR-1` test covers records only, because hints and wakes are not built.
