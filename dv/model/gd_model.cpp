@@ -9,7 +9,7 @@ namespace gd {
 
 namespace {
 
-enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2 };
+enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2, kEventHint = 3 };
 
 // Register offsets
 constexpr uint16_t kRegId = 0x00;
@@ -18,10 +18,13 @@ constexpr uint16_t kRegConfig = 0x08;
 constexpr uint16_t kRegStatus = 0x0C;
 constexpr uint16_t kRegIrqStatus = 0x10;
 constexpr uint16_t kRegIrqEnable = 0x14;
+constexpr uint16_t kRegIrqGlb = 0x18;
+constexpr uint16_t kRegIrqGlbEn = 0x1C;
 constexpr uint16_t kRegTblSel = 0x20;
 constexpr uint16_t kRegTblCmd = 0x24;
 constexpr uint16_t kRegTblData0 = 0x30;
 constexpr uint16_t kRegHintLate = 0x40;
+constexpr uint16_t kRegHintType = 0x54;
 constexpr uint16_t kRegWakeType = 0x5C;
 
 constexpr uint16_t kPortCtrl = 0x00;
@@ -45,6 +48,7 @@ constexpr uint16_t kPortEqdFifo = 0x8C;
 // Port status bits
 constexpr int kStatusOvercommit = 3;
 constexpr int kStatusShortened = 4;
+constexpr int kStatusRefused = 5;
 constexpr int kStatusBadTag = 6;
 constexpr int kStatusBadType = 7;
 constexpr int kStatusRanging = 8;
@@ -65,6 +69,8 @@ bool global_mapped(uint16_t addr) {
     case kRegStatus:
     case kRegIrqStatus:
     case kRegIrqEnable:
+    case kRegIrqGlb:
+    case kRegIrqGlbEn:
     case kRegTblSel:
     case kRegTblCmd:
       return true;
@@ -74,6 +80,18 @@ bool global_mapped(uint16_t addr) {
 }
 
 uint64_t saturate_add(uint64_t value) { return value < 0xFFFFFFFFull ? value + 1 : value; }
+
+// Hint counter of a register, counters held in IRQ_GLB bit order
+int hint_counter_of(uint16_t addr) {
+  switch (addr) {
+    case 0x40: return kHintLate;
+    case 0x44: return kHintFar;
+    case 0x48: return kHintUnknown;
+    case 0x4C: return kHintSize;
+    case 0x50: return kHintStale;
+    default: return kHintType;
+  }
+}
 
 }  // namespace
 
@@ -101,6 +119,8 @@ void Model::reset() {
   front_tbl_data_.fill(0);
   irq_status_ = 0;
   irq_enable_ = 0;
+  global_ = GlobalCounters();
+  hint_outcomes_.clear();
 }
 
 // Register writes
@@ -207,6 +227,12 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
       irq_status_ &= ~data;
     } else if (back && addr == kRegIrqEnable) {
       irq_enable_ = data;
+    } else if (back && addr == kRegIrqGlb) {
+      global_.irq_glb &= ~data;
+    } else if (back && addr == kRegIrqGlbEn) {
+      global_.irq_glb_en = data & 0xFF;
+    } else if (back && addr >= kRegHintLate && addr <= kRegHintType) {
+      global_.hint[hint_counter_of(addr)] = 0;
     }
     return;
   }
@@ -283,12 +309,18 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
         data = uint32_t(num_ports_) | (uint32_t(num_onus_) << 4) | (uint32_t(num_allocs_) << 16);
         return true;
       case kRegIrqEnable: data = irq_enable_; return true;
+      case kRegIrqGlb: data = global_.irq_glb; return true;
+      case kRegIrqGlbEn: data = global_.irq_glb_en; return true;
       case kRegTblSel: data = front_tbl_sel_; return true;
       case kRegTblCmd: return true;
       default: break;
     }
     if (addr >= kRegTblData0 && addr <= kRegTblData0 + 12) {
       data = front_tbl_data_[(addr - kRegTblData0) >> 2];
+      return true;
+    }
+    if (addr >= kRegHintLate && addr <= kRegHintType) {
+      data = uint32_t(global_.hint[hint_counter_of(addr)]);
       return true;
     }
     return false;
@@ -338,6 +370,89 @@ void Model::rpt_accepted(int port, uint64_t beat, uint64_t cycle) {
   events_.push_back(event);
 }
 
+void Model::hint_accepted(uint64_t beat, uint64_t cycle) {
+  Event event{cycle, seq_++, kEventHint, 0, 0, 0, beat};
+  events_.push_back(event);
+}
+
+std::vector<HintOutcome> Model::take_hint_outcomes() {
+  std::vector<HintOutcome> result;
+  result.swap(hint_outcomes_);
+  return result;
+}
+
+void Model::hint_event(int code) {
+  global_.hint[code] = saturate_add(global_.hint[code]);
+  global_.irq_glb |= 1u << code;
+}
+
+// Judge a hint in its acceptance cycle. In the boundary cycle of an applied commit the port
+// still holds the calendar and rate from before the copy.
+void Model::apply_hint(uint64_t beat, uint64_t cycle) {
+  const HintFields hint = HintFields::decode(beat);
+  HintOutcome outcome;
+  outcome.cycle = cycle;
+  outcome.port = int(hint.port);
+  outcome.hint = hint;
+  if (hint.type != kDescHint || int(hint.port) >= num_ports_) {
+    outcome.code = kHintType;
+  } else {
+    PortState& state = ports_[hint.port];
+    const bool old_view = cycle == state.cal_cycle;
+    const Calendar& cal = old_view ? state.prev_cal : state.cal;
+    const bool on = old_view ? state.prev_on : state.active.rate != 0;
+    outcome.map_frame = state.map_frame;
+    outcome.code = judge_hint(hint, num_ports_, on, cal, state.map_frame, outcome.entry);
+    if (outcome.code == kHintStored) {
+      state.hints[{outcome.entry, hint.target_frame}] = {hint.alloc_id, hint.size};
+    }
+  }
+  if (outcome.code != kHintStored) hint_event(outcome.code);
+  hint_outcomes_.push_back(outcome);
+}
+
+// Sizes of the used calendar entries in one frame, checking and dropping the stored hints of it
+std::vector<uint32_t> Model::calendar_sizes(int port, uint16_t frame, uint64_t cycle) {
+  PortState& state = ports_[port];
+  const Calendar& cal = state.cal;
+  std::vector<uint32_t> sizes(cal.used.size());
+  for (size_t i = 0; i < cal.used.size(); i++) {
+    const CalUse& use = cal.used[i];
+    sizes[i] = use.cls == CalClass::kLowLatency ? use.default_size : use.fixed_size;
+  }
+  for (auto it = state.hints.begin(); it != state.hints.end();) {
+    if (it->first.second != frame) {
+      ++it;
+      continue;
+    }
+    const int entry = it->first.first;
+    const uint16_t alloc_id = it->second.first;
+    const uint16_t size = it->second.second;
+    const CalUse* use = cal.find(entry);
+    const bool good = use != nullptr && use->cls == CalClass::kLowLatency && use->alloc_id == alloc_id &&
+                      use->max_size >= size;
+    if (good) {
+      sizes[use - cal.used.data()] = size;
+    } else {
+      hint_event(kHintStale);
+      HintOutcome outcome;
+      outcome.cycle = cycle;
+      outcome.port = port;
+      outcome.code = kHintStale;
+      outcome.entry = entry;
+      outcome.map_frame = frame;
+      outcome.hint.type = kDescHint;
+      outcome.hint.port = unsigned(port);
+      outcome.hint.alloc_id = alloc_id;
+      outcome.hint.target_frame = frame;
+      outcome.hint.size = size;
+      hint_outcomes_.push_back(outcome);
+    }
+    it = state.hints.erase(it);
+  }
+  return sizes;
+}
+
 void Model::advance(uint64_t cycle) {
   std::stable_sort(events_.begin(), events_.end(), [](const Event& a, const Event& b) {
     return a.cycle != b.cycle ? a.cycle < b.cycle : a.seq < b.seq;
@@ -354,6 +469,8 @@ void Model::apply_event(const Event& event) {
     write_view(ports_, tbl_sel_, tbl_data_, event.addr, event.data, true);
   } else if (event.kind == kEventRecord) {
     apply_record(event.port, event.beat);
+  } else if (event.kind == kEventHint) {
+    apply_hint(event.beat, event.cycle);
   } else {
     PortState& state = ports_[event.port];
     auto it = state.pending_wb.find(event.addr);
@@ -442,14 +559,23 @@ void Model::apply_record(int port, uint64_t beat) {
   cnt.records_applied++;
 }
 
-// Commit at a boundary
-void Model::commit(int port, uint64_t cycle) {
-  (void)cycle;
+// Commit at a boundary, checked against the calendar that the shadow state gives
+int Model::commit(int port, uint64_t cycle) {
   PortState& state = ports_[port];
-  if (!state.commit_pending) return;
+  if (!state.commit_pending) return 0;
   state.commit_pending = false;
+  const Calendar check = build_calendar(state.shadow, state.cal_shadow, state.sla_shadow, state.onu_shadow, {});
+  const uint8_t reason = calendar_refusal(check, state.shadow);
+  if (reason != 0) {
+    state.last_refused = true;
+    state.last_reason = reason;
+    state.counters.refused = saturate_add(state.counters.refused);
+    set_status(port, kStatusRefused);
+    return -1;
+  }
   state.last_refused = false;
   state.last_reason = 0;
+  state.prev_on = state.active.rate != 0;
   state.active = state.shadow;
   for (int i = 0; i < num_allocs_; i++) {
     if (!state.sla_mark[i]) continue;
@@ -476,6 +602,14 @@ void Model::commit(int port, uint64_t cycle) {
     state.onu[i] = state.onu_shadow[i];
   }
   state.counters.commits++;
+
+  // Take the calendar with the generations after the copy
+  std::vector<uint8_t> gens(num_allocs_);
+  for (int i = 0; i < num_allocs_; i++) gens[i] = state.est[i].gen;
+  state.prev_cal = state.cal;
+  state.cal = build_calendar(state.active, state.cal_shadow, state.sla_shadow, state.onu_shadow, gens);
+  state.cal_cycle = cycle;
+  return 1;
 }
 
 // Poll sweep
@@ -562,6 +696,7 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   // Allocate
   JobParams job;
   job.cfg = state.active;
+  job.dyn_start.fill(uint16_t(state.cal.region));
   job.carried = state.carried;
   trace.alloc = alloc_job(trace.lane0, trace.lane1, job);
   state.carried = trace.alloc.carried;
@@ -573,6 +708,7 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   // Pack and write back
   PackParams pk;
   pk.cfg = state.active;
+  pk.dyn_start.fill(uint16_t(state.cal.region));
   pk.first_frame = first_frame;
   pk.k = trace.k;
   pk.num_onus = num_onus_;
@@ -607,11 +743,14 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   // Close the epoch
   state.epoch++;
   info.epoch = state.epoch;
+  state.map_frame = map_frame;
 
   // Count down to the boundary
   if (state.frames_left == 0) {
     info.boundary = true;
-    commit(port, cycle);
+    const int applied = commit(port, cycle);
+    info.commit_applied = applied > 0;
+    info.commit_refused = applied < 0;
     state.frames_left = uint32_t(state.active.frames() - 1);
     state.boundaries++;
     state.frame_index = 0;
@@ -630,9 +769,12 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
     info.job = state.cycle_has_job;
   }
 
-  // Assemble the map
+  // Assemble the map, calendar grants first
   if (state.cycle_has_job && state.frame_index < kMaxCycleFrames) {
-    const std::vector<GrantDesc>& grants = state.cycle_pack.frame_grants[state.frame_index];
+    const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
+    std::vector<GrantDesc> grants = calendar_grants(state.cal, state.active, map_frame, sizes);
+    const std::vector<GrantDesc>& dynamic = state.cycle_pack.frame_grants[state.frame_index];
+    grants.insert(grants.end(), dynamic.begin(), dynamic.end());
     MapEntry entry;
     entry.frame = map_frame;
     entry.beats.push_back(encode_map_header(port, map_frame, uint16_t(grants.size())));
@@ -640,6 +782,12 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
     state.maps.push_back(entry);
     if (state.maps.size() > kMaxMaps) state.maps.pop_front();
     info.map = true;
+  }
+
+  // Forget hints of frames at or before this one that no map used
+  for (auto it = state.hints.begin(); it != state.hints.end();) {
+    const uint16_t d = uint16_t(it->first.second - map_frame);
+    it = (d == 0 || d >= 0x8000) ? state.hints.erase(it) : std::next(it);
   }
   return info;
 }

@@ -117,6 +117,103 @@ struct CalEntry {
   void encode(uint32_t words[4]) const;
 };
 
+// Calendar classes in slot order
+enum class CalClass : uint8_t { kConstant = 0, kPeriodic = 1, kLowLatency = 2 };
+
+// One used entry of a calendar
+struct CalUse {
+  int entry = 0;
+  uint16_t alloc = 0;
+  uint8_t gen = 0;
+  uint16_t alloc_id = 0;
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  CalClass cls = CalClass::kConstant;
+  uint8_t interval = 0;
+  uint8_t phase = 0;
+  uint16_t fixed_size = 0;
+  uint16_t default_size = 0;
+  uint16_t max_size = 0;
+  uint32_t largest = 0;
+
+  bool due(uint16_t frame) const;
+};
+
+// One calendar ONU slot, its used entries in slot order
+struct CalSlot {
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  uint32_t anchor = 0;
+  uint32_t size = 0;
+  std::vector<int> order;
+};
+
+// Active calendar of a port, as computed at an applied commit
+struct Calendar {
+  std::vector<CalUse> used;
+  std::vector<CalSlot> slots;
+  uint32_t region = 0;
+
+  // Used entry of a calendar entry index, nullptr when the entry is not used
+  const CalUse* find(int entry) const;
+  // Lowest-numbered used low-latency entry with an alloc-ID, nullptr when none
+  const CalUse* low_latency(uint16_t alloc_id) const;
+};
+
+// Build a calendar from the shadow tables, gens giving each alloc's generation after the copy
+Calendar build_calendar(const PortCfg& cfg, const std::vector<CalEntry>& cal,
+                        const std::vector<SlaEntry>& sla, const std::vector<OnuEntry>& onu,
+                        const std::vector<uint8_t>& gens);
+
+// Commit refusal code of a calendar at a port configuration, 0 when the commit may apply
+constexpr uint8_t kRefuseRegionFit = 1;
+constexpr uint8_t kRefuseFixedJitter = 2;
+uint8_t calendar_refusal(const Calendar& calendar, const PortCfg& cfg);
+
+
+// Hint judgement, the drop codes are the IRQ_GLB bits
+enum HintCode : int {
+  kHintLate = 0,
+  kHintFar = 1,
+  kHintUnknown = 2,
+  kHintSize = 3,
+  kHintType = 4,
+  kHintStale = 5,
+  kHintStored = -1,
+};
+
+struct HintFields {
+  unsigned type = 0;
+  unsigned port = 0;
+  uint16_t alloc_id = 0;
+  uint16_t target_frame = 0;
+  uint16_t size = 0;
+
+  static HintFields decode(uint64_t beat);
+  static uint64_t encode(unsigned port, uint16_t alloc_id, uint16_t target_frame, uint16_t size);
+};
+
+// Judge one hint against its port, entry is the used entry index that stores it
+int judge_hint(const HintFields& hint, int num_ports, bool port_on, const Calendar& calendar,
+               uint16_t map_frame, int& entry);
+
+// Outcome of one accepted hint or one stored hint at use
+struct HintOutcome {
+  uint64_t cycle = 0;
+  int port = 0;
+  int code = kHintStored;
+  int entry = -1;
+  uint16_t map_frame = 0;
+  HintFields hint;
+};
+
+// Global hint counters and interrupt bits
+struct GlobalCounters {
+  std::array<uint64_t, 6> hint{};
+  uint32_t irq_glb = 0;
+  uint32_t irq_glb_en = 0;
+};
+
 // Demand state, held in a live and a snapshot copy
 struct DemandState {
   bool rep_valid = false;
@@ -210,6 +307,10 @@ struct GrantDesc {
 };
 
 uint64_t encode_map_header(int port, uint16_t frame, uint16_t grant_count);
+
+// Calendar grants of one frame, sizes[i] being the size of used entry i in that frame
+std::vector<GrantDesc> calendar_grants(const Calendar& calendar, const PortCfg& cfg, uint16_t frame,
+                                       const std::vector<uint32_t>& sizes);
 uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent);
 
 // Parts of one work item in payload words
@@ -340,6 +441,8 @@ struct PortCounters {
 // What one snapshot did
 struct SnapInfo {
   bool boundary = false;
+  bool commit_applied = false;
+  bool commit_refused = false;
   bool job = false;
   bool map = false;
   uint16_t epoch = 0;
@@ -378,6 +481,9 @@ class Model {
   // Mirror one beat accepted on rpt of a port
   void rpt_accepted(int port, uint64_t beat, uint64_t cycle);
 
+  // Mirror one beat accepted on hint, only in the cycle in which the design took it
+  void hint_accepted(uint64_t beat, uint64_t cycle);
+
   // Close the inputs of map frame map_frame at the snapshot cycle of a port. The model keeps the
   // frames-left count and decides the boundary itself. A job and its packing are applied at the
   // boundary snapshot, before any later record. Its write-backs land as report_writebacks says.
@@ -401,6 +507,12 @@ class Model {
   uint64_t history_races(int port) const { return ports_[port].history_races; }
 
   const PortCounters& counters(int port) const { return ports_[port].counters; }
+  const GlobalCounters& global() const { return global_; }
+  const Calendar& calendar(int port) const { return ports_[port].cal; }
+  uint16_t map_frame(int port) const { return ports_[port].map_frame; }
+
+  // Hint outcomes since the last call, judged at acceptance or dropped at use
+  std::vector<HintOutcome> take_hint_outcomes();
   const PortCfg& active_cfg(int port) const { return ports_[port].active; }
   const PortCfg& shadow_cfg(int port) const { return ports_[port].shadow; }
   const EstEntry& est(int port, int index) const { return ports_[port].est[index]; }
@@ -463,6 +575,13 @@ class Model {
     uint16_t pending_epoch = 0;
     std::map<uint16_t, std::pair<std::array<uint16_t, 8>, uint8_t>> prior_hist;
     uint64_t history_races = 0;
+    Calendar cal;
+    Calendar prev_cal;
+    bool prev_on = false;
+    uint64_t cal_cycle = ~0ull;
+    uint16_t map_frame = 0;
+    // Stored hints by (entry, frame), holding alloc-ID and size
+    std::map<std::pair<int, uint16_t>, std::pair<uint16_t, uint16_t>> hints;
   };
 
   void apply_event(const Event& event);
@@ -473,7 +592,10 @@ class Model {
   void write_view(std::vector<PortState>& state, uint32_t& sel, std::array<uint32_t, 4>& data_regs,
                   uint16_t addr, uint32_t data, bool back);
   void apply_record(int port, uint64_t beat);
-  void commit(int port, uint64_t cycle);
+  void apply_hint(uint64_t beat, uint64_t cycle);
+  void hint_event(int code);
+  std::vector<uint32_t> calendar_sizes(int port, uint16_t frame, uint64_t cycle);
+  int commit(int port, uint64_t cycle);
   void sweep(int port, uint16_t map_frame);
   void land_writebacks(int port);
   void run_job(int port, uint64_t cycle, uint16_t first_frame);
@@ -493,6 +615,8 @@ class Model {
   std::array<uint32_t, 4> front_tbl_data_{};
   uint32_t irq_status_ = 0;
   uint32_t irq_enable_ = 0;
+  GlobalCounters global_;
+  std::vector<HintOutcome> hint_outcomes_;
   bool report_writebacks_ = false;
 };
 

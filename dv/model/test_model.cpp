@@ -504,6 +504,402 @@ void test_writeback_timing() {
   printf("test write-back timing: done\n");
 }
 
+
+// Calendar fixture: ONU 2 on profile 1 with FEC, ONU 5 on profile 0 without
+struct CalFixture {
+  PortCfg cfg;
+  std::vector<CalEntry> cal = std::vector<CalEntry>(kCalEntries);
+  std::vector<SlaEntry> sla = std::vector<SlaEntry>(kMaxAllocs);
+  std::vector<OnuEntry> onu = std::vector<OnuEntry>(kMaxOnus);
+  std::vector<uint8_t> gens = std::vector<uint8_t>(kMaxAllocs, 0);
+
+  CalFixture() {
+    cfg.rate = 2;
+    cfg.profile[0] = Profile{false, 10, 4};
+    cfg.profile[1] = Profile{true, 12, 8};
+    for (int o : {2, 5}) {
+      onu[o].valid = true;
+      onu[o].calendar = true;
+      onu[o].profile = o == 2 ? 1 : 0;
+    }
+  }
+
+  void add(int entry, int alloc, int onu_index, uint8_t timing, uint8_t interval, uint16_t fixed,
+           uint8_t phase, uint16_t def = 0, uint16_t max = 0) {
+    sla[alloc].valid = true;
+    sla[alloc].alloc_id = uint16_t(3000 + alloc);
+    sla[alloc].onu = uint8_t(onu_index);
+    sla[alloc].maximum = 1;
+    sla[alloc].timing = timing;
+    CalEntry& e = cal[entry];
+    e.valid = true;
+    e.alloc = uint16_t(alloc);
+    e.interval = interval;
+    e.fixed_size = fixed;
+    e.phase = phase;
+    e.default_size = def;
+    e.max_size = max;
+  }
+
+  Calendar build() const { return build_calendar(cfg, cal, sla, onu, gens); }
+};
+
+// Check slot anchors, slot order, wire sizes with FEC, due rule and grant starts
+void test_calendar_layout() {
+  printf("test calendar layout: anchors, order, FEC wire sizes and grants\n");
+  const std::string name = "calendar layout";
+  if (wire_words(54, true) != 62 || wire_words(55, true) != 71 || wire_words(0, true) != 0 ||
+      wire_words(108, true) != 124 || wire_words(109, false) != 109) {
+    fail(name, "FEC wire sizes");
+  }
+  CalFixture fx;
+  fx.gens[10] = 3;
+  fx.add(7, 10, 5, 2, 0, 0, 0, 20, 100);   // low latency
+  fx.add(3, 11, 5, 1, 2, 40, 1);           // periodic, interval 2
+  fx.add(9, 12, 5, 1, 0, 30, 0);           // constant
+  fx.add(1, 13, 5, 1, 1, 50, 0);           // periodic, interval 1
+  fx.add(20, 14, 2, 1, 0, 54, 0);          // constant on the FEC ONU
+  fx.add(21, 15, 2, 2, 0, 0, 0, 0, 55);    // low latency on the FEC ONU
+  fx.add(22, 16, 2, 1, 0, 10, 0);          // unused, ONU 7 is not a calendar ONU
+  fx.sla[16].onu = 7;
+  fx.add(23, 17, 2, 1, 0, 10, 0);          // unused, alloc invalid
+  fx.sla[17].valid = false;
+  fx.add(24, 18, 2, 0, 0, 10, 0);          // unused, dynamic timing
+  const Calendar cal = fx.build();
+
+  // ONU 2 first: 20 + 62 + 71, then ONU 5 at 153: 14 + 30 + 50 + 40 + 100
+  if (cal.used.size() != 6) fail(name, "used entries " + std::to_string(cal.used.size()));
+  if (cal.slots.size() != 2 || cal.slots[0].onu != 2 || cal.slots[1].onu != 5) fail(name, "slot ONUs");
+  if (cal.slots.size() == 2) {
+    printf("  slot ONU 2 anchor %u size %u, slot ONU 5 anchor %u size %u, region %u\n", cal.slots[0].anchor,
+           cal.slots[0].size, cal.slots[1].anchor, cal.slots[1].size, cal.region);
+    if (cal.slots[0].anchor != 0 || cal.slots[0].size != 153) fail(name, "slot of ONU 2");
+    if (cal.slots[1].anchor != 153 || cal.slots[1].size != 234) fail(name, "slot of ONU 5");
+    std::vector<int> entries;
+    for (int i : cal.slots[1].order) entries.push_back(cal.used[i].entry);
+    if (entries != std::vector<int>({9, 1, 3, 7})) fail(name, "slot order of ONU 5");
+  }
+  if (cal.region != 387) fail(name, "region " + std::to_string(cal.region));
+
+  // Frame 5: entry 3 is due (5 mod 4 = 1), entry 1 is not (5 mod 2 = 1)
+  std::vector<uint32_t> sizes(cal.used.size());
+  for (size_t i = 0; i < cal.used.size(); i++) {
+    sizes[i] = cal.used[i].cls == CalClass::kLowLatency ? cal.used[i].default_size : cal.used[i].fixed_size;
+  }
+  std::vector<GrantDesc> grants = calendar_grants(cal, fx.cfg, 5, sizes);
+  const uint16_t expect_start[] = {20, 167, 197, 237};
+  const uint16_t expect_size[] = {54, 30, 40, 20};
+  const uint16_t expect_tag[] = {14, 12, 11, (3u << 10) | 10};
+  if (grants.size() != 4) {
+    fail(name, "frame 5 has " + std::to_string(grants.size()) + " calendar grants, expected 4");
+  } else {
+    for (int i = 0; i < 4; i++) {
+      const GrantDesc& g = grants[i];
+      if (g.start != expect_start[i] || g.size != expect_size[i] || g.tag != expect_tag[i] || g.kind != 1 ||
+          g.report_request || g.burst_first != (i == 0 || i == 1)) {
+        fail(name, "frame 5 grant " + std::to_string(i) + ": " + g.str());
+      }
+    }
+  }
+
+  // Frame 4: entry 1 due, entry 3 not, the ONU 2 low latency hint of 55 words
+  for (size_t i = 0; i < cal.used.size(); i++) {
+    if (cal.used[i].entry == 21) sizes[i] = 55;
+    if (cal.used[i].entry == 20) sizes[i] = 0;
+  }
+  grants = calendar_grants(cal, fx.cfg, 4, sizes);
+  if (grants.size() != 4 || grants[0].start != 20 || grants[0].size != 55 || !grants[0].burst_first ||
+      grants[1].start != 167 || grants[2].start != 197 || grants[2].size != 50 || grants[3].start != 247) {
+    fail(name, "frame 4 grants");
+    for (const GrantDesc& g : grants) printf("  %s\n", g.str().c_str());
+  }
+  printf("test calendar layout: done\n");
+}
+
+// Check the refusal reasons of the commit check
+void test_calendar_refusal() {
+  printf("test calendar refusal: region fit and fixed-interval movement\n");
+  const std::string name = "calendar refusal";
+  CalFixture fx;
+  fx.add(0, 10, 5, 1, 1, 200, 0);
+  fx.add(1, 11, 5, 1, 1, 56, 1);
+  fx.add(2, 12, 5, 1, 2, 10, 0);
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "200 + 56 words ahead refused");
+  fx.cal[1].fixed_size = 57;
+  if (calendar_refusal(fx.build(), fx.cfg) != kRefuseFixedJitter) fail(name, "200 + 57 words ahead accepted");
+
+  // A large periodic entry counts as 257 words ahead of the next one
+  fx.cal[0].fixed_size = 20000;
+  fx.cal[1].fixed_size = 1;
+  fx.cal[2].valid = false;
+  if (calendar_refusal(fx.build(), fx.cfg) != kRefuseFixedJitter) fail(name, "a large entry ahead accepted");
+  fx.cal[1].valid = false;
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "a lone large periodic entry refused");
+
+  // Constant and low-latency entries are not counted, periodic ones on other ONUs neither
+  fx.cal[0].fixed_size = 250;
+  fx.cal[1] = CalEntry();
+  fx.add(3, 13, 5, 1, 0, 5000, 0);
+  fx.add(4, 14, 5, 2, 0, 0, 0, 10, 5000);
+  fx.add(5, 15, 2, 1, 3, 250, 2);
+  fx.add(6, 16, 5, 1, 4, 5, 9);
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "250 periodic words ahead refused");
+
+  // FEC wire size: 215 payload words are 247 wire words, 216 are 248
+  fx.add(7, 17, 2, 1, 3, 215, 0);
+  fx.add(8, 18, 2, 1, 4, 1, 0);
+  fx.cal[5].fixed_size = 1;
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "FEC 9 + 247 wire words ahead refused");
+  fx.cal[7].fixed_size = 216;
+  if (calendar_refusal(fx.build(), fx.cfg) != kRefuseFixedJitter) fail(name, "FEC 9 + 248 wire words accepted");
+  fx.cal[7].fixed_size = 215;
+
+  // Region against the frame length of the rate, reason 1 ahead of reason 2
+  fx.cal[3].fixed_size = 100;
+  Calendar cal = fx.build();
+  printf("  region %u words with a constant entry of 100\n", cal.region);
+  fx.cfg.rate = 1;
+  const uint32_t room = 9720 - cal.region;
+  fx.cal[3].fixed_size = uint16_t(fx.cal[3].fixed_size + room);
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "a region of exactly the frame refused");
+  fx.cal[3].fixed_size++;
+  if (calendar_refusal(fx.build(), fx.cfg) != kRefuseRegionFit) fail(name, "a region above 2.5G frame accepted");
+  fx.cfg.rate = 2;
+  if (calendar_refusal(fx.build(), fx.cfg) != 0) fail(name, "the same region at 10G refused");
+  fx.cfg.rate = 1;
+  fx.cal[7].fixed_size = 216;
+  if (calendar_refusal(fx.build(), fx.cfg) != kRefuseRegionFit) fail(name, "reason 1 not ahead of reason 2");
+  printf("test calendar refusal: done\n");
+}
+
+// Check the hint judgement and its priority
+void test_hint_judge() {
+  printf("test hint judgement: reasons and priority\n");
+  const std::string name = "hint judgement";
+  CalFixture fx;
+  fx.add(5, 10, 5, 2, 0, 0, 0, 20, 100);
+  fx.add(2, 11, 2, 2, 0, 0, 0, 20, 300);
+  fx.add(9, 12, 5, 1, 0, 30, 0);
+  fx.sla[11].alloc_id = fx.sla[10].alloc_id;
+  const Calendar cal = fx.build();
+  struct Case {
+    unsigned type;
+    unsigned port;
+    uint16_t alloc_id;
+    uint16_t target;
+    uint16_t size;
+    bool on;
+    int code;
+    int entry;
+  };
+  const uint16_t m = 0xFFF8;
+  const Case cases[] = {
+      {3, 1, 3010, uint16_t(m + 1), 100, true, kHintStored, 2},
+      {3, 1, 3010, uint16_t(m + 15), 300, true, kHintStored, 2},
+      {3, 1, 3010, uint16_t(m + 15), 301, true, kHintSize, -1},
+      {3, 1, 3010, m, 0, true, kHintLate, -1},
+      {3, 1, 3010, uint16_t(m + 16), 0, true, kHintFar, -1},
+      {3, 1, 3010, uint16_t(m + 0x7FFF), 0, true, kHintFar, -1},
+      {3, 1, 3010, uint16_t(m + 0x8000), 0, true, kHintLate, -1},
+      {3, 1, 3010, uint16_t(m - 1), 999, true, kHintLate, -1},
+      {3, 1, 3012, uint16_t(m + 2), 1, true, kHintUnknown, -1},
+      {3, 1, 3010, uint16_t(m + 2), 1, false, kHintUnknown, -1},
+      {3, 1, 4444, m, 999, true, kHintUnknown, -1},
+      {2, 1, 3010, uint16_t(m + 2), 1, true, kHintType, -1},
+      {3, 3, 3010, uint16_t(m + 2), 1, true, kHintType, -1},
+  };
+  for (const Case& c : cases) {
+    const uint64_t beat = (HintFields::encode(c.port, c.alloc_id, c.target, c.size) & ~(0xFull << 60)) |
+                          (uint64_t(c.type) << 60);
+    const HintFields hint = HintFields::decode(beat);
+    int entry = -1;
+    const int code = judge_hint(hint, 3, c.on, cal, m, entry);
+    if (code != c.code || entry != c.entry) {
+      fail(name, "type " + std::to_string(c.type) + " port " + std::to_string(c.port) + " alloc-ID " +
+                     std::to_string(c.alloc_id) + " d " + std::to_string(uint16_t(c.target - m)) + ": code " +
+                     std::to_string(code) + " entry " + std::to_string(entry));
+    }
+  }
+  printf("test hint judgement: done\n");
+}
+
+// Drive the block model through commits, hints and maps of one port
+void test_calendar_block() {
+  printf("test calendar block: refusals, hint store, stale hints and maps\n");
+  const std::string name = "calendar block";
+  Model model(4, 256, 1024);
+  uint64_t cycle = 100;
+  auto write = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(name, "write refused");
+  };
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    write(0x20, (index << 16) | (1u << 8) | tbl);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  };
+  auto read = [&](uint16_t addr) {
+    uint32_t data = 0;
+    int resp = 0;
+    model.reg_read(addr, cycle, data, resp);
+    return data;
+  };
+  const uint16_t base = 0x200;
+  write(base + 0x00, 1);
+  write(base + 0x14, 4 | (6 << 8));
+  OnuEntry onu;
+  onu.valid = true;
+  onu.calendar = true;
+  uint32_t words[4];
+  onu.encode(words);
+  table(1, 3, words);
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 3;
+  sla.maximum = 1;
+  sla.timing = 1;
+  sla.alloc_id = 500;
+  sla.encode(words);
+  table(0, 40, words);
+  sla.timing = 2;
+  sla.alloc_id = 501;
+  sla.encode(words);
+  table(0, 41, words);
+  CalEntry fixed;
+  fixed.valid = true;
+  fixed.alloc = 40;
+  fixed.fixed_size = 9720;
+  fixed.encode(words);
+  table(2, 0, words);
+  CalEntry low;
+  low.valid = true;
+  low.alloc = 41;
+  low.default_size = 8;
+  low.max_size = 64;
+  low.encode(words);
+  table(2, 1, words);
+  write(base + 0x04, 1);
+
+  // Reason 1 at the first boundary: 10 + 9720 + 64 words at 2.5G
+  uint64_t at = cycle + 10;
+  uint16_t frame = 1;
+  SnapInfo info = model.snapshot(1, at, frame);
+  uint32_t commit = read(base + 0x04);
+  printf("  first boundary: COMMIT 0x%08x, CNT_REFUSED %u, STATUS 0x%x\n", commit, read(base + 0x60),
+         model.counters(1).status);
+  if (!info.commit_refused || commit != ((1u << 4) | 2u) || read(base + 0x60) != 1 ||
+      !(model.counters(1).status & 0x20)) {
+    fail(name, "reason 1 refusal");
+  }
+  if (model.has_map(1, frame)) fail(name, "map of a port whose commit was refused");
+
+  // Reason 2: two periodic entries of 250 words on one slot
+  cycle = at + 10;
+  fixed.fixed_size = 250;
+  fixed.interval = 1;
+  fixed.encode(words);
+  table(2, 0, words);
+  fixed.alloc = 42;
+  fixed.phase = 1;
+  fixed.fixed_size = 7;
+  fixed.encode(words);
+  sla.timing = 1;
+  sla.alloc_id = 502;
+  sla.encode(words);
+  table(0, 42, words);
+  table(2, 2, words);
+  fixed.encode(words);
+  table(2, 2, words);
+  CalEntry third = fixed;
+  third.alloc = 43;
+  third.interval = 2;
+  third.phase = 0;
+  third.encode(words);
+  sla.alloc_id = 503;
+  sla.encode(words);
+  table(0, 43, words);
+  third.encode(words);
+  table(2, 3, words);
+  write(base + 0x04, 1);
+  at += kNominalPeriod;
+  info = model.snapshot(1, at, ++frame);
+  commit = read(base + 0x04);
+  if (!info.commit_refused || commit != ((2u << 4) | 2u) || read(base + 0x60) != 2) fail(name, "reason 2 refusal");
+
+  // Drop the third entry and commit: 10 + 250 + 7 + 64 words
+  cycle = at + 10;
+  third.valid = false;
+  third.encode(words);
+  table(2, 3, words);
+  write(base + 0x04, 1);
+  at += kNominalPeriod;
+  info = model.snapshot(1, at, ++frame);
+  commit = read(base + 0x04);
+  const Calendar& cal = model.calendar(1);
+  printf("  third boundary: COMMIT 0x%08x, region %u\n", commit, cal.region);
+  if (!info.commit_applied || commit != (1u << 16) || cal.region != 331) fail(name, "applied commit");
+  std::vector<uint64_t> map = model.expected_map(1, frame);
+  if (map.size() < 3 || GrantDesc::decode(map[1]).start != 10 || GrantDesc::decode(map[1]).size != 7 ||
+      GrantDesc::decode(map[2]).start != 17 || GrantDesc::decode(map[2]).size != 8) {
+    fail(name, "map of frame 3 with the entry of phase 1 and the default low-latency size");
+  }
+
+  // Hints judged in the cycle of acceptance: one 16 ahead is far, one 15 ahead is stored
+  const uint64_t hint_cycle = at + 100;
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 1), 33), hint_cycle);
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 15), 44), hint_cycle + 1);
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 16), 44), hint_cycle + 2);
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 2), 65), hint_cycle + 3);
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 2), 20), hint_cycle + 4);
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 2), 21), hint_cycle + 5);
+  model.hint_accepted(HintFields::encode(1, 501, frame, 21), hint_cycle + 6);
+  model.hint_accepted(HintFields::encode(1, 502, uint16_t(frame + 3), 21), hint_cycle + 7);
+  // Accepted in the snapshot cycle of frame + 1, so late
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 1), 5), at + kNominalPeriod);
+  at += kNominalPeriod;
+  model.snapshot(1, at, ++frame);
+  map = model.expected_map(1, frame);
+  if (map.size() < 3 || GrantDesc::decode(map[2]).size != 33) fail(name, "hint of the next frame not used");
+  at += kNominalPeriod;
+  model.snapshot(1, at, ++frame);
+  map = model.expected_map(1, frame);
+  if (map.size() < 3 || GrantDesc::decode(map[2]).size != 21) fail(name, "later hint did not replace the earlier");
+  const GlobalCounters& glb = model.global();
+  printf("  counters late %llu far %llu unknown %llu size %llu, IRQ_GLB 0x%02x\n",
+         (unsigned long long)glb.hint[kHintLate], (unsigned long long)glb.hint[kHintFar],
+         (unsigned long long)glb.hint[kHintUnknown], (unsigned long long)glb.hint[kHintSize], glb.irq_glb);
+  if (glb.hint[kHintLate] != 2 || glb.hint[kHintFar] != 1 || glb.hint[kHintUnknown] != 1 ||
+      glb.hint[kHintSize] != 1 || glb.irq_glb != 0x0F) {
+    fail(name, "hint counters");
+  }
+
+  // A commit moves alloc 41 to another alloc-ID: the stored hint of frame + 13 is stale at use
+  cycle = at + 10;
+  sla.timing = 2;
+  sla.alloc_id = 777;
+  sla.encode(words);
+  table(0, 41, words);
+  write(base + 0x04, 1);
+  // A hint accepted in the boundary cycle is judged with the old calendar
+  const uint64_t boundary = at + kNominalPeriod;
+  model.hint_accepted(HintFields::encode(1, 501, uint16_t(frame + 5), 9), boundary);
+  model.hint_accepted(HintFields::encode(1, 777, uint16_t(frame + 6), 9), boundary);
+  for (int f = 0; f < 14; f++) {
+    at += kNominalPeriod;
+    model.snapshot(1, at, ++frame);
+  }
+  model.advance(at + 10);
+  const uint32_t stale = read(0x50);
+  const uint32_t unknown = read(0x48);
+  printf("  after the move: HINT_STALE %u HINT_UNKNOWN %u IRQ_GLB 0x%02x\n", stale, unknown, read(0x18));
+  if (stale != 2 || unknown != 2 || read(0x18) != 0x2F) fail(name, "stale hints after the commit");
+  write(0x18, 0x20);
+  write(0x50, 0);
+  model.advance(cycle + 10);
+  if (read(0x18) != 0x0F || read(0x50) != 0) fail(name, "IRQ_GLB and HINT_STALE clears");
+  printf("test calendar block: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -529,6 +925,10 @@ int main(int argc, char** argv) {
   test_registers();
   test_stale_sweep();
   test_writeback_timing();
+  test_calendar_layout();
+  test_calendar_refusal();
+  test_hint_judge();
+  test_calendar_block();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
