@@ -44,10 +44,17 @@ enum GlobalReg : uint16_t {
   kRegStatus = 0x000C,
   kRegIrqStatus = 0x0010,
   kRegIrqEnable = 0x0014,
+  kRegIrqGlb = 0x0018,
+  kRegIrqGlbEn = 0x001C,
   kRegTblSel = 0x0020,
   kRegTblCmd = 0x0024,
   kRegTblData0 = 0x0030,
   kRegHintLate = 0x0040,
+  kRegHintFar = 0x0044,
+  kRegHintUnknown = 0x0048,
+  kRegHintSize = 0x004C,
+  kRegHintStale = 0x0050,
+  kRegHintType = 0x0054,
   kRegWakeType = 0x005C,
 };
 

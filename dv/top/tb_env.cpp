@@ -13,10 +13,27 @@ bool& keep_going_on_assert() {
   return keep_going;
 }
 
+bool& model_loopback() {
+  static bool loopback = false;
+  return loopback;
+}
+
 namespace {
 
 constexpr uint64_t kAccessLimit = 200000;
 constexpr uint64_t kAdvanceInterval = 4096;
+
+// Calendar copy time that the loopback gives the hint stream after an applied commit
+constexpr uint64_t kLoopbackCopyCycles = 80;
+
+// Registers that the loopback reads from the model
+bool loopback_register(uint16_t addr) {
+  if (addr == kRegIrqGlb || addr == kRegIrqGlbEn) return true;
+  if (addr >= kRegHintLate && addr <= kRegHintType) return true;
+  if (addr < 0x100) return false;
+  const uint16_t offset = addr & 0xFF;
+  return offset == kPortCommit || offset == kPortCntRefused;
+}
 
 }  // namespace
 
@@ -38,6 +55,10 @@ Env::Env(uint64_t seed) : rng_(seed) {
     onus_.push_back(std::make_unique<OnuPort>(p, rng_));
     framer_.push_back(std::make_unique<Framer>(p, *model_));
   }
+  hint_->set_listener([this](uint64_t beat, uint64_t cycle) {
+    model_->hint_accepted(beat, cycle);
+    if (hint_hook_) hint_hook_(beat, cycle);
+  });
 
   // Connect agents, references and the model
   axil_->set_response_listener([this](const AxilOp& op) {
@@ -61,8 +82,9 @@ Env::Env(uint64_t seed) : rng_(seed) {
     });
     framer_[p]->set_map_listener([this](int port, const std::vector<uint64_t>& beats) {
       onus_[port]->map_received(beats);
-      if (map_hook_) map_hook_(port, beats);
+      if (map_hook_ && !model_loopback()) map_hook_(port, beats);
     });
+    framer_[p]->set_compare(!model_loopback());
   }
 
   // Start in reset, with a falling edge on the reset pin
@@ -83,6 +105,7 @@ void Env::step() {
   rep().set_cycle(cycle_);
   if (cycle_ >= watchdog_) rep().fatal("watchdog expired, the test hung");
   Vgd_top& dut = *dut_;
+  if (step_hook_) step_hook_(cycle_);
 
   // Drive the inputs of this cycle
   dut.clk_i = 0;
@@ -107,13 +130,22 @@ void Env::step() {
     rpt_[p]->sample(dut, cycle_, in_reset_);
     gnt_[p]->sample(dut, cycle_, in_reset_);
   }
-  hint_->sample(dut.hint_tready_o, cycle_, in_reset_);
+  bool hint_ready = dut.hint_tready_o;
+  if (model_loopback()) {
+    const bool swept = !in_reset_ && cycle_ >= release_cycle_ + kResetSyncCycles + kInitSweep - 1;
+    const bool copying = hint_closed_cycle_ != ~0ULL && cycle_ >= hint_closed_cycle_ &&
+                         cycle_ < hint_closed_cycle_ + kLoopbackCopyCycles;
+    hint_ready = swept && !copying;
+  }
+  hint_->sample(hint_ready, cycle_, in_reset_);
   wake_->sample(dut.wake_tready_o, cycle_, in_reset_);
   check_init_quiet();
-  if (!side_error_ && !in_reset_ && (dut.hint_tready_o || dut.wake_tready_o)) {
+  if (!side_error_ && !in_reset_ && dut.wake_tready_o) {
     side_error_ = true;
-    rep().error("hint_tready_o %d wake_tready_o %d, both stay low while their units are absent",
-                dut.hint_tready_o, dut.wake_tready_o);
+    rep().error("wake_tready_o high while the power state unit is absent");
+  }
+  if (cycle_ == hint_closed_cycle_ && dut.hint_tready_o) {
+    rep().error("hint_tready_o high in the cycle after a boundary that applied a commit");
   }
   if (probes_on_) probes_.sample();
 
@@ -194,6 +226,7 @@ void Env::assert_reset() {
     edges_[p].clear();
   }
   model_->reset();
+  hint_closed_cycle_ = ~0ULL;
   for (CarriedPools& pools : carried_) pools = CarriedPools{};
   init_error_ = false;
   tbl_cached_.fill(false);
@@ -230,6 +263,12 @@ uint32_t Env::read(uint16_t addr, uint8_t* resp) {
   AxilOpPtr op = axil_->post_read(addr);
   wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "a register read response");
   if (resp) *resp = op->resp;
+  uint32_t data = 0;
+  int model_resp = 0;
+  if (model_loopback() && loopback_register(addr) && model_->reg_read(addr, op->addr_cycle, data, model_resp)) {
+    if (resp) *resp = static_cast<uint8_t>(model_resp);
+    return data;
+  }
   return op->rdata;
 }
 
@@ -239,6 +278,7 @@ uint32_t Env::read_checked(uint16_t addr) {
   uint32_t data = 0;
   int resp = 0;
   if (model_->reg_read(addr, op->addr_cycle, data, resp)) {
+    if (model_loopback() && loopback_register(addr)) return data;
     if (data != op->rdata || resp != op->resp) {
       rep().error("read 0x%04x: seen 0x%08x resp %u, model 0x%08x resp %d", addr, op->rdata,
                   op->resp, data, resp);
@@ -249,7 +289,7 @@ uint32_t Env::read_checked(uint16_t addr) {
 
 void Env::on_write_response(const AxilOp& op) {
   const int expected = model_->reg_write(op.addr, op.data, op.resp_cycle, op.strb);
-  if (expected != op.resp) {
+  if (expected != op.resp && !(model_loopback() && loopback_register(op.addr))) {
     ++response_mismatches_;
     if (check_responses_) {
       rep().error("write 0x%04x data 0x%08x strb 0x%x: bresp %u, model expects %d", op.addr,
@@ -304,6 +344,8 @@ void Env::on_frame_event(const FrameEvent& event) {
                   p, event.map_frame, info.boundary ? "" : "not ", event.boundary ? "" : "not ");
     }
     const gd::PortCfg& cfg = model_->active_cfg(p);
+    if (info.commit_applied) hint_closed_cycle_ = event.cycle + 1;
+    if (snap_hook_) snap_hook_(p, event, info);
     if (info.boundary) {
       ++cycle_ids_[p];
       if (info.job) {
@@ -320,7 +362,9 @@ void Env::on_frame_event(const FrameEvent& event) {
         check.items.insert(check.items.end(), trace.lane1.begin(), trace.lane1.end());
 
         // Recompute the job from the document and hold the model to it
-        const SpecJob spec = spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, carried_[p]);
+        const int64_t calendar_words = static_cast<int64_t>(model_->calendar(p).region) * cfg.frames();
+        const SpecJob spec =
+            spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, carried_[p], calendar_words);
         check.spec_payload = spec.payload;
         check_model_job(p, event.map_frame, trace, spec);
         framer_[p]->start_cycle(check);
@@ -340,6 +384,10 @@ void Env::on_frame_event(const FrameEvent& event) {
                     event.map_frame);
       }
       framer_[p]->expect(map);
+      if (model_loopback()) {
+        framer_[p]->check_layout(map.beats, map);
+        if (map_hook_) map_hook_(p, map.beats);
+      }
     }
   }
   if (event.deadline) framer_[p]->deadline(event.deadline_frame, event.cycle);
@@ -419,6 +467,7 @@ void Env::setup_port(int port, const PortSetup& setup) {
 
 void Env::provision_onu(int port, const OnuSpec& spec) {
   const uint32_t words[4] = {1u | (static_cast<uint32_t>(spec.profile) << 1) |
+                                 (static_cast<uint32_t>(spec.calendar) << 3) |
                                  (static_cast<uint32_t>(spec.report_alloc) << 8),
                              0, 0, 0};
   const uint8_t resp = table_write(1, port, spec.onu, words);
@@ -430,7 +479,7 @@ void Env::provision_alloc(int port, const AllocSpec& spec) {
   const uint32_t words[4] = {
       static_cast<uint32_t>(spec.alloc_id & 0x3FFF) | (static_cast<uint32_t>(spec.onu) << 16) |
           (1u << 24) | (static_cast<uint32_t>(spec.elig) << 25) |
-          (static_cast<uint32_t>(spec.est_mode) << 27),
+          (static_cast<uint32_t>(spec.est_mode) << 27) | (static_cast<uint32_t>(spec.timing) << 28),
       (spec.fixed & 0x3FFFF) | (static_cast<uint32_t>(spec.weight) << 24),
       spec.assured & 0x3FFFF,
       spec.maximum & 0x3FFFF,
@@ -444,6 +493,14 @@ void Env::delete_alloc(int port, int index) {
   const uint32_t words[4] = {0, 0, 0, 0};
   table_write(0, port, index, words);
   onus_[port]->source(index).rate = 0;
+}
+
+uint8_t Env::calendar_write(int port, int entry, const gd::CalEntry& cal) {
+  uint32_t words[4];
+  cal.encode(words);
+  const uint8_t resp = table_write(2, port, entry, words);
+  if (resp != kRespOkay) rep().error("calendar entry %d of port %d refused with %u", entry, port, resp);
+  return resp;
 }
 
 void Env::start_sync(int port, uint64_t delay, double period) {
@@ -485,7 +542,6 @@ uint32_t Env::expected_status(int port) const {
   if (timer_[port]->missing()) status |= 1u << kStSyncMissing;
   if (timer_[port]->relocks()) status |= 1u << kStSyncRelock;
   if (framer_[port]->stats().truncated_maps) status |= 1u << kStDeadlineMiss;
-  if (model_->counters(port).refused) status |= 1u << kStRefused;
   if (timer_[port]->locked()) status |= 1u << kStLocked;
   return status;
 }
@@ -525,6 +581,18 @@ void Env::check_irq() {
   run(2);
   if (irq_level() != ((seen & enable) != 0)) {
     rep().error("irq_o %d with IRQ_STATUS 0x%08x and IRQ_ENABLE 0x%08x", irq_level(), seen, enable);
+  }
+}
+
+void Env::check_hint_registers() {
+  for (uint16_t addr = kRegHintLate; addr <= kRegHintType; addr += 4) read_checked(addr);
+  read_checked(kRegIrqGlb);
+  const uint32_t status = read(kRegIrqStatus) & read(kRegIrqEnable);
+  const uint32_t global = read(kRegIrqGlb) & read(kRegIrqGlbEn);
+  run(2);
+  if (!model_loopback() && irq_level() != (status != 0 || global != 0)) {
+    rep().error("irq_o %d with enabled IRQ_STATUS bits 0x%08x and IRQ_GLB bits 0x%02x", irq_level(),
+                status, global);
   }
 }
 

@@ -25,6 +25,11 @@ namespace tb {
 // Debug option: count RTL assertion failures as errors and keep simulating
 bool& keep_going_on_assert();
 
+// Harness self-check before the calendar and hint units exist: the harness takes hints itself,
+// holding ready as the hint stream must, and the calendar checkers see the model's maps and
+// counters in place of the design's
+bool& model_loopback();
+
 // Provisioning of one alloc entry and its traffic
 struct AllocSpec {
   int index = 0;
@@ -36,6 +41,7 @@ struct AllocSpec {
   uint8_t elig = 0;
   uint8_t weight = 0;
   uint8_t est_mode = 0;
+  uint8_t timing = 0;
   double rate = 0;
 };
 
@@ -45,6 +51,7 @@ struct OnuSpec {
   uint8_t profile = 0;
   uint16_t report_alloc = 0;
   uint64_t eqd = 0;
+  bool calendar = false;
 };
 
 // Port registers written before a commit
@@ -96,6 +103,7 @@ class Env {
   void provision_onu(int port, const OnuSpec& spec);
   void provision_alloc(int port, const AllocSpec& spec);
   void delete_alloc(int port, int index);
+  uint8_t calendar_write(int port, int entry, const gd::CalEntry& cal);
 
   // Frame sync
   void start_sync(int port, uint64_t delay, double period);
@@ -106,6 +114,7 @@ class Env {
   void check_counters(int port);
   void check_status(int port);
   void check_irq();
+  void check_hint_registers();
   uint32_t expected_status(int port) const;
   uint32_t expected_irq() const;
   void summary();
@@ -140,6 +149,12 @@ class Env {
   void set_map_hook(MapHook hook) { map_hook_ = std::move(hook); }
   using RecordHook = std::function<void(int port, uint64_t beat, uint64_t cycle)>;
   void set_record_hook(RecordHook hook) { record_hook_ = std::move(hook); }
+  using HintHook = std::function<void(uint64_t beat, uint64_t cycle)>;
+  void set_hint_hook(HintHook hook) { hint_hook_ = std::move(hook); }
+  using StepHook = std::function<void(uint64_t cycle)>;
+  void set_step_hook(StepHook hook) { step_hook_ = std::move(hook); }
+  using SnapHook = std::function<void(int port, const FrameEvent& event, const gd::SnapInfo& info)>;
+  void set_snap_hook(SnapHook hook) { snap_hook_ = std::move(hook); }
 
   uint64_t cycle_id(int port) const { return cycle_ids_[port]; }
   const std::vector<uint64_t>& snapshot_cycles(int port) const { return snapshots_[port]; }
@@ -184,6 +199,10 @@ class Env {
   FrameHook frame_hook_;
   RecordHook record_hook_;
   MapHook map_hook_;
+  HintHook hint_hook_;
+  SnapHook snap_hook_;
+  StepHook step_hook_;
+  uint64_t hint_closed_cycle_ = ~0ULL;
   std::array<bool, 5> tbl_cached_{};
   std::array<uint32_t, 5> tbl_cache_{};
 };

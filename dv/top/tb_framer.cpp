@@ -222,16 +222,22 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
   int64_t previous_start = -1;
   int64_t burst_end = 0;
   int burst_onu = -1;
+  bool dynamic_seen = false;
   std::set<uint32_t> onus;
 
   for (size_t i = 1; i < beats.size(); ++i) {
     if (type_of(beats[i]) != kDescGrant) continue;
     const GrantDesc g = decode_grant(beats[i]);
-    if (g.kind != 0) {
-      rep().error("port %d frame %u: grant kind %u while only dynamic grants are built", port_,
-                  expected.frame, g.kind);
+    if (g.kind > 1) {
+      rep().error("port %d frame %u: grant kind %u while only dynamic and calendar grants are built",
+                  port_, expected.frame, g.kind);
       continue;
     }
+    if (g.kind == 1 && dynamic_seen) {
+      rep().error("port %d frame %u: calendar grant of ONU %u after a dynamic grant", port_,
+                  expected.frame, g.onu);
+    }
+    dynamic_seen |= g.kind == 0;
     if (g.profile > 2) {
       rep().error("port %d frame %u: grant profile %u", port_, expected.frame, g.profile);
       continue;
@@ -241,14 +247,19 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
       rep().error("port %d frame %u: grant for ONU %u with profile %u, ONU valid %d profile %u",
                   port_, expected.frame, g.onu, g.profile, onu.valid, onu.profile);
     }
+    if (onu.calendar != (g.kind == 1)) {
+      rep().error("port %d frame %u: grant of kind %u for ONU %u whose calendar bit is %d", port_,
+                  expected.frame, g.kind, g.onu, onu.calendar);
+    }
     const gd::EstEntry& est = model_.est(port_, static_cast<int>(g.tag & 0x3FF));
     if (est.sla.onu != g.onu) {
       rep().error("port %d frame %u: tag %u.%u belongs to ONU %u, grant names ONU %u", port_,
                   expected.frame, g.tag >> 10, g.tag & 0x3FF, est.sla.onu, g.onu);
     }
     if (g.size == 0) rep().error("port %d frame %u: grant of size 0", port_, expected.frame);
-    if (!g.report_request) {
-      rep().error("port %d frame %u: dynamic grant without report request", port_, expected.frame);
+    if (g.report_request != (g.kind == 0)) {
+      rep().error("port %d frame %u: grant of kind %u with report request %d", port_, expected.frame,
+                  g.kind, g.report_request);
     }
     if (static_cast<int64_t>(g.start) <= previous_start) {
       rep().error("port %d frame %u: grant start %u not after %lld", port_, expected.frame, g.start,

@@ -72,6 +72,11 @@ class Framer {
   void real_edge(uint64_t cycle);
   void beat(uint64_t data, bool last, uint64_t cycle);
 
+  // Check the layout of a map that did not come from the design
+  void check_layout(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
+    check_geometry(beats, expected);
+  }
+
   // Smallest slack since the last MIN_MARGIN write
   void reset_slack_window() { window_slack_ = ~0ULL; }
   uint64_t window_slack() const { return window_slack_; }

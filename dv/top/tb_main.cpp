@@ -24,7 +24,7 @@ std::vector<TestInfo>& test_registry() {
 namespace {
 
 void usage() {
-  printf("usage: Vgd_top [--seed N] [--scale X] [--keep-going] [--list] TEST[:SCALE]...\n");
+  printf("usage: Vgd_top [--seed N] [--scale X] [--keep-going] [--model-loopback] [--list] TEST[:SCALE]...\n");
 }
 
 bool run_test(const tb::TestInfo& test, const tb::TestArgs& base) {
@@ -80,6 +80,8 @@ int main(int argc, char** argv) {
       args.scale = atof(argv[++i]);
     } else if (!strcmp(arg, "--keep-going")) {
       tb::keep_going_on_assert() = true;
+    } else if (!strcmp(arg, "--model-loopback")) {
+      tb::model_loopback() = true;
     } else if (!strcmp(arg, "--list")) {
       for (const tb::TestInfo& test : tb::test_registry()) printf("%s\n", test.name.c_str());
       return 0;

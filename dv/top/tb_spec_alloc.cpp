@@ -162,7 +162,8 @@ void fill(std::vector<Member>& members, uint64_t capacity, std::array<uint64_t, 
 }  // namespace
 
 SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd::GatherItem>& lane1,
-                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried) {
+                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried,
+                 int64_t calendar_words) {
   SpecJob job;
   const int n = cfg.frames();
   uint64_t spare = 0;
@@ -205,7 +206,7 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
     }
     job.guaranteed += static_cast<int64_t>(wire(it.fx, it.fec) + wire(it.a, it.fec) + wire(it.poll, it.fec));
   }
-  job.capacity = std::max<int64_t>(0, static_cast<int64_t>(n) * cfg.frame_words() - overhead -
+  job.capacity = std::max<int64_t>(0, static_cast<int64_t>(n) * cfg.frame_words() - calendar_words - overhead -
                                           static_cast<int64_t>(n - 1) * static_cast<int64_t>(spare));
   job.overcommit = job.guaranteed > job.capacity;
   uint64_t fill_capacity = job.overcommit ? 0 : static_cast<uint64_t>(job.capacity - job.guaranteed);

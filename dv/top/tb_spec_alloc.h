@@ -23,7 +23,9 @@ struct SpecJob {
 using CarriedPools = std::array<std::array<uint64_t, 2>, 2>;
 
 // Recompute one job from the gather items that the model read, lane by lane
+// The calendar words are the sum of the dynamic region starts over the frames of the cycle.
 SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd::GatherItem>& lane1,
-                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried);
+                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried,
+                 int64_t calendar_words = 0);
 
 }  // namespace tb

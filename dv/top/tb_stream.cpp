@@ -82,7 +82,7 @@ void SideDriver::drive(uint64_t& data, uint8_t& valid, uint64_t cycle, bool in_r
   (void)cycle;
   if (in_reset) {
     valid_ = false;
-  } else if (!valid_ && !queue_.empty()) {
+  } else if (!valid_ && !queue_.empty() && !(gap_prob_ > 0 && rng_.chance(gap_prob_))) {
     data_ = queue_.front();
     queue_.pop_front();
     valid_ = true;
@@ -92,12 +92,12 @@ void SideDriver::drive(uint64_t& data, uint8_t& valid, uint64_t cycle, bool in_r
 }
 
 void SideDriver::sample(bool ready, uint64_t cycle, bool in_reset) {
-  (void)cycle;
   if (ready) ++ready_cycles_;
   if (in_reset) return;
   if (valid_ && ready) {
     valid_ = false;
     ++accepted_;
+    if (listener_) listener_(data_, cycle);
   }
 }
 

@@ -80,9 +80,14 @@ class GntSink {
 // Hint or wake stream driver
 class SideDriver {
  public:
+  using Listener = std::function<void(uint64_t beat, uint64_t cycle)>;
+
   SideDriver(const char* name, Rng& rng) : name_(name), rng_(rng) {}
 
+  void set_listener(Listener listener) { listener_ = std::move(listener); }
+  void set_gap_prob(double prob) { gap_prob_ = prob; }
   void push(uint64_t beat) { queue_.push_back(beat); }
+  size_t pending() const { return queue_.size() + (valid_ ? 1 : 0); }
   void clear() {
     queue_.clear();
     valid_ = false;
@@ -97,6 +102,8 @@ class SideDriver {
  private:
   const char* name_;
   Rng& rng_;
+  Listener listener_;
+  double gap_prob_ = 0.0;
   std::deque<uint64_t> queue_;
   bool valid_ = false;
   uint64_t data_ = 0;

@@ -14,6 +14,10 @@ TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
 	dr3_idle_poll:0.4
 
+# Calendar and hint runs, kept out of the lists above until the calendar and hint units are in
+TOP_TB_CAL := uc4_fronthaul_short dr5_hint_stale dr11_commit_refused:0.5 dr16_hint_horizon hint_two_same \
+	hint_snapshot_edges hint_deleted_alloc hint_backpressure:0.5 hint_reset
+
 # Acceptance runs, each a separate target so that make -j2 runs two at a time
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity
@@ -25,7 +29,7 @@ TOP_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-
 
 TESTS += test-top
 
-.PHONY: test-top top-tb accept accept-top $(addprefix accept-top-,$(TOP_TB_ACCEPT))
+.PHONY: test-top test-top-cal top-tb accept accept-top accept-top-cal $(addprefix accept-top-,$(TOP_TB_ACCEPT))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -46,7 +50,19 @@ test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"
 	@dv/top/run_tests.sh $(TOP_TB_BIN) "$(TOP_TB_CI_A)" "$(TOP_TB_CI_B)"
 
+test-top-cal: $(TOP_TB_BIN)
+	@echo "top: running the calendar and hint tests"
+	@$(TOP_TB_BIN) $(TOP_TB_CAL)
+
 accept: accept-top
+
+# Calendar acceptance run, kept out of accept until the calendar and hint units are in
+accept-top-cal: accept-top-uc4_fronthaul
+
+accept-top-uc4_fronthaul: $(TOP_TB_BIN)
+	@mkdir -p $(TOP_TB_DIR)/accept
+	@echo "top: acceptance run uc4_fronthaul, log in $(TOP_TB_DIR)/accept/uc4_fronthaul.log"
+	@$(TOP_TB_BIN) uc4_fronthaul 2>&1 | tee $(TOP_TB_DIR)/accept/uc4_fronthaul.log
 
 accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT))
 	@echo "top: $(words $(TOP_TB_ACCEPT)) acceptance runs passed"

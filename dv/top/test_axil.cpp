@@ -149,7 +149,7 @@ void overlapped_traffic(Env& env, int count) {
 
 void error_responses(Env& env) {
   // Unmapped global and port offsets
-  static const uint16_t kUnmapped[] = {0x0018, 0x001C, 0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
+  static const uint16_t kUnmapped[] = {0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
                                        0x0164, 0x0190, 0x01FC, 0x0264, 0x037C, 0x04A0};
   for (uint16_t addr : kUnmapped) {
     uint8_t resp = 0;
@@ -449,9 +449,10 @@ void reset_mid_traffic(Env& env) {
   }
   expect_resp("first write after reset", write->resp, kRespOkay);
   env.wait_until([&] { return env.rpt(0).pending() == 0; }, 5000, "records after reset");
-  if (env.hint().accepted() || env.wake().accepted()) {
-    rep().error("a hint or wake beat was accepted while their units are absent");
-  }
+  if (env.wake().accepted()) rep().error("a wake beat was accepted while the power state unit is absent");
+
+  // A hint taken after the sweep counts as unknown, since every port is off
+  if (env.hint().accepted()) env.write(kRegHintUnknown, 0);
   env.hint().clear();
   env.wake().clear();
   env.axil().set_timing(AxilTiming());

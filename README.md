@@ -129,3 +129,8 @@ a test, a probe or by reasoning.
   with 150-cycle frames and heavy backpressure in a unit bench, overflows the queue and
   stops on an assertion.
 - The top-level `DR-1` test covers records only, because hints and wakes are not built.
+  The hint side of the snapshot rule is covered by `hint_snapshot_edges`.
+- The calendar and hint tests (`TOP_TB_CAL` for `make test-top-cal`, and `uc4_fronthaul`
+  for `make accept-top-cal`) fail until `gd_cal` and `gd_hint` are in, because the
+  `hint` stream holds `tready` low, `IRQ_GLB` and `IRQ_GLB_EN` answer SLVERR and no
+  calendar grant is sent. They are kept out of `make test` and `make accept` until then.
