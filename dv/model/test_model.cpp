@@ -757,14 +757,14 @@ void test_calendar_block() {
   sla.valid = true;
   sla.onu = 3;
   sla.maximum = 1;
-  sla.timing = 1;
-  sla.alloc_id = 500;
-  sla.encode(words);
-  table(0, 40, words);
-  sla.timing = 2;
-  sla.alloc_id = 501;
-  sla.encode(words);
-  table(0, 41, words);
+  auto write_sla = [&](unsigned index, uint8_t timing, uint16_t alloc_id) {
+    sla.timing = timing;
+    sla.alloc_id = alloc_id;
+    sla.encode(words);
+    table(0, index, words);
+  };
+  write_sla(40, 1, 500);
+  write_sla(41, 2, 501);
   CalEntry fixed;
   fixed.valid = true;
   fixed.alloc = 40;
@@ -802,22 +802,14 @@ void test_calendar_block() {
   fixed.alloc = 42;
   fixed.phase = 1;
   fixed.fixed_size = 7;
-  fixed.encode(words);
-  sla.timing = 1;
-  sla.alloc_id = 502;
-  sla.encode(words);
-  table(0, 42, words);
-  table(2, 2, words);
+  write_sla(42, 1, 502);
   fixed.encode(words);
   table(2, 2, words);
   CalEntry third = fixed;
   third.alloc = 43;
   third.interval = 2;
   third.phase = 0;
-  third.encode(words);
-  sla.alloc_id = 503;
-  sla.encode(words);
-  table(0, 43, words);
+  write_sla(43, 1, 503);
   third.encode(words);
   table(2, 3, words);
   write(base + 0x04, 1);
@@ -875,10 +867,7 @@ void test_calendar_block() {
 
   // A commit moves alloc 41 to another alloc-ID: the stored hint of frame + 13 is stale at use
   cycle = at + 10;
-  sla.timing = 2;
-  sla.alloc_id = 777;
-  sla.encode(words);
-  table(0, 41, words);
+  write_sla(41, 2, 777);
   write(base + 0x04, 1);
   // A hint accepted in the boundary cycle is judged with the old calendar
   const uint64_t boundary = at + kNominalPeriod;

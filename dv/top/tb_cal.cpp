@@ -112,7 +112,7 @@ void CalAgent::classify(const Pending& pending) {
 
   const auto key = std::make_pair(hint.alloc_id, hint.target_frame);
   if (expect_[port].count(key)) ++figures_.replaced;
-  expect_[port][key] = {hint.size, pending.cycle, pending.ahead >= 2 && pending.ahead < 0x8000};
+  expect_[port][key] = {hint.size, pending.cycle, pending.ahead >= 2 && pending.ahead < 0x8000, true};
 }
 
 void CalAgent::on_snapshot(int port, const FrameEvent& event, const gd::SnapInfo& info) {
@@ -123,12 +123,10 @@ void CalAgent::on_snapshot(int port, const FrameEvent& event, const gd::SnapInfo
   for (auto& entry : fixed_[port]) entry.second = -1;
 
   // A commit may move or remove the alloc of a stored hint, so the hints before it go unchecked
-  for (auto it = expect_[port].begin(); it != expect_[port].end();) {
-    if (it->second.cycle < event.cycle) {
+  for (auto& entry : expect_[port]) {
+    if (entry.second.cycle < event.cycle && entry.second.checked) {
+      entry.second.checked = false;
       ++figures_.stale;
-      it = expect_[port].erase(it);
-    } else {
-      ++it;
     }
   }
 }
@@ -190,10 +188,11 @@ void CalAgent::on_map(int port, const std::vector<uint64_t>& beats) {
       }
     }
     if (use == nullptr) continue;
-    ++figures_.low_latency_checked;
     const auto key = std::make_pair(a.alloc_id, frame);
     const auto hinted = expect_[port].find(key);
     const bool has_hint = hinted != expect_[port].end();
+    if (has_hint && !hinted->second.checked) continue;
+    ++figures_.low_latency_checked;
     const uint16_t expected = has_hint ? hinted->second.size : a.default_size;
     const auto grant = by_alloc.find(a.index);
     const uint32_t seen = grant == by_alloc.end() ? 0 : grant->second.size;

@@ -71,6 +71,7 @@ class CalAgent {
     uint16_t size;
     uint64_t cycle;
     bool early;
+    bool checked;
   };
 
   void on_step(uint64_t cycle);

@@ -133,6 +133,15 @@ SmallPort small_port(Env& env, CalAgent& agent, int port, uint16_t offset, const
   return result;
 }
 
+// Small calendar port 0 that has locked and applied its first commit
+SmallPort lock_small_port(Env& env, CalAgent& agent, uint16_t offset, const CalShape& shape = CalShape()) {
+  SmallPort port = small_port(env, agent, 0, offset, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  return port;
+}
+
 // Wait for a frame of a port to reach a frame count
 void wait_count(Env& env, int port, uint32_t count) {
   const uint16_t start = env.timer(port).frame();
@@ -225,10 +234,7 @@ TB_TEST(test_dr5_hint_stale, "dr5_hint_stale", 611) {
   CalAgent agent(env);
   CalShape shape;
   shape.onus = 2;
-  const SmallPort port = small_port(env, agent, 0, 20000, shape);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  const SmallPort port = lock_small_port(env, agent, 20000, shape);
   env.write(kRegIrqGlbEn, 0xFF);
 
   // Hints for both low-latency allocs 10 frames ahead
@@ -286,6 +292,9 @@ TB_TEST(test_dr11_commit_refused, "dr11_commit_refused", 612) {
   shape.max_low_latency = 150;
   SmallPort port = small_port(env, agent, 0, 16000, shape, 1);
   env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 2, "lock");
+  const uint32_t applied = settle_commit(env, 0) >> 16;
+  rep().info("first commit: %u applied, region %u words", applied, env.model().calendar(0).region);
 
   // Reason 1: a constant entry that does not fit the 2.5G frame
   const auto& big = port.calendar.entries.front();
@@ -297,7 +306,9 @@ TB_TEST(test_dr11_commit_refused, "dr11_commit_refused", 612) {
   uint32_t status = env.read(port_reg(0, kPortStatus));
   rep().info("reason 1: COMMIT 0x%08x, STATUS 0x%05x, IRQ_STATUS 0x%08x, CNT_REFUSED %u", commit, status,
              env.read(kRegIrqStatus), env.read_checked(port_reg(0, kPortCntRefused)));
-  if ((commit & 0xF2) != 0x12 || (commit >> 16) != 0) rep().error("COMMIT 0x%08x, expected refusal reason 1", commit);
+  if ((commit & 0xF2) != 0x12 || (commit >> 16) != applied) {
+    rep().error("COMMIT 0x%08x, expected refusal reason 1 and %u applied", commit, applied);
+  }
   env.read_checked(port_reg(0, kPortCommit));
   env.check_status(0);
   env.check_irq();
@@ -317,7 +328,9 @@ TB_TEST(test_dr11_commit_refused, "dr11_commit_refused", 612) {
   env.commit(0);
   commit = settle_commit(env, 0);
   rep().info("reason 2: COMMIT 0x%08x, CNT_REFUSED %u", commit, env.read_checked(port_reg(0, kPortCntRefused)));
-  if ((commit & 0xF2) != 0x22 || (commit >> 16) != 0) rep().error("COMMIT 0x%08x, expected refusal reason 2", commit);
+  if ((commit & 0xF2) != 0x22 || (commit >> 16) != applied) {
+    rep().error("COMMIT 0x%08x, expected refusal reason 2 and %u applied", commit, applied);
+  }
   env.read_checked(port_reg(0, kPortCommit));
   env.check_status(0);
 
@@ -357,10 +370,7 @@ TB_TEST(test_dr16_hint_horizon, "dr16_hint_horizon", 616) {
   CalShape shape;
   shape.onus = 6;
   shape.entries_per_onu = 4;
-  const SmallPort port = small_port(env, agent, 0, 0, shape);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  const SmallPort port = lock_small_port(env, agent, 0, shape);
 
   const std::vector<LowLatencyAlloc>& ll = port.calendar.low_latency;
   uint64_t far = 0;
@@ -395,10 +405,7 @@ TB_TEST(test_hint_two_same, "hint_two_same", 621) {
   env.set_watchdog((rounds * 2 + 40) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
-  const SmallPort port = small_port(env, agent, 0, 18000, CalShape());
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  const SmallPort port = lock_small_port(env, agent, 18000);
   const LowLatencyAlloc& a = port.calendar.low_latency.at(0);
   for (uint64_t round = 0; round < rounds; ++round) {
     const uint16_t target = static_cast<uint16_t>(agent.frame_now(0) + 3);
@@ -424,10 +431,7 @@ TB_TEST(test_hint_snapshot_edges, "hint_snapshot_edges", 622) {
   env.set_watchdog((rounds * 2 + 40) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
-  const SmallPort port = small_port(env, agent, 0, 21000, CalShape());
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  const SmallPort port = lock_small_port(env, agent, 21000);
 
   uint64_t late = 0;
   for (uint64_t round = 0; round < rounds; ++round) {
@@ -460,10 +464,7 @@ TB_TEST(test_hint_deleted_alloc, "hint_deleted_alloc", 623) {
   env.set_watchdog(40 * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
-  SmallPort port = small_port(env, agent, 0, 15000, CalShape());
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  SmallPort port = lock_small_port(env, agent, 15000);
   env.write(kRegIrqGlbEn, 0xFF);
 
   // Remove the calendar entry of one low-latency alloc and commit
