@@ -19,7 +19,10 @@ The model (``dv/model``) keeps the shadow and active tables, the est entries wit
 live and snapshot copies, the poll sweep, the frames-left count and the carried fill
 fractions of every port. The harness tells it every register write with the cycle in
 which its response was first valid, every accepted ``rpt`` beat with its cycle, and
-every snapshot. It then predicts each map. Its gather visits every valid entry, which
+every snapshot. It also keeps each port's active calendar, taken at every applied
+commit, the commit check with its refusal reasons, and the hint store. The harness tells
+it every ``hint`` beat in the cycle in which the design accepted it, and the model judges
+the hint in that cycle as *Hints* states. It then predicts each map. Its gather visits every valid entry, which
 the specification makes equal to the RTL's bitmap walk. A separate double-precision
 water-filling function gives the fair shares for the fairness checks. ``make test-model``
 runs the model's own checks.
@@ -56,6 +59,40 @@ Test                        What it covers
 ``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
 ==========================  ==============================================================
+
+Calendar and hint tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A distributed unit model sends hints for the low-latency allocs of every port, 1 to 20
+frames ahead with random sizes and random gaps on ``tvalid``, and judges each accepted
+hint itself. Its checkers see every map. They check that calendar grants follow the slot
+order, that every used low-latency entry gets its hinted or default size in every frame,
+and they measure the largest start variation of every fixed-interval alloc between its
+due frames (target at most 256 words) and the share of hints sent two or more frames
+ahead, inside the horizon, that appear in their frame (target every one). A hint that a
+later one replaced, or that a commit may have made stale, is left out of the share. The
+framer checks calendar grants for overlap with every other burst as it does dynamic ones.
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``uc4_fronthaul_short``     Four ports at 10G, full tables, overloaded, 64 calendar entries a port, hints 1 to 20 frames ahead.
+``dr5_hint_stale``          Stored hints whose alloc a commit deletes or moves before the target frame.
+``dr11_commit_refused``     Commits refused for reasons 1 and 2, then hints of every size with mixed intervals.
+``dr16_hint_horizon``       Hints 2 to 16 frames ahead all appear, 17 ahead is refused as too far.
+``hint_two_same``           Two hints for one alloc and frame.
+``hint_snapshot_edges``     Hints for the next frame accepted at S-1, S and S+1.
+``hint_deleted_alloc``      Hints for removed, fixed-interval and dynamic allocs, a port that is off, bad types, counter and ``IRQ_GLB`` clears.
+``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
+``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
+==========================  ==============================================================
+
+These run with ``make test-top-cal``, and ``uc4_fronthaul`` (200 frames) with
+``make accept-top-cal``. They join ``make test`` and ``make accept`` once the calendar
+and hint units are in. Before that, ``--model-loopback`` checks the harness against the
+model. In that mode the harness takes hints itself and holds ``tready`` low for a
+stand-in copy time after each applied commit, and the calendar checkers see the model's
+maps and counters.
 
 ``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
 ``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),

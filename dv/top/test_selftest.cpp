@@ -14,6 +14,8 @@ constexpr uint32_t kOnuA = 3;
 constexpr uint32_t kOnuB = 9;
 constexpr uint32_t kAllocA = 10;
 constexpr uint32_t kAllocB = 20;
+constexpr uint32_t kOnuC = 1;
+constexpr uint32_t kAllocC = 30;
 
 void model_write(gd::Model& model, uint64_t& cycle, uint16_t addr, uint32_t data) {
   model.reg_write(addr, data, cycle++);
@@ -58,6 +60,14 @@ uint64_t feed(Framer& framer, const gd::PortCfg& cfg, uint16_t frame, uint64_t& 
   return errors;
 }
 
+GrantDesc calendar_grant(uint32_t start, uint32_t size) {
+  GrantDesc g = grant(kOnuC, kAllocC, start, size, true);
+  g.kind = 1;
+  g.profile = 0;
+  g.report_request = false;
+  return g;
+}
+
 std::vector<uint64_t> with_header(uint16_t frame, const std::vector<GrantDesc>& grants) {
   std::vector<uint64_t> beats = {encode_header(kPort, frame, static_cast<uint32_t>(grants.size()))};
   for (const GrantDesc& g : grants) beats.push_back(encode_grant(g));
@@ -91,6 +101,16 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
   sla.onu = kOnuB;
   sla.alloc_id = 2;
   model_table(model, cycle, 0, kAllocB, sla_words(sla));
+  OnuFields calendar_onu;
+  calendar_onu.calendar = true;
+  calendar_onu.report_alloc = kAllocC;
+  model_table(model, cycle, 1, kOnuC, onu_words(calendar_onu));
+  SlaFields calendar_sla;
+  calendar_sla.onu = kOnuC;
+  calendar_sla.alloc_id = 3;
+  calendar_sla.maximum = 1;
+  calendar_sla.timing = 1;
+  model_table(model, cycle, 0, kAllocC, sla_words(calendar_sla));
   model_write(model, cycle, port_reg(kPort, kPortCommit), 1);
   model.snapshot(kPort, cycle + 10, 1);
   cycle += 100;
@@ -152,6 +172,22 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
   g[0].size = 101;
   g[1].start = 121;
   add("one beat differs from the model", with_header(frame, g), with_header(frame, clean), true);
+
+  // Calendar grant of ONU C ahead of ONU A's dynamic burst
+  const std::vector<GrantDesc> calendar = {calendar_grant(20, 30), grant(kOnuA, kAllocA, 70, 100, true)};
+  add("calendar grant, then dynamic", with_header(frame, calendar), with_header(frame, calendar), false);
+  g = calendar;
+  g[1].start = 69;
+  add("calendar burst overlaps dynamic", with_header(frame, g), with_header(frame, g), true);
+  g = {grant(kOnuA, kAllocA, 20, 100, true), calendar_grant(140, 30)};
+  add("calendar grant after dynamic", with_header(frame, g), with_header(frame, g), true);
+  g = calendar;
+  g[0].report_request = true;
+  add("calendar grant with report request", with_header(frame, g), with_header(frame, g), true);
+  g = calendar;
+  g[1].kind = 1;
+  g[1].report_request = false;
+  add("calendar grant of a dynamic ONU", with_header(frame, g), with_header(frame, g), true);
   std::vector<uint64_t> trunc = with_header(frame, clean);
   trunc.resize(2);
   trunc.push_back(encode_trunc(kPort, frame, 2));
