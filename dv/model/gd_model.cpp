@@ -573,8 +573,8 @@ int Model::commit(int port, uint64_t cycle) {
     set_status(port, kStatusRefused);
     return -1;
   }
+  // Keep the reason of the last refusal, which COMMIT reports apart from the last outcome
   state.last_refused = false;
-  state.last_reason = 0;
   state.prev_on = state.active.rate != 0;
   state.active = state.shadow;
   for (int i = 0; i < num_allocs_; i++) {

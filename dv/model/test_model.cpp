@@ -829,7 +829,7 @@ void test_calendar_block() {
   commit = read(base + 0x04);
   const Calendar& cal = model.calendar(1);
   printf("  third boundary: COMMIT 0x%08x, region %u\n", commit, cal.region);
-  if (!info.commit_applied || commit != (1u << 16) || cal.region != 331) fail(name, "applied commit");
+  if (!info.commit_applied || commit != ((1u << 16) | (2u << 4)) || cal.region != 331) fail(name, "applied commit");
   std::vector<uint64_t> map = model.expected_map(1, frame);
   if (map.size() < 3 || GrantDesc::decode(map[1]).start != 10 || GrantDesc::decode(map[1]).size != 7 ||
       GrantDesc::decode(map[2]).start != 17 || GrantDesc::decode(map[2]).size != 8) {

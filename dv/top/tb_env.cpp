@@ -367,7 +367,7 @@ void Env::on_frame_event(const FrameEvent& event) {
             spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, carried_[p], calendar_words);
         check.spec_payload = spec.payload;
         check_model_job(p, event.map_frame, trace, spec);
-        framer_[p]->start_cycle(check);
+        if (!model_loopback()) framer_[p]->start_cycle(check);
       }
     }
     if (info.map) {
