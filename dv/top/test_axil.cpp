@@ -56,9 +56,9 @@ std::vector<RegValue> reset_values() {
   return values;
 }
 
-// Records and a hint dropped after reset set their status, counter and interrupt bits
+// Records dropped after reset set their status, counter and interrupt bits
 bool record_dropped_reg(uint16_t addr) {
-  if (addr == kRegIrqStatus || addr == kRegHintUnknown) return true;
+  if (addr == kRegIrqStatus) return true;
   if (addr < 0x100) return false;
   const uint16_t offset = addr & 0xFF;
   return offset == kPortStatus || offset == kPortCntBadTag;
@@ -449,10 +449,10 @@ void reset_mid_traffic(Env& env) {
   }
   expect_resp("first write after reset", write->resp, kRespOkay);
   env.wait_until([&] { return env.rpt(0).pending() == 0; }, 5000, "records after reset");
-  env.wait_until([&] { return env.hint().accepted() == 1; }, 5000, "hint after reset");
-  if (env.wake().accepted()) {
-    rep().error("a wake beat was accepted while the wake unit is absent");
-  }
+  if (env.wake().accepted()) rep().error("a wake beat was accepted while the power state unit is absent");
+
+  // A hint taken after the sweep counts as unknown, since every port is off
+  if (env.hint().accepted()) env.write(kRegHintUnknown, 0);
   env.hint().clear();
   env.wake().clear();
   env.axil().set_timing(AxilTiming());

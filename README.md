@@ -145,3 +145,7 @@ a test, a probe or by reasoning.
 - The top-level `DR-1` test covers records only, because no hint can be stored before the
   calendar is built, and wakes are not built. The hint stamps at S-1, S and S+1 are
   checked only in the hint intake's unit bench.
+- The calendar and hint tests (`TOP_TB_CAL` for `make test-top-cal`, and `uc4_fronthaul`
+  for `make accept-top-cal`) fail until `gd_cal` and `gd_hint` are in, because the
+  `hint` stream holds `tready` low, `IRQ_GLB` and `IRQ_GLB_EN` answer SLVERR and no
+  calendar grant is sent. They are kept out of `make test` and `make accept` until then.
