@@ -634,7 +634,10 @@ after ``M``. When the map of frame ``f`` is assembled, the stored hint of each d
 low-latency entry for frame ``f`` is used when the entry is still used, still holds the
 hint's alloc-ID, and its ``max_size`` is at least the hint's size. A stored hint that
 fails this check is dropped, counted in ``HINT_STALE`` and raises global event 5, and
-the entry gets its default size. A hint accepted in a cycle before the snapshot cycle of
+the entry gets its default size. The check covers every hint stored for frame ``f``,
+also one whose entry is no longer a used low-latency entry after a commit. Hints for a
+frame whose map is not assembled, because the port's rate is off, are neither used nor
+counted. A hint accepted in a cycle before the snapshot cycle of
 its target frame is in use for that frame. The ``hint`` stream holds ``tready`` low
 while the logic behind it is in reset, and from the cycle after a boundary at which a
 commit of any port applies until that port's calendar copy has ended, so no hint is

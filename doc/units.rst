@@ -45,11 +45,26 @@ gd_cfg
 ------
 
 ``gd_cfg`` holds the registers, the shadow SLA and ONU tables in single-port RAM, the
-shadow calendar in flops, the written-entry marks, the commit logic and the interrupt
+shadow calendar in a 1R1W RAM, the written-entry marks, the commit logic and the interrupt
 status. It drives the active port configuration ``port_cfg_o`` and, per port, the copy
-streams ``sla_copy_o`` and ``onu_copy_o``. At every boundary pulse it sends the marked
-entries of the port when a commit applies, and then a ``copy_done_o`` pulse, which it
-sends at every boundary even when nothing was copied. ``sla_copy_t.recip`` is
+streams ``sla_copy_o``, ``onu_copy_o`` and ``cal_copy_o``. At every boundary pulse it
+sends the marked entries of the port when a commit applies, and then a ``copy_done_o``
+pulse, which it sends at every boundary even when nothing was copied.
+
+When a commit applies at a boundary in cycle t, ``cal_copy_start_o`` pulses in cycle
+t + 1. Once the marked entries have been sent, ``gd_cfg`` sends all 64 calendar entries
+of the port on ``cal_copy_o`` in index order, one ``cal_copy_t`` per beat, and then
+pulses ``cal_copy_done_o``. Each beat carries the entry's ``used`` bit and class as
+*Calendar* in *Gerygone-DBA interface specification* defines them, and the fields that
+place it, from the shadow state as it stands at the boundary. The ``copy_done_o`` pulse
+of that boundary follows the calendar copy. Table commands of the port are held until
+both copies have ended.
+
+The commit check of a port runs whenever its shadow calendar, SLA or ONU table or
+profiles change. It reads the 64 calendar entries one after another, sums the calendar
+region, and keeps per ONU the start movement words of its periodic entries. Reason 2
+fails when, for some ONU, the sum over its periodic entries less the last one in slot
+order exceeds 256, which is the same as the rule on every periodic entry. ``sla_copy_t.recip`` is
 ``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one.
@@ -123,14 +138,32 @@ gd_cal
 a 1R1W RAM. At a boundary where a commit applies, ``gd_cfg`` sends the port's 64
 calendar entries on ``cal_copy_o``, each with the SLA and ONU fields that place it,
 and ``gd_cal`` then reads the generation of each used entry's alloc from ``gd_est``
-through ``gen_req_o`` and ``gen_rsp_i``. It computes the slot anchors, the slot order
-and the calendar region once per copy. It drives ``dyn_start_o`` for ``gd_alloc`` and
-``gd_burst``, raises ``copy_busy_o`` from the cycle after an applied boundary until the
-copy has ended, and gives ``gd_hint`` the alloc-ID and maximum of every used
-low-latency entry on ``ll_view_o``. For each frame that ``gd_burst`` assembles it
-gives the number of calendar grants and then the grants in map order, with the size of
-each low-latency entry from the hint store, and pulses ``hint_stale_o`` for every
-stored hint dropped at use.
+through ``gen_req_o`` and ``gen_rsp_i``. ``gd_est`` answers these reads only after its
+own commit copy of that boundary. ``gd_cal`` sorts the entries into map order, computes
+the slot anchors and the calendar region once per copy, and drives ``dyn_start_o`` for
+``gd_alloc`` and ``gd_burst``. ``dyn_ready_o`` is low from the cycle after an applied
+boundary until the region is known, and the port's allocation job does not start while
+it is low. ``copy_busy_o`` is high from the cycle after an applied boundary until the
+copy, the generation reads and the placement have ended. ``gd_hint`` sees the alloc-ID
+and maximum of every used low-latency entry on ``ll_view_o``.
+
+The hint store has one word per calendar entry and target frame modulo 16. A word holds
+a valid bit, the alloc-ID, the full target frame and the size. The store is cleared by
+an initialization sweep after reset, and the block reports initialization done only
+after it.
+
+At each snapshot of a port whose rate is on, ``gd_cal`` walks the 64 entries of the map
+frame ``f`` in map order, starting at least 8 cycles after the snapshot cycle and after
+any running copy. It reads the store word of every entry for ``f``. A word that is valid
+and whose target is ``f`` is used when its entry is a used low-latency entry with the
+same alloc-ID and a ``max_size`` of at least its size. Otherwise it is dropped as stale
+and ``hint_stale_o`` pulses. The walk sends the frame's calendar grants to ``gd_burst``
+on ``cal_grant_o`` in map order, followed by one beat that ends the list, which it sends
+also when the frame has no calendar grant.
+
+``gd_burst`` takes one list for each map that it sends, before the map header. It drops
+the calendar grants of an ONU whose bit of ``onu_awake_i`` is 0, without moving any
+other grant, and the header's ``grant_count`` counts the calendar grants that it keeps.
 
 gd_hint
 -------
