@@ -272,6 +272,44 @@ package gd_pkg;
     words_t    size;
   } hint_write_t;
 
+  // Calendar entry classes, in slot order
+  typedef enum logic [1:0] {
+    CalConstant   = 2'd0,
+    CalPeriodic   = 2'd1,
+    CalLowLatency = 2'd2
+  } cal_class_e;
+
+  localparam int unsigned CalEntryIntervalW = 3;
+  localparam int unsigned CalEntryPhaseW = 4;
+
+  // Calendar entry with the fields that place it, gd_cfg to gd_cal at an applied commit
+  typedef struct packed {
+    cal_idx_t                     index;
+    logic                         used;
+    cal_class_e                   cal_class;
+    alloc_idx_t                   alloc;
+    alloc_id_t                    alloc_id;
+    onu_t                         onu;
+    profile_idx_t                 profile;
+    logic [CalEntryIntervalW-1:0] interval;
+    logic [CalEntryPhaseW-1:0]    phase;
+    words_t                       fixed_size;
+    words_t                       default_size;
+    words_t                       max_size;
+  } cal_copy_t;
+
+  // Calendar grant of one map, gd_cal to gd_burst. A beat with last set ends the list and
+  // carries no grant.
+  typedef struct packed {
+    logic         last;
+    profile_idx_t profile;
+    logic         burst_first;
+    tag_t         tag;
+    onu_t         onu;
+    words_t       start;
+    words_t       size;
+  } cal_grant_t;
+
   // Frame events from gd_out to the units of its port
   typedef struct packed {
     logic       frame_start;
