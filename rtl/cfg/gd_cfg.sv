@@ -54,7 +54,13 @@ module gd_cfg
   output onu_copy_t [NUM_PORTS-1:0] onu_copy_o,
   output logic      [NUM_PORTS-1:0] onu_copy_valid_o,
   input  logic      [NUM_PORTS-1:0] onu_copy_ready_i,
-  output logic      [NUM_PORTS-1:0] copy_done_o
+  output logic      [NUM_PORTS-1:0] copy_done_o,
+
+  output logic      [NUM_PORTS-1:0] cal_copy_start_o,
+  output cal_copy_t [NUM_PORTS-1:0] cal_copy_o,
+  output logic      [NUM_PORTS-1:0] cal_copy_valid_o,
+  input  logic      [NUM_PORTS-1:0] cal_copy_ready_i,
+  output logic      [NUM_PORTS-1:0] cal_copy_done_o
 );
 
   localparam int unsigned SlaAddrW = $clog2(NUM_ALLOCS);
@@ -187,7 +193,7 @@ module gd_cfg
   logic        [NUM_PORTS-1:0] tbl_cal_write;
   cal_idx_t                    tbl_cal_index;
   cal_entry_t                  tbl_cal_wdata;
-  cal_entry_t  [NUM_PORTS-1:0] tbl_cal_rdata;
+  cal_entry_t  [NUM_PORTS-1:0] cal_rdata;
 
   gd_cfg_tables #(
     .NUM_PORTS (NUM_PORTS),
@@ -223,21 +229,25 @@ module gd_cfg
     .cal_write_o     (tbl_cal_write),
     .cal_index_o     (tbl_cal_index),
     .cal_wdata_o     (tbl_cal_wdata),
-    .cal_rdata_i     (tbl_cal_rdata)
+    .cal_rdata_i     (cal_rdata)
   );
 
-  // Calendar region check
-  profile_t   [NUM_PORTS-1:0][NumProfiles-1:0] shadow_profile;
-  region_t    [NUM_PORTS-1:0]                  region_words;
-  logic       [NUM_PORTS-1:0]                  jitter_ok;
-  logic       [NUM_PORTS-1:0]                  check_dirty;
-  cal_idx_t                                    check_cal_index;
-  cal_entry_t [NUM_PORTS-1:0]                  check_cal_entry;
-  logic       [NUM_PORTS-1:0]                  check_sla_req;
-  logic       [ SlaAddrW-1:0]                  check_sla_addr;
-  logic       [NUM_PORTS-1:0]                  check_onu_req;
-  logic       [ OnuAddrW-1:0]                  check_onu_addr;
-  logic       [NUM_PORTS-1:0]                  check_grant;
+  // Calendar region check and calendar copy
+  profile_t [NUM_PORTS-1:0][NumProfiles-1:0] shadow_profile;
+  logic     [NUM_PORTS-1:0]                  check_cal_read;
+  logic     [NUM_PORTS-1:0]                  copy_busy;
+  logic     [NUM_PORTS-1:0]                  copy_apply;
+  logic     [NUM_PORTS-1:0]                  cal_copy_busy;
+  logic     [NUM_PORTS-1:0]                  shadow_copy_done;
+  region_t  [NUM_PORTS-1:0]                  region_words;
+  logic     [NUM_PORTS-1:0]                  jitter_ok;
+  logic     [NUM_PORTS-1:0]                  check_dirty;
+  cal_idx_t                                  check_cal_index;
+  logic     [NUM_PORTS-1:0]                  check_sla_req;
+  logic     [ SlaAddrW-1:0]                  check_sla_addr;
+  logic     [NUM_PORTS-1:0]                  check_onu_req;
+  logic     [ OnuAddrW-1:0]                  check_onu_addr;
+  logic     [NUM_PORTS-1:0]                  check_grant;
 
   assign check_dirty = tbl_check_dirty | port_check_dirty;
 
@@ -246,37 +256,48 @@ module gd_cfg
     .NUM_ONUS  (NUM_ONUS),
     .NUM_ALLOCS(NUM_ALLOCS)
   ) u_check (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .dirty_i        (check_dirty),
-    .current_o      (check_current),
-    .region_words_o (region_words),
-    .jitter_ok_o    (jitter_ok),
-    .profile_i      (shadow_profile),
-    .cal_any_valid_i(cal_any_valid),
-    .cal_index_o    (check_cal_index),
-    .cal_entry_i    (check_cal_entry),
-    .sla_req_o      (check_sla_req),
-    .sla_addr_o     (check_sla_addr),
-    .onu_req_o      (check_onu_req),
-    .onu_addr_o     (check_onu_addr),
-    .grant_i        (check_grant),
-    .sla_rdata_i    (sla_rdata),
-    .onu_rdata_i    (onu_rdata)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .dirty_i         (check_dirty),
+    .current_o       (check_current),
+    .region_words_o  (region_words),
+    .jitter_ok_o     (jitter_ok),
+    .profile_i       (shadow_profile),
+    .cal_any_valid_i (cal_any_valid),
+    .cal_read_o      (check_cal_read),
+    .cal_index_o     (check_cal_index),
+    .cal_entry_i     (cal_rdata),
+    .sla_req_o       (check_sla_req),
+    .sla_addr_o      (check_sla_addr),
+    .onu_req_o       (check_onu_req),
+    .onu_addr_o      (check_onu_addr),
+    .grant_i         (check_grant),
+    .sla_rdata_i     (sla_rdata),
+    .onu_rdata_i     (onu_rdata),
+    .copy_req_i      (copy_apply),
+    .copy_hold_i     (copy_busy),
+    .copy_busy_o     (cal_copy_busy),
+    .cal_copy_o      (cal_copy_o),
+    .cal_copy_valid_o(cal_copy_valid_o),
+    .cal_copy_ready_i(cal_copy_ready_i),
+    .cal_copy_done_o (cal_copy_done_o)
   );
 
   // Ports
   logic [NUM_PORTS-1:0] init_done;
-  logic [NUM_PORTS-1:0] copy_busy;
+  logic [NUM_PORTS-1:0] cal_init_done;
   logic [NUM_PORTS-1:0] copy_start;
-  logic [NUM_PORTS-1:0] copy_apply;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic check_stale;
     logic frame_evt_unused;
 
-    // Hold table commands from the boundary until the copy has ended
-    assign tbl_hold[p] = frame_evt_i[p].boundary | copy_start[p] | copy_busy[p];
+    // Hold table commands from the boundary until both copies have ended
+    assign tbl_hold[p] = frame_evt_i[p].boundary | copy_start[p] | copy_busy[p] | cal_copy_busy[p];
+
+    // Send the done pulse of an applied boundary after the calendar copy
+    assign copy_done_o[p] = (shadow_copy_done[p] & ~cal_copy_busy[p]) | cal_copy_done_o[p];
+    assign cal_copy_start_o[p] = copy_apply[p];
     assign check_stale = ~check_current[p] | tbl_check_relevant[p];
 
     assign frame_evt_unused = ^{frame_evt_i[p].frame_start, frame_evt_i[p].snapshot,
@@ -311,7 +332,7 @@ module gd_cfg
       .check_stale_i     (check_stale),
       .region_words_i    (region_words[p]),
       .jitter_ok_i       (jitter_ok[p]),
-      .copy_busy_i       (copy_busy[p]),
+      .copy_busy_i       (copy_busy[p] | cal_copy_busy[p]),
       .copy_start_o      (copy_start[p]),
       .copy_apply_o      (copy_apply[p])
     );
@@ -319,13 +340,14 @@ module gd_cfg
     gd_cfg_cal u_cal (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .init_done_o  (cal_init_done[p]),
       .write_i      (tbl_cal_write[p]),
       .write_index_i(tbl_cal_index),
       .write_entry_i(tbl_cal_wdata),
-      .table_index_i(tbl_cal_index),
-      .table_entry_o(tbl_cal_rdata[p]),
+      .check_read_i (check_cal_read[p]),
       .check_index_i(check_cal_index),
-      .check_entry_o(check_cal_entry[p]),
+      .table_index_i(tbl_cal_index),
+      .entry_o      (cal_rdata[p]),
       .any_valid_o  (cal_any_valid[p])
     );
 
@@ -361,11 +383,11 @@ module gd_cfg
       .onu_copy_o      (onu_copy_o[p]),
       .onu_copy_valid_o(onu_copy_valid_o[p]),
       .onu_copy_ready_i(onu_copy_ready_i[p]),
-      .copy_done_o     (copy_done_o[p])
+      .copy_done_o     (shadow_copy_done[p])
     );
   end
 
-  assign init_done_o = &init_done;
+  assign init_done_o = (&init_done) & (&cal_init_done);
 
   // Unit checks
   `GD_ASSERT_PARAM(a_ports_param, NUM_PORTS >= 1 && NUM_PORTS <= MaxPorts)
@@ -376,6 +398,7 @@ module gd_cfg
     NUM_ALLOCS >= 8 && NUM_ALLOCS <= MaxAllocs && (NUM_ALLOCS & (NUM_ALLOCS - 1)) == 0)
   `GD_ASSERT(a_init_before_access, !init_done_o |-> !init_done_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i, clk_i, rst_ni)
-  `GD_ASSERT_KNOWN(a_copy_ready_known, {sla_copy_ready_i, onu_copy_ready_i}, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_copy_ready_known, {sla_copy_ready_i, onu_copy_ready_i, cal_copy_ready_i},
+                   clk_i, rst_ni)
 
 endmodule

@@ -1,4 +1,4 @@
-// Calendar region check
+// Calendar region check and calendar copy
 
 `include "gd_assert.svh"
 
@@ -22,6 +22,7 @@ module gd_cfg_check
 
   input  profile_t   [NUM_PORTS-1:0][NumProfiles-1:0] profile_i,
   input  logic       [NUM_PORTS-1:0]                  cal_any_valid_i,
+  output logic       [NUM_PORTS-1:0]                  cal_read_o,
   output cal_idx_t                                    cal_index_o,
   input  cal_entry_t [NUM_PORTS-1:0]                  cal_entry_i,
 
@@ -31,415 +32,431 @@ module gd_cfg_check
   output logic        [ OnuAddrW-1:0] onu_addr_o,
   input  logic        [NUM_PORTS-1:0] grant_i,
   input  sla_entry_t  [NUM_PORTS-1:0] sla_rdata_i,
-  input  onu_shadow_t [NUM_PORTS-1:0] onu_rdata_i
+  input  onu_shadow_t [NUM_PORTS-1:0] onu_rdata_i,
+
+  // Calendar copy of each port at an applied commit
+  input  logic      [NUM_PORTS-1:0] copy_req_i,
+  input  logic      [NUM_PORTS-1:0] copy_hold_i,
+  output logic      [NUM_PORTS-1:0] copy_busy_o,
+  output cal_copy_t [NUM_PORTS-1:0] cal_copy_o,
+  output logic      [NUM_PORTS-1:0] cal_copy_valid_o,
+  input  logic      [NUM_PORTS-1:0] cal_copy_ready_i,
+  output logic      [NUM_PORTS-1:0] cal_copy_done_o
 );
 
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned GatherStages = 8;
-  localparam int unsigned ScanStages = 4;
-  localparam int unsigned Groups = CalEntries / 4;
-  localparam int unsigned SumW = MoveW + 6;
-  localparam int unsigned QuotW = 12;
-  localparam int unsigned LowW = 19;
-  localparam int unsigned HighW = 20;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned IssueW = CalIdxW + 1;
+  localparam int unsigned CopyDepth = 8;
+  localparam int unsigned CopyCountW = $clog2(CopyDepth + 1);
+  localparam int unsigned TotalW = 15;
 
-  // Ceiling of x / 54 as floor((x + 53) * 1213 / 2^16) plus one correction step
-  localparam int unsigned FecMagic = 1213;
-  localparam int unsigned FecShift = 16;
+  typedef enum logic [2:0] {
+    EngIdle  = 3'd0,
+    EngRun   = 3'd1,
+    EngDrain = 3'd2,
+    EngCheck = 3'd3,
+    EngCopy  = 3'd4
+  } engine_state_e;
 
-  check_state_e                 state_q;
-  logic         [ PortIdxW-1:0] port_q;
-  logic         [NUM_PORTS-1:0] dirty_q;
-  region_t      [NUM_PORTS-1:0] region_q;
-  logic         [NUM_PORTS-1:0] jitter_ok_q;
-  region_t                      region_acc_q;
-  logic                         fail_q;
-  cal_idx_t                     issue_q;
-  logic                         issue_done_q;
-  logic                         abort;
-  logic                         gather_drained;
-  logic                         scan_drained;
-  logic         [ PortIdxW-1:0] pick;
-  logic                         pick_valid;
+  // Periodic start movement of one ONU so far
+  typedef struct packed {
+    logic                 any;
+    logic [IntervalW-1:0] last_interval;
+    logic [MoveW-1:0]     last_move;
+    logic [TotalW-1:0]    total;
+  } onu_move_t;
 
-  // Pick the lowest dirty port
+  engine_state_e                 state_q;
+  logic                          copy_mode_q;
+  logic          [ PortIdxW-1:0] port_q;
+  logic          [NUM_PORTS-1:0] dirty_q;
+  logic          [NUM_PORTS-1:0] copy_pend_q;
+  region_t       [NUM_PORTS-1:0] region_q;
+  logic          [NUM_PORTS-1:0] jitter_ok_q;
+  region_t                       region_acc_q;
+  logic                          fail_q;
+  logic          [   IssueW-1:0] issue_q;
+  logic                          abort;
+  logic                          drained;
+
+  // Pick the lowest port with a copy to send, then the lowest dirty port
+  logic          [ PortIdxW-1:0] copy_pick;
+  logic                          copy_pick_valid;
+  logic          [ PortIdxW-1:0] check_pick;
+  logic                          check_pick_valid;
+
   always_comb begin
-    pick       = '0;
-    pick_valid = 1'b0;
+    copy_pick        = '0;
+    copy_pick_valid  = 1'b0;
+    check_pick       = '0;
+    check_pick_valid = 1'b0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (copy_pend_q[p] && !copy_hold_i[p] && grant_i[p]) begin
+        copy_pick       = PortIdxW'(p);
+        copy_pick_valid = 1'b1;
+      end
       if (dirty_q[p]) begin
-        pick       = PortIdxW'(p);
-        pick_valid = 1'b1;
+        check_pick       = PortIdxW'(p);
+        check_pick_valid = 1'b1;
       end
     end
   end
 
-  // Gather stage valids, entry numbers and fields
-  logic        [GatherStages-1:0] g_valid_q;
-  cal_idx_t    [GatherStages-1:0] g_index_q;
-  logic                           g1_valid_q;
-  logic        [   IntervalW-1:0] g1_interval_q;
-  words_t                         g1_fixed_q;
-  words_t                         g1_max_q;
-  logic                           g2_valid_q;
-  logic        [   IntervalW-1:0] g2_interval_q;
-  words_t                         g2_fixed_q;
-  words_t                         g2_max_q;
-  logic                           g2_sla_valid_q;
-  timing_e                        g2_timing_q;
-  onu_t                           g2_onu_q;
-  logic                           g3_used_q;
-  logic                           g3_varying_q;
-  logic        [   IntervalW-1:0] g3_interval_q;
-  words_t                         g3_size_q;
-  onu_t                           g3_onu_q;
-  logic                           g4_used_q;
-  logic                           g4_varying_q;
-  onu_t                           g4_onu_q;
-  logic        [   IntervalW-1:0] g4_interval_q;
-  logic        [   OverheadW-1:0] g4_overhead_q;
-  logic                           g4_fec_q;
-  words_t                         g4_size_q;
-  cal_slot_t   [             8:5] g_slot_q;
-  logic        [             8:5] g_fec_q;
-  words_t      [             8:5] g_size_q;
-  logic        [            16:0] g5_sum_q;
-  logic        [        LowW-1:0] g6_low_q;
-  logic        [       HighW-1:0] g6_high_q;
-  logic        [            16:0] g6_sum_q;
-  logic        [       QuotW-1:0] g7_quot_q;
-  logic        [            16:0] g7_sum_q;
-  logic        [       QuotW-1:0] g8_quot_q;
+  cal_entry_t  cal_entry;
+  sla_entry_t  sla_rdata;
+  onu_shadow_t onu_rdata;
+  logic        grant;
 
-  cal_entry_t                     cal_entry;
-  sla_entry_t                     sla_rdata;
-  onu_shadow_t                    onu_rdata;
-  profile_t                       profile;
-  logic                           grant;
+  assign cal_entry = cal_entry_i[port_q];
+  assign sla_rdata = sla_rdata_i[port_q];
+  assign onu_rdata = onu_rdata_i[port_q];
+  assign grant     = grant_i[port_q];
 
-  assign cal_index_o = issue_q;
-  assign cal_entry   = cal_entry_i[port_q];
-  assign sla_rdata   = sla_rdata_i[port_q];
-  assign onu_rdata   = onu_rdata_i[port_q];
-  assign grant       = grant_i[port_q];
-  assign profile     = profile_i[port_q][onu_rdata.entry.profile];
+  // Read every entry, then its alloc, then the alloc's ONU, one entry every second cycle
+  logic [Stages-1:0] g_valid_q;
+  cal_idx_t [Stages-1:0] g_index_q;
+  logic [CopyCountW-1:0] copy_count;
+  logic issue;
+  logic copy_room;
 
-  // Use only the fields that place a calendar alloc
-  logic rdata_unused;
-
-  assign rdata_unused = ^{cal_entry.phase, cal_entry.default_size, sla_rdata.alloc_id,
-                          sla_rdata.fixed, sla_rdata.assured, sla_rdata.maximum,
-                          sla_rdata.elig, sla_rdata.weight, sla_rdata.est_mode,
-                          onu_rdata.entry.report_alloc, onu_rdata.entry.timer_set,
-                          onu_rdata.doze_frames, onu_rdata.sleep_frames,
-                          onu_rdata.aware_frames};
-
-  // Read the alloc of each calendar entry, then its ONU
-  logic g_issue;
-  logic g_onu_read;
-
-  assign g_issue    = (state_q == CheckGather) & ~issue_done_q;
-  assign g_onu_read = (state_q == CheckGather) & g_valid_q[1];
-  assign abort      = (state_q == CheckGather) & ~grant;
-  assign sla_addr_o = SlaAddrW'(cal_entry.alloc);
-  assign onu_addr_o = OnuAddrW'(g2_onu_q);
+  assign copy_room = !copy_mode_q || (32'(copy_count) + 2 < CopyDepth);
+  assign issue = (state_q == EngRun) && !issue_q[CalIdxW] && !g_valid_q[0] && grant && copy_room;
+  assign abort = (state_q == EngRun) && !copy_mode_q && !grant;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-    assign sla_req_o[p] = g_issue & grant & (32'(port_q) == p);
-    assign onu_req_o[p] = g_onu_read & grant & (32'(port_q) == p);
+    assign cal_read_o[p] = issue && (32'(port_q) == p);
+    assign sla_req_o[p]  = g_valid_q[0] && grant && (32'(port_q) == p);
+    assign onu_req_o[p]  = g_valid_q[2] && grant && (32'(port_q) == p);
   end
 
-  assign gather_drained = issue_done_q & (g_valid_q == '0);
+  assign cal_index_o = issue_q[CalIdxW-1:0];
 
-  // Size each entry at its largest and convert it to wire words
-  logic [     16:0] quot_check;
-  logic [     16:0] fec_remain;
-  logic [HighW-1:0] fec_scaled;
-  logic [     16:0] wire_words;
-  logic [MoveW-1:0] move_words;
+  cal_entry_t g1_cal_q;
+  cal_entry_t g2_cal_q;
+  sla_entry_t g2_sla_q;
 
-  // Multiply the low and high bytes apart so that no adder is wider than 20 bits
-  assign fec_scaled = g6_high_q + HighW'(g6_low_q >> 8);
-  assign quot_check = 17'(g7_quot_q) * 17'd54;
-  assign fec_remain = g7_sum_q - quot_check;
-  assign wire_words = 17'(g_size_q[8]) + (g_fec_q[8] ? {2'b00, g8_quot_q, 3'b000} : 17'd0);
-  assign move_words  = (wire_words > 17'(JitterLimit)) ? MoveW'(JitterLimit + 1) :
-                                                          MoveW'(wire_words);
+  assign sla_addr_o = SlaAddrW'(cal_entry.alloc);
+  assign onu_addr_o = OnuAddrW'(g2_sla_q.onu);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       g_valid_q <= '0;
-    end else if (state_q != CheckGather || abort) begin
+    end else if (abort) begin
       g_valid_q <= '0;
     end else begin
-      g_valid_q <= {g_valid_q[GatherStages-2:0], g_issue};
+      g_valid_q <= {g_valid_q[Stages-2:0], issue};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    g_index_q <= {g_index_q[GatherStages-2:0], issue_q};
-
-    // Stage 1 and 2, the calendar entry and its alloc
-    g1_valid_q <= cal_entry.valid;
-    g1_interval_q <= cal_entry.interval;
-    g1_fixed_q <= cal_entry.fixed_size;
-    g1_max_q <= cal_entry.max_size;
-
-    g2_valid_q <= g1_valid_q;
-    g2_interval_q <= g1_interval_q;
-    g2_fixed_q <= g1_fixed_q;
-    g2_max_q <= g1_max_q;
-    g2_sla_valid_q <= sla_rdata.valid;
-    g2_timing_q <= sla_rdata.timing;
-    g2_onu_q <= sla_rdata.onu;
-
-    // Stage 3, class the alloc while its ONU is read
-    g3_used_q     <= g2_valid_q & g2_sla_valid_q & (32'(g2_onu_q) < NUM_ONUS) &
-                     (g2_timing_q == TimingFixedInterval || g2_timing_q == TimingLowLatency);
-    g3_varying_q <= (g2_timing_q == TimingFixedInterval) & (g2_interval_q != '0);
-    g3_interval_q <= g2_interval_q;
-    g3_size_q <= (g2_timing_q == TimingLowLatency) ? g2_max_q : g2_fixed_q;
-    g3_onu_q <= g2_onu_q;
-
-    // Stage 4, keep allocs of valid calendar ONUs
-    g4_used_q <= g3_used_q & onu_rdata.entry.valid & onu_rdata.entry.calendar;
-    g4_varying_q <= g3_varying_q;
-    g4_onu_q <= g3_onu_q;
-    g4_interval_q <= g3_interval_q;
-    g4_overhead_q <= OverheadW'(profile.guard) + OverheadW'(profile.preamble);
-    g4_fec_q <= profile.fec;
-    g4_size_q <= g3_size_q;
-
-    // Stage 5 to 8, the FEC parity
-    g_slot_q[5].used <= g4_used_q;
-    g_slot_q[5].varying <= g4_used_q & g4_varying_q;
-    g_slot_q[5].onu <= g4_onu_q;
-    g_slot_q[5].interval <= g4_interval_q;
-    g_slot_q[5].move <= '0;
-    g_slot_q[5].overhead <= g4_overhead_q;
-    g_fec_q[5] <= g4_fec_q;
-    g_size_q[5] <= g4_size_q;
-    g5_sum_q <= 17'(g4_size_q) + 17'd53;
-
-    g_slot_q[6] <= g_slot_q[5];
-    g_fec_q[6] <= g_fec_q[5];
-    g_size_q[6] <= g_size_q[5];
-    g6_low_q <= LowW'(g5_sum_q[7:0]) * LowW'(FecMagic);
-    g6_high_q <= HighW'(g5_sum_q[16:8]) * HighW'(FecMagic);
-    g6_sum_q <= g5_sum_q;
-
-    g_slot_q[7] <= g_slot_q[6];
-    g_fec_q[7] <= g_fec_q[6];
-    g_size_q[7] <= g_size_q[6];
-    g7_quot_q <= QuotW'(fec_scaled >> (FecShift - 8));
-    g7_sum_q <= g6_sum_q;
-
-    g_slot_q[8] <= g_slot_q[7];
-    g_fec_q[8] <= g_fec_q[7];
-    g_size_q[8] <= g_size_q[7];
-    g8_quot_q <= g7_quot_q + QuotW'(fec_remain >= 17'd54);
-  end
-
-  // Keep one slot record per calendar entry
-  cal_slot_t [CalEntries-1:0] slot_q;
-  cal_slot_t                  slot_new;
-
-  always_comb begin
-    slot_new      = g_slot_q[8];
-    slot_new.move = g_slot_q[8].varying ? move_words : '0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == CheckGather && g_valid_q[GatherStages-1]) begin
-      slot_q[g_index_q[GatherStages-1]] <= slot_new;
+    g_index_q <= {g_index_q[Stages-2:0], issue_q[CalIdxW-1:0]};
+    if (g_valid_q[0]) begin
+      g1_cal_q <= cal_entry;
+    end
+    if (g_valid_q[1]) begin
+      g2_cal_q <= g1_cal_q;
+      g2_sla_q <= sla_rdata;
     end
   end
 
-  // Scan each entry against the entries ahead of it in its slot
-  logic     [ScanStages-1:0] s_valid_q;
-  cal_idx_t                  scan_q;
-  logic                      scan_done_q;
-  logic                      s1_used_q;
-  logic                      s1_varying_q;
-  onu_t                      s1_onu_q;
-  logic     [ IntervalW-1:0] s1_interval_q;
-  logic     [ OverheadW-1:0] s1_overhead_q;
-  cal_idx_t                  s1_index_q;
-  logic     [CalEntries-1:0] s2_ahead_q;
-  logic                      s2_first_q;
-  logic                      s2_varying_q;
-  logic     [ OverheadW-1:0] s2_overhead_q;
-  logic     [      SumW-1:0] s3_group_q    [  Groups];
-  logic                      s3_varying_q;
-  logic     [      SumW-1:0] s4_group_q    [Groups/4];
-  logic                      s4_varying_q;
-  logic     [      SumW-1:0] s5_total;
-  logic     [CalEntries-1:0] same_onu;
-  logic     [CalEntries-1:0] ahead;
-  logic                      earlier_same;
+  // Class the entry once its ONU is read
+  cal_copy_t beat;
+  logic      used;
+  profile_t  profile;
 
-  assign scan_drained = scan_done_q & (s_valid_q == '0);
+  assign used = g2_cal_q.valid && g2_sla_q.valid && (32'(g2_sla_q.onu) < NUM_ONUS) &&
+                (g2_sla_q.timing == TimingFixedInterval ||
+                 g2_sla_q.timing == TimingLowLatency) &&
+                onu_rdata.entry.valid && onu_rdata.entry.calendar;
+  assign profile = (onu_rdata.entry.profile < profile_idx_t'(NumProfiles)) ?
+                   profile_i[port_q][onu_rdata.entry.profile] : '0;
 
   always_comb begin
-    for (int y = 0; y < CalEntries; y++) begin
-      same_onu[y] = slot_q[y].used & (slot_q[y].onu == s1_onu_q);
-      ahead[y]    = same_onu[y] & slot_q[y].varying &
-                    ((slot_q[y].interval < s1_interval_q) ||
-                     (slot_q[y].interval == s1_interval_q && cal_idx_t'(y) < s1_index_q));
+    beat              = '0;
+    beat.index        = g_index_q[3];
+    beat.used         = used;
+    beat.alloc        = g2_cal_q.alloc;
+    beat.alloc_id     = g2_sla_q.alloc_id;
+    beat.onu          = g2_sla_q.onu;
+    beat.profile      = onu_rdata.entry.profile;
+    beat.interval     = g2_cal_q.interval;
+    beat.phase        = g2_cal_q.phase;
+    beat.fixed_size   = g2_cal_q.fixed_size;
+    beat.default_size = g2_cal_q.default_size;
+    beat.max_size     = g2_cal_q.max_size;
+    if (g2_sla_q.timing == TimingLowLatency) begin
+      beat.cal_class = CalLowLatency;
+    end else if (g2_cal_q.interval == '0) begin
+      beat.cal_class = CalConstant;
+    end else begin
+      beat.cal_class = CalPeriodic;
     end
-    earlier_same = 1'b0;
-    for (int y = 0; y < CalEntries; y++) begin
-      if (cal_idx_t'(y) < s1_index_q && same_onu[y]) begin
-        earlier_same = 1'b1;
+  end
+
+  // Send the copy beats of the port
+  logic      copy_push;
+  logic      copy_in_ready;
+  logic      copy_valid;
+  cal_copy_t copy_head;
+
+  assign copy_push = copy_mode_q && g_valid_q[3];
+
+  gd_fifo #(
+    .WIDTH($bits(cal_copy_t)),
+    .DEPTH(CopyDepth)
+  ) u_copy (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (copy_push),
+    .in_ready_o (copy_in_ready),
+    .in_data_i  (beat),
+    .out_valid_o(copy_valid),
+    .out_ready_i(cal_copy_ready_i[port_q] && copy_mode_q),
+    .out_data_o (copy_head),
+    .count_o    (copy_count)
+  );
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_copy_out
+    assign cal_copy_o[p]       = copy_head;
+    assign cal_copy_valid_o[p] = copy_valid && copy_mode_q && (32'(port_q) == p);
+  end
+
+  // Convert the largest size of each used entry to wire words
+  typedef struct packed {
+    logic                 used;
+    logic                 periodic;
+    onu_t                 onu;
+    logic [IntervalW-1:0] interval;
+    logic [OverheadW-1:0] overhead;
+  } size_side_t;
+
+  size_side_t  size_side;
+  size_side_t  wire_side;
+  logic        wire_valid;
+  wire_words_t wire_words;
+  logic        wire_busy;
+
+  always_comb begin
+    size_side          = '0;
+    size_side.used     = used;
+    size_side.periodic = (beat.cal_class == CalPeriodic);
+    size_side.onu      = g2_sla_q.onu;
+    size_side.interval = g2_cal_q.interval;
+    size_side.overhead = OverheadW'(profile.guard) + OverheadW'(profile.preamble);
+  end
+
+  gd_alloc_wire #(
+    .TO_WIRE(1'b1),
+    .SIDE_W ($bits(size_side_t))
+  ) u_wire (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .valid_i(g_valid_q[3] && !copy_mode_q && used),
+    .fec_i(profile.fec),
+    .words_i((beat.cal_class == CalLowLatency) ? wire_words_t'(g2_cal_q.max_size) :
+                                                 wire_words_t'(g2_cal_q.fixed_size)),
+    .side_i(size_side),
+    .valid_o(wire_valid),
+    .words_o(wire_words),
+    .side_o(wire_side),
+    .busy_o(wire_busy)
+  );
+
+  // Sum the region and the start movement per ONU, reading and writing one ONU record per
+  // used entry. Entries arrive at most every second cycle, so a record is written before the
+  // next entry reads it.
+  logic        [NUM_ONUS-1:0] seen_q;
+  logic                       acc_valid_q;
+  logic                       acc_seen_q;
+  size_side_t                 acc_side_q;
+  wire_words_t                acc_wire_q;
+  onu_move_t                  move_rdata;
+  onu_move_t                  move_old;
+  onu_move_t                  move_new;
+  logic        [   MoveW-1:0] move_words;
+  logic        [  TotalW-1:0] ahead;
+
+  gd_ram_1r1w #(
+    .DEPTH(NUM_ONUS),
+    .WIDTH($bits(onu_move_t))
+  ) u_moves (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .read_i (wire_valid),
+    .raddr_i(OnuAddrW'(wire_side.onu)),
+    .rdata_o(move_rdata),
+    .write_i(acc_valid_q),
+    .waddr_i(OnuAddrW'(acc_side_q.onu)),
+    .wdata_i(move_new)
+  );
+
+  assign move_old = acc_seen_q ? move_rdata : '0;
+  assign move_words = (acc_wire_q > wire_words_t'(JitterLimit)) ? MoveW'(JitterLimit + 1) :
+                                                                  MoveW'(acc_wire_q);
+
+  always_comb begin
+    move_new = move_old;
+    if (acc_side_q.periodic) begin
+      move_new.total = move_old.total + TotalW'(move_words);
+      if (!move_old.any || acc_side_q.interval >= move_old.last_interval) begin
+        move_new.any           = 1'b1;
+        move_new.last_interval = acc_side_q.interval;
+        move_new.last_move     = move_words;
       end
     end
   end
 
-  always_comb begin
-    s5_total = '0;
-    for (int g = 0; g < Groups / 4; g++) begin
-      s5_total = s5_total + s4_group_q[g];
-    end
-  end
+  assign ahead = move_new.total - TotalW'(move_new.last_move);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s_valid_q <= '0;
-    end else if (state_q != CheckScan) begin
-      s_valid_q <= '0;
+      acc_valid_q <= 1'b0;
     end else begin
-      s_valid_q <= {s_valid_q[ScanStages-2:0], ~scan_done_q};
+      acc_valid_q <= wire_valid && (state_q != EngIdle);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_used_q     <= slot_q[scan_q].used;
-    s1_varying_q  <= slot_q[scan_q].varying;
-    s1_onu_q      <= slot_q[scan_q].onu;
-    s1_interval_q <= slot_q[scan_q].interval;
-    s1_overhead_q <= slot_q[scan_q].overhead;
-    s1_index_q    <= scan_q;
-
-    s2_ahead_q    <= ahead;
-    s2_first_q    <= s1_used_q & ~earlier_same;
-    s2_varying_q  <= s1_varying_q;
-    s2_overhead_q <= s1_overhead_q;
-
-    for (int g = 0; g < Groups; g++) begin
-      s3_group_q[g] <= (s2_ahead_q[4*g]   ? SumW'(slot_q[4*g].move)   : '0) +
-                       (s2_ahead_q[4*g+1] ? SumW'(slot_q[4*g+1].move) : '0) +
-                       (s2_ahead_q[4*g+2] ? SumW'(slot_q[4*g+2].move) : '0) +
-                       (s2_ahead_q[4*g+3] ? SumW'(slot_q[4*g+3].move) : '0);
+    if (wire_valid) begin
+      acc_seen_q <= seen_q[OnuAddrW'(wire_side.onu)];
+      acc_side_q <= wire_side;
+      acc_wire_q <= wire_words;
     end
-    s3_varying_q <= s2_varying_q;
-
-    for (int g = 0; g < Groups / 4; g++) begin
-      s4_group_q[g] <= s3_group_q[4*g] + s3_group_q[4*g+1] + s3_group_q[4*g+2] + s3_group_q[4*g+3];
-    end
-    s4_varying_q <= s3_varying_q;
   end
 
-  // Step through the ports and phases
+  assign drained = issue_q[CalIdxW] && (g_valid_q == '0) && !wire_busy && !wire_valid &&
+                   !acc_valid_q;
+
+  // Step through the checks and copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= CheckIdle;
-      port_q       <= '0;
-      dirty_q      <= '0;
-      region_q     <= '0;
-      jitter_ok_q  <= '1;
-      region_acc_q <= '0;
-      fail_q       <= 1'b0;
-      issue_q      <= '0;
-      issue_done_q <= 1'b0;
-      scan_q       <= '0;
-      scan_done_q  <= 1'b0;
+      state_q         <= EngIdle;
+      copy_mode_q     <= 1'b0;
+      port_q          <= '0;
+      dirty_q         <= '0;
+      copy_pend_q     <= '0;
+      region_q        <= '0;
+      jitter_ok_q     <= '1;
+      region_acc_q    <= '0;
+      fail_q          <= 1'b0;
+      issue_q         <= '0;
+      seen_q          <= '0;
+      cal_copy_done_o <= '0;
     end else begin
+      cal_copy_done_o <= '0;
       unique case (state_q)
-        CheckIdle: begin
-          if (pick_valid) begin
-            dirty_q[pick] <= 1'b0;
-            if (cal_any_valid_i[pick]) begin
-              state_q      <= CheckGather;
-              port_q       <= pick;
+        EngIdle: begin
+          if (copy_pick_valid) begin
+            copy_pend_q[copy_pick] <= 1'b0;
+            state_q                <= EngRun;
+            copy_mode_q            <= 1'b1;
+            port_q                 <= copy_pick;
+            issue_q                <= '0;
+          end else if (check_pick_valid) begin
+            dirty_q[check_pick] <= 1'b0;
+            if (cal_any_valid_i[check_pick]) begin
+              state_q      <= EngRun;
+              copy_mode_q  <= 1'b0;
+              port_q       <= check_pick;
               region_acc_q <= '0;
               fail_q       <= 1'b0;
               issue_q      <= '0;
-              issue_done_q <= 1'b0;
+              seen_q       <= '0;
             end else begin
-              region_q[pick]    <= '0;
-              jitter_ok_q[pick] <= 1'b1;
+              region_q[check_pick]    <= '0;
+              jitter_ok_q[check_pick] <= 1'b1;
             end
           end
         end
-        CheckGather: begin
+        EngRun: begin
+          if (issue) begin
+            issue_q <= issue_q + 1'b1;
+          end
           if (abort) begin
-            state_q         <= CheckIdle;
+            state_q         <= EngDrain;
             dirty_q[port_q] <= 1'b1;
-          end else begin
-            if (g_issue) begin
-              issue_q <= issue_q + 1'b1;
-              if (issue_q == cal_idx_t'(CalEntries - 1)) begin
-                issue_done_q <= 1'b1;
-              end
-            end
-            if (g_valid_q[GatherStages-1] && g_slot_q[8].used) begin
-              region_acc_q <= region_acc_q + region_t'(wire_words);
-            end
-            if (gather_drained) begin
-              state_q     <= CheckScan;
-              scan_q      <= '0;
-              scan_done_q <= 1'b0;
-            end
+          end else if (drained) begin
+            state_q <= copy_mode_q ? EngCopy : EngCheck;
           end
         end
-        CheckScan: begin
-          if (!scan_done_q) begin
-            scan_q <= scan_q + 1'b1;
-            if (scan_q == cal_idx_t'(CalEntries - 1)) begin
-              scan_done_q <= 1'b1;
-            end
-          end
-          if (s_valid_q[1] && s2_first_q) begin
-            region_acc_q <= region_acc_q + region_t'(s2_overhead_q);
-          end
-          if (s_valid_q[ScanStages-1] && s4_varying_q && s5_total > SumW'(JitterLimit)) begin
-            fail_q <= 1'b1;
-          end
-          if (scan_drained) begin
-            state_q <= CheckFinish;
+        EngDrain: begin
+          if (!wire_busy && !wire_valid && !acc_valid_q) begin
+            state_q <= EngIdle;
           end
         end
-        CheckFinish: begin
-          state_q             <= CheckIdle;
+        EngCheck: begin
+          state_q             <= EngIdle;
           region_q[port_q]    <= region_acc_q;
           jitter_ok_q[port_q] <= ~fail_q;
         end
-        default: state_q <= CheckIdle;
+        EngCopy: begin
+          if (copy_count == '0) begin
+            state_q                 <= EngIdle;
+            copy_mode_q             <= 1'b0;
+            cal_copy_done_o[port_q] <= 1'b1;
+          end
+        end
+        default: state_q <= EngIdle;
       endcase
 
-      // Mark a port dirty again when its state changes
+      // Accumulate the region and the movement ahead of the last periodic entry of each ONU
+      if (wire_valid) begin
+        seen_q[OnuAddrW'(wire_side.onu)] <= 1'b1;
+      end
+      if (acc_valid_q) begin
+        region_acc_q <= region_acc_q + region_t'(acc_wire_q) +
+                        (acc_seen_q ? '0 : region_t'(acc_side_q.overhead));
+        if (ahead > TotalW'(JitterLimit)) begin
+          fail_q <= 1'b1;
+        end
+      end
+
+      // Mark a port dirty again when its state changes, and queue its copies
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (dirty_i[p]) begin
           dirty_q[p] <= 1'b1;
         end
+        if (copy_req_i[p]) begin
+          copy_pend_q[p] <= 1'b1;
+        end
       end
     end
   end
 
+  logic checking;
+
+  assign checking = (state_q != EngIdle) && !copy_mode_q;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_current
-    assign current_o[p] = ~dirty_q[p] & ~((state_q != CheckIdle) & (32'(port_q) == p));
+    assign current_o[p]   = ~dirty_q[p] & ~(checking & (32'(port_q) == p));
+    assign copy_busy_o[p] = copy_pend_q[p] | (copy_mode_q & (32'(port_q) == p));
   end
 
   assign region_words_o = region_q;
   assign jitter_ok_o    = jitter_ok_q;
 
-  // Check sequencing
-  `GD_ASSERT(a_port_in_range, (state_q != CheckIdle) |-> (32'(port_q) < NUM_PORTS), clk_i, rst_ni)
-  `GD_ASSERT(a_scan_after_gather, (state_q == CheckScan) |-> (g_valid_q == '0), clk_i, rst_ni)
+  // Fields that the check and the copy do not use
+  logic unused_rdata;
+
+  assign unused_rdata = ^{g2_sla_q.fixed, g2_sla_q.assured, g2_sla_q.maximum, g2_sla_q.elig,
+                          g2_sla_q.weight, g2_sla_q.est_mode, acc_side_q.used,
+                          onu_rdata.entry.report_alloc,
+                          onu_rdata.entry.timer_set, onu_rdata.doze_frames,
+                          onu_rdata.sleep_frames, onu_rdata.aware_frames};
+
+  // Engine checks
+  `GD_ASSERT(a_port_in_range, (state_q != EngIdle) |-> (32'(port_q) < NUM_PORTS), clk_i, rst_ni)
+  `GD_ASSERT(a_copy_not_aborted, (state_q == EngRun && copy_mode_q) |-> grant, clk_i, rst_ni)
+  `GD_ASSERT(a_copy_room, copy_push |-> copy_in_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_copy_once, (copy_req_i & copy_pend_q) == '0, clk_i, rst_ni)
+  `GD_ASSERT(a_acc_spacing, wire_valid |-> !acc_valid_q, clk_i, rst_ni)
+  `GD_ASSERT(a_one_entry_in_flight, $onehot0(g_valid_q[1:0]), clk_i, rst_ni)
   `GD_ASSERT(a_region_bound, region_acc_q < region_t'(CalEntries * (75247 + 510) + 1), clk_i,
              rst_ni)
-  `GD_ASSERT(a_fec_quotient,
-             (state_q == CheckGather && g_valid_q[6]) |-> (fec_remain < 17'd54 * 2), clk_i, rst_ni)
   `GD_ASSERT_ONEHOT0(a_one_sla_req, sla_req_o, clk_i, rst_ni)
+  `GD_ASSERT_ONEHOT0(a_one_copy_out, cal_copy_valid_o, clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_copy_stable, copy_valid && copy_mode_q, cal_copy_ready_i[port_q],
+                       copy_head, clk_i, rst_ni)
 
 endmodule

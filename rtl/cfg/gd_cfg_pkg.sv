@@ -54,13 +54,6 @@ package gd_cfg_pkg;
     TblDone = 3'd6
   } tbl_state_e;
 
-  typedef enum logic [1:0] {
-    CheckIdle   = 2'd0,
-    CheckGather = 2'd1,
-    CheckScan   = 2'd2,
-    CheckFinish = 2'd3
-  } check_state_e;
-
   // Shadow calendar entry
   typedef struct packed {
     logic                 valid;
@@ -83,16 +76,6 @@ package gd_cfg_pkg;
   // Burst overhead and start movement limits
   localparam int unsigned OverheadW = 9;
   localparam int unsigned MoveW = 9;
-
-  // Calendar entry as the region check sees it
-  typedef struct packed {
-    logic                 used;
-    logic                 varying;
-    onu_t                 onu;
-    logic [IntervalW-1:0] interval;
-    logic [MoveW-1:0]     move;
-    logic [OverheadW-1:0] overhead;
-  } cal_slot_t;
 
   // Extract a field of a table word
   function automatic data_t word_field(data_t word, int unsigned lsb, int unsigned width);

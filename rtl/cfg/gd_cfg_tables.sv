@@ -235,7 +235,7 @@ module gd_cfg_tables
         TblHold: begin
           if (!port_hold) begin
             relevant_q <= write_q & ((table_q == TableCal) | cal_any_valid_i[port_q]);
-            state_q    <= (table_q == TableCal && !write_q) ? TblDone : TblRead;
+            state_q    <= TblRead;
           end
         end
         TblRead: begin
@@ -274,12 +274,13 @@ module gd_cfg_tables
   always_comb begin
     data_load       = 1'b0;
     data_load_value = '0;
-    if (state_q == TblHold && !port_hold && table_q == TableCal && !write_q) begin
-      data_load       = 1'b1;
-      data_load_value = cal_to_words(cal_read);
-    end else if (state_q == TblData && !write_q) begin
-      data_load       = 1'b1;
-      data_load_value = (table_q == TableSla) ? sla_to_words(sla_read) : onu_to_words(onu_read);
+    if (state_q == TblData && !write_q) begin
+      data_load = 1'b1;
+      unique case (table_q)
+        TableSla: data_load_value = sla_to_words(sla_read);
+        TableOnu: data_load_value = onu_to_words(onu_read);
+        default:  data_load_value = cal_to_words(cal_read);
+      endcase
     end
   end
 
