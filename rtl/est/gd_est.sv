@@ -30,6 +30,11 @@ module gd_est
   output logic         [1:0] gather_item_valid_o,
   input  logic         [1:0] gather_item_ready_i,
   output logic         [1:0] gather_done_o,
+  input  alloc_idx_t         gen_req_index_i,
+  input  logic               gen_req_valid_i,
+  output logic               gen_req_ready_o,
+  output gen_t               gen_rsp_gen_o,
+  output logic               gen_rsp_valid_o,
   input  hist_wb_t           hist_wb_i,
   input  logic               hist_wb_valid_i,
   output logic               hist_wb_ready_o,
@@ -87,6 +92,7 @@ module gd_est
   logic                                    apply_set_half;
   logic         [                PosW-1:0] apply_set_pos;
   logic                                    apply_bad_tag;
+  logic         [                     1:0] gen_block;
 
   // Gather lanes
   logic         [                     1:0] lane_busy;
@@ -381,7 +387,7 @@ module gd_est
     .op_i        (op),
     .op_valid_i  (op_valid),
     .op_ready_o  (op_ready),
-    .block_i     (lane_busy),
+    .block_i     (lane_busy | gen_block),
     .onu_valid_i (onu_valid_q),
     .read_o      (apply_read),
     .read_pos_o  (apply_read_pos),
@@ -395,6 +401,59 @@ module gd_est
     .set_pos_o   (apply_set_pos),
     .bad_tag_o   (apply_bad_tag)
   );
+
+  // Serve generation reads once the commit copy of the last boundary has been applied, on a
+  // cycle in which the half has no other access. A read that has waited holds new updates of
+  // its half until the updates in flight are out, so that records cannot starve it.
+  localparam int unsigned GenWaitLimit = 4;
+
+  logic                                gen_open_q;
+  logic [$clog2(GenWaitLimit + 1)-1:0] gen_wait_q;
+  logic                                gen_half;
+  logic [                    PosW-1:0] gen_pos;
+  logic                                gen_free;
+  logic                                gen_take;
+  logic                                gen_rsp_half_q;
+
+  assign gen_half = gen_req_index_i[0];
+  assign gen_pos = gen_req_index_i[PosW:1];
+  assign gen_free = !apply_read[gen_half] && !apply_write[gen_half] && !lane_read[gen_half] &&
+                    !apply_inflight[gen_half] && (state_q != EstInit);
+  assign gen_take = gen_req_valid_i && gen_open_q && gen_free;
+  assign gen_req_ready_o = gen_take;
+
+  always_comb begin
+    gen_block = '0;
+    if (gen_req_valid_i && gen_open_q && gen_wait_q == GenWaitLimit[$bits(gen_wait_q)-1:0]) begin
+      gen_block[gen_half] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_open_q      <= 1'b0;
+      gen_wait_q      <= '0;
+      gen_rsp_valid_o <= 1'b0;
+      gen_rsp_half_q  <= 1'b0;
+    end else begin
+      if (frame_evt_i.snapshot && frame_evt_i.boundary) begin
+        gen_open_q <= 1'b0;
+      end else if (copy_end) begin
+        gen_open_q <= 1'b1;
+      end
+      if (gen_take || !gen_req_valid_i || !gen_open_q) begin
+        gen_wait_q <= '0;
+      end else if (gen_wait_q != GenWaitLimit[$bits(gen_wait_q)-1:0]) begin
+        gen_wait_q <= gen_wait_q + 1'b1;
+      end
+      gen_rsp_valid_o <= gen_take;
+      if (gen_take) begin
+        gen_rsp_half_q <= gen_half;
+      end
+    end
+  end
+
+  assign gen_rsp_gen_o = ram_rdata[gen_rsp_half_q].gen;
 
   // Rotation start of the job
   always_comb begin
@@ -415,9 +474,10 @@ module gd_est
     // Share the single port: the initialization, the update reads and writes, and the gather
     // reads never meet in one cycle
     assign init_write = (state_q == EstInit);
-    assign ram_req    = init_write || apply_read[h] || apply_write[h] || lane_read[h];
-    assign ram_write  = init_write || apply_write[h];
-    assign ram_wdata  = init_write ? '0 : apply_write_data;
+    assign ram_req    = init_write || apply_read[h] || apply_write[h] || lane_read[h] ||
+                        (gen_take && (gen_half == h[0]));
+    assign ram_write = init_write || apply_write[h];
+    assign ram_wdata = init_write ? '0 : apply_write_data;
 
     always_comb begin
       if (init_write) begin
@@ -426,6 +486,8 @@ module gd_est
         ram_addr = apply_write_pos;
       end else if (apply_read[h]) begin
         ram_addr = apply_read_pos;
+      end else if (gen_take && (gen_half == h[0])) begin
+        ram_addr = gen_pos;
       end else begin
         ram_addr = lane_read_pos[h];
       end
@@ -503,8 +565,10 @@ module gd_est
     end
 
     // Port checks
-    `GD_ASSERT_ONEHOT0(a_ram_one_user, {init_write, apply_read[h], apply_write[h], lane_read[h]},
-                       clk_i, rst_ni)
+    `GD_ASSERT_ONEHOT0(
+      a_ram_one_user, {
+      init_write, apply_read[h], apply_write[h], lane_read[h], gen_take && (gen_half == h[0])},
+      clk_i, rst_ni)
     `GD_ASSERT(a_lane_read_alone, lane_read[h] |-> !apply_inflight[h], clk_i, rst_ni)
   end
 
@@ -561,6 +625,9 @@ module gd_est
   `GD_ASSERT(a_sweep_alone, (state_q == EstSweep) |-> !sel_rec && !sel_wb && (lane_active == '0),
              clk_i, rst_ni)
   `GD_ASSERT(a_no_ops_in_init, state_q == EstInit |-> !op_valid, clk_i, rst_ni)
+  `GD_ASSERT(a_gen_range, gen_req_valid_i |-> 32'(gen_req_index_i) < NUM_ALLOCS, clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_gen_stable, gen_req_valid_i, gen_req_ready_o, gen_req_index_i, clk_i,
+                       rst_ni)
   `GD_ASSERT(a_lanes_together, gather_done_o != '0 |-> gather_ready_q == 1'b0, clk_i, rst_ni)
 
 endmodule
