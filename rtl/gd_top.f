@@ -6,4 +6,5 @@ rtl/gd_pkg.sv
 -f rtl/est/gd_est.f
 -f rtl/alloc/gd_alloc.f
 -f rtl/burst/gd_burst.f
+-f rtl/cal/gd_cal.f
 rtl/top/gd_top.sv

@@ -1,0 +1,411 @@
+// Calendar grants of each frame and the hint store
+
+`include "gd_assert.svh"
+
+module gd_cal_walk
+  import gd_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic init_done_o,
+
+  input port_cfg_t  port_cfg_i,
+  input frame_evt_t frame_evt_i,
+  input logic       hold_i,
+
+  // Active calendar in map order
+  input cal_copy_t [CalEntries-1:0] entry_i,
+  input gen_t      [CalEntries-1:0] gen_i,
+  input cal_idx_t  [CalEntries-1:0] order_i,
+  input logic      [CalEntries-1:0] first_i,
+  input words_t    [CalEntries-1:0] first_start_i,
+  input words_t                     region_i,
+
+  // Hint store writes
+  input hint_write_t hint_write_i,
+  input logic        hint_write_valid_i,
+
+  output logic hint_stale_o,
+
+  output cal_grant_t cal_grant_o,
+  output logic       cal_grant_valid_o,
+  input  logic       cal_grant_ready_i
+);
+
+  localparam int unsigned StoreSlots = 16;
+  localparam int unsigned SlotW = $clog2(StoreSlots);
+  localparam int unsigned StoreDepth = CalEntries * StoreSlots;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
+  localparam int unsigned SnapDelay = 8;
+  localparam int unsigned DelayW = $clog2(SnapDelay + 1);
+  localparam int unsigned RequestDepth = 4;
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned WireStages = 4;
+  localparam int unsigned PosW = CalIdxW + 1;
+
+  typedef struct packed {
+    logic      valid;
+    alloc_id_t alloc_id;
+    frame_t    target;
+    words_t    size;
+  } store_word_t;
+
+  typedef logic [StoreAddrW-1:0] store_addr_t;
+  typedef logic [PosW-1:0] pos_t;
+
+  // Clear the store after reset
+  logic        init_active_q;
+  store_addr_t init_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_addr_q   <= '0;
+    end else if (init_active_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == store_addr_t'(StoreDepth - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = ~init_active_q;
+
+  // Store write port
+  logic        store_write;
+  store_addr_t store_waddr;
+  store_word_t store_wdata;
+
+  always_comb begin
+    store_write = init_active_q | hint_write_valid_i;
+    store_waddr = init_addr_q;
+    store_wdata = '0;
+    if (!init_active_q) begin
+      store_waddr          = {hint_write_i.entry, hint_write_i.target[SlotW-1:0]};
+      store_wdata.valid    = 1'b1;
+      store_wdata.alloc_id = hint_write_i.alloc_id;
+      store_wdata.target   = hint_write_i.target;
+      store_wdata.size     = hint_write_i.size;
+    end
+  end
+
+  // Queue the frames to walk, one for each snapshot of a port whose rate is on
+  logic request_valid;
+  logic request_ready;
+  frame_t request_frame;
+  logic request_push_ready;
+  logic [$clog2(RequestDepth + 1)-1:0] request_count;
+  logic [DelayW-1:0] delay_q;
+
+  gd_fifo #(
+    .WIDTH(FrameW),
+    .DEPTH(RequestDepth)
+  ) u_requests (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (frame_evt_i.snapshot),
+    .in_ready_o (request_push_ready),
+    .in_data_i  (frame_evt_i.map_frame),
+    .out_valid_o(request_valid),
+    .out_ready_i(request_ready),
+    .out_data_o (request_frame),
+    .count_o    (request_count)
+  );
+
+  // Wait out the hint intake latency after each snapshot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else if (frame_evt_i.snapshot) begin
+      delay_q <= DelayW'(SnapDelay);
+    end else if (delay_q != '0) begin
+      delay_q <= delay_q - 1'b1;
+    end
+  end
+
+  // Walk state
+  logic                   walking_q;
+  frame_t                 frame_q;
+  pos_t                   pos_q;
+  logic                   issue;
+  logic                   walk_start;
+  logic                   end_pending_q;
+  logic   [OutCountW-1:0] out_count;
+  logic   [OutCountW-1:0] inflight;
+  logic                   out_room;
+  logic                   end_push;
+  logic                   end_due_q;
+
+  assign walk_start    = request_valid && !walking_q && !end_pending_q && (delay_q == '0) &&
+                         !hold_i && !init_active_q;
+  assign request_ready = walk_start || (request_valid && (port_cfg_i.rate == RateOff) &&
+                                        !walking_q && !end_pending_q && (delay_q == '0) &&
+                                        !hold_i);
+  assign out_room = (32'(out_count) + 32'(inflight) + 1 < OutDepth);
+  assign issue = walking_q && out_room;
+
+  // W0: read the store word of the entry at this position
+  cal_idx_t    issue_entry;
+  store_addr_t store_raddr;
+  store_word_t store_rdata;
+
+  assign issue_entry = order_i[pos_q[CalIdxW-1:0]];
+  assign store_raddr = {issue_entry, frame_q[SlotW-1:0]};
+
+  gd_ram_1r1w #(
+    .DEPTH(StoreDepth),
+    .WIDTH($bits(store_word_t))
+  ) u_store (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .read_i (issue),
+    .raddr_i(store_raddr),
+    .rdata_o(store_rdata),
+    .write_i(store_write),
+    .waddr_i(store_waddr),
+    .wdata_i(store_wdata)
+  );
+
+  logic     w1_valid_q;
+  logic     w1_last_q;
+  cal_idx_t w1_entry_q;
+  logic     w1_first_q;
+  words_t   w1_first_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q  <= 1'b0;
+      frame_q    <= '0;
+      pos_q      <= '0;
+      w1_valid_q <= 1'b0;
+      w1_last_q  <= 1'b0;
+    end else begin
+      w1_valid_q <= issue;
+      w1_last_q  <= issue && (pos_q == pos_t'(CalEntries - 1));
+      if (walk_start && port_cfg_i.rate != RateOff) begin
+        walking_q <= 1'b1;
+        frame_q   <= request_frame;
+        pos_q     <= '0;
+      end else if (issue) begin
+        pos_q <= pos_q + 1'b1;
+        if (pos_q == pos_t'(CalEntries - 1)) begin
+          walking_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      w1_entry_q       <= issue_entry;
+      w1_first_q       <= first_i[pos_q[CalIdxW-1:0]];
+      w1_first_start_q <= first_start_i[pos_q[CalIdxW-1:0]];
+    end
+  end
+
+  // W1: judge the stored hint and size the entry
+  cal_copy_t                      entry;
+  profile_t                       profile;
+  logic                           is_ll;
+  logic                           hint_here;
+  logic                           hint_good;
+  logic                           due;
+  words_t                         size;
+  logic                           grant;
+  logic      [CalEntryPhaseW-1:0] phase_mask;
+
+  assign entry = entry_i[w1_entry_q];
+  assign profile    = (entry.profile < profile_idx_t'(NumProfiles)) ?
+                      port_cfg_i.profile[entry.profile] : '0;
+  assign is_ll = entry.used && (entry.cal_class == CalLowLatency);
+  assign hint_here = store_rdata.valid && (store_rdata.target == frame_q);
+  assign hint_good  = hint_here && is_ll && (store_rdata.alloc_id == entry.alloc_id) &&
+                      (store_rdata.size <= entry.max_size);
+  assign phase_mask = CalEntryPhaseW'((5'd1 << entry.interval) - 5'd1);
+  assign due = entry.used && (is_ll || ((frame_q[CalEntryPhaseW-1:0] & phase_mask) == entry.phase));
+
+  always_comb begin
+    if (!is_ll) begin
+      size = entry.fixed_size;
+    end else if (hint_good) begin
+      size = store_rdata.size;
+    end else begin
+      size = entry.default_size;
+    end
+  end
+
+  assign grant = w1_valid_q && due && (size != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_stale_o <= 1'b0;
+    end else begin
+      hint_stale_o <= w1_valid_q && hint_here && !hint_good;
+    end
+  end
+
+  // W2 to W5: wire words of the grant
+  typedef struct packed {
+    logic       grant;
+    logic       first;
+    logic       last;
+    words_t     first_start;
+    cal_grant_t beat;
+  } walk_side_t;
+
+  walk_side_t  side_in;
+  walk_side_t  side_out;
+  logic        wire_valid;
+  wire_words_t wire_words;
+  logic        wire_busy;
+
+  always_comb begin
+    side_in                = '0;
+    side_in.grant          = grant;
+    side_in.first          = w1_first_q;
+    side_in.last           = w1_last_q;
+    side_in.first_start    = w1_first_start_q;
+    side_in.beat.profile   = entry.profile;
+    side_in.beat.tag.gen   = gen_i[w1_entry_q];
+    side_in.beat.tag.index = entry.alloc;
+    side_in.beat.onu       = entry.onu;
+    side_in.beat.size      = size;
+  end
+
+  gd_alloc_wire #(
+    .TO_WIRE(1'b1),
+    .SIDE_W ($bits(walk_side_t))
+  ) u_wire (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(w1_valid_q),
+    .fec_i  (profile.fec),
+    .words_i(grant ? wire_words_t'(size) : '0),
+    .side_i (side_in),
+    .valid_o(wire_valid),
+    .words_o(wire_words),
+    .side_o (side_out),
+    .busy_o (wire_busy)
+  );
+
+  // W6: place the grant in its slot's burst
+  logic       [WordW:0] cursor_q;
+  logic                 open_q;
+  logic       [WordW:0] base;
+  logic                 open;
+  cal_grant_t           beat;
+  logic                 beat_push;
+
+  assign base = side_out.first ? {1'b0, side_out.first_start} : cursor_q;
+  assign open = side_out.first ? 1'b0 : open_q;
+
+  always_comb begin
+    beat             = side_out.beat;
+    beat.last        = 1'b0;
+    beat.burst_first = ~open;
+    beat.start       = words_t'(base);
+  end
+
+  assign beat_push = wire_valid && side_out.grant;
+
+  // End of the last grant of the list, for the overlap check
+  logic [WordW:0] last_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_end_q <= '0;
+    end else if (end_push) begin
+      last_end_q <= '0;
+    end else if (beat_push) begin
+      last_end_q <= base + (WordW + 1)'(wire_words);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cursor_q      <= '0;
+      open_q        <= 1'b0;
+      end_pending_q <= 1'b0;
+    end else begin
+      if (wire_valid) begin
+        cursor_q <= side_out.grant ? base + (WordW + 1)'(wire_words) : base;
+        open_q   <= side_out.grant | open;
+      end
+      if (walk_start && port_cfg_i.rate != RateOff) begin
+        end_pending_q <= 1'b1;
+      end else if (end_push) begin
+        end_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // End each list with a beat of its own once the last position has left the pipeline
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_due_q <= 1'b0;
+    end else begin
+      end_due_q <= wire_valid && side_out.last;
+    end
+  end
+
+  assign end_push = end_due_q;
+
+  // Count the positions still on their way to the output
+  always_comb begin
+    inflight = OutCountW'(w1_valid_q) + OutCountW'(wire_busy) * OutCountW'(WireStages) +
+               OutCountW'(end_due_q) + OutCountW'(end_pending_q);
+  end
+
+  cal_grant_t out_beat;
+  logic       out_ready;
+
+  always_comb begin
+    out_beat = end_push ? cal_grant_t'('0) : beat;
+    if (end_push) begin
+      out_beat.last = 1'b1;
+    end
+  end
+
+  gd_fifo #(
+    .WIDTH($bits(cal_grant_t)),
+    .DEPTH(OutDepth)
+  ) u_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (beat_push || end_push),
+    .in_ready_o (out_ready),
+    .in_data_i  (out_beat),
+    .out_valid_o(cal_grant_valid_o),
+    .out_ready_i(cal_grant_ready_i),
+    .out_data_o (cal_grant_o),
+    .count_o    (out_count)
+  );
+
+  // Unused event fields
+  logic unused_inputs;
+
+  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.boundary, frame_evt_i.deadline,
+                           frame_evt_i.epoch, frame_evt_i.cycle_count, request_count,
+                           port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
+                           port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
+                           port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
+                           port_cfg_i.nominal_period, entry.index, profile.guard,
+                           profile.preamble, wire_words[WireW-1:WordW+1]};
+
+  // Walk checks
+  `GD_ASSERT(a_request_room, frame_evt_i.snapshot |-> request_push_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_out_room, (beat_push || end_push) |-> out_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_one_push, !(beat_push && end_push), clk_i, rst_ni)
+  `GD_ASSERT(a_write_after_init, hint_write_valid_i |-> !init_active_q, clk_i, rst_ni)
+  `GD_ASSERT(a_size_max, grant && is_ll |-> (size <= entry.max_size), clk_i, rst_ni)
+  `GD_ASSERT(a_grant_in_region,
+             beat_push |-> (base + (WordW + 1)'(wire_words) <= (WordW + 1)'(region_i)), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_grants_apart, beat_push |-> (base >= last_end_q), clk_i, rst_ni)
+  `GD_ASSERT(a_fixed_size, grant && !is_ll |-> (size == entry.fixed_size), clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_grant_stable, cal_grant_valid_o, cal_grant_ready_i, cal_grant_o, clk_i,
+                       rst_ni)
+
+endmodule
