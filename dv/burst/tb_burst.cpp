@@ -41,6 +41,9 @@ uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
   }
 }
 
+// Position of the list end flag of a calendar grant beat
+constexpr unsigned kCalGrantLastBit = 57;
+
 template <typename T>
 void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
   if constexpr (std::is_integral<T>::value) {
@@ -265,6 +268,11 @@ struct Bench::Impl {
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;
     top->map_tready_i = 0;
+
+    // No calendar: every map takes an empty calendar list, and every ONU is awake
+    top->cal_grant_i = 1ull << kCalGrantLastBit;
+    top->cal_grant_valid_i = 1;
+    for (int o = 0; o < kOnus; o++) set_bits(top->onu_awake_i, unsigned(o), 1, 1);
     scramble_inputs();
     top->eval();
     for (int i = 0; i < 5; i++) tick();

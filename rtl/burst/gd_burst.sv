@@ -29,6 +29,12 @@ module gd_burst
   output logic     hist_wb_valid_o,
   input  logic     hist_wb_ready_i,
 
+  // Calendar grants of each map and the ONUs that may be granted
+  input  cal_grant_t                cal_grant_i,
+  input  logic                      cal_grant_valid_i,
+  output logic                      cal_grant_ready_o,
+  input  logic       [NUM_ONUS-1:0] onu_awake_i,
+
   // Maps to the output unit
   output logic [63:0] map_tdata_o,
   output logic        map_tvalid_o,
@@ -250,30 +256,35 @@ module gd_burst
   // Frame maps in frame order
   gd_burst_asm #(
     .PORT      (PORT),
+    .NUM_ONUS  (NUM_ONUS),
     .NUM_ALLOCS(NUM_ALLOCS)
   ) u_asm (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .head_valid_i    ((live != '0) && head_ctx.cfg_valid),
-    .head_rate_on_i  (head_ctx.cfg.rate != RateOff),
-    .head_frames_i   (cycle_frames(head_ctx.cfg.cycle_len)),
-    .head_seen_i     (head_ctx.seen),
-    .head_frame_num_i(head_ctx.frame_num),
-    .head_placed_i   (head_ctx.placed),
-    .head_count_i    (head_ctx.count),
-    .head_job_done_i (job_q != head_q),
-    .head_newer_i    (live > PtrW'(1)),
-    .retire_o        (retire),
-    .map_read_o      (map_read),
-    .map_read_grant_i(map_read_grant),
-    .map_read_valid_i(map_read_valid),
-    .map_entry_i     (map_read_entry),
-    .map_skip_o      (map_skip),
-    .map_skip_count_o(map_skip_count),
-    .map_tdata_o     (map_tdata_o),
-    .map_tvalid_o    (map_tvalid_o),
-    .map_tready_i    (map_tready_i),
-    .map_tlast_o     (map_tlast_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .head_valid_i     ((live != '0) && head_ctx.cfg_valid),
+    .head_rate_on_i   (head_ctx.cfg.rate != RateOff),
+    .head_frames_i    (cycle_frames(head_ctx.cfg.cycle_len)),
+    .head_seen_i      (head_ctx.seen),
+    .head_frame_num_i (head_ctx.frame_num),
+    .head_placed_i    (head_ctx.placed),
+    .head_count_i     (head_ctx.count),
+    .head_job_done_i  (job_q != head_q),
+    .head_newer_i     (live > PtrW'(1)),
+    .retire_o         (retire),
+    .map_read_o       (map_read),
+    .map_read_grant_i (map_read_grant),
+    .map_read_valid_i (map_read_valid),
+    .map_entry_i      (map_read_entry),
+    .map_skip_o       (map_skip),
+    .map_skip_count_o (map_skip_count),
+    .cal_grant_i      (cal_grant_i),
+    .cal_grant_valid_i(cal_grant_valid_i),
+    .cal_grant_ready_o(cal_grant_ready_o),
+    .onu_awake_i      (onu_awake_i),
+    .map_tdata_o      (map_tdata_o),
+    .map_tvalid_o     (map_tvalid_o),
+    .map_tready_i     (map_tready_i),
+    .map_tlast_o      (map_tlast_o)
   );
 
   // Events
