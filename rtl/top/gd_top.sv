@@ -67,6 +67,7 @@ module gd_top
   frame_t                       frame_load_value;
   frame_t       [NUM_PORTS-1:0] frame_num;
   logic         [NUM_PORTS-1:0] init_done_est;
+  logic         [NUM_PORTS-1:0] init_done_cal;
   logic                         init_done_cfg;
   logic                         init_done;
 
@@ -94,6 +95,29 @@ module gd_top
   logic         [NUM_PORTS-1:0] onu_copy_valid;
   logic         [NUM_PORTS-1:0] onu_copy_ready;
   logic         [NUM_PORTS-1:0] copy_done;
+  logic         [NUM_PORTS-1:0] cal_copy_start;
+  cal_copy_t    [NUM_PORTS-1:0] cal_copy;
+  logic         [NUM_PORTS-1:0] cal_copy_valid;
+  logic         [NUM_PORTS-1:0] cal_copy_ready;
+  logic         [NUM_PORTS-1:0] cal_copy_done;
+
+  // Calendar to estimation, allocator, burst builder and hint intake
+  logic         [NUM_PORTS-1:0] gen_req_valid;
+  alloc_idx_t   [NUM_PORTS-1:0] gen_req_index;
+  logic         [NUM_PORTS-1:0] gen_req_ready;
+  logic         [NUM_PORTS-1:0] gen_rsp_valid;
+  gen_t         [NUM_PORTS-1:0] gen_rsp_gen;
+  logic         [NUM_PORTS-1:0] dyn_ready;
+  logic         [NUM_PORTS-1:0] gather_ready_est;
+  cal_grant_t   [NUM_PORTS-1:0] cal_grant;
+  logic         [NUM_PORTS-1:0] cal_grant_valid;
+  logic         [NUM_PORTS-1:0] cal_grant_ready;
+  cal_ll_t      [NUM_PORTS-1:0][CalEntries-1:0] ll_view;
+  logic         [NUM_PORTS-1:0] cal_copy_busy;
+  logic         [NUM_PORTS-1:0] hint_stale;
+  hint_write_t  [NUM_PORTS-1:0] hint_write;
+  logic         [NUM_PORTS-1:0] hint_write_valid;
+  logic         [NUM_ONUS-1:0]  onu_awake;
 
   // Ingest to estimation
   est_rec_t     [NUM_PORTS-1:0] est_rec;
@@ -129,7 +153,7 @@ module gd_top
   logic         [NUM_PORTS-1:0]       map_tready;
   logic         [NUM_PORTS-1:0]       map_tlast;
 
-  assign init_done = init_done_cfg & (&init_done_est);
+  assign init_done = init_done_cfg & (&init_done_est) & (&init_done_cal);
 
   // Configuration and registers
   gd_cfg #(
@@ -176,7 +200,12 @@ module gd_top
     .onu_copy_o        (onu_copy),
     .onu_copy_valid_o  (onu_copy_valid),
     .onu_copy_ready_i  (onu_copy_ready),
-    .copy_done_o       (copy_done)
+    .copy_done_o       (copy_done),
+    .cal_copy_start_o  (cal_copy_start),
+    .cal_copy_o        (cal_copy),
+    .cal_copy_valid_o  (cal_copy_valid),
+    .cal_copy_ready_i  (cal_copy_ready),
+    .cal_copy_done_o   (cal_copy_done)
   );
 
   // Shared allocator
@@ -204,19 +233,57 @@ module gd_top
     .port_evt_o         (evt_alloc)
   );
 
-  // Gate the streams until the tables are initialized
-  assign hint_tready_o = 1'b0;
-  assign wake_tready_o = 1'b0;
+  // Hold the hint intake closed and leave the hint stores unwritten until the hint unit is in
+  assign hint_tready_o    = 1'b0;
+  assign wake_tready_o    = 1'b0;
+  assign hint_write       = '0;
+  assign hint_write_valid = '0;
+
+  // Every ONU is awake until the power unit is in
+  assign onu_awake = '1;
+
+  logic unused_hint;
+
+  assign unused_hint = ^{ll_view, cal_copy_busy, hint_stale};
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
 
     // Event merge
     assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p];
 
-    // Regions ahead of the dynamic region are not built
-    for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_region
-      assign dyn_start[p][k] = '0;
-    end
+    // Start the allocation job once the calendar region of the cycle is known
+    assign gather_ready[p] = gather_ready_est[p] & dyn_ready[p];
+
+    // Calendar and hint store
+    gd_cal #(
+      .NUM_ALLOCS(NUM_ALLOCS)
+    ) u_cal (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .init_done_o       (init_done_cal[p]),
+      .port_cfg_i        (port_cfg[p]),
+      .frame_evt_i       (frame_evt[p]),
+      .cal_copy_start_i  (cal_copy_start[p]),
+      .cal_copy_i        (cal_copy[p]),
+      .cal_copy_valid_i  (cal_copy_valid[p]),
+      .cal_copy_ready_o  (cal_copy_ready[p]),
+      .cal_copy_done_i   (cal_copy_done[p]),
+      .gen_req_valid_o   (gen_req_valid[p]),
+      .gen_req_index_o   (gen_req_index[p]),
+      .gen_req_ready_i   (gen_req_ready[p]),
+      .gen_rsp_valid_i   (gen_rsp_valid[p]),
+      .gen_rsp_gen_i     (gen_rsp_gen[p]),
+      .dyn_start_o       (dyn_start[p]),
+      .dyn_ready_o       (dyn_ready[p]),
+      .ll_view_o         (ll_view[p]),
+      .copy_busy_o       (cal_copy_busy[p]),
+      .hint_stale_o      (hint_stale[p]),
+      .hint_write_i      (hint_write[p]),
+      .hint_write_valid_i(hint_write_valid[p]),
+      .cal_grant_o       (cal_grant[p]),
+      .cal_grant_valid_o (cal_grant_valid[p]),
+      .cal_grant_ready_i (cal_grant_ready[p])
+    );
 
     // Frame timing and emission
     gd_out #(
@@ -285,12 +352,17 @@ module gd_top
       .onu_copy_valid_i   (onu_copy_valid[p]),
       .onu_copy_ready_o   (onu_copy_ready[p]),
       .copy_done_i        (copy_done[p]),
-      .gather_ready_o     (gather_ready[p]),
+      .gather_ready_o     (gather_ready_est[p]),
       .gather_start_i     (gather_start[p]),
       .gather_item_o      (gather_item[p]),
       .gather_item_valid_o(gather_item_valid[p]),
       .gather_item_ready_i(gather_item_ready[p]),
       .gather_done_o      (gather_done[p]),
+      .gen_req_index_i    (gen_req_index[p]),
+      .gen_req_valid_i    (gen_req_valid[p]),
+      .gen_req_ready_o    (gen_req_ready[p]),
+      .gen_rsp_gen_o      (gen_rsp_gen[p]),
+      .gen_rsp_valid_o    (gen_rsp_valid[p]),
       .hist_wb_i          (hist_wb[p]),
       .hist_wb_valid_i    (hist_wb_valid[p]),
       .hist_wb_ready_o    (hist_wb_ready[p]),
@@ -316,6 +388,10 @@ module gd_top
       .hist_wb_o        (hist_wb[p]),
       .hist_wb_valid_o  (hist_wb_valid[p]),
       .hist_wb_ready_i  (hist_wb_ready[p]),
+      .cal_grant_i      (cal_grant[p]),
+      .cal_grant_valid_i(cal_grant_valid[p]),
+      .cal_grant_ready_o(cal_grant_ready[p]),
+      .onu_awake_i      (onu_awake),
       .map_tdata_o      (map_tdata[p]),
       .map_tvalid_o     (map_tvalid[p]),
       .map_tready_i     (map_tready[p]),
