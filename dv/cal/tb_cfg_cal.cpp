@@ -1,0 +1,342 @@
+// Commit check and calendar copy bench
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgd_cfg.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kEntries = 64;
+constexpr int kOnus = 16;
+constexpr int kAllocs = 64;
+constexpr unsigned kFrameWords10G = 38880;
+
+struct Onu {
+  bool valid = false;
+  unsigned profile = 0;
+};
+
+struct Sla {
+  bool valid = false;
+  unsigned alloc_id = 0;
+  unsigned onu = 0;
+  unsigned timing = 1;
+};
+
+struct Cal {
+  bool valid = false;
+  unsigned alloc = 0;
+  unsigned interval = 0;
+  unsigned phase = 0;
+  unsigned fixed = 0;
+  unsigned dflt = 0;
+  unsigned max = 0;
+};
+
+struct Profile {
+  unsigned guard = 0;
+  unsigned preamble = 0;
+  bool fec = false;
+};
+
+unsigned wire(unsigned x, bool fec) { return fec ? x + 8 * ((x + 53) / 54) : x; }
+
+template <typename T>
+uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    const unsigned bit = lsb + i;
+    value |= uint64_t((sig[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng(seed) {
+    context = std::make_unique<VerilatedContext>();
+    context->randReset(2);
+    top = std::make_unique<Vgd_cfg>(context.get(), "tb");
+    top->clk_i = 0;
+    top->rst_ni = 0;
+    top->s_axil_awvalid_i = 0;
+    top->s_axil_wvalid_i = 0;
+    top->s_axil_bready_i = 0;
+    top->s_axil_arvalid_i = 0;
+    top->s_axil_rready_i = 0;
+    top->init_done_i = 0;
+    top->frame_evt_i = 0;
+    top->frame_num_i = 0;
+    top->port_evt_i = 0;
+    top->sync_locked_i = 0;
+    top->sync_period_i = 0;
+    top->map_end_i = 0;
+    top->min_margin_i = 0;
+    top->sla_copy_ready_i = 1;
+    top->onu_copy_ready_i = 1;
+    top->cal_copy_ready_i = 1;
+    top->eval();
+    for (int i = 0; i < 4; i++) tick();
+    top->rst_ni = 1;
+    for (int i = 0; i < 3000 && !top->init_done_o; i++) tick();
+    if (!top->init_done_o) fail("no init done");
+    std::printf("cfg_cal: init done at cycle %" PRIu64 "\n", cycle);
+  }
+
+  void tick() {
+    top->clk_i = 0;
+    top->eval();
+    if (top->cal_copy_valid_o && top->cal_copy_ready_i) beats.push_back(copy_beat());
+    if (top->cal_copy_done_o) copy_done++;
+    top->clk_i = 1;
+    top->eval();
+    top->init_done_i = top->init_done_o;
+    cycle++;
+  }
+
+  [[noreturn]] void fail(const std::string& why) {
+    std::printf("cfg_cal: FAIL at cycle %" PRIu64 ": %s\n", cycle, why.c_str());
+    std::exit(1);
+  }
+
+  std::vector<uint64_t> copy_beat() {
+    const auto& b = top->cal_copy_o;
+    return {get_bits(b, 92, 6), get_bits(b, 91, 1), get_bits(b, 89, 2), get_bits(b, 79, 10),
+            get_bits(b, 65, 14), get_bits(b, 57, 8), get_bits(b, 55, 2), get_bits(b, 52, 3),
+            get_bits(b, 48, 4), get_bits(b, 32, 16), get_bits(b, 16, 16), get_bits(b, 0, 16)};
+  }
+
+  unsigned write(unsigned addr, uint32_t data) {
+    top->s_axil_awaddr_i = addr;
+    top->s_axil_awvalid_i = 1;
+    top->s_axil_wdata_i = data;
+    top->s_axil_wstrb_i = 0xF;
+    top->s_axil_wvalid_i = 1;
+    top->s_axil_bready_i = 1;
+    for (int i = 0; i < 5000; i++) {
+      top->eval();
+      const bool aw = top->s_axil_awready_o;
+      const bool w = top->s_axil_wready_o;
+      const bool b = top->s_axil_bvalid_o;
+      const unsigned resp = top->s_axil_bresp_o;
+      tick();
+      if (aw) top->s_axil_awvalid_i = 0;
+      if (w) top->s_axil_wvalid_i = 0;
+      if (b) {
+        top->s_axil_bready_i = 0;
+        return resp;
+      }
+    }
+    fail("no write response");
+  }
+
+  uint32_t read(unsigned addr) {
+    top->s_axil_araddr_i = addr;
+    top->s_axil_arvalid_i = 1;
+    top->s_axil_rready_i = 1;
+    for (int i = 0; i < 5000; i++) {
+      top->eval();
+      const bool ar = top->s_axil_arready_o;
+      const bool r = top->s_axil_rvalid_o;
+      const uint32_t data = top->s_axil_rdata_o;
+      tick();
+      if (ar) top->s_axil_arvalid_i = 0;
+      if (r) {
+        top->s_axil_rready_i = 0;
+        return data;
+      }
+    }
+    fail("no read data");
+  }
+
+  void table_write(unsigned table, unsigned index, const uint32_t words[4]) {
+    write(0x20, table | (index << 16));
+    for (int w = 0; w < 4; w++) write(0x30 + 4 * unsigned(w), words[w]);
+    if (write(0x24, 2) != 0) fail("table " + std::to_string(table) + " entry " +
+                                  std::to_string(index) + " refused");
+  }
+
+  void random_state() {
+    for (int r = 0; r < 3; r++) {
+      prof[r] = {unsigned(rng() % 40), unsigned(rng() % 60), (rng() % 2) != 0};
+    }
+    for (int o = 0; o < kOnus; o++) {
+      onu[o].valid = (rng() % 6) != 0;
+      onu[o].profile = unsigned(rng() % 3);
+    }
+    for (int a = 0; a < kAllocs; a++) {
+      sla[a].valid = (rng() % 5) != 0;
+      sla[a].alloc_id = unsigned(rng() % 16384);
+      sla[a].onu = unsigned(rng() % kOnus);
+      sla[a].timing = 1 + unsigned(rng() % 2);
+    }
+    // Size the entries for a commit that mostly applies, moves too far, or overflows the frame
+    const unsigned limits[3] = {40, 400, 4000};
+    const unsigned limit = limits[rng() % 3];
+    for (int e = 0; e < kEntries; e++) {
+      Cal& c = cal[e];
+      c.valid = (rng() % 3) != 0;
+      c.alloc = unsigned(rng() % kAllocs);
+      const bool ll = sla[c.alloc].timing == 2;
+      c.interval = ll ? 0 : unsigned(rng() % 5);
+      c.phase = unsigned(rng() % (1u << c.interval));
+      c.fixed = unsigned(rng() % limit);
+      c.max = unsigned(rng() % (limit + limit / 2));
+      c.dflt = c.max ? unsigned(rng() % (c.max + 1)) : 0;
+    }
+  }
+
+  // Write every ONU as a calendar ONU, every SLA entry and every calendar entry
+  void write_state() {
+    for (int r = 0; r < 3; r++) {
+      write(0x100 + 0x14 + 4 * unsigned(r), prof[r].guard | (prof[r].preamble << 8) |
+                                                (unsigned(prof[r].fec) << 16));
+    }
+    for (int o = 0; o < kOnus; o++) {
+      const uint32_t words[4] = {unsigned(onu[o].valid) | (onu[o].profile << 1) | (1u << 3), 0, 0,
+                                 0};
+      table_write(1, unsigned(o), words);
+    }
+    for (int a = 0; a < kAllocs; a++) {
+      const Sla& s = sla[a];
+      const uint32_t words[4] = {s.alloc_id | (s.onu << 16) | (unsigned(s.valid) << 24) |
+                                     (s.timing << 28),
+                                 0, 0, 1000};
+      table_write(0, unsigned(a), words);
+    }
+    for (int e = 0; e < kEntries; e++) {
+      const Cal& c = cal[e];
+      const uint32_t words[4] = {c.alloc | (unsigned(c.valid) << 16) | (c.interval << 24),
+                                 c.fixed | (c.phase << 16), c.dflt | (c.max << 16), 0};
+      table_write(2, unsigned(e), words);
+    }
+  }
+
+  bool used(int e) const {
+    const Cal& c = cal[e];
+    const Sla& s = sla[c.alloc];
+    return c.valid && s.valid && onu[s.onu].valid;
+  }
+
+  unsigned cls(int e) const {
+    if (sla[cal[e].alloc].timing == 2) return 2;
+    return cal[e].interval == 0 ? 0 : 1;
+  }
+
+  unsigned largest_wire(int e) const {
+    const unsigned size = cls(e) == 2 ? cal[e].max : cal[e].fixed;
+    return wire(size, prof[onu[sla[cal[e].alloc].onu].profile].fec);
+  }
+
+  // Expected refusal reason, 0 when the commit applies
+  unsigned expected_reason() const {
+    unsigned region = 0;
+    bool seen[kOnus] = {};
+    for (int e = 0; e < kEntries; e++) {
+      if (!used(e)) continue;
+      const unsigned o = sla[cal[e].alloc].onu;
+      if (!seen[o]) region += prof[onu[o].profile].guard + prof[onu[o].profile].preamble;
+      seen[o] = true;
+      region += largest_wire(e);
+    }
+    if (region > kFrameWords10G) return 1;
+    for (int e = 0; e < kEntries; e++) {
+      if (!used(e) || cls(e) != 1) continue;
+      unsigned ahead = 0;
+      for (int f = 0; f < kEntries; f++) {
+        if (f == e || !used(f) || cls(f) != 1) continue;
+        if (sla[cal[f].alloc].onu != sla[cal[e].alloc].onu) continue;
+        if (cal[f].interval < cal[e].interval || (cal[f].interval == cal[e].interval && f < e)) {
+          ahead += std::min(largest_wire(f), 257u);
+        }
+      }
+      if (ahead > 256) return 2;
+    }
+    return 0;
+  }
+
+  void check_beats() {
+    if (beats.size() != kEntries) {
+      fail(std::to_string(beats.size()) + " copy beats, expected 64");
+    }
+    for (int e = 0; e < kEntries; e++) {
+      const auto& b = beats[e];
+      const Cal& c = cal[e];
+      const Sla& s = sla[c.alloc];
+      const bool u = used(e);
+      bool ok = b[0] == unsigned(e) && b[1] == u && b[3] == c.alloc && b[7] == c.interval &&
+                b[8] == c.phase && b[9] == c.fixed && b[10] == c.dflt && b[11] == c.max;
+      if (u) {
+        ok = ok && b[2] == cls(e) && b[4] == s.alloc_id && b[5] == s.onu &&
+             b[6] == onu[s.onu].profile;
+      }
+      if (!ok) fail("copy beat of entry " + std::to_string(e) + " differs");
+    }
+  }
+
+  void boundary() {
+    top->frame_evt_i = (1ull << 50) | (1ull << 49);
+    tick();
+    top->frame_evt_i = 0;
+    for (int i = 0; i < 600; i++) tick();
+  }
+
+  std::mt19937_64 rng;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vgd_cfg> top;
+  Profile prof[3];
+  Onu onu[kOnus];
+  Sla sla[kAllocs];
+  Cal cal[kEntries];
+  std::vector<std::vector<uint64_t>> beats;
+  unsigned copy_done = 0;
+  uint64_t cycle = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench(11);
+  const int rounds = 30;
+  int applied = 0;
+  int refused[3] = {};
+  bench.write(0x100, 2);
+  for (int r = 0; r < rounds; r++) {
+    bench.random_state();
+    bench.write_state();
+    const unsigned expect = bench.expected_reason();
+    const uint32_t before = bench.read(0x104);
+    bench.beats.clear();
+    bench.copy_done = 0;
+    bench.write(0x104, 1);
+    bench.boundary();
+    const uint32_t after = bench.read(0x104);
+    const bool was_applied = (after >> 16) != (before >> 16);
+    const unsigned reason = was_applied ? 0 : (after >> 4) & 0xF;
+    if (reason != expect) {
+      bench.fail("round " + std::to_string(r) + ": commit reason " + std::to_string(reason) +
+                 ", expected " + std::to_string(expect));
+    }
+    if (was_applied) {
+      bench.check_beats();
+      if (bench.copy_done != 1) bench.fail("calendar copy done pulses differ from one");
+      applied++;
+    } else {
+      if (!bench.beats.empty() || bench.copy_done != 0) bench.fail("copy after a refusal");
+      refused[reason]++;
+    }
+    std::printf("cfg_cal: round %d: reason %u as expected\n", r, reason);
+  }
+  std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
+              applied, refused[1], refused[2]);
+  return 0;
+}
