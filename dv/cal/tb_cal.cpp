@@ -10,46 +10,19 @@
 #include <vector>
 
 #include "Vgd_cal.h"
+#include "cal_bench.h"
 #include "verilated.h"
 
 namespace {
+
+using cal_bench::get_bits;
+using cal_bench::set_bits;
+using cal_bench::wire;
 
 constexpr int kEntries = 64;
 constexpr int kClassConstant = 0;
 constexpr int kClassPeriodic = 1;
 constexpr int kClassLowLatency = 2;
-
-template <typename T>
-void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
-  if constexpr (std::is_integral<T>::value) {
-    const uint64_t mask = (width >= 64 ? ~0ull : ((1ull << width) - 1)) << lsb;
-    sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
-  } else {
-    for (unsigned i = 0; i < width; i++) {
-      const unsigned bit = lsb + i;
-      const uint32_t one = 1u << (bit % 32);
-      if ((value >> i) & 1) {
-        sig[bit / 32] |= one;
-      } else {
-        sig[bit / 32] &= ~one;
-      }
-    }
-  }
-}
-
-template <typename T>
-uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
-  if constexpr (std::is_integral<T>::value) {
-    return (uint64_t(sig) >> lsb) & (width >= 64 ? ~0ull : ((1ull << width) - 1));
-  } else {
-    uint64_t value = 0;
-    for (unsigned i = 0; i < width; i++) {
-      const unsigned bit = lsb + i;
-      value |= uint64_t((sig[bit / 32] >> (bit % 32)) & 1) << i;
-    }
-    return value;
-  }
-}
 
 struct Profile {
   unsigned guard;
@@ -86,7 +59,6 @@ struct Grant {
   }
 };
 
-unsigned wire(unsigned x, bool fec) { return fec ? x + 8 * ((x + 53) / 54) : x; }
 unsigned gen_of(unsigned alloc, unsigned round) { return (alloc * 5 + round) & 15; }
 
 class Bench {

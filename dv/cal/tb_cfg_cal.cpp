@@ -10,9 +10,13 @@
 #include <vector>
 
 #include "Vgd_cfg.h"
+#include "cal_bench.h"
 #include "verilated.h"
 
 namespace {
+
+using cal_bench::get_bits;
+using cal_bench::wire;
 
 constexpr int kEntries = 64;
 constexpr int kOnus = 16;
@@ -46,18 +50,6 @@ struct Profile {
   unsigned preamble = 0;
   bool fec = false;
 };
-
-unsigned wire(unsigned x, bool fec) { return fec ? x + 8 * ((x + 53) / 54) : x; }
-
-template <typename T>
-uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
-  uint64_t value = 0;
-  for (unsigned i = 0; i < width; i++) {
-    const unsigned bit = lsb + i;
-    value |= uint64_t((sig[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
 
 class Bench {
  public:
@@ -115,53 +107,18 @@ class Bench {
   }
 
   unsigned write(unsigned addr, uint32_t data) {
-    top->s_axil_awaddr_i = addr;
-    top->s_axil_awvalid_i = 1;
-    top->s_axil_wdata_i = data;
-    top->s_axil_wstrb_i = 0xF;
-    top->s_axil_wvalid_i = 1;
-    top->s_axil_bready_i = 1;
-    for (int i = 0; i < 5000; i++) {
-      top->eval();
-      const bool aw = top->s_axil_awready_o;
-      const bool w = top->s_axil_wready_o;
-      const bool b = top->s_axil_bvalid_o;
-      const unsigned resp = top->s_axil_bresp_o;
-      tick();
-      if (aw) top->s_axil_awvalid_i = 0;
-      if (w) top->s_axil_wvalid_i = 0;
-      if (b) {
-        top->s_axil_bready_i = 0;
-        return resp;
-      }
-    }
-    fail("no write response");
+    return cal_bench::axil_write(*top, [&] { tick(); }, [&](const std::string& why) { fail(why); },
+                                 addr, data);
   }
 
   uint32_t read(unsigned addr) {
-    top->s_axil_araddr_i = addr;
-    top->s_axil_arvalid_i = 1;
-    top->s_axil_rready_i = 1;
-    for (int i = 0; i < 5000; i++) {
-      top->eval();
-      const bool ar = top->s_axil_arready_o;
-      const bool r = top->s_axil_rvalid_o;
-      const uint32_t data = top->s_axil_rdata_o;
-      tick();
-      if (ar) top->s_axil_arvalid_i = 0;
-      if (r) {
-        top->s_axil_rready_i = 0;
-        return data;
-      }
-    }
-    fail("no read data");
+    return cal_bench::axil_read(*top, [&] { tick(); }, [&](const std::string& why) { fail(why); },
+                                addr);
   }
 
   void table_write(unsigned table, unsigned index, const uint32_t words[4]) {
-    write(0x20, table | (index << 16));
-    for (int w = 0; w < 4; w++) write(0x30 + 4 * unsigned(w), words[w]);
-    if (write(0x24, 2) != 0) fail("table " + std::to_string(table) + " entry " +
-                                  std::to_string(index) + " refused");
+    cal_bench::table_write(*top, [&] { tick(); }, [&](const std::string& why) { fail(why); }, table,
+                           index, words);
   }
 
   void random_state() {

@@ -137,35 +137,44 @@ module gd_burst_asm
     header.grant_count = count_t'(total_count);
   end
 
-  // Calendar grant at the head of the kept list
+  // Grant descriptor, asking for a report in dynamic grants only
+  function automatic grant_desc_t grant_of(grant_kind_e kind, profile_idx_t profile,
+                                           logic burst_first, tag_t tag, onu_t onu, words_t start,
+                                           words_t size);
+    grant_desc_t desc;
+    desc                = '0;
+    desc.dtype          = DescGrant;
+    desc.kind           = kind;
+    desc.profile        = profile;
+    desc.burst_first    = burst_first;
+    desc.report_request = (kind == GrantDynamic);
+    desc.tag            = tag;
+    desc.onu            = onu;
+    desc.start          = start;
+    desc.size           = size;
+    return desc;
+  endfunction
+
   grant_desc_t cal_desc;
 
-  always_comb begin
-    cal_desc                = '0;
-    cal_desc.dtype          = DescGrant;
-    cal_desc.kind           = GrantCalendar;
-    cal_desc.profile        = cal_head.profile;
-    cal_desc.burst_first    = cal_head.burst_first;
-    cal_desc.report_request = 1'b0;
-    cal_desc.tag            = cal_head.tag;
-    cal_desc.onu            = cal_head.onu;
-    cal_desc.start          = cal_head.start;
-    cal_desc.size           = cal_head.size;
-  end
-
-  // Dynamic grant of a placed piece
-  always_comb begin
-    grant                = '0;
-    grant.dtype          = DescGrant;
-    grant.kind           = GrantDynamic;
-    grant.profile        = map_entry_i.profile;
-    grant.burst_first    = map_entry_i.burst_first;
-    grant.report_request = 1'b1;
-    grant.tag            = map_entry_i.tag;
-    grant.onu            = map_entry_i.onu;
-    grant.start          = map_entry_i.start;
-    grant.size           = map_entry_i.size;
-  end
+  assign cal_desc = grant_of(
+    GrantCalendar,
+    cal_head.profile,
+    cal_head.burst_first,
+    cal_head.tag,
+    cal_head.onu,
+    cal_head.start,
+    cal_head.size
+  );
+  assign grant = grant_of(
+    GrantDynamic,
+    map_entry_i.profile,
+    map_entry_i.burst_first,
+    map_entry_i.tag,
+    map_entry_i.onu,
+    map_entry_i.start,
+    map_entry_i.size
+  );
 
   // Send the maps of the oldest cycle in frame order
   always_comb begin

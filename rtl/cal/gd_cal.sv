@@ -105,8 +105,8 @@ module gd_cal
     end
   end
 
-  assign copy_busy_o = (state_q != CopyIdle);
-  assign dyn_ready_o = placed_q;
+  assign copy_busy_o = (state_q != CopyIdle) || cal_copy_start_i;
+  assign dyn_ready_o = placed_q && !cal_copy_start_i;
 
   // Read the generation of each used entry's alloc, one read at a time
   logic     [PosW-1:0] gen_pos_q;

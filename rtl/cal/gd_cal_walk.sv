@@ -58,17 +58,14 @@ module gd_cal_walk
   logic        init_active_q;
   store_addr_t init_addr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_active_q <= 1'b1;
-      init_addr_q   <= '0;
-    end else if (init_active_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == store_addr_t'(StoreDepth - 1)) begin
-        init_active_q <= 1'b0;
-      end
-    end
-  end
+  gd_init_sweep #(
+    .DEPTH(StoreDepth)
+  ) u_init (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .active_o(init_active_q),
+    .index_o (init_addr_q)
+  );
 
   assign init_done_o = ~init_active_q;
 

@@ -26,17 +26,14 @@ module gd_cfg_cal
   logic     init_active_q;
   cal_idx_t init_index_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_active_q <= 1'b1;
-      init_index_q  <= '0;
-    end else if (init_active_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == cal_idx_t'(CalEntries - 1)) begin
-        init_active_q <= 1'b0;
-      end
-    end
-  end
+  gd_init_sweep #(
+    .DEPTH(CalEntries)
+  ) u_init (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .active_o(init_active_q),
+    .index_o (init_index_q)
+  );
 
   assign init_done_o = ~init_active_q;
 

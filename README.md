@@ -48,7 +48,7 @@ make lint test elab
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | unit testbenches of the allocator and the burst builder, the reference model's self-test and the top-level tests |
+| `make test` | unit testbenches of the allocator, the burst builder and the calendar, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL (not run in CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (not run in CI) |
