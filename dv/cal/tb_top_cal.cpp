@@ -14,7 +14,9 @@
 namespace {
 
 constexpr unsigned kPeriod = 53125;
-constexpr int kMaps = 10;
+constexpr int kMaps = 20;
+constexpr unsigned kRegion = 498;
+constexpr unsigned kDynamicOverhead = 14;
 
 struct Grant {
   unsigned kind, profile, first, report, gen, index, onu, start, size;
@@ -133,16 +135,21 @@ int main(int argc, char** argv) {
   bench.write(0x114, 4 | (10 << 8));
   bench.write(0x118, 8 | (20 << 8) | (1 << 16));
 
-  // Calendar ONUs 0 to 2, ONU 0 on the FEC profile
+  // Poll every 8 frames with 4 words
+  bench.write(0x120, 3 | (4 << 8));
+
+  // Calendar ONUs 0 to 2, ONU 0 on the FEC profile, and dynamic ONU 3
   bench.table(1, 0, 1 | (1 << 1) | (1 << 3), 0, 0, 0);
   bench.table(1, 1, 1 | (1 << 3), 0, 0, 0);
   bench.table(1, 2, 1 | (1 << 3), 0, 0, 0);
+  bench.table(1, 3, 1 | (4 << 8), 0, 0, 0);
 
   // Allocs 0 and 1 fixed-interval on ONU 1, 2 low-latency on ONU 2, 3 fixed-interval on ONU 0
   bench.table(0, 0, 100 | (1u << 16) | (1u << 24) | (1u << 28), 0, 0, 1000);
   bench.table(0, 1, 101 | (1u << 16) | (1u << 24) | (1u << 28), 0, 0, 1000);
   bench.table(0, 2, 102 | (2u << 16) | (1u << 24) | (2u << 28), 0, 0, 1000);
   bench.table(0, 3, 103 | (0u << 16) | (1u << 24) | (1u << 28), 0, 0, 1000);
+  bench.table(0, 4, 104 | (3u << 16) | (1u << 24), 0, 0, 1000);
 
   // Constant, every second frame, low-latency and every fourth frame
   bench.table(2, 0, 0 | (1u << 16), 100, 0, 0);
@@ -161,10 +168,27 @@ int main(int argc, char** argv) {
   const uint32_t commit = bench.read(0x104);
   if ((commit >> 16) != 1) bench.fail("commit not applied, COMMIT reads " + std::to_string(commit));
 
+  size_t polls = 0;
   for (int m = 0; m < kMaps; m++) {
     const Map& map = bench.maps[size_t(m)];
     const std::vector<Grant> expect = expected(map.frame);
-    if (map.grants.size() != expect.size()) {
+
+    // Dynamic grants follow the calendar grants, from the end of the calendar region
+    size_t dynamic = 0;
+    for (size_t i = expect.size(); i < map.grants.size(); i++) {
+      const Grant& g = map.grants[i];
+      if (g.kind != 0 || g.start < kRegion + kDynamicOverhead) {
+        bench.fail("map of frame " + std::to_string(map.frame) + ": grant " + std::to_string(i) +
+                   " of kind " + std::to_string(g.kind) + " at " + std::to_string(g.start) +
+                   " after the calendar grants");
+      }
+      if (i == expect.size() && g.start != kRegion + kDynamicOverhead) {
+        bench.fail("first dynamic grant at " + std::to_string(g.start));
+      }
+      dynamic++;
+    }
+    polls += dynamic;
+    if (map.grants.size() - dynamic != expect.size()) {
       bench.fail("map of frame " + std::to_string(map.frame) + " has " +
                  std::to_string(map.grants.size()) + " grants, expected " +
                  std::to_string(expect.size()));
@@ -180,9 +204,11 @@ int main(int argc, char** argv) {
                    " differs from the one expected at " + std::to_string(e.start));
       }
     }
-    std::printf("top_cal: map of frame %u: %zu calendar grants as expected\n", map.frame,
-                map.grants.size());
+    std::printf("top_cal: map of frame %u: %zu calendar grants as expected, %zu dynamic\n",
+                map.frame, expect.size(), dynamic);
   }
-  std::printf("top_cal: PASS, %d maps checked\n", kMaps);
+  if (polls == 0) bench.fail("no poll grant in the dynamic region");
+  std::printf("top_cal: PASS, %d maps checked, %zu poll grants from word %u\n", kMaps, polls,
+              kRegion + kDynamicOverhead);
   return 0;
 }
