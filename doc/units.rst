@@ -108,6 +108,11 @@ lane in work-list order. ``gather_done_o[h]`` pulses once lane h has sent its la
 or once the walk of half h found none. The item's ``demand`` is ``d`` in payload words.
 It applies ``hist_wb_i`` write-backs with the job's epoch.
 
+``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
+once it has applied the commit copy of the port's last boundary. A read takes a cycle in
+which its RAM half has no other access, and the response follows one cycle later. A read
+that has waited four cycles holds new updates of its half until it is served.
+
 gd_alloc
 --------
 
