@@ -215,6 +215,9 @@ module gd_cal
   `GD_ASSERT(a_region_fits, dyn_ready_o && port_cfg_i.rate != RateOff |-> (region <= frame_words(
                             port_cfg_i.rate)), clk_i, rst_ni)
   `GD_ASSERT(a_view_stable, !$past(cal_copy_valid_i) |-> $stable(ll_view_o), clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_copy_stable, cal_copy_valid_i, cal_copy_ready_o, cal_copy_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_hint_write_known, hint_write_valid_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN_IF(a_hint_entry_known, hint_write_i, hint_write_valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_copy_known, {cal_copy_start_i, cal_copy_valid_i, cal_copy_done_i}, clk_i,
                    rst_ni)
 

@@ -265,7 +265,8 @@ module gd_cfg_check
 
   // Sum the region and the start movement per ONU, reading and writing one ONU record per
   // used entry. Entries arrive at most every second cycle, so a record is written before the
-  // next entry reads it.
+  // next entry reads it. The movement ahead of a periodic entry only grows along the slot
+  // order, so the entry that is last in its slot decides reason 2 for the whole ONU.
   logic        [NUM_ONUS-1:0] seen_q;
   logic                       acc_valid_q;
   logic                       acc_seen_q;
