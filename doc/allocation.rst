@@ -43,7 +43,7 @@ tm                 24      Traffic estimate in words per frame with 4 fraction b
 snap_epoch         16      Epoch at which the snapshot copy was taken
 hist               8 x 16  Payload words granted in each of the last eight frames
 hist_last          8       Frame of the newest history slot
-credit             10      Fractional credit of the fill, in 1/256 words
+credit             10      Fill credit, two's complement in 1/256 words
 last_grant_epoch   16      Epoch of the last job that packed words for this alloc
 poll_pending       1       The poll sweep found the alloc due for a poll grant
 =================  ======  ===================================================================
@@ -167,8 +167,7 @@ credit becomes 0.
 Level search
 ~~~~~~~~~~~~
 
-Otherwise the fill finds a level for the capacity ``Cl = sat(Cc - 2)``, which keeps one
-word for the carried fraction of each pipeline (see *Grant*). Each member has the scaled want level
+Otherwise the fill finds a level for its whole capacity, ``Cl = Cc``. Each member has the scaled want level
 ``t = w * recip``, with ``e = floor(log2 t)``, ``m`` the bit ``e - 1`` of ``t``, and bin
 ``b = min(63, 2e - 8 + m)``. Every member has ``t >= 514``, so its bin is at least 10.
 Bin ``b`` has the lower edge ``Edge(b) = 2^e + m * 2^(e-1)`` with ``e = (b + 8) >> 1``
@@ -202,28 +201,50 @@ Grant
 
 Each member's share with 16 fraction bits is ``s = (Lm * wt) << q``, from a 16 by 16
 multiply, with ``fl = s >> 16`` and the top eight fraction bits ``fr = (s >> 8) mod 256``.
-The members of each pipeline are taken in the work-list order below. Each pipeline
-keeps its own pool for every port and fill class. A fill's pool starts with the carried
-fraction that the previous fill of the same port, class and pipeline left, and 0 after
-reset. The credit is 10 bits in 1/256 words.
+A member with ``w <= fl`` is full. Every other member is open, and its floor grant is
+``fl``. The floor grant of a full member is ``w``.
 
-* When ``w <= fl`` the member is granted ``g = w`` and its credit becomes 0.
-* Otherwise ``pool = pool + fr``. When ``credit + fr >= 256`` and ``pool >= 256``, the
-  member is granted ``g = fl + 1``, ``pool = pool - 256`` and
-  ``credit = credit + fr - 256``. Otherwise ``g = fl`` and
-  ``credit = min(credit + fr, 1023)``.
+The credit ``c`` of a member, as the job reads it, is a signed 10-bit number in 1/256 words, from -512 to 511,
+and ``clamp(x) = min(max(x, -512), 511)``. An open member has the rank
 
-A member that is refused a carried word keeps its whole fraction, up to four words, and
-a later job, in which the rotation puts it earlier in its pipeline, releases it.
+=====  ==========================  ========================================
+Rank   Condition                   Meaning
+=====  ==========================  ========================================
+0      ``c + fr >= 128``           Owed at least half a word
+1      ``0 <= c + fr < 128``       Owed less than half a word
+2      ``c + fr < 0``              Ahead of its share
+=====  ==========================  ========================================
 
-At the end of the fill each pipeline's carried fraction becomes ``min(pool, 255)``. A
-fill that is all fit leaves its carried fractions unchanged. The pool releases carried
-words only up to the words freed by rounding down in the same fill plus less than one
-carried word, and the level was found for two words less than the capacity, so a fill
-never grants more than its capacity. The credit carries the rest to later cycles. A
-member that is the only one with a fraction in its pipeline is served from the
-fraction carried across jobs. The fill's grant ``g`` is in wire words, and its payload is ``P(g)``.
-Work items that are in no fill keep their credit.
+The fill grants in two passes over the work lists, both in the work-list order below.
+
+1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0`` and ``n1``
+   count the open members of rank 0 and rank 1. The spare budget is ``B = Cc - F``. It
+   holds the fractions of the open members and whatever the level search left below
+   the capacity. ``B`` is never negative, because the members below the level count
+   at most their wants in ``Wsat`` and the others at most ``X`` in total.
+2. Budget split. The spare words are dealt by rank, ``B0 = min(B, n0)``,
+   ``B1 = min(B - B0, n1)`` and ``B2 = B - B0 - B1``.
+3. Grant pass. The members are taken one at a time, step by step, pipeline 0 before
+   pipeline 1 within a step, and both pipelines draw on the one budget. A full member is
+   granted ``g = w`` and its credit becomes 0. An open member of rank ``r`` takes a
+   spare word when ``Br > 0`` at its turn. Then ``Br = Br - 1``, ``g = fl + 1`` and
+   ``c = clamp(c + fr - 256)``. Otherwise ``g = fl`` and ``c = clamp(c + fr)``, so a
+   member refused for lack of budget keeps its whole fraction for a later job.
+
+An open member has ``fl < w``, so ``g <= w`` for every member, and the fill grants at
+most ``F + B = Cc``. A fill over its capacity grants its whole capacity whenever it has
+at least ``B`` open members. Rank 0 serves the members that are owed a word, and ranks 1
+and 2 take the words that truncation of the level and of the fractions leaves. Rank 0
+keeps a credit from -128 to 127 while its words last, ranks 1 and 2 take it lower and a
+refusal takes it higher, so each member's grants follow its shares to within about a
+word. The rotation of the work list changes who is served first when a rank runs short.
+
+Words of ``B`` that no member takes stay in the fill's capacity. Those of the
+non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only
+the words granted. Those of the best-effort fill are not granted. Nothing else is
+carried from one fill to the next. The fill's grant ``g`` is in wire words, and its
+payload is ``P(g)``. A fill that is all fit sets the credit of every member to 0. Work
+items that are in no fill keep their credit.
 
 Work-list order
 ~~~~~~~~~~~~~~~
@@ -240,7 +261,7 @@ Grant record
 
 Every work item yields one grant record with the payload
 ``gp = fx + a + poll + P(g)``, where ``g`` is 0 for an item in no fill. A fill member's
-record also carries its new credit.
+record also carries its new credit, as the 10-bit two's complement pattern.
 
 Packing
 -------
