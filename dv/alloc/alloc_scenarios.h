@@ -190,7 +190,7 @@ inline Scenario scenario_random(uint64_t seed, int members, bool fec, bool fairn
     if (fairness) maximum = std::min<uint32_t>(maximum, (1u << 18) - 1);
     uint32_t demand = rng.chance(0.1) ? rng.below(1u << 19) : rng.below(maximum * 2 + 1);
     GatherItem item = make_item(index, onu, onu_profile[onu], fixed, assured, maximum, elig, weight, demand);
-    item.credit = uint16_t(rng.below(kCreditMax + 1));
+    item.credit = uint16_t(rng.below(kCreditMask + 1));
     item.poll_pending = rng.chance(0.3);
     SlaEntry sla;
     sla.fixed = fixed;
@@ -242,7 +242,7 @@ inline void tally_job(FairnessTally& tally, const std::map<uint16_t, double>& gr
 
 // Note the credits of the members in words, before the first job or after the last
 inline void tally_credits(std::map<uint16_t, double>& credits, const std::vector<GatherItem>& items) {
-  for (const GatherItem& item : items) credits[item.index] = item.credit / 256.0;
+  for (const GatherItem& item : items) credits[item.index] = credit_value(item.credit) / 256.0;
 }
 
 // Ideal wire shares of both fills for the items of one job

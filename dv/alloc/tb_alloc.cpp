@@ -181,7 +181,6 @@ struct Job {
   PortCfg cfg;
   std::array<uint16_t, kMaxCycleFrames> dyn{};
   std::vector<GatherItem> lane[2];
-  CarriedFractions carried;
   AllocResult expect;
   std::vector<GrantRec> seen;
   std::vector<int> seen_lane;
@@ -231,7 +230,6 @@ struct PortBench {
   bool held_last = false;
   JobSummary held_summary;
   FrameEvt evt;
-  CarriedFractions carried;
 };
 
 class Bench {
@@ -242,7 +240,6 @@ class Bench {
 
   int errors() const { return errors_; }
   uint64_t cycle() const { return cycle_; }
-  const CarriedFractions& carried(int port) const { return ports_[port].carried; }
 
   void error(const std::string& text) {
     if (errors_ < 20) printf("  ERROR cycle %llu: %s\n", (unsigned long long)cycle_, text.c_str());
@@ -335,14 +332,10 @@ class Bench {
     job->epoch = pb.epoch;
     pb.frame = uint16_t(pb.frame + 1 + rng_.below(4));
     job->frame = pb.frame;
-    // Chain the carried fractions through the port's jobs, as the design keeps them from reset on
     JobParams params;
     params.cfg = job->cfg;
     params.dyn_start = job->dyn;
-    params.carried = pb.carried;
-    job->carried = pb.carried;
     job->expect = alloc_job(job->lane[0], job->lane[1], params);
-    pb.carried = job->expect.carried;
     if (job->expect.summary.overcommit) pb.overcommit_expected++;
     pb.evt.snapshot = true;
     pb.evt.boundary = true;
@@ -464,8 +457,7 @@ class Bench {
   void describe_job(const Job& job) {
     if (errors_ >= 20) return;
     const AllocResult& exp = job.expect;
-    printf("  job %d of port %d: %zu records, carried in %s, out %s\n", job.id, job.port, exp.records.size(),
-           job.carried.str().c_str(), exp.carried.str().c_str());
+    printf("  job %d of port %d: %zu records\n", job.id, job.port, exp.records.size());
     const FillResult* fills[2] = {&exp.fill_na, &exp.fill_be};
     const uint64_t caps[2] = {exp.cap_non_assured, exp.cap_best_effort};
     for (int f = 0; f < 2; f++) {
@@ -721,7 +713,6 @@ bool run_repeated(Bench& bench, Scenario scen, int port, int jobs, const Timing&
   const bool ran = bench.run(timing, source, sink, 400000ull * uint64_t(jobs));
   bool ok = ran && bench.errors() == errors_before;
   branches.print(scen.name);
-  printf("  %s: port %d carries %s after its last job\n", scen.name.c_str(), port, bench.carried(port).str().c_str());
   if (fairness) {
     printf("  %s fairness over %zu members\n", scen.name.c_str(), tally.share.size());
     tally_credits(tally.credit_end, scen.entries);

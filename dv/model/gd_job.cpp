@@ -57,6 +57,16 @@ unsigned bit_reverse(unsigned value, unsigned bits) {
   return result;
 }
 
+// Signed fill credit held as its 10-bit pattern
+int credit_value(uint16_t pattern) {
+  const int value = int(pattern & kCreditMask);
+  return value > kCreditMax ? value - int(kCreditMask) - 1 : value;
+}
+
+uint16_t credit_pattern(int value) { return uint16_t(value & int(kCreditMask)); }
+
+int clamp_credit(int value) { return std::min(std::max(value, kCreditMin), kCreditMax); }
+
 // Port configuration helpers
 int PortCfg::frames() const {
   if (cycle_len == 1) return 2;
@@ -223,9 +233,10 @@ uint64_t encode_map_header(int port, uint16_t frame, uint16_t grant_count) {
          (uint64_t(grant_count) << 24);
 }
 
-uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent) {
+uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent, uint16_t maps_missed,
+                              bool no_job) {
   return (uint64_t(kDescTruncated) << 60) | (uint64_t(port & 3) << 58) | (uint64_t(frame) << 40) |
-         (uint64_t(grants_sent) << 24);
+         (uint64_t(grants_sent) << 24) | (uint64_t(no_job) << 16) | maps_missed;
 }
 
 // Grant parts of one entry
@@ -245,24 +256,13 @@ ItemParts item_parts(uint32_t demand, const SlaEntry& sla, bool poll_pending, ui
   return parts;
 }
 
-bool CarriedFractions::operator==(const CarriedFractions& other) const {
-  return non_assured == other.non_assured && best_effort == other.best_effort;
-}
-
-std::string CarriedFractions::str() const {
-  char text[96];
-  snprintf(text, sizeof text, "non-assured %u %u best-effort %u %u", non_assured[0], non_assured[1],
-           best_effort[0], best_effort[1]);
-  return text;
-}
-
 // One fill
-FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, const PipelineFractions& carried) {
+FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   FillResult result;
   const size_t count = members.size();
   result.grant.assign(count, 0);
   result.credit.assign(count, 0);
-  result.carried = carried;
+  result.rank.assign(count, -1);
 
   // Take every want when they fit
   uint64_t want_sum = 0;
@@ -274,10 +274,9 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, c
     return result;
   }
 
-  // Keep one word for the carried fraction of each pipeline
-  const uint64_t level_capacity = capacity > 2 ? capacity - 2 : 0;
+  // Search the level for the whole capacity
+  const uint64_t level_capacity = capacity;
   result.level_capacity = level_capacity;
-
   // Build the histogram
   std::vector<uint64_t> level(count);
   std::vector<int> bin(count);
@@ -371,33 +370,54 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, c
   result.level_m = lm;
   result.level_shift = q;
 
-  // Grant shares with pools that start from the carried fractions
-  uint64_t pool[2] = {carried[0], carried[1]};
+  // Floor pass: floor grants and open members by rank
+  std::vector<uint64_t> floor_grant(count);
+  std::vector<uint64_t> fraction(count);
+  uint64_t floor_sum = 0;
   for (size_t i = 0; i < count; i++) {
     const FillMember& member = members[i];
     const uint64_t s = (lm * member.weight) << q;
     const uint64_t fl = s >> 16;
-    const uint64_t fr = (s >> 8) & 255;
-    uint64_t& pl = pool[member.pipeline & 1];
+    fraction[i] = (s >> 8) & 255;
     if (member.want <= fl) {
+      floor_grant[i] = member.want;
+    } else {
+      floor_grant[i] = fl;
+      const int owed = credit_value(member.credit) + int(fraction[i]);
+      result.rank[i] = owed >= 128 ? 0 : owed >= 0 ? 1 : 2;
+      result.open[result.rank[i]]++;
+    }
+    floor_sum += floor_grant[i];
+  }
+  assert(floor_sum <= capacity);
+  result.floor_total = floor_sum;
+
+  // Deal the spare budget by rank
+  const uint64_t budget = capacity - floor_sum;
+  uint64_t left[3];
+  left[0] = std::min<uint64_t>(budget, result.open[0]);
+  left[1] = std::min<uint64_t>(budget - left[0], result.open[1]);
+  left[2] = budget - left[0] - left[1];
+  result.budget = budget;
+  for (int r = 0; r < 3; r++) result.rank_budget[r] = left[r];
+
+  // Grant pass in step order, spare words while the rank's budget lasts
+  for (size_t i = 0; i < count; i++) {
+    const FillMember& member = members[i];
+    const int rank = result.rank[i];
+    if (rank < 0) {
       result.grant[i] = member.want;
       result.credit[i] = 0;
+    } else if (left[rank] > 0) {
+      left[rank]--;
+      result.grant[i] = uint32_t(floor_grant[i] + 1);
+      result.credit[i] = credit_pattern(clamp_credit(credit_value(member.credit) + int(fraction[i]) - 256));
     } else {
-      pl += fr;
-      if (member.credit + fr >= 256 && pl >= 256) {
-        result.grant[i] = uint32_t(fl + 1);
-        pl -= 256;
-        result.credit[i] = uint16_t(member.credit + fr - 256);
-      } else {
-        result.grant[i] = uint32_t(fl);
-        result.credit[i] = uint16_t(std::min<uint64_t>(member.credit + fr, kCreditMax));
-      }
+      result.grant[i] = uint32_t(floor_grant[i]);
+      result.credit[i] = credit_pattern(clamp_credit(credit_value(member.credit) + int(fraction[i])));
     }
     result.total += result.grant[i];
   }
-
-  // Carry what is left of each pool to the next fill of the class
-  for (int p = 0; p < 2; p++) result.carried[p] = uint8_t(std::min<uint64_t>(pool[p], 255));
   return result;
 }
 
@@ -487,13 +507,11 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
       member.weight = items[i]->weight;
       member.recip = items[i]->recip;
       member.credit = items[i]->credit;
-      member.pipeline = result.lane[i];
       members.push_back(member);
       where.push_back(i);
     }
     const uint64_t fill_capacity = elig == 1 ? result.cap_non_assured : result.cap_best_effort;
-    const PipelineFractions& carried = elig == 1 ? params.carried.non_assured : params.carried.best_effort;
-    FillResult fill = run_fill(members, fill_capacity, carried);
+    FillResult fill = run_fill(members, fill_capacity);
     for (size_t m = 0; m < where.size(); m++) {
       result.fill_wire[where[m]] = fill.grant[m];
       new_credit[where[m]] = fill.credit[m];
@@ -502,11 +520,9 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
     if (elig == 1) {
       result.used_non_assured = fill.total;
       result.cap_best_effort = fill_capacity - fill.total;
-      result.carried.non_assured = fill.carried;
       result.fill_na = fill;
     } else {
       result.used_best_effort = fill.total;
-      result.carried.best_effort = fill.carried;
       result.fill_be = fill;
     }
   }

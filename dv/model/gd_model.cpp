@@ -379,6 +379,11 @@ void Model::land_writebacks(int port) {
 
 void Model::set_status(int port, int bit) { ports_[port].counters.status |= 1u << bit; }
 
+uint32_t Model::windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const {
+  if (!state.cycle_seen || uint8_t(state.cycle_last - frame) >= 8) return 0;
+  return entry.granted(frame);
+}
+
 void Model::apply_record(int port, uint64_t beat) {
   PortState& state = ports_[port];
   PortCounters& cnt = state.counters;
@@ -422,8 +427,8 @@ void Model::apply_record(int port, uint64_t beat) {
     entry.live.rep_valid = true;
   }
 
-  // Update the traffic estimate
-  const uint32_t h = entry.granted(frame);
+  // Update the traffic estimate, reading the history only inside the window of the newest cycle
+  const uint32_t h = windowed_granted(state, entry, frame);
   const uint64_t tm = entry.live.tm;
   const uint64_t t1 = tm - (tm >> 3) + 2ull * used;
   const bool full = h > 0 && used >= h;
@@ -435,7 +440,7 @@ void Model::apply_record(int port, uint64_t beat) {
     EstEntry old;
     old.hist = prior->second.first;
     old.hist_last = prior->second.second;
-    const uint32_t h_old = old.granted(frame);
+    const uint32_t h_old = windowed_granted(state, old, frame);
     if ((h_old > 0 && used >= h_old) != full) state.history_races++;
   }
   entry.live.tm = uint32_t(std::min<uint64_t>(t2, (1u << 24) - 1));
@@ -485,17 +490,28 @@ void Model::sweep(int port, uint16_t map_frame) {
   const uint32_t visits = std::max(1u, unsigned(num_allocs_) >> interval);
   for (uint32_t v = 0; v < visits; v++) {
     EstEntry& entry = state.est[(state.sweep + v) % unsigned(num_allocs_)];
-    if (!entry.sla.valid) continue;
+
+    // Refresh the snapshot copy
+    if (entry.snap_epoch != state.epoch) {
+      entry.snap = entry.live;
+      entry.snap_epoch = state.epoch;
+    }
+
+    // Mark a due poll
+    const uint16_t age = uint16_t(state.epoch - entry.last_grant_epoch);
+    if (entry.sla.valid && entry.sla.timing == 0 && entry.sla.onu < num_onus_ &&
+        state.onu[entry.sla.onu].valid && (entry.poll_pending || age >= (1u << interval))) {
+      entry.poll_pending = true;
+    }
+
+    // Keep the last grant epoch within 128 snapshots
+    if (age >= 128) entry.last_grant_epoch = uint16_t(state.epoch - 128);
 
     // Drop a live report that no longer counts
     const uint8_t report_age = uint8_t(uint8_t(map_frame) - entry.live.rep_frame);
-    if (entry.live.rep_valid && report_age > state.active.stale_limit) entry.live.rep_valid = false;
-
-    // Mark a due poll
-    if (entry.sla.timing != 0) continue;
-    if (entry.sla.onu >= num_onus_ || !state.onu[entry.sla.onu].valid) continue;
-    const uint16_t age = uint16_t(state.epoch - entry.last_grant_epoch);
-    if (entry.poll_pending || age >= (1u << interval)) entry.poll_pending = true;
+    if (entry.sla.valid && entry.live.rep_valid && report_age > state.active.stale_limit) {
+      entry.live.rep_valid = false;
+    }
   }
   state.sweep = (state.sweep + visits) % unsigned(num_allocs_);
 }
@@ -562,9 +578,7 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   // Allocate
   JobParams job;
   job.cfg = state.active;
-  job.carried = state.carried;
   trace.alloc = alloc_job(trace.lane0, trace.lane1, job);
-  state.carried = trace.alloc.carried;
   if (trace.alloc.summary.overcommit) {
     state.counters.overcommit = saturate_add(state.counters.overcommit);
     set_status(port, kStatusOvercommit);
@@ -615,6 +629,8 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
     state.frames_left = uint32_t(state.active.frames() - 1);
     state.boundaries++;
     state.frame_index = 0;
+    state.cycle_seen = true;
+    state.cycle_last = uint8_t(map_frame + state.active.frames() - 1);
   } else {
     state.frames_left--;
     state.frame_index++;

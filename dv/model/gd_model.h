@@ -19,9 +19,11 @@ constexpr int kCalEntries = 64;
 constexpr int kMaxCycleFrames = 4;
 constexpr int kNumProfiles = 3;
 
-// Fill credit in 1/256 words
+// Fill credit in 1/256 words, signed and held as its 10-bit two's complement pattern
 constexpr unsigned kCreditBits = 10;
-constexpr uint32_t kCreditMax = (1u << kCreditBits) - 1;
+constexpr uint32_t kCreditMask = (1u << kCreditBits) - 1;
+constexpr int kCreditMin = -512;
+constexpr int kCreditMax = 511;
 
 // Frame geometry in words
 constexpr uint32_t kFrameWords10G = 38880;
@@ -46,6 +48,9 @@ uint32_t wire_words(uint32_t payload, bool fec);
 uint32_t payload_words(int64_t wire, bool fec);
 uint32_t recip_of(unsigned weight);
 unsigned bit_reverse(unsigned value, unsigned bits);
+int credit_value(uint16_t pattern);
+uint16_t credit_pattern(int value);
+int clamp_credit(int value);
 
 struct Profile {
   bool fec = false;
@@ -210,7 +215,8 @@ struct GrantDesc {
 };
 
 uint64_t encode_map_header(int port, uint16_t frame, uint16_t grant_count);
-uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent);
+uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent, uint16_t maps_missed = 1,
+                              bool no_job = false);
 
 // Parts of one work item in payload words
 struct ItemParts {
@@ -224,24 +230,10 @@ struct ItemParts {
 
 ItemParts item_parts(uint32_t demand, const SlaEntry& sla, bool poll_pending, uint8_t poll_size);
 
-// Carried pool fractions in 1/256 words, one per pipeline
-using PipelineFractions = std::array<uint8_t, 2>;
-
-// Carried pool fractions of one port, by fill class
-struct CarriedFractions {
-  PipelineFractions non_assured{};
-  PipelineFractions best_effort{};
-
-  bool operator==(const CarriedFractions& other) const;
-  std::string str() const;
-};
-
-// Inputs of one allocation job as gd_alloc sees them, the carried fractions being those that the
-// previous job of the port left, and 0 after reset
+// Inputs of one allocation job as gd_alloc sees them
 struct JobParams {
   PortCfg cfg;
   std::array<uint16_t, kMaxCycleFrames> dyn_start{};
-  CarriedFractions carried;
 };
 
 // One member of a fill, in wire words
@@ -250,7 +242,6 @@ struct FillMember {
   uint8_t weight = 0;
   uint32_t recip = 0;
   uint16_t credit = 0;
-  int pipeline = 0;
 };
 
 struct FillResult {
@@ -266,13 +257,15 @@ struct FillResult {
   uint64_t level_m = 0;
   unsigned level_shift = 0;
   uint64_t total = 0;
-  PipelineFractions carried{};
+  std::vector<int> rank;
+  std::array<uint32_t, 3> open{};
+  uint64_t floor_total = 0;
+  uint64_t budget = 0;
+  std::array<uint64_t, 3> rank_budget{};
 };
 
-// Run one fill over its members, given in work-list order per pipeline, starting each pipeline's
-// pool from its carried fraction. The result holds the carried fractions that the fill leaves.
-FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity,
-                    const PipelineFractions& carried = PipelineFractions{});
+// Run one fill over its members, given in step order. A member's rank is -1 when it is full.
+FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity);
 
 struct AllocResult {
   std::vector<GrantRec> records;
@@ -288,11 +281,9 @@ struct AllocResult {
   std::vector<uint32_t> fill_wire;
   FillResult fill_na;
   FillResult fill_be;
-  CarriedFractions carried;
 };
 
-// Run one allocation job over work items given per lane in work-list order. The result holds the
-// carried fractions for the next job of the port.
+// Run one allocation job over work items given per lane in work-list order
 AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<GatherItem>& lane1,
                       const JobParams& params);
 
@@ -406,7 +397,6 @@ class Model {
   const EstEntry& est(int port, int index) const { return ports_[port].est[index]; }
   const OnuEntry& active_onu(int port, int onu) const { return ports_[port].onu[onu]; }
   const JobTrace& last_job(int port) const { return ports_[port].last_job; }
-  const CarriedFractions& carried(int port) const { return ports_[port].carried; }
   uint16_t epoch(int port) const { return ports_[port].epoch; }
   bool commit_pending(int port) const { return ports_[port].commit_pending; }
   int num_ports() const { return num_ports_; }
@@ -456,13 +446,14 @@ class Model {
     std::deque<MapEntry> maps;
     PortCounters counters;
     JobTrace last_job;
-    CarriedFractions carried;
     uint16_t frame_num = 0;
     uint32_t sync_word = (8u << 24) | kNominalPeriod;
     std::map<uint16_t, HistWb> pending_wb;
     uint16_t pending_epoch = 0;
     std::map<uint16_t, std::pair<std::array<uint16_t, 8>, uint8_t>> prior_hist;
     uint64_t history_races = 0;
+    bool cycle_seen = false;
+    uint8_t cycle_last = 0;
   };
 
   void apply_event(const Event& event);
@@ -478,6 +469,7 @@ class Model {
   void land_writebacks(int port);
   void run_job(int port, uint64_t cycle, uint16_t first_frame);
   void set_status(int port, int bit);
+  uint32_t windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const;
 
   int num_ports_;
   int num_onus_;
