@@ -378,8 +378,7 @@ before the next snapshot, after the write-back, must give the same grants.
 A job that is skipped for want of a burst builder context (see *Cycle without a job* in
 *Gerygone-DBA interface specification*) has no gather, no fill and no write-back. Its
 epoch change, commit copy and sweep take place as at every boundary, and its active
-bits, history, credits, ``last_grant_epoch``, ``poll_pending`` and carried fill
-fractions keep their values.
+bits, history, credits, ``last_grant_epoch`` and ``poll_pending`` keep their values.
 
 Active-alloc bitmap
 -------------------

@@ -16,13 +16,15 @@ Reference model
 ---------------
 
 The model (``dv/model``) keeps the shadow and active tables, the est entries with their
-live and snapshot copies, the poll sweep, the frames-left count and the carried fill
-fractions of every port. The harness tells it every register write with the cycle in
-which its response was first valid, every accepted ``rpt`` beat with its cycle, and
-every snapshot. It then predicts each map. Its gather visits every valid entry, which
-the specification makes equal to the RTL's bitmap walk. A separate double-precision
-water-filling function gives the fair shares for the fairness checks. ``make test-model``
-runs the model's own checks.
+live and snapshot copies, the poll sweep and the frames-left count of every port. The
+harness tells it every register write with the cycle in which its response was first
+valid, every accepted ``rpt`` beat with its cycle, and every snapshot. It then predicts
+each map. Its gather visits every valid entry, which the specification makes equal to
+the RTL's bitmap walk. Its epochs are 16 bits wide, so the wrap of a build with fewer
+epoch bits is checked against results that no wrap has touched. A separate
+double-precision water-filling function gives the fair shares for the allocator
+fairness checks. ``make test-model`` runs the model's own checks, among them fills
+computed by hand for the ranks, the spare budget and the credit clamp.
 
 Top-level harness
 -----------------
@@ -57,10 +59,23 @@ Test                        What it covers
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
 ==========================  ==============================================================
 
+The hazard tests run with ``make test-top-hazard`` until they pass, and then move into
+the lists of ``make test``.
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, and every map sent whole matches the model.
+``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot and just before the next snapshot.
+``epoch_wrap``              The wrap test of the poll sweep for 600 frames, on the harness built with ``EPOCH_BITS = 9``.
+==========================  ==============================================================
+
 ``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
 ``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),
 ``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
-at N = 1, 2 and 4 against double-precision water-filling), ``dr12_fec_packed_long``,
+at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
+double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
+words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long`` and ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame).
 
