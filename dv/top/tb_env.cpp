@@ -194,7 +194,6 @@ void Env::assert_reset() {
     edges_[p].clear();
   }
   model_->reset();
-  for (CarriedPools& pools : carried_) pools = CarriedPools{};
   init_error_ = false;
   tbl_cached_.fill(false);
 }
@@ -320,7 +319,7 @@ void Env::on_frame_event(const FrameEvent& event) {
         check.items.insert(check.items.end(), trace.lane1.begin(), trace.lane1.end());
 
         // Recompute the job from the document and hold the model to it
-        const SpecJob spec = spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, carried_[p]);
+        const SpecJob spec = spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size);
         check.spec_payload = spec.payload;
         check_model_job(p, event.map_frame, trace, spec);
         framer_[p]->start_cycle(check);
@@ -362,6 +361,13 @@ void Env::check_model_job(int port, uint16_t frame, const gd::JobTrace& trace, c
       rep().error("port %d job of frame %u: model grants alloc %u %u words, the allocation document "
                   "gives %llu", port, frame, rec.index, rec.payload,
                   static_cast<unsigned long long>(expected));
+    }
+    const auto credit = spec.credit.find(tag);
+    if (rec.credit_write != (credit != spec.credit.end()) ||
+        (rec.credit_write && rec.credit != credit->second)) {
+      rep().error("port %d job of frame %u: model gives alloc %u the credit %u (write %d), the allocation "
+                  "document %d", port, frame, rec.index, rec.credit, rec.credit_write,
+                  credit == spec.credit.end() ? -1 : static_cast<int>(credit->second));
     }
     ++records;
   }

@@ -167,7 +167,6 @@ class Env {
   std::vector<std::unique_ptr<Framer>> framer_;
   std::array<std::deque<uint64_t>, kPorts> edges_;
   std::array<uint64_t, kPorts> cycle_ids_{};
-  std::array<CarriedPools, kPorts> carried_{};
   std::array<std::vector<uint64_t>, kPorts> snapshots_;
   Probes probes_;
   bool probes_on_ = false;

@@ -12,6 +12,8 @@ namespace tb {
 namespace {
 
 constexpr size_t kMaxMapBeats = 4096;
+constexpr size_t kMatchWindow = 64;
+constexpr size_t kResolvedFrames = 512;
 
 uint32_t type_of(uint64_t beat) { return static_cast<uint32_t>(bits(beat, 63, 60)); }
 
@@ -23,13 +25,17 @@ void Framer::clear() {
   done_.clear();
   pending_margin_.clear();
   cycles_.clear();
+  resolved_.clear();
+  resolved_order_.clear();
   window_slack_ = ~0ULL;
 }
 
 void Framer::expect(const ExpectedMap& map) { expected_.push_back(map); }
 
 void Framer::start_cycle(const CycleCheck& check) {
-  while (cycles_.size() > 2) {
+  // A held framer resolves the maps of several cycles only once it takes their markers
+  const size_t open_cycles = allow_truncation_ ? 16 : 2;
+  while (cycles_.size() > open_cycles) {
     rep().error("port %d: allocation cycle %llu ended with %d of %d maps", port_,
                 static_cast<unsigned long long>(cycles_.front().cycle_id), cycles_.front().maps_seen,
                 cycles_.front().frames);
@@ -80,6 +86,7 @@ void Framer::real_edge(uint64_t cycle) {
 void Framer::beat(uint64_t data, bool last, uint64_t cycle) {
   if (current_.empty()) current_first_ = cycle;
   current_.push_back(data);
+  ++stats_.beats;
   if (last) {
     finish_map(cycle);
   } else if (current_.size() > kMaxMapBeats) {
@@ -98,9 +105,21 @@ void Framer::finish_map(uint64_t cycle) {
     rep().error("port %d: map starts with %s", port_, describe_beat(beats[0]).c_str());
   }
 
+  // Take a marker of maps missed whole
+  if (first_type == kDescTrunc) {
+    ++stats_.truncated_maps;
+    if (!allow_truncation_) {
+      rep().error("port %d: truncation marker %s", port_, describe_beat(beats[0]).c_str());
+    }
+    if (beats.size() != 1) rep().error("port %d: marker followed by %zu beats", port_, beats.size() - 1);
+    take_marker(beats[0], -1, 0);
+    if (listener_) listener_(port_, beats);
+    return;
+  }
+
   // Match the map with the snapshot that closed it
   size_t match = expected_.size();
-  for (size_t i = 0; i < expected_.size() && i < 8; ++i) {
+  for (size_t i = 0; i < expected_.size() && i < kMatchWindow; ++i) {
     if (expected_[i].frame == frame) {
       match = i;
       break;
@@ -114,7 +133,8 @@ void Framer::finish_map(uint64_t cycle) {
     return;
   }
   for (size_t i = 0; i < match; ++i) {
-    rep().error("port %d: map of frame %u is missing", port_, expected_.front().frame);
+    rep().error("port %d: map of frame %u is missing and no marker covers it", port_,
+                expected_.front().frame);
     expected_.pop_front();
   }
   const ExpectedMap expected = expected_.front();
@@ -161,6 +181,11 @@ void Framer::finish_map(uint64_t cycle) {
 
   check_geometry(beats, expected);
   account_cycle(beats, expected, truncated);
+  if (truncated) {
+    take_marker(beats.back(), frame, beats.size() - 2);
+  } else {
+    note_frame(frame, true);
+  }
 
   // Keep the release for the deadline and margin checks
   done_.push_back({frame, cycle, expected.snapshot_cycle});
@@ -206,12 +231,77 @@ void Framer::check_format(const std::vector<uint64_t>& beats, const ExpectedMap&
                   expected.frame, static_cast<unsigned>(bits(beats[0], 39, 24)), grants);
     }
   }
-  if (truncated) {
-    if (bits(tail, 59, 58) != static_cast<uint64_t>(port_) ||
-        bits(tail, 55, 40) != expected.frame || bits(tail, 39, 24) != grants) {
-      rep().error("port %d: truncation marker %s does not match frame %u with %zu grants", port_,
-                  describe_beat(tail).c_str(), expected.frame, grants);
+}
+
+// Check one marker and resolve the maps that it covers, the last maps_missed frames up to its frame
+void Framer::take_marker(uint64_t marker, int header_frame, size_t grants) {
+  const uint16_t frame = static_cast<uint16_t>(bits(marker, 55, 40));
+  const uint64_t sent = bits(marker, 39, 24);
+  const uint64_t missed = bits(marker, 15, 0);
+  ++stats_.markers;
+  stats_.missed_maps += missed;
+  stats_.largest_merge = std::max(stats_.largest_merge, missed);
+  if (bits(marker, 59, 58) != static_cast<uint64_t>(port_) || bits(marker, 57, 56) != 0 ||
+      bits(marker, 23, 17) != 0 || missed == 0) {
+    rep().error("port %d: bad truncation marker fields %s", port_, describe_beat(marker).c_str());
+    return;
+  }
+  if (bits(marker, 16, 16)) {
+    rep().error("port %d: marker %s has no_job set, but no top-level job is ever skipped", port_,
+                describe_beat(marker).c_str());
+  }
+
+  // The cut map is one of the covered maps, and grants_sent counts its grants only when it is the newest
+  if (header_frame >= 0) {
+    const uint16_t age = static_cast<uint16_t>(frame - static_cast<uint16_t>(header_frame));
+    const uint64_t expect_sent = age == 0 ? grants : 0;
+    if (age >= missed || sent != expect_sent) {
+      rep().error("port %d: marker %s after %zu grants of the map of frame %d does not cover it as "
+                  "the rules say (grants_sent %llu expected)", port_, describe_beat(marker).c_str(),
+                  grants, header_frame, static_cast<unsigned long long>(expect_sent));
     }
+  } else if (sent != 0) {
+    rep().error("port %d: marker %s without a header counts grants", port_, describe_beat(marker).c_str());
+  }
+
+  // Resolve every covered map, oldest first
+  for (uint64_t back = missed; back-- > 0;) {
+    const uint16_t covered = static_cast<uint16_t>(frame - back);
+    if (header_frame >= 0 && covered == static_cast<uint16_t>(header_frame)) {
+      note_frame(covered, false);
+      continue;
+    }
+    const auto seen = resolved_.find(covered);
+    if (seen != resolved_.end()) {
+      rep().error("port %d: marker %s covers frame %u, which was %s", port_, describe_beat(marker).c_str(),
+                  covered, seen->second ? "sent whole" : "covered by an earlier marker");
+      continue;
+    }
+    size_t at = 0;
+    while (at < expected_.size() && at < kMatchWindow && expected_[at].frame != covered) ++at;
+    if (at == expected_.size() || at == kMatchWindow) {
+      rep().error("port %d: marker %s covers frame %u, for which no map was due", port_,
+                  describe_beat(marker).c_str(), covered);
+      continue;
+    }
+    for (size_t i = 0; i < at; ++i) {
+      rep().error("port %d: map of frame %u is missing and no marker covers it", port_,
+                  expected_.front().frame);
+      expected_.pop_front();
+    }
+    account_cycle({}, expected_.front(), true);
+    expected_.pop_front();
+    note_frame(covered, false);
+  }
+}
+
+// Remember how a recent frame's map was resolved
+void Framer::note_frame(uint16_t frame, bool whole) {
+  resolved_[frame] = whole;
+  resolved_order_.push_back(frame);
+  if (resolved_order_.size() > kResolvedFrames) {
+    resolved_.erase(resolved_order_.front());
+    resolved_order_.pop_front();
   }
 }
 

@@ -41,9 +41,13 @@ struct CycleCheck {
 
 struct FramerStats {
   uint64_t maps = 0;
+  uint64_t beats = 0;
   uint64_t grants = 0;
   uint64_t mismatched_maps = 0;
   uint64_t truncated_maps = 0;
+  uint64_t markers = 0;
+  uint64_t missed_maps = 0;
+  uint64_t largest_merge = 0;
   uint64_t late_maps = 0;
   uint64_t checked_cycles = 0;
   uint64_t min_margin = ~0ULL;
@@ -88,6 +92,8 @@ class Framer {
   };
 
   void finish_map(uint64_t cycle);
+  void take_marker(uint64_t marker, int header_frame, size_t grants);
+  void note_frame(uint16_t frame, bool whole);
   void check_format(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool& truncated);
   void check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
@@ -105,6 +111,8 @@ class Framer {
   std::deque<Done> done_;
   std::deque<uint64_t> pending_margin_;
   std::deque<CycleCheck> cycles_;
+  std::map<uint16_t, bool> resolved_;
+  std::deque<uint16_t> resolved_order_;
   FramerStats stats_;
   uint64_t window_slack_ = ~0ULL;
 };

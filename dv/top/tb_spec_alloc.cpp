@@ -14,10 +14,9 @@ struct Member {
   uint64_t want;
   uint64_t weight;
   uint64_t recip;
-  uint64_t credit;
-  int pipeline;
+  int64_t credit;
   uint64_t grant = 0;
-  uint64_t new_credit = 0;
+  int64_t new_credit = 0;
 };
 
 uint64_t log2_floor(uint64_t x) { return 63 - static_cast<uint64_t>(__builtin_clzll(x)); }
@@ -38,8 +37,8 @@ uint64_t payload(int64_t w, bool fec) {
   return p > 0 ? static_cast<uint64_t>(p) : 0;
 }
 
-// One fill over its members, in work-list order per pipeline
-void fill(std::vector<Member>& members, uint64_t capacity, std::array<uint64_t, 2>& carried) {
+// One fill over its members, in step order
+void fill(std::vector<Member>& members, uint64_t capacity) {
   uint64_t want_sum = 0;
   for (const Member& m : members) want_sum += m.want;
   if (want_sum <= capacity) {
@@ -50,8 +49,8 @@ void fill(std::vector<Member>& members, uint64_t capacity, std::array<uint64_t, 
     return;
   }
 
-  // Level for two words less than the capacity, one per pipeline's carried fraction
-  const uint64_t level_capacity = capacity > 2 ? capacity - 2 : 0;
+  // Level for the whole capacity
+  const uint64_t level_capacity = capacity;
 
   // Histogram of the scaled want levels
   uint64_t hw[64] = {};
@@ -134,35 +133,52 @@ void fill(std::vector<Member>& members, uint64_t capacity, std::array<uint64_t, 
   const uint64_t q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
   const uint64_t lm = l16 >> q;
 
-  // Shares with one pool per pipeline, started from the carried fractions
-  uint64_t pool[2] = {carried[0], carried[1]};
-  for (Member& m : members) {
-    const uint64_t s = (lm * m.weight) << q;
+  // Floor grants and ranks
+  std::vector<uint64_t> floor(members.size());
+  std::vector<int64_t> owed(members.size());
+  std::vector<int> rank(members.size(), -1);
+  uint64_t floors = 0;
+  uint64_t ranked[3] = {0, 0, 0};
+  for (size_t i = 0; i < members.size(); ++i) {
+    const uint64_t s = (lm * members[i].weight) << q;
     const uint64_t fl = s >> 16;
-    const uint64_t fr = (s >> 8) & 255;
-    uint64_t& p = pool[m.pipeline];
-    if (m.want <= fl) {
+    owed[i] = members[i].credit + static_cast<int64_t>((s >> 8) & 255);
+    floor[i] = std::min<uint64_t>(fl, members[i].want);
+    floors += floor[i];
+    if (members[i].want > fl) {
+      rank[i] = owed[i] >= 128 ? 0 : (owed[i] >= 0 ? 1 : 2);
+      ++ranked[rank[i]];
+    }
+  }
+
+  // Spare words by rank, then one pass in step order
+  const uint64_t spare = capacity - floors;
+  uint64_t words[3];
+  words[0] = std::min(spare, ranked[0]);
+  words[1] = std::min(spare - words[0], ranked[1]);
+  words[2] = spare - words[0] - words[1];
+  for (size_t i = 0; i < members.size(); ++i) {
+    Member& m = members[i];
+    if (rank[i] < 0) {
       m.grant = m.want;
       m.new_credit = 0;
       continue;
     }
-    p += fr;
-    if (m.credit + fr >= 256 && p >= 256) {
-      m.grant = fl + 1;
-      p -= 256;
-      m.new_credit = m.credit + fr - 256;
-    } else {
-      m.grant = fl;
-      m.new_credit = std::min<uint64_t>(m.credit + fr, 1023);
+    int64_t credit = owed[i];
+    m.grant = floor[i];
+    if (words[rank[i]] > 0) {
+      --words[rank[i]];
+      ++m.grant;
+      credit -= 256;
     }
+    m.new_credit = std::max<int64_t>(-512, std::min<int64_t>(511, credit));
   }
-  for (int i = 0; i < 2; ++i) carried[i] = std::min<uint64_t>(pool[i], 255);
 }
 
 }  // namespace
 
 SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd::GatherItem>& lane1,
-                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried) {
+                 const gd::PortCfg& cfg, uint8_t poll_size) {
   SpecJob job;
   const int n = cfg.frames();
   uint64_t spare = 0;
@@ -171,19 +187,20 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
                                           16ULL * cfg.profile[i].fec);
   }
 
-  // Parts of every work item
+  // Parts of every work item, in step order
   struct Item {
     const gd::GatherItem* item;
-    int pipeline;
     uint64_t fx, a, fw, poll;
     bool fec;
   };
   std::vector<Item> items;
-  for (int lane = 0; lane < 2; ++lane) {
-    for (const gd::GatherItem& g : lane == 0 ? lane0 : lane1) {
+  for (size_t step = 0; step < std::max(lane0.size(), lane1.size()); ++step) {
+    for (int lane = 0; lane < 2; ++lane) {
+      const std::vector<gd::GatherItem>& list = lane == 0 ? lane0 : lane1;
+      if (step >= list.size()) continue;
+      const gd::GatherItem& g = list[step];
       Item it;
       it.item = &g;
-      it.pipeline = lane;
       const uint64_t d = std::min<uint64_t>(g.demand, (1u << 19) - 1);
       it.fx = g.fixed;
       it.a = std::min<uint64_t>(d > it.fx ? d - it.fx : 0, g.assured);
@@ -221,17 +238,17 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
       m.want = wire(it.fw, it.fec);
       m.weight = it.item->weight;
       m.recip = it.item->weight ? (1u << 17) / it.item->weight : 0;
-      m.credit = it.item->credit;
-      m.pipeline = it.pipeline;
+      m.credit = (it.item->credit & 0x200) ? static_cast<int64_t>(it.item->credit & 0x3FF) - 1024
+                                           : static_cast<int64_t>(it.item->credit & 0x3FF);
       members.push_back(m);
     }
-    fill(members, fill_capacity, carried[elig - 1]);
+    fill(members, fill_capacity);
     uint64_t used = 0;
     size_t k = 0;
     for (const Item& it : items) {
       if (it.item->elig != elig || it.fw == 0) continue;
       grants[it.item] = members[k].grant;
-      job.credit[members[k].tag] = static_cast<uint32_t>(members[k].new_credit);
+      job.credit[members[k].tag] = static_cast<uint32_t>(members[k].new_credit & 0x3FF);
       used += members[k].grant;
       ++k;
     }

@@ -19,11 +19,8 @@ struct SpecJob {
   std::map<uint32_t, uint32_t> credit;
 };
 
-// Fractions that each fill class and pipeline of a port carries to its next fill
-using CarriedPools = std::array<std::array<uint64_t, 2>, 2>;
-
 // Recompute one job from the gather items that the model read, lane by lane
 SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd::GatherItem>& lane1,
-                 const gd::PortCfg& cfg, uint8_t poll_size, CarriedPools& carried);
+                 const gd::PortCfg& cfg, uint8_t poll_size);
 
 }  // namespace tb

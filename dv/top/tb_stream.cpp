@@ -50,7 +50,7 @@ void RptDriver::sample(Vgd_top& dut, uint64_t cycle, bool in_reset) {
 
 void GntSink::drive(Vgd_top& dut, uint64_t cycle, bool in_reset) {
   (void)cycle;
-  ready_ = !in_reset && rng_.chance(ready_prob_);
+  ready_ = !in_reset && !hold_ && rng_.chance(ready_prob_);
   set_bit(dut.gnt_tready_i, port_, ready_);
 }
 

@@ -62,6 +62,7 @@ class GntSink {
   void set_ready_prob(double prob) { ready_prob_ = prob; }
   void set_listener(Listener listener) { listener_ = std::move(listener); }
   void reset_state() { held_ = false; }
+  void hold(bool on) { hold_ = on; }
 
   void drive(Vgd_top& dut, uint64_t cycle, bool in_reset);
   void sample(Vgd_top& dut, uint64_t cycle, bool in_reset);
@@ -71,6 +72,7 @@ class GntSink {
   Rng& rng_;
   Listener listener_;
   double ready_prob_ = 0.8;
+  bool hold_ = false;
   bool ready_ = false;
   bool held_ = false;
   uint64_t held_data_ = 0;

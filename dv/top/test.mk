@@ -14,18 +14,27 @@ TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
 	dr3_idle_poll:0.4
 
+# Hazard tests, moved into the lists above once they pass, and the one that needs the
+# harness built with EPOCH_BITS = 9
+TOP_TB_HAZARD := backpressure_hold record_history_window
+TOP_TB_HAZARD_EPOCH9 := epoch_wrap
+
 # Acceptance runs, each a separate target so that make -j2 runs two at a time
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity
 
-TOP_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
-	--top-module gd_top -Mdir $(TOP_TB_DIR) -o Vgd_top -j 4 \
+TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
+	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model"
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
+
+# Second harness build whose stored epochs wrap after 512 frames
+TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
+TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 TESTS += test-top
 
-.PHONY: test-top top-tb accept accept-top $(addprefix accept-top-,$(TOP_TB_ACCEPT))
+.PHONY: test-top top-tb top-tb-epoch9 test-top-hazard accept accept-top $(addprefix accept-top-,$(TOP_TB_ACCEPT))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -37,10 +46,25 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
 		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) \
-		$(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
+		$(LINT_WAIVERS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+
+$(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
+		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
+	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9) -GEPOCH_BITS=9 \
+		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(TOP_TB_PROBES) \
+		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 top-tb: $(TOP_TB_BIN)
+
+top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
+
+# Hazard tests that do not pass yet, run on demand and not by make test
+test-top-hazard: $(TOP_TB_BIN) $(TOP_TB_EPOCH9_BIN)
+	@echo "top: running the hazard tests"
+	@$(TOP_TB_BIN) $(TOP_TB_HAZARD); status=$$?; \
+	  $(TOP_TB_EPOCH9_BIN) $(TOP_TB_HAZARD_EPOCH9) && exit $$status
 
 test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"

@@ -72,16 +72,59 @@ void overload(Env& env, const TestArgs& args, uint64_t frames) {
 struct FairPort {
   uint8_t cycle_code;
   bool best_effort;
+  uint32_t residue;
 };
-
-// A fill grants whole words, so a share may differ from the ideal by up to one word per cycle
-constexpr double kFairWordsPerCycle = 1.0;
 
 struct FairTally {
   std::map<uint32_t, double> measured;
   std::map<uint32_t, double> ideal;
   std::map<uint32_t, uint8_t> elig;
   uint64_t cycles = 0;
+};
+
+// Weighted max-min shares: raise one level over the members in order of want per weight
+std::vector<double> fair_shares(const std::vector<double>& wants, const std::vector<double>& weights,
+                                double capacity) {
+  std::vector<size_t> order;
+  double weight_left = 0;
+  for (size_t i = 0; i < wants.size(); ++i) {
+    if (wants[i] > 0 && weights[i] > 0) {
+      order.push_back(i);
+      weight_left += weights[i];
+    }
+  }
+  std::sort(order.begin(), order.end(),
+            [&](size_t a, size_t b) { return wants[a] * weights[b] < wants[b] * weights[a]; });
+  std::vector<double> shares(wants.size(), 0.0);
+  double left = capacity;
+  for (size_t i : order) {
+    const double level = left / weight_left;
+    shares[i] = std::min(wants[i], level * weights[i]);
+    left -= shares[i];
+    weight_left -= weights[i];
+  }
+  return shares;
+}
+
+// Capacity of a fairness port's cycle in wire words, every ONU in the set
+int64_t fair_capacity(const PortPlan& plan, int frames) {
+  int64_t overhead = 0;
+  int64_t spare = 0;
+  for (int i = 0; i < 3; ++i) {
+    const gd::Profile& prof = plan.setup.profile[i];
+    spare = std::max<int64_t>(spare, prof.guard + prof.preamble + 16 * prof.fec);
+  }
+  for (const OnuSpec& onu : plan.onus) {
+    overhead += plan.setup.profile[onu.profile].guard + plan.setup.profile[onu.profile].preamble;
+  }
+  return static_cast<int64_t>(frames) * kFrameWords10G - overhead - (frames - 1) * spare;
+}
+
+struct FairError {
+  double words;
+  double ideal;
+  double measured;
+  uint32_t tag;
 };
 
 void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], uint64_t cycles) {
@@ -93,7 +136,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   env.reset();
   std::array<FairTally, kPorts> tally;
 
-  // Constrained fill members with steady saturated demand
+  // Constrained fill members with steady saturated demand, a few of weight 1 to 4 among heavy ones
   for (int p = 0; p < kPorts; ++p) {
     const int n = cycle_frames_of(ports[p].cycle_code);
     PortPlan plan;
@@ -101,29 +144,44 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
     plan.setup.cycle_code = ports[p].cycle_code;
     plan.setup.snapshot_offset = static_cast<uint16_t>(12000 + 5000 * p);
     set_profiles(plan.setup, false);
-    const int onus = 20;
+    const int onus = 50;
     for (int i = 0; i < onus; ++i) {
       OnuSpec onu;
-      onu.onu = 7 + 11 * i + p;
+      onu.onu = 3 + 5 * i + p;
       onu.profile = static_cast<uint8_t>(i % 3);
-      onu.report_alloc = static_cast<uint16_t>(40 * i);
+      onu.report_alloc = static_cast<uint16_t>(16 * i);
       onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
       plan.onus.push_back(onu);
     }
     for (int i = 0; i < onus * 4; ++i) {
       AllocSpec a;
-      a.index = 40 * (i / 4) + 3 * (i % 4);
+      a.index = 16 * (i / 4) + 3 * (i % 4);
       a.onu = plan.onus[i / 4].onu;
-      a.alloc_id = static_cast<uint16_t>(100 * p + i + 1);
+      a.alloc_id = static_cast<uint16_t>(1000 * p + i + 1);
       const bool constrained_fill = (i % 4) != 0;
       a.elig = static_cast<uint8_t>((constrained_fill == ports[p].best_effort) ? 2 : 1);
-      a.weight = static_cast<uint8_t>(env.rng().range(1, 255));
+      a.weight = static_cast<uint8_t>(i % 12 == 1 ? 1 + (i / 12) % 4 : env.rng().range(200, 255));
       a.fixed = 8;
       const uint32_t big = static_cast<uint32_t>(n * (2000 + env.rng().below(4000)));
       const uint32_t small = static_cast<uint32_t>(n * (50 + env.rng().below(150)));
       a.maximum = a.fixed + (constrained_fill ? big : small);
       a.rate = 30000;
       plan.allocs.push_back(a);
+    }
+
+    // Leave the best-effort fill a residue: the non-assured wants take all the rest
+    if (ports[p].residue) {
+      const int64_t guaranteed = 8 * static_cast<int64_t>(plan.allocs.size());
+      const int64_t target = fair_capacity(plan, n) - guaranteed - ports[p].residue;
+      const int64_t members = onus;
+      int64_t k = 0;
+      for (AllocSpec& a : plan.allocs) {
+        if (a.elig != 1) continue;
+        a.maximum = static_cast<uint32_t>(a.fixed + target / members + (k < target % members ? 1 : 0));
+        ++k;
+      }
+      rep().info("port %d: non-assured wants %lld words, best-effort residue %u words a cycle", p,
+                 static_cast<long long>(target), ports[p].residue);
     }
     apply_plan(env, p, plan);
   }
@@ -134,10 +192,10 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
       if (check.cycle_id <= warm || check.overcommit || check.truncated) return;
       const gd::PortCfg& cfg = check.cfg;
       const int n = cfg.frames();
-      uint32_t spare = 0;
+      int64_t spare = 0;
       for (int i = 0; i < 3; ++i) {
-        spare = std::max<uint32_t>(spare, cfg.profile[i].guard + cfg.profile[i].preamble +
-                                              16u * cfg.profile[i].fec);
+        spare = std::max<int64_t>(spare, cfg.profile[i].guard + cfg.profile[i].preamble +
+                                             16 * cfg.profile[i].fec);
       }
       std::set<int> onus;
       int64_t guaranteed = 0;
@@ -165,41 +223,32 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
           0, static_cast<int64_t>(n) * cfg.frame_words() - overhead - static_cast<int64_t>(n - 1) * spare);
       double fill_capacity = guaranteed > capacity ? 0.0 : static_cast<double>(capacity - guaranteed);
 
-      // Non-assured fill, then best effort with what it left
+      // Non-assured fill, then best effort with the capacity that the non-assured grants left
       FairTally& t = tally[port];
       ++t.cycles;
       for (uint8_t elig = 1; elig <= 2; ++elig) {
         std::vector<double> wants;
         std::vector<double> weights;
         std::vector<uint32_t> tags;
+        std::vector<double> base;
         for (size_t i = 0; i < check.items.size(); ++i) {
           if (check.items[i].elig != elig || parts[i].second.fill_want == 0) continue;
           wants.push_back(parts[i].second.fill_want);
           weights.push_back(check.items[i].weight);
           tags.push_back(parts[i].first);
+          base.push_back(parts[i].second.fixed + parts[i].second.assured + parts[i].second.poll);
         }
-        const std::vector<double> shares = gd::water_fill(wants, weights, fill_capacity);
-        double used = 0;
+        const std::vector<double> shares = fair_shares(wants, weights, fill_capacity);
         double used_measured = 0;
         for (size_t i = 0; i < tags.size(); ++i) {
           const auto seen = check.seen.find(tags[i]);
           const double granted = seen == check.seen.end() ? 0.0 : static_cast<double>(seen->second);
-          double guaranteed_part = 0;
-          for (const auto& entry : parts) {
-            if (entry.first == tags[i]) {
-              guaranteed_part = entry.second.fixed + entry.second.assured + entry.second.poll;
-            }
-          }
-          t.measured[tags[i]] += granted - guaranteed_part;
+          t.measured[tags[i]] += granted - base[i];
           t.ideal[tags[i]] += shares[i];
           t.elig[tags[i]] = elig;
-          used += shares[i];
-          used_measured += granted - guaranteed_part;
+          used_measured += granted - base[i];
         }
-
-        // The best-effort fill gets what the non-assured fill left, Cna - Una
         fill_capacity = std::max(0.0, fill_capacity - used_measured);
-        (void)used;
       }
     });
   }
@@ -214,15 +263,17 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
       },
       frames * kNominalPeriod + 10 * kNominalPeriod, "the fairness cycles");
 
-  // Shares within 2% of the ideal over the measured cycles
+  // Every alloc and each class total within max(2% of its water-filling words, 1 word)
+  auto allowed = [](double ideal) { return std::max(0.02 * ideal, 1.0); };
   for (int p = 0; p < kPorts; ++p) {
     for (int elig = 1; elig <= 2; ++elig) {
+      const char* fill = elig == 1 ? "non-assured" : "best-effort";
       double total_measured = 0;
       double total_ideal = 0;
-      double worst = 0;
-      uint32_t worst_tag = 0;
       int members = 0;
       int outside = 0;
+      int small = 0;
+      std::vector<FairError> errors;
       for (const auto& entry : tally[p].ideal) {
         if (tally[p].elig[entry.first] != elig) continue;
         const double measured = tally[p].measured[entry.first];
@@ -230,24 +281,35 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
         total_measured += measured;
         total_ideal += ideal;
         ++members;
-        const double error = std::fabs(measured - ideal) / std::max(ideal, 1.0);
-        if (error > worst) {
-          worst = error;
-          worst_tag = entry.first;
-        }
-        const double floor_words = kFairWordsPerCycle * static_cast<double>(tally[p].cycles);
-        if (std::fabs(measured - ideal) > std::max(0.02 * ideal, floor_words)) {
+        const double per_cycle = ideal / static_cast<double>(tally[p].cycles);
+        if (per_cycle >= 1.0 && per_cycle <= 4.0) ++small;
+        errors.push_back({std::fabs(measured - ideal) / allowed(ideal), ideal, measured, entry.first});
+        if (std::fabs(measured - ideal) > allowed(ideal)) {
           ++outside;
-          rep().error("port %d %s alloc %u: fill share %.0f words over %llu cycles, water-filling "
-                      "gives %.1f (%.2f%%)", p, elig == 1 ? "non-assured" : "best-effort",
-                      entry.first & 0x3FF, measured,
-                      static_cast<unsigned long long>(tally[p].cycles), ideal, 100.0 * error);
+          rep().error("port %d %s alloc %u: %.0f fill words over %llu cycles, water-filling gives %.2f, "
+                      "off by %.2f words where %.2f are allowed", p, fill, entry.first & 0x3FF, measured,
+                      static_cast<unsigned long long>(tally[p].cycles), ideal, measured - ideal,
+                      allowed(ideal));
         }
       }
-      rep().info("port %d N=%d %s: %d members, %d outside 2%% or one word a cycle, fill %.0f words, "
-                 "ideal %.1f, worst alloc %u off by %.3f%%", p, cycle_frames_of(ports[p].cycle_code),
-                 elig == 1 ? "non-assured" : "best-effort", members, outside, total_measured,
-                 total_ideal, worst_tag & 0x3FF, 100.0 * worst);
+      if (members == 0) continue;
+      const bool class_bad = std::fabs(total_measured - total_ideal) > allowed(total_ideal);
+      if (class_bad) {
+        rep().error("port %d %s class: %.0f fill words, water-filling gives %.2f", p, fill,
+                    total_measured, total_ideal);
+      }
+      std::sort(errors.begin(), errors.end(),
+                [](const FairError& a, const FairError& b) { return a.words > b.words; });
+      rep().info("port %d N=%d %s: %d members (%d with 1 to 4 words a cycle), %d outside the rule, class "
+                 "%.0f words against %.2f (%.3f%%)", p, cycle_frames_of(ports[p].cycle_code), fill, members,
+                 small, outside, total_measured, total_ideal,
+                 total_ideal > 0 ? 100.0 * std::fabs(total_measured - total_ideal) / total_ideal : 0.0);
+      for (size_t i = 0; i < errors.size() && i < 3; ++i) {
+        const FairError& e = errors[i];
+        rep().info("  worst alloc %u: %.0f words against %.2f, error %.2f words (%.3f%%), %.2f of the "
+                   "allowance", e.tag & 0x3FF, e.measured, e.ideal, e.measured - e.ideal,
+                   e.ideal > 0 ? 100.0 * std::fabs(e.measured - e.ideal) / e.ideal : 0.0, e.words);
+      }
     }
   }
   final_checks(env, all_ports());
@@ -403,12 +465,12 @@ TB_TEST(test_overload_short, "overload_short", 501) { overload(env, args, scaled
 TB_TEST(test_overload_long, "overload_long", 502) { overload(env, args, scaled(200, args)); }
 
 TB_TEST(test_fairness_a, "fairness_a", 503) {
-  static const FairPort kPortsA[kPorts] = {{0, false}, {1, false}, {2, false}, {1, true}};
+  static const FairPort kPortsA[kPorts] = {{0, false, 0}, {1, false, 0}, {2, false, 0}, {1, true, 2}};
   fairness(env, args, kPortsA, scaled(64, args));
 }
 
 TB_TEST(test_fairness_b, "fairness_b", 504) {
-  static const FairPort kPortsB[kPorts] = {{0, true}, {1, true}, {2, true}, {2, false}};
+  static const FairPort kPortsB[kPorts] = {{0, true, 0}, {1, true, 0}, {2, true, 13}, {2, false, 0}};
   fairness(env, args, kPortsB, scaled(64, args));
 }
 
