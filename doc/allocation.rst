@@ -167,9 +167,10 @@ credit becomes 0.
 Level search
 ~~~~~~~~~~~~
 
-Otherwise the fill finds a level for its whole capacity, ``Cl = Cc``. Each member has the scaled want level
-``t = w * recip``, with ``e = floor(log2 t)``, ``m`` the bit ``e - 1`` of ``t``, and bin
-``b = min(63, 2e - 8 + m)``. Every member has ``t >= 514``, so its bin is at least 10.
+Otherwise the fill finds a level for its whole capacity, ``Cl = Cc``. Each member has the
+scaled want level ``t = w * recip``, with ``e = floor(log2 t)``, ``m`` the bit ``e - 1``
+of ``t``, and bin ``b = min(63, 2e - 8 + m)``. Every member has ``t >= 514``, so its bin
+is at least 10.
 Bin ``b`` has the lower edge ``Edge(b) = 2^e + m * 2^(e-1)`` with ``e = (b + 8) >> 1``
 and ``m = (b + 8) mod 2``.
 
@@ -195,6 +196,16 @@ and ``m = (b + 8) mod 2``.
    ``q = sat(bitlen(L16) - 16)`` and ``Lm = L16 >> q``. Sixteen fraction bits keep the
    level exact to 16 significant bits also when it is below one word, as it is with
    many allocs of large weight.
+5. Second level. One pass over the members finds those that the first level fills, the
+   members with ``w <= ((Lm * wt) << q) >> 16``. ``Wfull`` is the sum of their wants and
+   ``Fopen`` the sum of the weights of the others. Step 4 runs again with
+   ``X = Cc - Wfull`` and ``Fabove = Fopen``, and its ``Lm`` and ``q`` are the level of
+   the fill. ``Fopen`` is never 0, because the wants exceed ``Cc``.
+
+The first level is at most the water-filling level, so every member that it fills is
+filled at the water-filling level too, and the second level lies between the two. It
+gives the open members the words that the full members above ``Wsat`` leave unused,
+which the sub-bin width would otherwise hand out one word per member.
 
 Grant
 ~~~~~
@@ -204,26 +215,29 @@ multiply, with ``fl = s >> 16`` and the top eight fraction bits ``fr = (s >> 8) 
 A member with ``w <= fl`` is full. Every other member is open, and its floor grant is
 ``fl``. The floor grant of a full member is ``w``.
 
-The credit ``c`` of a member, as the job reads it, is a signed 10-bit number in 1/256 words, from -512 to 511,
-and ``clamp(x) = min(max(x, -512), 511)``. An open member has the rank
+The credit ``c`` of a member, as the job reads it, is a signed 10-bit number in 1/256
+words, from -512 to 511, and ``clamp(x) = min(max(x, -512), 511)``. An open member has
+the rank
 
-=====  ==========================  ========================================
-Rank   Condition                   Meaning
-=====  ==========================  ========================================
-0      ``c + fr >= 128``           Owed at least half a word
-1      ``0 <= c + fr < 128``       Owed less than half a word
-2      ``c + fr < 0``              Ahead of its share
-=====  ==========================  ========================================
+=====  ========================================  ========================================
+Rank   Condition                                 Meaning
+=====  ========================================  ========================================
+0      ``c >= 128``                              Refused a word in an earlier job
+1      ``c < 128`` and ``c + fr >= 128``         Owed at least half a word
+2      ``0 <= c + fr < 128``                     Owed less than half a word
+3      ``c + fr < 0``                            Ahead of its share
+=====  ========================================  ========================================
 
 The fill grants in two passes over the work lists, both in the work-list order below.
 
-1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0`` and ``n1``
-   count the open members of rank 0 and rank 1. The spare budget is ``B = Cc - F``. It
-   holds the fractions of the open members and whatever the level search left below
-   the capacity. ``B`` is never negative, because the members below the level count
-   at most their wants in ``Wsat`` and the others at most ``X`` in total.
-2. Budget split. The spare words are dealt by rank, ``B0 = min(B, n0)``,
-   ``B1 = min(B - B0, n1)`` and ``B2 = B - B0 - B1``.
+1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0``, ``n1``
+   and ``n2`` count the open members of ranks 0, 1 and 2. The spare budget is
+   ``B = Cc - F``. It holds the fractions of the open members and whatever the level
+   leaves below the capacity. ``B`` is never negative, because the second level is at
+   most the water-filling level.
+2. Budget split. The spare words are dealt to the ranks in order,
+   ``B0 = min(B, n0)``, ``B1 = min(B - B0, n1)``, ``B2 = min(B - B0 - B1, n2)`` and
+   ``B3 = B - B0 - B1 - B2``.
 3. Grant pass. The members are taken one at a time, step by step, pipeline 0 before
    pipeline 1 within a step, and both pipelines draw on the one budget. A full member is
    granted ``g = w`` and its credit becomes 0. An open member of rank ``r`` takes a
@@ -233,11 +247,11 @@ The fill grants in two passes over the work lists, both in the work-list order b
 
 An open member has ``fl < w``, so ``g <= w`` for every member, and the fill grants at
 most ``F + B = Cc``. A fill over its capacity grants its whole capacity whenever it has
-at least ``B`` open members. Rank 0 serves the members that are owed a word, and ranks 1
-and 2 take the words that truncation of the level and of the fractions leaves. Rank 0
-keeps a credit from -128 to 127 while its words last, ranks 1 and 2 take it lower and a
-refusal takes it higher, so each member's grants follow its shares to within about a
-word. The rotation of the work list changes who is served first when a rank runs short.
+at least ``B`` open members. Ranks 0 and 1 serve the members that are owed a word, those
+refused in an earlier job first, and ranks 2 and 3 take the words that truncation of
+the level and of the fractions leaves. A credit stays from -128 to 127 while rank 1 is
+served, ranks 2 and 3 take it lower and a refusal takes it higher, so each member's
+grants follow its shares to within about a word.
 
 Words of ``B`` that no member takes stay in the fill's capacity. Those of the
 non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only
