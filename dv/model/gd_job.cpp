@@ -28,6 +28,16 @@ unsigned bit_length(uint64_t value) {
   return result;
 }
 
+// Level with 16 fraction bits for x words over the weight f
+uint64_t level16_of(uint64_t x, uint64_t f) {
+  const unsigned z = floor_log2(f);
+  const uint64_t r = (uint64_t(1) << (z + 17)) / f;
+  return uint64_t((unsigned __int128)(x)*r >> (z + 1));
+}
+
+// Shift that keeps a level to 16 significant bits
+unsigned level_shift_of(uint64_t l16) { return bit_length(l16) > 16 ? bit_length(l16) - 16 : 0; }
+
 uint64_t bin_edge(int bin) {
   const unsigned e = (bin + 8) >> 1;
   const unsigned m = (bin + 8) & 1;
@@ -359,13 +369,27 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
     return result;
   }
 
-  // Form the level with 16 fraction bits, kept to 16 significant bits
-  const uint64_t x = level_capacity - wsat;
-  const unsigned z = floor_log2(fabove);
-  const uint64_t r = (uint64_t(1) << (z + 17)) / fabove;
-  const uint64_t l16 = uint64_t((unsigned __int128)(x)*r >> (z + 1));
-  const unsigned q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
-  const uint64_t lm = l16 >> q;
+  // Form the first level, then the second level without the members that the first one fills
+  uint64_t l16 = level16_of(level_capacity - wsat, fabove);
+  unsigned q = level_shift_of(l16);
+  uint64_t lm = l16 >> q;
+  result.first_level_m = lm;
+  result.first_level_shift = q;
+  uint64_t wfull = 0;
+  uint64_t fopen = 0;
+  for (const FillMember& member : members) {
+    if (member.want <= ((lm * member.weight) << q) >> 16) {
+      wfull += member.want;
+    } else {
+      fopen += member.weight;
+    }
+  }
+  assert(fopen > 0 && wfull <= capacity);
+  result.wfull = wfull;
+  result.fopen = fopen;
+  l16 = level16_of(capacity - wfull, fopen);
+  q = level_shift_of(l16);
+  lm = l16 >> q;
   result.level16 = l16;
   result.level_m = lm;
   result.level_shift = q;
@@ -383,8 +407,9 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
       floor_grant[i] = member.want;
     } else {
       floor_grant[i] = fl;
-      const int owed = credit_value(member.credit) + int(fraction[i]);
-      result.rank[i] = owed >= 128 ? 0 : owed >= 0 ? 1 : 2;
+      const int credit = credit_value(member.credit);
+      const int owed = credit + int(fraction[i]);
+      result.rank[i] = credit >= 128 ? 0 : owed >= 128 ? 1 : owed >= 0 ? 2 : 3;
       result.open[result.rank[i]]++;
     }
     floor_sum += floor_grant[i];
@@ -392,14 +417,16 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   assert(floor_sum <= capacity);
   result.floor_total = floor_sum;
 
-  // Deal the spare budget by rank
+  // Deal the spare budget to the ranks in order, the last rank taking the rest
   const uint64_t budget = capacity - floor_sum;
-  uint64_t left[3];
-  left[0] = std::min<uint64_t>(budget, result.open[0]);
-  left[1] = std::min<uint64_t>(budget - left[0], result.open[1]);
-  left[2] = budget - left[0] - left[1];
+  uint64_t left[kRanks];
+  uint64_t dealt = 0;
+  for (int r = 0; r < kRanks; r++) {
+    left[r] = r == kRanks - 1 ? budget - dealt : std::min<uint64_t>(budget - dealt, result.open[r]);
+    dealt += left[r];
+    result.rank_budget[r] = left[r];
+  }
   result.budget = budget;
-  for (int r = 0; r < 3; r++) result.rank_budget[r] = left[r];
 
   // Grant pass in step order, spare words while the rank's budget lasts
   for (size_t i = 0; i < count; i++) {

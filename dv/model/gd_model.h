@@ -244,6 +244,9 @@ struct FillMember {
   uint16_t credit = 0;
 };
 
+// Ranks of an open fill member, the spare budget dealt in this order
+constexpr int kRanks = 4;
+
 struct FillResult {
   std::vector<uint32_t> grant;
   std::vector<uint16_t> credit;
@@ -257,11 +260,15 @@ struct FillResult {
   uint64_t level_m = 0;
   unsigned level_shift = 0;
   uint64_t total = 0;
+  uint64_t first_level_m = 0;
+  unsigned first_level_shift = 0;
+  uint64_t wfull = 0;
+  uint64_t fopen = 0;
   std::vector<int> rank;
-  std::array<uint32_t, 3> open{};
+  std::array<uint32_t, kRanks> open{};
   uint64_t floor_total = 0;
   uint64_t budget = 0;
-  std::array<uint64_t, 3> rank_budget{};
+  std::array<uint64_t, kRanks> rank_budget{};
 };
 
 // Run one fill over its members, given in step order. A member's rank is -1 when it is full.

@@ -138,23 +138,13 @@ void run_scenario(Scenario scen, int jobs, bool verbose) {
     tally_credits(tally.credit_end, scen.entries);
     label_groups(tally, scen);
     const int bad = check_fairness(tally, scen.per_alloc_min_share);
-    const bool known = scen.name == "dr10-0" || scen.name == "dr10-2";
-    if (bad && known) {
-      // Keep the known shortfall visible without failing: the rank-2 budget gives the level search's
-      // leftover words one per open member, whatever its weight
-      printf("KNOWN %s: %d allocs outside the fairness rule, a known issue of the grant rule\n",
-             scen.name.c_str(), bad);
-    } else if (bad) {
-      fail(scen.name, std::to_string(bad) + " allocs outside the fairness rule");
-    } else if (known) {
-      printf("  %s now meets the fairness rule, so it is no longer a known issue\n", scen.name.c_str());
-    }
+    if (bad) fail(scen.name, std::to_string(bad) + " allocs outside the fairness rule");
   }
 }
 
 // Three members of weight 1 and want 100, for which the level search gives, by hand from the text,
 // bin 29 and sub-bin 42 at capacity 10 (share 3 words and fraction 85) and sub-bin 63 at capacity 11
-// (share 3 words and fraction 170)
+// (share 3 words and fraction 170). No member is full, so the second level equals the first.
 struct GrantCase {
   const char* name;
   uint64_t capacity;
@@ -162,15 +152,16 @@ struct GrantCase {
   uint32_t grant[3];
   int new_credit[3];
   int rank[3];
-  uint64_t budget[3];
+  uint64_t budget[kRanks];
 };
 
 const GrantCase kGrantCases[] = {
-    {"all rank 1", 10, {0, 0, 0}, {4, 3, 3}, {-171, 85, 85}, {1, 1, 1}, {0, 1, 0}},
-    {"one of each rank", 10, {50, -100, 0}, {4, 3, 3}, {-121, -15, 85}, {0, 2, 1}, {1, 0, 0}},
-    {"rank 0 runs short, clamp high", 10, {511, 511, -512}, {4, 3, 3}, {340, 511, -427}, {0, 0, 2}, {1, 0, 0}},
-    {"rank 2 refused before rank 1", 10, {-512, 0, 0}, {3, 4, 3}, {-427, -171, 85}, {2, 1, 1}, {0, 1, 0}},
-    {"rank 2 budget, clamp low", 11, {-512, -300, 0}, {4, 3, 4}, {-512, -130, -86}, {2, 2, 0}, {1, 0, 1}},
+    {"all rank 2", 10, {0, 0, 0}, {4, 3, 3}, {-171, 85, 85}, {2, 2, 2}, {0, 0, 1, 0}},
+    {"ranks 1, 3 and 2", 10, {50, -100, 0}, {4, 3, 3}, {-121, -15, 85}, {1, 3, 2}, {0, 1, 0, 0}},
+    {"rank 0 before rank 1", 10, {100, 130, 0}, {3, 4, 3}, {185, -41, 85}, {1, 0, 2}, {1, 0, 0, 0}},
+    {"rank 0 runs short, clamp high", 10, {511, 511, -512}, {4, 3, 3}, {340, 511, -427}, {0, 0, 3}, {1, 0, 0, 0}},
+    {"rank 3 refused before rank 2", 10, {-512, 0, 0}, {3, 4, 3}, {-427, -171, 85}, {3, 2, 2}, {0, 0, 1, 0}},
+    {"rank 3 budget, clamp low", 11, {-512, -300, 0}, {4, 3, 4}, {-512, -130, -86}, {3, 3, 1}, {0, 1, 0, 1}},
 };
 
 std::vector<FillMember> equal_members(const int (&credit)[3]) {
@@ -193,7 +184,8 @@ void test_grant_cases() {
     std::string seen;
     bool bad = fill.all_fit || fill.bin != 29 || fill.sub_bin != (gc.capacity == 10 ? 42 : 63) ||
                fill.floor_total != 9 || fill.total != gc.capacity;
-    for (int r = 0; r < 3; r++) bad |= fill.rank_budget[r] != gc.budget[r];
+    for (int r = 0; r < kRanks; r++) bad |= fill.rank_budget[r] != gc.budget[r];
+    bad |= fill.wfull != 0 || fill.fopen != 3 || fill.level_m != fill.first_level_m;
     for (int i = 0; i < 3; i++) {
       bad |= fill.grant[i] != gc.grant[i] || credit_value(fill.credit[i]) != gc.new_credit[i] ||
              fill.rank[i] != gc.rank[i] || fill.credit[i] > kCreditMask;
@@ -263,6 +255,7 @@ void test_fill_capacity() {
   int over = 0;
   int short_fills = 0;
   int budget_bad = 0;
+  int low_level = 0;
   for (int n = 0; n < 20000; n++) {
     const int count = int(rng.range(1, 40));
     std::vector<FillMember> members(count);
@@ -282,13 +275,17 @@ void test_fill_capacity() {
       over++;
     }
     for (int i = 0; i < count; i++) over += fill.grant[i] > members[i].want;
-    const uint64_t open = uint64_t(fill.open[0]) + fill.open[1] + fill.open[2];
+    const uint64_t open = uint64_t(fill.open[0]) + fill.open[1] + fill.open[2] + fill.open[3];
     if (!fill.all_fit && open >= fill.budget && fill.total != capacity) short_fills++;
     if (!fill.all_fit && fill.floor_total + fill.budget != capacity) budget_bad++;
+    if (!fill.all_fit && (fill.level_m << fill.level_shift) < (fill.first_level_m << fill.first_level_shift)) {
+      low_level++;
+    }
   }
   if (over) fail("fill capacity", std::to_string(over) + " fills or grants above their bound");
   if (short_fills) fail("fill capacity", std::to_string(short_fills) + " fills left words with enough open members");
   if (budget_bad) fail("fill capacity", std::to_string(budget_bad) + " fills whose budget is not Cc - F");
+  if (low_level) fail("fill capacity", std::to_string(low_level) + " fills whose second level is below the first");
   printf("test fill capacity: done\n");
 }
 

@@ -125,20 +125,31 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
     return;
   }
 
-  // Level with 16 fraction bits, kept to 16 significant bits
-  const uint64_t x = level_capacity - wsat;
-  const uint64_t z = log2_floor(fabove);
-  const uint64_t r = (1ULL << (z + 17)) / fabove;
-  const uint64_t l16 = static_cast<uint64_t>((static_cast<unsigned __int128>(x) * r) >> (z + 1));
-  const uint64_t q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
-  const uint64_t lm = l16 >> q;
+  // First level, then the level of the members that the first level leaves open
+  auto level_of = [](uint64_t x, uint64_t weight, uint64_t& q) {
+    const uint64_t z = log2_floor(weight);
+    const uint64_t r = (1ULL << (z + 17)) / weight;
+    const uint64_t l16 = static_cast<uint64_t>((static_cast<unsigned __int128>(x) * r) >> (z + 1));
+    q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
+    return l16 >> q;
+  };
+  uint64_t q = 0;
+  uint64_t lm = level_of(level_capacity - wsat, fabove, q);
+  uint64_t wfull = 0;
+  uint64_t fopen = 0;
+  for (const Member& m : members) {
+    const bool full = m.want <= (((lm * m.weight) << q) >> 16);
+    wfull += full ? m.want : 0;
+    fopen += full ? 0 : m.weight;
+  }
+  lm = level_of(capacity - wfull, fopen, q);
 
   // Floor grants and ranks
   std::vector<uint64_t> floor(members.size());
   std::vector<int64_t> owed(members.size());
   std::vector<int> rank(members.size(), -1);
   uint64_t floors = 0;
-  uint64_t ranked[3] = {0, 0, 0};
+  uint64_t ranked[4] = {0, 0, 0, 0};
   for (size_t i = 0; i < members.size(); ++i) {
     const uint64_t s = (lm * members[i].weight) << q;
     const uint64_t fl = s >> 16;
@@ -146,17 +157,22 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
     floor[i] = std::min<uint64_t>(fl, members[i].want);
     floors += floor[i];
     if (members[i].want > fl) {
-      rank[i] = owed[i] >= 128 ? 0 : (owed[i] >= 0 ? 1 : 2);
+      if (members[i].credit >= 128) {
+        rank[i] = 0;
+      } else {
+        rank[i] = owed[i] >= 128 ? 1 : (owed[i] >= 0 ? 2 : 3);
+      }
       ++ranked[rank[i]];
     }
   }
 
   // Spare words by rank, then one pass in step order
   const uint64_t spare = capacity - floors;
-  uint64_t words[3];
+  uint64_t words[4];
   words[0] = std::min(spare, ranked[0]);
   words[1] = std::min(spare - words[0], ranked[1]);
-  words[2] = spare - words[0] - words[1];
+  words[2] = std::min(spare - words[0] - words[1], ranked[2]);
+  words[3] = spare - words[0] - words[1] - words[2];
   for (size_t i = 0; i < members.size(); ++i) {
     Member& m = members[i];
     if (rank[i] < 0) {
