@@ -219,7 +219,7 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
   big.alloc_id = 200;
   big.elig = 1;
   big.weight = 50;
-  big.maximum = 200000;
+  big.maximum = 150000;
   big.est_mode = 1;
   big.rate = 36000;
   plan.allocs.push_back(big);
@@ -231,7 +231,26 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
     if (event.port == 0 && event.snapshot && event.boundary) boundaries.push_back({event.cycle, event.map_frame});
   });
   env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 16, "warm-up");
+
+  // Start the traffic estimate with a few large records, then wait for grants in four frames in a row
+  env.wait_until([&] { return env.timer(0).frames() >= 1; }, 3 * kNominalPeriod, "the first frame");
+  for (int i = 0; i < 8; ++i) {
+    RecordDesc start;
+    start.tag = static_cast<uint32_t>(env.model().est(0, 0).gen) << 10;
+    start.frame = env.timer(0).frame();
+    start.used = 60000;
+    env.onus(0).schedule(env.cycle() + 10 + i, encode_record(start));
+  }
+  env.wait_until(
+      [&] {
+        const uint16_t frame = env.timer(0).frame();
+        for (uint16_t back = 2; back < 6; ++back) {
+          if (granted.words(static_cast<uint16_t>(frame - back)) == 0) return false;
+        }
+        return true;
+      },
+      40 * kNominalPeriod, "grants in four frames in a row");
+  run_frames(env, 8, "warm-up");
 
   // Send the record right after a boundary snapshot, then just before the next snapshot
   for (uint64_t round = 0; round < 2 * rounds; ++round) {
