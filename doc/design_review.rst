@@ -155,9 +155,9 @@ Second reading
      - Fractional credits released all at once make a fill exceed its capacity, and the
        last burst of the cycle, with its assured words, is cut.
      - fixed
-     - Each pipeline releases carried words only from a pool of the words that its own
-       rounding freed in the same fill, and the rotation of the work list changes who is
-       served first.
+     - A floor pass sums the whole-word grants of the fill before its grant pass, and the
+       grant pass deals only the spare words that they leave below the capacity, so the
+       rotation of the work list changes who is served first but never the fill's total.
      - fill sums checked against the capacity in every allocator test, ``big_onu`` (top), and shortening checks in the burst builder testbench
    * - R2-5
      - A report region sized for every sleeping ONU takes assured capacity and can exceed

@@ -70,12 +70,22 @@ Unit testbenches
 ``test-alloc`` drives ``gd_alloc`` as three builds (four ports at full size, one port with
 64 ONUs and 256 allocs, and two ports with 16 ONUs and 64 allocs). It plays the
 estimation unit and the burst builder, with random gaps and backpressure, and compares
-every grant record and job summary with the model. Its tests cover all-fit and
-overcommitted fills, uneven lanes, the design-review cases DR-9 and DR-10, low
-capacities that reach every branch of the level search, random weights, caps and
-demands with and without FEC, a queue of jobs from all ports, and stalls. The fairness
-rule holds every alloc whose fair share is at least 4 words per job, and every alloc of
-the DR-9 case, within 2% of water-filling over 64 jobs.
+every grant record and job summary with expected values. The job structure, the
+capacities and the summary come from the model's allocation job. The model still forms
+the fill grants by the earlier rules, so the bench forms the fill grants and credits
+itself from the Fills section of *Gerygone-DBA allocation and packing*. Its tests cover
+all-fit and overcommitted fills, uneven lanes, the design-review cases DR-9 and DR-10,
+shares of 1 to 4 words per job, best-effort fills left 2 to 13 words by non-assured
+fills that fit, both fills level-searched over every entry, low capacities that reach
+every branch of the level search, random weights, caps and demands with and without
+FEC, a queue of jobs from all ports, and stalls.
+
+The fairness tests run 64 jobs and compare the grants with double-precision weighted
+max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share
+and residue cases every fill member's total, and each fill class's total, must lie
+within 2% of its water-filling total, or within one word when that is more. The random
+fairness cases start from random credits, so they hold every alloc whose fair share is
+at least 4 words per job within 2% and only report the totals.
 
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing

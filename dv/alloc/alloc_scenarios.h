@@ -36,6 +36,8 @@ constexpr double kPerAllocMinShare = 4.0;
 
 // A set of est entries that a scenario offers to every job of a port. The long-run rule holds each
 // alloc whose share is at least per_alloc_min_share words per job, and no alloc when it is negative.
+// With hold_totals, each member's and each fill class's total must also lie within 2% of its
+// water-filling total, or within one word when that is more.
 struct Scenario {
   std::string name;
   PortCfg cfg;
@@ -43,6 +45,7 @@ struct Scenario {
   std::vector<GatherItem> entries;
   bool check_fairness = false;
   double per_alloc_min_share = -1.0;
+  bool hold_totals = false;
   std::map<uint16_t, std::string> group;
 };
 
@@ -99,6 +102,7 @@ inline Scenario scenario_dr9() {
   scen.name = "dr9";
   scen.cfg = plain_cfg(2, 0);
   scen.check_fairness = true;
+  scen.hold_totals = true;
   scen.per_alloc_min_share = 0.0;
   for (uint16_t i = 0; i < 1024; i++) {
     const uint8_t weight = (i & 1) ? 3 : 1;
@@ -115,6 +119,7 @@ inline Scenario scenario_dr10(int variant) {
   scen.name = "dr10-" + std::to_string(variant);
   scen.cfg = plain_cfg(2, variant == 0 ? 2 : variant == 1 ? 0 : 1);
   scen.check_fairness = true;
+  scen.hold_totals = true;
   scen.per_alloc_min_share = kPerAllocMinShare;
   struct Group {
     uint8_t weight;
@@ -150,6 +155,59 @@ inline Scenario scenario_dr10(int variant) {
     sum += std::min<double>(item.maximum, level * item.weight);
   }
   trim_capacity(scen, 0, uint64_t(sum));
+  return scen;
+}
+
+// Shares of 1 to 4 words per job, a fifth of the members capped below their share
+inline Scenario scenario_small_shares(int variant, int allocs, int onus) {
+  Scenario scen;
+  scen.name = "small-shares-" + std::to_string(variant);
+  scen.cfg = plain_cfg(2, uint8_t(variant % 3));
+  scen.check_fairness = true;
+  scen.hold_totals = true;
+  const double levels[3] = {0.37, 1.0, 0.0153};
+  const uint8_t weights[3][8] = {{3, 4, 5, 6, 7, 8, 9, 10},
+                                 {1, 2, 3, 4, 1, 2, 3, 4},
+                                 {66, 90, 121, 150, 177, 200, 231, 255}};
+  const double level = levels[variant];
+  const int members = std::min(allocs, 600);
+  double sum = 0;
+  for (int i = 0; i < members; i++) {
+    const uint8_t weight = weights[variant][i % 8];
+    const double share = level * weight;
+    uint32_t want = 50;
+    if (i % 5 == 4) want = uint32_t(std::max(1.0, std::floor(share * 0.9)));
+    scen.entries.push_back(make_item(uint16_t(i), uint8_t(i % onus), 0, 0, 0, want, 1, weight, 300000));
+    sum += std::min<double>(want, share);
+  }
+  trim_capacity(scen, 0, uint64_t(sum));
+  return scen;
+}
+
+// Non-assured wants that fit and leave a residue of a few words to best-effort allocs
+inline Scenario scenario_be_residue(uint32_t residue, int allocs, int onus) {
+  Scenario scen;
+  scen.name = "be-residue-" + std::to_string(residue);
+  scen.cfg = plain_cfg(2, 0);
+  scen.check_fairness = true;
+  scen.hold_totals = true;
+  Rng rng(residue);
+  const int na_members = std::min(allocs / 2, 100);
+  const int be_members = std::min(allocs / 4, 24);
+  uint64_t na_sum = 0;
+  for (int i = 0; i < na_members; i++) {
+    const uint32_t want = rng.range(20, 150);
+    scen.entries.push_back(make_item(uint16_t(i), uint8_t(i % onus), 0, 0, 0, want, 1,
+                                     uint8_t(rng.range(1, 255)), 300000));
+    na_sum += want;
+  }
+  for (int i = 0; i < be_members; i++) {
+    const uint16_t index = uint16_t(na_members + i);
+    const uint32_t want = i % 6 == 5 ? 1 : 50;
+    scen.entries.push_back(make_item(index, uint8_t(index % onus), 0, 0, 0, want, 2,
+                                     uint8_t(rng.range(1, 255)), 300000));
+  }
+  trim_capacity(scen, 0, na_sum + residue);
   return scen;
 }
 
@@ -215,6 +273,7 @@ struct FairnessTally {
   std::map<uint16_t, double> credit_start;
   std::map<uint16_t, double> credit_end;
   std::map<uint16_t, std::string> group;
+  std::map<uint16_t, int> fill_class;
   double fill_capacity = 0;
   int jobs = 0;
   int job_violations = 0;
@@ -418,6 +477,52 @@ inline int check_fairness(FairnessTally& tally, double min_share) {
   if (deviation > 0.02 * tally.fill_capacity) bad++;
   bad += held_bad;
   return bad;
+}
+
+// Check the totals over the jobs against water-filling: each member's total grant and each fill
+// class's total within 2% of its water-filling total, or within one word when that is more. Returns
+// the number of totals outside.
+inline int check_totals(const FairnessTally& tally) {
+  const double jobs = tally.jobs;
+  int outside = 0;
+  int members = 0;
+  double worst_rel = 0, worst_words = 0, worst_ratio = 0;
+  std::string worst = "none";
+  std::map<int, double> class_granted, class_share;
+  for (const auto& entry : tally.share) {
+    const uint16_t index = entry.first;
+    const double target = entry.second * jobs;
+    const double granted = tally.granted.count(index) ? tally.granted.at(index) : 0.0;
+    const double err = std::fabs(granted - target);
+    const double allowed = std::max(0.02 * target, 1.0);
+    const int klass = tally.fill_class.count(index) ? tally.fill_class.at(index) : 0;
+    class_granted[klass] += granted;
+    class_share[klass] += target;
+    members++;
+    if (err > allowed) outside++;
+    if (target > 0) worst_rel = std::max(worst_rel, err / target);
+    worst_words = std::max(worst_words, err);
+    if (err / allowed > worst_ratio) {
+      worst_ratio = err / allowed;
+      char text[200];
+      snprintf(text, sizeof text, "alloc %u granted %.0f of %.2f words (%.2f%%, %.2f words)", index, granted,
+               target, target > 0 ? 100.0 * err / target : 0.0, err);
+      worst = text;
+    }
+  }
+  printf("  totals over %d jobs: worst %.3f%% and %.2f words off, closest to its allowance %s, %d of %d allocs "
+         "outside\n",
+         tally.jobs, 100.0 * worst_rel, worst_words, worst.c_str(), outside, members);
+  for (const auto& entry : class_share) {
+    const double target = entry.second;
+    const double err = std::fabs(class_granted[entry.first] - target);
+    const bool off = err > std::max(0.02 * target, 1.0);
+    outside += off;
+    printf("  %s class total: granted %.0f of %.2f words (%.3f%%, %.2f words)%s\n",
+           entry.first == 2 ? "best-effort" : "non-assured", class_granted[entry.first], target,
+           target > 0 ? 100.0 * err / target : 0.0, err, off ? ", outside" : "");
+  }
+  return outside;
 }
 
 }  // namespace gd

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vgd_alloc.h"
+#include "alloc_expect.h"
 #include "alloc_scenarios.h"
 #include "gd_model.h"
 #include "verilated.h"
@@ -181,8 +182,8 @@ struct Job {
   PortCfg cfg;
   std::array<uint16_t, kMaxCycleFrames> dyn{};
   std::vector<GatherItem> lane[2];
-  CarriedFractions carried;
   AllocResult expect;
+  uint64_t fired_at = 0;
   std::vector<GrantRec> seen;
   std::vector<int> seen_lane;
   bool mismatch = false;
@@ -231,7 +232,6 @@ struct PortBench {
   bool held_last = false;
   JobSummary held_summary;
   FrameEvt evt;
-  CarriedFractions carried;
 };
 
 class Bench {
@@ -242,7 +242,13 @@ class Bench {
 
   int errors() const { return errors_; }
   uint64_t cycle() const { return cycle_; }
-  const CarriedFractions& carried(int port) const { return ports_[port].carried; }
+
+  // Longest job from its boundary to its last beat since the last call
+  uint64_t take_longest_job() {
+    const uint64_t longest = longest_job_;
+    longest_job_ = 0;
+    return longest;
+  }
 
   void error(const std::string& text) {
     if (errors_ < 20) printf("  ERROR cycle %llu: %s\n", (unsigned long long)cycle_, text.c_str());
@@ -335,14 +341,11 @@ class Bench {
     job->epoch = pb.epoch;
     pb.frame = uint16_t(pb.frame + 1 + rng_.below(4));
     job->frame = pb.frame;
-    // Chain the carried fractions through the port's jobs, as the design keeps them from reset on
     JobParams params;
     params.cfg = job->cfg;
     params.dyn_start = job->dyn;
-    params.carried = pb.carried;
-    job->carried = pb.carried;
-    job->expect = alloc_job(job->lane[0], job->lane[1], params);
-    pb.carried = job->expect.carried;
+    job->expect = expect_job(job->lane[0], job->lane[1], params);
+    job->fired_at = cycle_;
     if (job->expect.summary.overcommit) pb.overcommit_expected++;
     pb.evt.snapshot = true;
     pb.evt.boundary = true;
@@ -453,6 +456,7 @@ class Bench {
               " expected " + exp.summary.str());
       }
       check_capacity(job);
+      longest_job_ = std::max(longest_job_, cycle_ - job.fired_at);
       pb.job_done = true;
       if (pb.phase != Phase::Idle) error("port " + std::to_string(p) + " job ended before its gather finished");
       pb.next_fire = cycle_ + 1 + rng_.below(timing_.job_gap + 1);
@@ -464,8 +468,7 @@ class Bench {
   void describe_job(const Job& job) {
     if (errors_ >= 20) return;
     const AllocResult& exp = job.expect;
-    printf("  job %d of port %d: %zu records, carried in %s, out %s\n", job.id, job.port, exp.records.size(),
-           job.carried.str().c_str(), exp.carried.str().c_str());
+    printf("  job %d of port %d: %zu records\n", job.id, job.port, exp.records.size());
     const FillResult* fills[2] = {&exp.fill_na, &exp.fill_be};
     const uint64_t caps[2] = {exp.cap_non_assured, exp.cap_best_effort};
     for (int f = 0; f < 2; f++) {
@@ -614,6 +617,7 @@ class Bench {
   PortBench ports_[kPorts];
   std::deque<int> start_queue_;
   uint64_t cycle_ = 0;
+  uint64_t longest_job_ = 0;
   int errors_ = 0;
 };
 
@@ -698,6 +702,7 @@ bool run_repeated(Bench& bench, Scenario scen, int port, int jobs, const Timing&
     if (first) {
       tally.share = ideal_shares(items, job.cfg, job.expect.capacity, job.expect.guaranteed, &tally.want);
       tally.fill_capacity = double(job.expect.cap_non_assured);
+      for (const GatherItem& item : items) tally.fill_class[item.index] = item.elig;
       first = false;
     }
     std::map<uint16_t, double> grants;
@@ -721,7 +726,8 @@ bool run_repeated(Bench& bench, Scenario scen, int port, int jobs, const Timing&
   const bool ran = bench.run(timing, source, sink, 400000ull * uint64_t(jobs));
   bool ok = ran && bench.errors() == errors_before;
   branches.print(scen.name);
-  printf("  %s: port %d carries %s after its last job\n", scen.name.c_str(), port, bench.carried(port).str().c_str());
+  printf("  %s: longest job %llu cycles from boundary to last beat\n", scen.name.c_str(),
+         (unsigned long long)bench.take_longest_job());
   if (fairness) {
     printf("  %s fairness over %zu members\n", scen.name.c_str(), tally.share.size());
     tally_credits(tally.credit_end, scen.entries);
@@ -729,6 +735,11 @@ bool run_repeated(Bench& bench, Scenario scen, int port, int jobs, const Timing&
     const int bad = check_fairness(tally, scen.per_alloc_min_share);
     if (bad) {
       printf("  %s: fairness rule broken %d times\n", scen.name.c_str(), bad);
+      ok = false;
+    }
+    const int outside = check_totals(tally);
+    if (scen.hold_totals && outside) {
+      printf("  %s: %d totals outside 2%% or one word\n", scen.name.c_str(), outside);
       ok = false;
     }
   }
@@ -840,6 +851,41 @@ int main(int argc, char** argv) {
     printf("test %s: eleven demand groups, 64 jobs\n", name.c_str());
     bool ok = run_repeated(bench, scenario_dr10(v), v % kPorts, 64, v == 1 ? slow : fast, true);
     report(name, ok);
+  }
+
+  // Shares of 1 to 4 words
+  for (int v = 0; v < 3; v++) {
+    const std::string name = "small-shares-" + std::to_string(v);
+    if (!want(name)) continue;
+    printf("test %s: shares of 1 to 4 words per job, 64 jobs\n", name.c_str());
+    bool ok = run_repeated(bench, scenario_small_shares(v, kAllocs, kOnus), (v + 1) % kPorts, 64,
+                           v == 1 ? slow : fast, true);
+    report(name, ok);
+  }
+
+  // Best-effort residues behind non-assured fills that fit
+  const uint32_t residues[] = {2, 3, 5, 8, 13};
+  for (uint32_t residue : residues) {
+    const std::string name = "be-residue-" + std::to_string(residue);
+    if (!want(name)) continue;
+    printf("test %s: %u words left to the best-effort fill, 64 jobs\n", name.c_str(), residue);
+    bool ok = run_repeated(bench, scenario_be_residue(residue, kAllocs, kOnus), int(residue % kPorts), 64,
+                           residue % 2 ? slow : fast, true);
+    report(name, ok);
+  }
+
+  // Both fills level-searched over every entry, the longest job
+  if (want("two-fills")) {
+    printf("test two-fills: every entry in an overloaded non-assured or best-effort fill, 4 jobs\n");
+    Scenario scen;
+    scen.name = "two-fills";
+    scen.cfg = plain_cfg(2, 0);
+    for (int i = 0; i < kAllocs; i++) {
+      scen.entries.push_back(make_item(uint16_t(i), uint8_t(i % kOnus), 0, 0, 0, 2000, uint8_t(1 + ((i >> 1) & 1)),
+                                       uint8_t(1 + i % 255), 300000));
+    }
+    bool ok = run_repeated(bench, scen, 0, 4, fast, false);
+    report("two-fills", ok);
   }
 
   // Fills with little or no capacity and a large weight sum

@@ -9,6 +9,7 @@ rtl/alloc/gd_alloc_scan.sv
 rtl/alloc/gd_alloc_cap.sv
 rtl/alloc/gd_alloc_level.sv
 rtl/alloc/gd_alloc_share.sv
+rtl/alloc/gd_alloc_budget.sv
 rtl/alloc/gd_alloc_pass.sv
 rtl/alloc/gd_alloc_jobq.sv
 rtl/alloc/gd_alloc.sv

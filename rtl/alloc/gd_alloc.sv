@@ -35,7 +35,7 @@ module gd_alloc
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StWait,
     StGather,
@@ -46,125 +46,142 @@ module gd_alloc
     StSubScan,
     StLevel,
     StLevelWait,
+    StOpen,
+    StRelevelWait,
+    StFloor,
+    StBudget,
     StGrant,
     StFinal,
     StFlush
   } state_e;
 
   // Job queue
-  logic         [     NUM_PORTS-1:0]                                     boundary_q;
-  logic         [     NUM_PORTS-1:0]                                     post;
-  logic                                                                  job_valid;
-  port_t                                                                 job_head;
-  logic                                                                  job_pop;
+  logic         [     NUM_PORTS-1:0]                 boundary_q;
+  logic         [     NUM_PORTS-1:0]                 post;
+  logic                                              job_valid;
+  port_t                                             job_head;
+  logic                                              job_pop;
 
   // Job state
-  state_e                                                                state_q;
-  port_t                                                                 port_q;
-  rate_e                                                                 rate_q;
-  cycle_len_e                                                            cycle_len_q;
-  profile_t     [   NumProfiles-1:0]                                     profile_q;
-  logic         [               7:0]                                     poll_size_q;
-  words_t       [MaxCycleFrames-1:0]                                     dyn_q;
-  logic                                                                  start_q;
-  logic                                                                  gather_clear_q;
-  logic         [               1:0]                                     done_seen_q;
-  logic         [     NUM_PORTS-1:0]                                     port_select;
-  logic                                                                  port_ready;
+  state_e                                            state_q;
+  port_t                                             port_q;
+  rate_e                                             rate_q;
+  cycle_len_e                                        cycle_len_q;
+  profile_t     [   NumProfiles-1:0]                 profile_q;
+  logic         [               7:0]                 poll_size_q;
+  words_t       [MaxCycleFrames-1:0]                 dyn_q;
+  logic                                              start_q;
+  logic                                              gather_clear_q;
+  logic         [               1:0]                 done_seen_q;
+  logic         [     NUM_PORTS-1:0]                 port_select;
+  logic                                              port_ready;
 
   // Gather
-  logic         [               1:0]                                     item_valid;
-  gather_item_t [               1:0]                                     item;
-  logic         [   NumProfiles-1:0]                                     profile_fec;
-  logic         [   NumProfiles-1:0][           8:0]                     profile_overhead;
-  logic         [               1:0]                                     list_write;
-  logic         [               1:0][ ListAddrW-1:0]                     list_write_addr;
-  work_t        [               1:0]                                     list_write_entry;
-  logic         [               1:0]                                     gather_hist;
-  logic         [    ListCountW-1:0]                                     list_count         [2];
-  logic         [GuaranteedSumW-1:0]                                     guaranteed_sum;
-  logic         [  OverheadSumW-1:0]                                     overhead_sum;
-  logic         [      WantSumW-1:0]                                     na_want_sum;
-  logic         [    WeightSumW-1:0]                                     na_weight_sum;
-  logic         [      WantSumW-1:0]                                     be_want_sum;
-  logic         [    WeightSumW-1:0]                                     be_weight_sum;
-  logic         [               1:0]                                     gather_busy;
+  logic         [               1:0]                 item_valid;
+  gather_item_t [               1:0]                 item;
+  logic         [   NumProfiles-1:0]                 profile_fec;
+  logic         [   NumProfiles-1:0][           8:0] profile_overhead;
+  logic         [               1:0]                 list_write;
+  logic         [               1:0][ ListAddrW-1:0] list_write_addr;
+  work_t        [               1:0]                 list_write_entry;
+  logic         [               1:0]                 gather_hist;
+  logic         [    ListCountW-1:0]                 list_count         [2];
+  logic         [GuaranteedSumW-1:0]                 guaranteed_sum;
+  logic         [  OverheadSumW-1:0]                 overhead_sum;
+  logic         [      WantSumW-1:0]                 na_want_sum;
+  logic         [    WeightSumW-1:0]                 na_weight_sum;
+  logic         [      WantSumW-1:0]                 be_want_sum;
+  logic         [    WeightSumW-1:0]                 be_weight_sum;
+  logic         [               1:0]                 gather_busy;
 
   // Capacity
-  logic                                                                  cap_start_q;
-  logic                                                                  cap_done;
-  cap_t                                                                  cap_fill;
-  logic                                                                  overcommit_pulse_q;
-  job_summary_t                                                          summary;
+  logic                                              cap_start_q;
+  logic                                              cap_done;
+  cap_t                                              cap_fill;
+  logic                                              overcommit_pulse_q;
+  job_summary_t                                      summary;
 
   // Fill state
-  fill_e                                                                 fill_q;
-  cap_t                                                                  fill_cap_q;
-  logic                                                                  all_fit_q;
-  logic         [          BinW-1:0]                                     level_bin_q;
-  cap_t                                                                  sat_want_q;
-  logic         [    WeightSumW-1:0]                                     above_weight_q;
-  logic         [      WantSumW-1:0]                                     fill_want_total;
-  logic         [    WeightSumW-1:0]                                     fill_weight_total;
-  logic                                                                  fill_fits;
-  cap_t                                                                  level_cap;
-  logic                                                                  fill_class;
-  logic                                                                  fill_end;
-  logic         [     NUM_PORTS-1:0][           1:0][1:0][FractionW-1:0] carried_q;
-  logic         [               1:0][     PoolW-1:0]                     pool;
+  fill_e                                             fill_q;
+  cap_t                                              fill_cap_q;
+  logic                                              all_fit_q;
+  logic         [          BinW-1:0]                 level_bin_q;
+  cap_t                                              sat_want_q;
+  logic         [    WeightSumW-1:0]                 above_weight_q;
+  logic         [      WantSumW-1:0]                 fill_want_total;
+  logic         [    WeightSumW-1:0]                 fill_weight_total;
+  logic                                              fill_fits;
+  logic                                              fill_end;
+  logic                                              floor_end;
 
   // Scan and level
-  logic                                                                  scan_start;
-  logic                                                                  scan_sub;
-  logic         [          BinW-1:0]                                     scan_read_bin;
-  logic         [               1:0][  BinWantW-1:0]                     scan_want;
-  logic         [               1:0][BinWeightW-1:0]                     scan_weight;
-  logic                                                                  scan_done;
-  logic                                                                  scan_found;
-  logic         [          BinW-1:0]                                     scan_index;
-  cap_t                                                                  scan_sum_want;
-  logic         [    WeightSumW-1:0]                                     scan_sum_weight;
-  logic                                                                  scan_busy;
-  logic                                                                  level_start;
-  logic                                                                  level_done;
-  logic         [        LevelW-1:0]                                     level;
-  logic         [   LevelShiftW-1:0]                                     level_shift;
-  logic                                                                  level_busy;
+  logic                                              scan_start;
+  logic                                              scan_sub;
+  logic         [          BinW-1:0]                 scan_read_bin;
+  logic         [               1:0][  BinWantW-1:0] scan_want;
+  logic         [               1:0][BinWeightW-1:0] scan_weight;
+  logic                                              scan_done;
+  logic                                              scan_found;
+  logic         [          BinW-1:0]                 scan_index;
+  cap_t                                              scan_sum_want;
+  logic         [    WeightSumW-1:0]                 scan_sum_weight;
+  logic                                              scan_busy;
+  logic                                              level_start;
+  logic                                              level_done;
+  logic         [        LevelW-1:0]                 level;
+  logic         [   LevelShiftW-1:0]                 level_shift;
+  logic                                              level_busy;
+
+  // Spare word budget
+  logic         [               1:0]                 request;
+  rank_e        [               1:0]                 rank;
+  logic         [               1:0]                 take;
+  logic                                              budget_count;
+  logic                                              budget_clear;
+  logic                                              budget_deal;
+  logic                                              budget_ready;
+  logic                                              budget_busy;
 
   // Passes
-  pass_e                                                                 mode_q;
-  logic         [    ListCountW-1:0]                                     step_q;
-  logic                                                                  pass_clear_q;
-  logic         [    ListCountW-1:0]                                     step_count;
-  logic                                                                  in_pass;
-  logic                                                                  issue;
-  logic         [               1:0]                                     pass_read;
-  logic                                                                  pass_done;
-  logic         [               1:0]                                     fill_grant_valid;
-  logic         [               1:0][     WireW-1:0]                     fill_grant;
-  logic         [      WantSumW-1:0]                                     fill_grant_sum;
-  logic                                                                  fill_grant_busy;
-  logic         [               1:0]                                     rec_valid;
-  grant_rec_t   [               1:0]                                     rec;
-  logic         [               1:0]                                     rec_last;
-  logic         [               1:0]                                     pass_busy;
-  logic         [               1:0]                                     hist_busy;
+  pass_e                                             mode_q;
+  logic         [    ListCountW-1:0]                 step_q;
+  logic                                              pass_clear_q;
+  logic         [    ListCountW-1:0]                 step_count;
+  logic                                              in_pass;
+  logic                                              issue;
+  logic         [               1:0]                 pass_read;
+  logic                                              pass_done;
+  logic         [               1:0]                 fill_grant_valid;
+  logic         [               1:0][     WireW-1:0] fill_grant;
+  logic         [      WantSumW-1:0]                 fill_grant_sum;
+  logic                                              fill_grant_busy;
+  weight_t      [               1:0]                 open_weight;
+  logic         [    WeightSumW-1:0]                 open_weight_sum;
+  logic                                              open_weight_busy;
+  logic                                              open_end;
+  cap_t                                              level_want;
+  logic         [    WeightSumW-1:0]                 level_weight;
+  logic         [               1:0]                 rec_valid;
+  grant_rec_t   [               1:0]                 rec;
+  logic         [               1:0]                 rec_last;
+  logic         [               1:0]                 pass_busy;
+  logic         [               1:0]                 hist_busy;
 
   // Beats towards the ports
-  logic                                                                  beat_push;
-  beat_t                                                                 beat_in;
-  logic                                                                  beat_in_ready;
-  logic                                                                  beat_valid;
-  beat_t                                                                 beat_out;
-  logic         [    BeatCountW-1:0]                                     beat_count;
-  logic         [    BeatCountW-1:0]                                     inflight_q;
-  logic                                                                  beat_room;
-  logic                                                                  beat_ready;
-  logic         [     NUM_PORTS-1:0]                                     beat_select;
-  logic                                                                  empty_beat;
+  logic                                              beat_push;
+  beat_t                                             beat_in;
+  logic                                              beat_in_ready;
+  logic                                              beat_valid;
+  beat_t                                             beat_out;
+  logic         [    BeatCountW-1:0]                 beat_count;
+  logic         [    BeatCountW-1:0]                 inflight_q;
+  logic                                              beat_room;
+  logic                                              beat_ready;
+  logic         [     NUM_PORTS-1:0]                 beat_select;
+  logic                                              empty_beat;
 
   // Pipeline stage enables, one per pipeline
-  logic         [               1:0]                                     stage_enable;
+  logic         [               1:0]                 stage_enable;
 
   // Post a job at every boundary of a port that is on after the commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,9 +276,6 @@ module gd_alloc
     .fill_cap_o  (cap_fill),
     .summary_o   (summary)
   );
-
-  // Search the level for two words less than the capacity, one for each pipeline's carry
-  assign level_cap = (fill_cap_q > CapW'(2)) ? fill_cap_q - CapW'(2) : '0;
 
   // Pick the totals of the fill that runs
   assign fill_want_total = (fill_q == FillNonAssured) ? na_want_sum : be_want_sum;
@@ -401,8 +415,42 @@ module gd_alloc
           end
         end
 
+        // Find the full members of the first level, then form the level again without them
         StLevelWait: begin
           if (level_done) begin
+            mode_q       <= PassOpen;
+            step_q       <= '0;
+            pass_clear_q <= 1'b1;
+            state_q      <= StOpen;
+          end
+        end
+
+        StOpen: begin
+          if (pass_done) begin
+            mode_q  <= PassIdle;
+            state_q <= StRelevelWait;
+          end
+        end
+
+        // Sum the floor grants before the spare words are dealt
+        StRelevelWait: begin
+          if (level_done) begin
+            mode_q       <= PassFloor;
+            step_q       <= '0;
+            pass_clear_q <= 1'b1;
+            state_q      <= StFloor;
+          end
+        end
+
+        StFloor: begin
+          if (pass_done) begin
+            mode_q  <= PassIdle;
+            state_q <= StBudget;
+          end
+        end
+
+        StBudget: begin
+          if (budget_ready) begin
             mode_q       <= (fill_q == FillNonAssured) ? PassGrant : PassFinal;
             step_q       <= '0;
             pass_clear_q <= 1'b1;
@@ -445,14 +493,17 @@ module gd_alloc
   assign scan_start  = ((state_q == StFillCheck) && !fill_fits) ||
                        ((state_q == StRefine) && pass_done);
   assign scan_sub = state_q == StRefine;
-  assign level_start = (state_q == StLevel) && (above_weight_q != '0);
+  assign open_end = (state_q == StOpen) && pass_done;
+  assign level_start = ((state_q == StLevel) && (above_weight_q != '0)) || open_end;
+  assign level_want = open_end ? CapW'(fill_grant_sum) : sat_want_q;
+  assign level_weight = open_end ? open_weight_sum : above_weight_q;
 
   gd_alloc_scan u_scan (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (scan_start),
     .sub_mode_i   (scan_sub),
-    .cap_i        (level_cap),
+    .cap_i        (fill_cap_q),
     .want_base_i  (scan_sub ? sat_want_q : '0),
     .weight_base_i(scan_sub ? above_weight_q : fill_weight_total),
     .base_bin_i   (level_bin_q),
@@ -471,9 +522,9 @@ module gd_alloc
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .start_i (level_start),
-    .cap_i   (level_cap),
-    .want_i  (sat_want_q),
-    .weight_i(above_weight_q),
+    .cap_i   (fill_cap_q),
+    .want_i  (level_want),
+    .weight_i(level_weight),
     .done_o  (level_done),
     .level_o (level),
     .shift_o (level_shift),
@@ -482,12 +533,13 @@ module gd_alloc
 
   // Walk both work lists in step, one item of each per cycle
   assign step_count = (list_count[0] > list_count[1]) ? list_count[0] : list_count[1];
-  assign in_pass = (state_q == StRefine) | (state_q == StGrant) | (state_q == StFinal);
+  assign in_pass = (state_q == StRefine) | (state_q == StOpen) | (state_q == StFloor) |
+                   (state_q == StGrant) | (state_q == StFinal);
   assign beat_room = 32'(inflight_q) + 32'(beat_count) < BeatDepth;
   assign issue      = in_pass & ~pass_clear_q & (step_q < step_count) &
                       ((mode_q != PassFinal) | beat_room);
   assign pass_done  = in_pass & ~pass_clear_q & ~issue & (step_q == step_count) &
-                      ~(|pass_busy) & ~fill_grant_busy;
+                      ~(|pass_busy) & ~fill_grant_busy & ~open_weight_busy;
 
   for (genvar h = 0; h < 2; h++) begin : g_pass
     assign pass_read[h] = issue & (step_q < list_count[h]);
@@ -505,8 +557,6 @@ module gd_alloc
       .fill_i            (fill_q),
       .bin_i             (level_bin_q),
       .hist_clear_i      (gather_clear_q | (pass_clear_q & (mode_q != PassFinal))),
-      .pool_load_i       (pass_clear_q),
-      .pool_init_i       (carried_q[port_q][fill_class][h]),
       .all_fit_i         (all_fit_q),
       .level_i           (level),
       .shift_i           (level_shift),
@@ -518,30 +568,58 @@ module gd_alloc
       .hist_weight_o     (scan_weight[h]),
       .fill_grant_valid_o(fill_grant_valid[h]),
       .fill_grant_o      (fill_grant[h]),
+      .open_weight_o     (open_weight[h]),
       .rec_valid_o       (rec_valid[h]),
       .rec_o             (rec[h]),
       .rec_last_o        (rec_last[h]),
-      .pool_o            (pool[h]),
       .busy_o            (pass_busy[h]),
-      .hist_busy_o       (hist_busy[h])
+      .hist_busy_o       (hist_busy[h]),
+      .request_o         (request[h]),
+      .rank_o            (rank[h]),
+      .take_i            (take[h])
     );
   end
 
-  // Carry each pipeline's pool to the next fill of the port and class, unless all fit
-  assign fill_class = fill_q == FillBestEffort;
-  assign fill_end   = ((state_q == StGrant) || (state_q == StFinal)) && pass_done;
+  assign fill_end = ((state_q == StGrant) || (state_q == StFinal)) && pass_done;
+  assign floor_end = (state_q == StFloor) && pass_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carried_q <= '0;
-    end else if (fill_end && !all_fit_q) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        carried_q[port_q][fill_class][h] <= (pool[h] > PoolW'(255)) ? '1 : FractionW'(pool[h]);
-      end
-    end
-  end
+  // Count the open members by rank in the floor pass, and deal them the spare words in the grant pass
+  assign budget_clear = pass_clear_q & (mode_q == PassFloor);
+  assign budget_count = (mode_q == PassFloor) & ~pass_clear_q;
+  assign budget_deal = ((mode_q == PassGrant) | (mode_q == PassFinal)) & ~all_fit_q;
 
-  // Sum the grants of the fill that runs
+  gd_alloc_budget u_budget (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .count_clear_i(budget_clear),
+    .count_i      (budget_count),
+    .load_i       (floor_end),
+    .cap_i        (fill_cap_q),
+    .floor_i      (fill_grant_sum),
+    .ready_o      (budget_ready),
+    .deal_i       (budget_deal),
+    .request_i    (request),
+    .rank_i       (rank),
+    .take_o       (take),
+    .busy_o       (budget_busy)
+  );
+
+  // Sum the weights of the open members for the second level
+  gd_alloc_acc #(
+    .IN_W (WeightW),
+    .SUM_W(WeightSumW),
+    .LOW_W(WeightSumW)
+  ) u_open_weight (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(pass_clear_q),
+    .valid_i(fill_grant_valid),
+    .value_i(open_weight),
+    .sum_o  (open_weight_sum),
+    .busy_o (open_weight_busy)
+  );
+
+  // Sum the full wants, the floor grants, then the grants, of the fill that runs
   gd_alloc_acc #(
     .IN_W (WireW),
     .SUM_W(WantSumW),
@@ -613,7 +691,8 @@ module gd_alloc
 
   // Stage enables follow valid data in each pipeline and in the shared scan and level units
   for (genvar h = 0; h < 2; h++) begin : g_enable
-    assign stage_enable[h] = gather_busy[h] | pass_busy[h] | hist_busy[h] | scan_busy | level_busy;
+    assign stage_enable[h] = gather_busy[h] | pass_busy[h] | hist_busy[h] | scan_busy | level_busy |
+                             budget_busy;
   end
 
   `GD_ASSERT_KNOWN(a_stage_enable_known, stage_enable, clk_i, rst_ni)
@@ -666,7 +745,18 @@ module gd_alloc
              rst_ni)
   `GD_ASSERT(a_scan_alone, scan_busy |-> !(|hist_busy) && !(|gather_hist), clk_i, rst_ni)
   `GD_ASSERT(a_sub_scan_found, (state_q == StSubScan) && scan_done |-> scan_found, clk_i, rst_ni)
-  `GD_ASSERT(a_level_below_cap, level_start |-> (sat_want_q <= level_cap), clk_i, rst_ni)
+  `GD_ASSERT(a_open_within_capacity,
+             open_end |-> (fill_grant_sum <= WantSumW'(fill_cap_q)) && (open_weight_sum != '0),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_floor_within_capacity, floor_end |-> (fill_grant_sum <= WantSumW'(fill_cap_q)),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_requests_in_pass,
+             (|request) |-> (mode_q == PassOpen) || (mode_q == PassFloor) || budget_deal, clk_i,
+             rst_ni)
+  `GD_ASSERT(a_grant_after_budget,
+             ((state_q == StGrant) || (state_q == StFinal)) && !all_fit_q |-> budget_ready, clk_i,
+             rst_ni)
+  `GD_ASSERT(a_level_below_cap, level_start |-> (level_want <= fill_cap_q), clk_i, rst_ni)
   `GD_ASSERT(a_summary_on_last,
              (|grant_job_last_o) |-> (state_q == StFlush) || (state_q == StFinal), clk_i, rst_ni)
 

@@ -24,8 +24,6 @@ module gd_alloc_pass
   input fill_e                   fill_i,
   input logic  [       BinW-1:0] bin_i,
   input logic                    hist_clear_i,
-  input logic                    pool_load_i,
-  input logic  [  FractionW-1:0] pool_init_i,
   input logic                    all_fit_i,
   input logic  [     LevelW-1:0] level_i,
   input logic  [LevelShiftW-1:0] shift_i,
@@ -39,14 +37,19 @@ module gd_alloc_pass
   output logic [BinWeightW-1:0] hist_weight_o,
 
   // Results
-  output logic                    fill_grant_valid_o,
-  output wire_words_t             fill_grant_o,
-  output logic                    rec_valid_o,
-  output grant_rec_t              rec_o,
-  output logic                    rec_last_o,
-  output logic        [PoolW-1:0] pool_o,
-  output logic                    busy_o,
-  output logic                    hist_busy_o
+  output logic        fill_grant_valid_o,
+  output wire_words_t fill_grant_o,
+  output weight_t     open_weight_o,
+  output logic        rec_valid_o,
+  output grant_rec_t  rec_o,
+  output logic        rec_last_o,
+  output logic        busy_o,
+  output logic        hist_busy_o,
+
+  // Spare word request of an open member and its answer
+  output logic  request_o,
+  output rank_e rank_o,
+  input  logic  take_i
 );
 
   // Position and step end carried beside the share
@@ -87,6 +90,7 @@ module gd_alloc_pass
   logic                         share_in;
   logic                         share_valid;
   logic                         share_member;
+  logic                         share_open;
   wire_words_t                  share_grant;
   credit_t                      share_credit;
   work_t                        share_entry;
@@ -189,30 +193,32 @@ module gd_alloc_pass
   );
 
   // Share the level among the members of the fill
-  assign share_in = read2_valid_q & ((mode_i == PassGrant) | (mode_i == PassFinal));
+  assign share_in = read2_valid_q & ((mode_i == PassOpen) | (mode_i == PassFloor) |
+                                     (mode_i == PassGrant) | (mode_i == PassFinal));
 
   gd_alloc_share #(
     .SIDE_W($bits(step_t))
   ) u_share (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .pool_load_i(pool_load_i),
-    .pool_init_i(pool_init_i),
-    .all_fit_i  (all_fit_i),
-    .level_i    (level_i),
-    .shift_i    (shift_i),
-    .valid_i    (share_in),
-    .member_i   (read2_entry_q.fill == fill_i),
-    .entry_i    (read2_entry_q),
-    .side_i     (read2_step_q),
-    .valid_o    (share_valid),
-    .member_o   (share_member),
-    .grant_o    (share_grant),
-    .credit_o   (share_credit),
-    .entry_o    (share_entry),
-    .side_o     (share_step),
-    .pool_o     (pool_o),
-    .busy_o     (share_busy)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .all_fit_i(all_fit_i),
+    .level_i  (level_i),
+    .shift_i  (shift_i),
+    .valid_i  (share_in),
+    .member_i (read2_entry_q.fill == fill_i),
+    .entry_i  (read2_entry_q),
+    .side_i   (read2_step_q),
+    .valid_o  (share_valid),
+    .member_o (share_member),
+    .open_o   (share_open),
+    .grant_o  (share_grant),
+    .credit_o (share_credit),
+    .entry_o  (share_entry),
+    .side_o   (share_step),
+    .busy_o   (share_busy),
+    .request_o(request_o),
+    .rank_o   (rank_o),
+    .take_i   (take_i)
   );
 
   // Keep each non-assured grant and credit in its entry for the final pass
@@ -224,8 +230,10 @@ module gd_alloc_pass
     write_back_entry.credit = share_credit;
   end
 
+  // Sum the wants of the full members and the weights of the open ones for the second level
   assign fill_grant_valid_o = share_valid & share_member;
-  assign fill_grant_o       = share_grant;
+  assign fill_grant_o       = ((mode_i == PassOpen) & share_open) ? '0 : share_grant;
+  assign open_weight_o      = share_open ? share_entry.weight : '0;
 
   // Form the record of every work item
   assign final_in           = share_valid & (mode_i == PassFinal);

@@ -22,7 +22,7 @@ package gd_alloc_pkg;
   localparam int unsigned BinWantW = $clog2(MaxAllocs / 2 * WantMax + 1);
   localparam int unsigned BinWeightW = $clog2(MaxAllocs / 2 * 255 + 1);
   localparam int unsigned OverheadSumW = $clog2(MaxOnus * 510 + 1);
-  localparam int unsigned PoolW = $clog2(MaxAllocs / 2 * 255 + 1);
+  localparam int unsigned MemberCountW = $clog2(MaxAllocs + 1);
 
   // Scan sums are clamped one bit above the largest capacity
   localparam int unsigned ScanW = CapW + 1;
@@ -38,8 +38,20 @@ package gd_alloc_pkg;
   localparam int unsigned MaxLevelShift = CapW + RecipW - 1 - LevelW;
   localparam int unsigned ShareProductW = 2 * LevelW;
 
-  // Fractions carried by the pool and the credit, in 1/256 words
+  // Share fraction and signed credit, in 1/256 words
   localparam int unsigned FractionW = 8;
+  localparam int signed CreditMin = -(2 ** (CreditW - 1));
+  localparam int signed CreditMax = 2 ** (CreditW - 1) - 1;
+
+  // Spare word rank of an open fill member, served in this order
+  localparam int unsigned NumRanks = 4;
+
+  typedef enum logic [1:0] {
+    RankOverdue = 2'd0,
+    RankOwed    = 2'd1,
+    RankNear    = 2'd2,
+    RankAhead   = 2'd3
+  } rank_e;
 
   // Fill membership of a work item
   typedef enum logic [1:0] {
@@ -49,11 +61,13 @@ package gd_alloc_pkg;
   } fill_e;
 
   // Pass over the work lists
-  typedef enum logic [1:0] {
-    PassIdle   = 2'd0,
-    PassRefine = 2'd1,
-    PassGrant  = 2'd2,
-    PassFinal  = 2'd3
+  typedef enum logic [2:0] {
+    PassIdle   = 3'd0,
+    PassRefine = 3'd1,
+    PassOpen   = 3'd2,
+    PassFloor  = 3'd3,
+    PassGrant  = 3'd4,
+    PassFinal  = 3'd5
   } pass_e;
 
   // Work list entry

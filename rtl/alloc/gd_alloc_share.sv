@@ -10,8 +10,6 @@ module gd_alloc_share
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
-  input  logic                          pool_load_i,
-  input  logic        [  FractionW-1:0] pool_init_i,
   input  logic                          all_fit_i,
   input  logic        [     LevelW-1:0] level_i,
   input  logic        [LevelShiftW-1:0] shift_i,
@@ -21,18 +19,27 @@ module gd_alloc_share
   input  logic        [     SIDE_W-1:0] side_i,
   output logic                          valid_o,
   output logic                          member_o,
+  output logic                          open_o,
   output wire_words_t                   grant_o,
   output credit_t                       credit_o,
   output work_t                         entry_o,
   output logic        [     SIDE_W-1:0] side_o,
-  output logic        [      PoolW-1:0] pool_o,
-  output logic                          busy_o
+  output logic                          busy_o,
+
+  // Spare word request of an open member, answered in the same cycle
+  output logic  request_o,
+  output rank_e rank_o,
+  input  logic  take_i
 );
 
   localparam int unsigned ShiftedW = ShareProductW + MaxLevelShift;
   localparam int unsigned FloorW = WireW + 1;
-  localparam logic [CreditW:0] CreditMax = {1'b0, {CreditW{1'b1}}};
-  localparam logic [CreditW:0] WordFraction = (CreditW + 1)'(1 << FractionW);
+  localparam int unsigned SumW = CreditW + 2;
+
+  typedef logic signed [SumW-1:0] credit_sum_t;
+
+  localparam credit_sum_t WordFraction = credit_sum_t'(1 << FractionW);
+  localparam credit_sum_t HalfFraction = credit_sum_t'(1 << (FractionW - 1));
 
   // Words carried beside the multiply
   typedef struct packed {
@@ -46,28 +53,31 @@ module gd_alloc_share
   logic        [ShareProductW-1:0] product;
   share_side_t                     mul_side;
 
-  // Stage 5 floor and fraction of the share
+  // Stage 5 floor, fraction and rank of the share
   logic                            split_valid_q;
   logic                            split_fits_q;
   wire_words_t                     split_floor_q;
   wire_words_t                     split_floor_up_q;
-  logic        [    FractionW-1:0] split_fraction_q;
+  credit_sum_t                     split_sum_q;
+  rank_e                           split_rank_q;
   share_side_t                     split_side_q;
   logic        [     ShiftedW-1:0] shifted;
   logic        [       FloorW-1:0] floor_sat;
+  logic        [    FractionW-1:0] fraction;
+  credit_sum_t                     credit;
+  credit_sum_t                     credit_sum;
+  rank_e                           rank_d;
 
-  // Stage 6 pool and credit
+  // Stage 6 grant and credit
   logic                            out_valid_q;
   logic                            out_member_q;
+  logic                            out_open_q;
   wire_words_t                     out_grant_q;
   credit_t                         out_credit_q;
   work_t                           out_entry_q;
   logic        [       SIDE_W-1:0] out_side_q;
-  logic        [        PoolW-1:0] pool_q;
-  logic        [          PoolW:0] pool_sum;
-  logic        [        CreditW:0] credit_sum;
-  logic                            carry_word;
   logic                            fits;
+  credit_sum_t                     charged;
   wire_words_t                     grant_d;
   credit_t                         credit_d;
 
@@ -94,6 +104,22 @@ module gd_alloc_share
   assign shifted = ShiftedW'(product) << shift_i;
   assign floor_sat = ((shifted >> (FloorW + LevelFracW)) != '0) ? '1 :
                      FloorW'(shifted >> LevelFracW);
+  assign fraction = shifted[LevelFracW-FractionW+:FractionW];
+
+  // Rank the member by its credit, and by its credit plus its fraction
+  assign credit = credit_sum_t'($signed(mul_side.entry.credit));
+  assign credit_sum = credit + credit_sum_t'({1'b0, fraction});
+
+  always_comb begin
+    rank_d = RankAhead;
+    if (credit >= HalfFraction) begin
+      rank_d = RankOverdue;
+    end else if (credit_sum >= HalfFraction) begin
+      rank_d = RankOwed;
+    end else if (credit_sum >= 0) begin
+      rank_d = RankNear;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,27 +134,31 @@ module gd_alloc_share
       split_fits_q     <= FloorW'(mul_side.entry.want) <= floor_sat;
       split_floor_q    <= WireW'(floor_sat);
       split_floor_up_q <= WireW'(floor_sat) + 1'b1;
-      split_fraction_q <= shifted[LevelFracW-FractionW+:FractionW];
+      split_sum_q      <= credit_sum;
+      split_rank_q     <= rank_d;
       split_side_q     <= mul_side;
     end
   end
 
-  // Grant the floor and carry the fraction through the pool and the credit
-  assign pool_sum   = (PoolW + 1)'(pool_q) + (PoolW + 1)'(split_fraction_q);
-  assign credit_sum = (CreditW + 1)'(split_side_q.entry.credit) + (CreditW + 1)'(split_fraction_q);
-  assign fits       = all_fit_i | split_fits_q;
-  assign carry_word = (credit_sum >= WordFraction) & (pool_sum >= (PoolW + 1)'(WordFraction));
+  // Ask for a spare word for every open member
+  assign fits      = all_fit_i | split_fits_q;
+  assign request_o = split_valid_q & split_side_q.member & ~fits;
+  assign rank_o    = split_rank_q;
+
+  // Grant the floor, one word more when the budget gives one, and charge the credit for it
+  assign charged   = take_i ? split_sum_q - WordFraction : split_sum_q;
 
   always_comb begin
     grant_d  = split_side_q.entry.want;
     credit_d = '0;
     if (!fits) begin
-      if (carry_word) begin
-        grant_d  = split_floor_up_q;
-        credit_d = CreditW'(credit_sum - WordFraction);
+      grant_d = take_i ? split_floor_up_q : split_floor_q;
+      if (charged > credit_sum_t'(CreditMax)) begin
+        credit_d = credit_t'(CreditMax);
+      end else if (charged < credit_sum_t'(CreditMin)) begin
+        credit_d = credit_t'(CreditMin);
       end else begin
-        grant_d  = split_floor_q;
-        credit_d = (credit_sum > CreditMax) ? '1 : CreditW'(credit_sum);
+        credit_d = credit_t'(charged);
       end
     end
   end
@@ -136,20 +166,15 @@ module gd_alloc_share
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      pool_q      <= '0;
     end else begin
       out_valid_q <= split_valid_q;
-      if (pool_load_i) begin
-        pool_q <= PoolW'(pool_init_i);
-      end else if (split_valid_q && split_side_q.member && !fits) begin
-        pool_q <= carry_word ? PoolW'(pool_sum - (PoolW + 1)'(WordFraction)) : PoolW'(pool_sum);
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (split_valid_q) begin
       out_member_q <= split_side_q.member;
+      out_open_q   <= split_side_q.member & ~fits;
       out_grant_q  <= split_side_q.member ? grant_d : '0;
       out_credit_q <= split_side_q.member ? credit_d : split_side_q.entry.credit;
       out_entry_q  <= split_side_q.entry;
@@ -159,20 +184,21 @@ module gd_alloc_share
 
   assign valid_o  = out_valid_q;
   assign member_o = out_member_q;
+  assign open_o   = out_open_q;
   assign grant_o  = out_grant_q;
   assign credit_o = out_credit_q;
   assign entry_o  = out_entry_q;
   assign side_o   = out_side_q;
-  assign pool_o   = pool_q;
   assign busy_o   = mul_busy | mul_valid | split_valid_q | out_valid_q;
 
   // Share checks
-  `GD_ASSERT_PARAM(a_pool_width, (64'(MaxAllocs) / 2 + 1) * 255 < (64'd1 << PoolW))
+  `GD_ASSERT_PARAM(a_sum_width, CreditMax + (1 << FractionW) < (1 << (SumW - 1)))
   `GD_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_take_known, take_i, clk_i, rst_ni)
   `GD_ASSERT(a_shift_range, valid_i |-> (32'(shift_i) <= MaxLevelShift), clk_i, rst_ni)
-  `GD_ASSERT(a_load_idle, pool_load_i |-> !split_valid_q, clk_i, rst_ni)
-  `GD_ASSERT(a_pool_no_wrap, split_valid_q && split_side_q.member && !fits |-> !pool_sum[PoolW],
-             clk_i, rst_ni)
+  `GD_ASSERT(a_take_on_request, take_i |-> request_o, clk_i, rst_ni)
+  `GD_ASSERT(a_open_below_want, request_o |-> (split_floor_q < split_side_q.entry.want), clk_i,
+             rst_ni)
   `GD_ASSERT(a_grant_within_want,
              out_valid_q && out_member_q |-> (out_grant_q <= out_entry_q.want), clk_i, rst_ni)
 
