@@ -23,7 +23,8 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - One shared allocator with two one-alloc-per-cycle pipelines: fixed, assured and poll
   grants in full, then non-assured and best-effort weighted max-min fills by a 64-bin
   histogram level search with a 64-sub-bin refine, an 18-bit reciprocal and a 16x16
-  multiply, with fractional credit carried across DBA cycles of 1, 2 or 4 frames.
+  multiply, and the spare words of each fill dealt by a signed per-alloc credit carried
+  across DBA cycles of 1, 2 or 4 frames.
 - Grouping of each ONU's allocs into one burst with guard, preamble and FEC overhead
   from three burst profiles per port, packed across the frames of the cycle and cut at
   frame ends.
@@ -60,14 +61,14 @@ counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in every test | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant record of the allocator bench, the top-level tests not run with the present fill rules (see the known issues) | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 26,685 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
-| Fill shares over 64 jobs, allocs with a share of 4 words or more | within 2% of water-filling | worst 0.83% (DR-10 cases), 0.39% (DR-9 case) | `make test` (`test-alloc`) |
-| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
-| Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
+| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.15% (1.43 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.77 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
+| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | not measured with the present fill rules | `make accept` (`fairness_a`, `fairness_b`) |
+| Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
 
 `make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
 It gave 276,097 cells and 48,871 um2 including 23 RAM macros. OpenSTA on that netlist
@@ -105,14 +106,20 @@ a test, a probe or by reasoning.
   the 10-minute aim, mostly in the three allocator builds and the top-level build. A
   2-core machine will take longer.
 - The acceptance run `main_full_long` was not run on this release.
-- For allocs whose fair share is below 4 words per job, the 64-job average can be more
-  than 2% off water-filling (the model shows up to 10% at a level of 1.8 words), because
-  whole words are granted and the fraction is carried only up to four words.
-- When the non-assured fill takes almost all of the capacity, the best-effort fill is
-  left a few words, levels for two words less and grants almost nothing. In `fairness_a`
-  and `fairness_b` such fills (2 to 13 words a cycle) got 28% to 58% of their
-  water-filling words over 64 cycles, within the harness's allowance of one word a
-  cycle but not within 2%.
+- The reference model in `dv/model` still forms the fill grants by the earlier rules (a
+  level for two words less than the capacity and a carried pool per pipeline), so
+  `make test-top` and `make accept`, which compare with it, are expected to report grant
+  mismatches until it follows the present Fills section. The allocator bench forms the fill grants and credits itself
+  meanwhile, from the same section.
+- The release margin, activity and top-level fairness figures above were measured
+  before the present fill rules, which add a second-level pass and a floor pass of up to
+  512 cycles each to every fill that searches a level. They are to be measured again.
+- A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
+  its capacity, still gets the spare words that the non-assured fill cannot place. That
+  happens only when the non-assured fill has fewer open members than spare words, such
+  as one member that wants more than the whole capacity.
+- A member's credit is clamped to two words either way. A member refused for lack of
+  budget in several jobs in a row loses what it was owed beyond two words.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
