@@ -116,8 +116,11 @@ a test, a probe or by reasoning.
   512 cycles each to every fill that searches a level. They are to be measured again.
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
   its capacity, still gets the spare words that the non-assured fill cannot place. That
-  happens only when the non-assured fill has fewer open members than spare words, such
-  as one member that wants more than the whole capacity.
+  happens only when the non-assured fill has fewer open members than spare words, as
+  with one open member whose share is above about 32,768 words, where the 16
+  significant bits of the level leave it a few words short. In `random-15` of the
+  one-port bench one word a job went to 18 such allocs, up to 7 words over 64 jobs for
+  one of them. That test holds only its allocs of 4 words or more to the rule.
 - A member's credit is clamped to two words either way. A member refused for lack of
   budget in several jobs in a row loses what it was owed beyond two words.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
