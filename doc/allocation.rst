@@ -196,11 +196,12 @@ and ``m = (b + 8) mod 2``.
    ``q = sat(bitlen(L16) - 16)`` and ``Lm = L16 >> q``. Sixteen fraction bits keep the
    level exact to 16 significant bits also when it is below one word, as it is with
    many allocs of large weight.
-5. Second level. One pass over the members finds those that the first level fills, the
-   members with ``w <= ((Lm * wt) << q) >> 16``. ``Wfull`` is the sum of their wants and
-   ``Fopen`` the sum of the weights of the others. Step 4 runs again with
-   ``X = Cc - Wfull`` and ``Fabove = Fopen``, and its ``Lm`` and ``q`` are the level of
-   the fill. ``Fopen`` is never 0, because the wants exceed ``Cc``.
+5. Second level. Unless step 4 granted as in *All fit*, one pass over the members finds
+   those that the first level fills, the members with ``w <= ((Lm * wt) << q) >> 16``.
+   ``Wfull`` is the sum of their wants and ``Fopen`` the sum of the weights of the
+   others. Step 4 runs again with ``X = Cc - Wfull`` and ``Fabove = Fopen``, and its
+   ``Lm`` and ``q`` are the level of the fill. ``Fopen`` is never 0, because the wants
+   exceed ``Cc``.
 
 The first level is at most the water-filling level, so every member that it fills is
 filled at the water-filling level too, and the second level lies between the two. It
