@@ -136,7 +136,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   env.reset();
   std::array<FairTally, kPorts> tally;
 
-  // Constrained fill members with steady saturated demand, a few of weight 1 to 4 among heavy ones
+  // Constrained fill members with steady saturated demand, a few of weight 1 to 6 among heavy ones
   for (int p = 0; p < kPorts; ++p) {
     const int n = cycle_frames_of(ports[p].cycle_code);
     PortPlan plan;
@@ -144,23 +144,23 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
     plan.setup.cycle_code = ports[p].cycle_code;
     plan.setup.snapshot_offset = static_cast<uint16_t>(12000 + 5000 * p);
     set_profiles(plan.setup, false);
-    const int onus = 50;
+    const int onus = 80;
     for (int i = 0; i < onus; ++i) {
       OnuSpec onu;
-      onu.onu = 3 + 5 * i + p;
+      onu.onu = 3 * i + p;
       onu.profile = static_cast<uint8_t>(i % 3);
-      onu.report_alloc = static_cast<uint16_t>(16 * i);
+      onu.report_alloc = static_cast<uint16_t>(12 * i);
       onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
       plan.onus.push_back(onu);
     }
     for (int i = 0; i < onus * 4; ++i) {
       AllocSpec a;
-      a.index = 16 * (i / 4) + 3 * (i % 4);
+      a.index = 12 * (i / 4) + 3 * (i % 4);
       a.onu = plan.onus[i / 4].onu;
       a.alloc_id = static_cast<uint16_t>(1000 * p + i + 1);
       const bool constrained_fill = (i % 4) != 0;
       a.elig = static_cast<uint8_t>((constrained_fill == ports[p].best_effort) ? 2 : 1);
-      a.weight = static_cast<uint8_t>(i % 12 == 1 ? 1 + (i / 12) % 4 : env.rng().range(200, 255));
+      a.weight = static_cast<uint8_t>(i % 12 == 1 ? 1 + (i / 12) % 6 : env.rng().range(200, 255));
       a.fixed = 8;
       const uint32_t big = static_cast<uint32_t>(n * (2000 + env.rng().below(4000)));
       const uint32_t small = static_cast<uint32_t>(n * (50 + env.rng().below(150)));
@@ -178,6 +178,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
       for (AllocSpec& a : plan.allocs) {
         if (a.elig != 1) continue;
         a.maximum = static_cast<uint32_t>(a.fixed + target / members + (k < target % members ? 1 : 0));
+        a.est_mode = 1;
         ++k;
       }
       rep().info("port %d: non-assured wants %lld words, best-effort residue %u words a cycle", p,
@@ -187,8 +188,10 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   }
 
   // Tally each checked cycle after the warm-up
+  std::array<uint32_t, kPorts> residue{};
+  for (int p = 0; p < kPorts; ++p) residue[p] = ports[p].residue;
   for (int p = 0; p < kPorts; ++p) {
-    env.framer(p).set_cycle_listener([&tally, &env, warm](int port, const CycleCheck& check) {
+    env.framer(p).set_cycle_listener([&tally, &env, &residue, warm](int port, const CycleCheck& check) {
       if (check.cycle_id <= warm || check.overcommit || check.truncated) return;
       const gd::PortCfg& cfg = check.cfg;
       const int n = cfg.frames();
@@ -249,11 +252,36 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
           used_measured += granted - base[i];
         }
         fill_capacity = std::max(0.0, fill_capacity - used_measured);
+        if (elig == 1 && residue[port] && fill_capacity != residue[port]) {
+          double want_sum = 0;
+          for (double w : wants) want_sum += w;
+          rep().error("port %d cycle %llu: the best-effort fill is left %.0f words, not %u (non-assured "
+                      "wants %.0f)", port, static_cast<unsigned long long>(check.cycle_id), fill_capacity,
+                      residue[port], want_sum);
+        }
       }
     });
   }
 
   for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 12007 * p, kNominalPeriod);
+
+  // Saturate the traffic estimates of the residue ports' non-assured allocs, whose wants must
+  // not vary, with a few large records once the port is active
+  for (int p = 0; p < kPorts; ++p) {
+    if (!ports[p].residue) continue;
+    env.wait_until([&] { return env.timer(p).frames() >= 2; }, 4 * kNominalPeriod, "an active port");
+    for (int index = 0; index < kAllocs; ++index) {
+      const gd::EstEntry& entry = env.model().est(p, index);
+      if (!entry.sla.valid || entry.sla.elig != 1) continue;
+      for (int i = 0; i < 8; ++i) {
+        RecordDesc record;
+        record.tag = (static_cast<uint32_t>(entry.gen) << 10) | static_cast<uint32_t>(index);
+        record.frame = env.timer(p).frame();
+        record.used = 60000;
+        env.rpt(p).push(encode_record(record));
+      }
+    }
+  }
   env.wait_until(
       [&] {
         for (int p = 0; p < kPorts; ++p) {

@@ -223,6 +223,26 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
   big.est_mode = 1;
   big.rate = 36000;
   plan.allocs.push_back(big);
+
+  // Lengthen the job with many allocs of fixed words, so that a record right after the
+  // boundary snapshot is applied before the write-back
+  for (int i = 0; i < 200; ++i) {
+    OnuSpec filler_onu;
+    filler_onu.onu = 10 + i;
+    filler_onu.profile = static_cast<uint8_t>(i % 3);
+    filler_onu.report_alloc = static_cast<uint16_t>(5 * i + 1);
+    filler_onu.eqd = kNominalPeriod;
+    plan.onus.push_back(filler_onu);
+    for (int j = 0; j < 5; ++j) {
+      AllocSpec filler;
+      filler.index = 5 * i + 1 + j;
+      filler.onu = filler_onu.onu;
+      filler.alloc_id = static_cast<uint16_t>(300 + 5 * i + j);
+      filler.fixed = 2;
+      filler.maximum = 2;
+      plan.allocs.push_back(filler);
+    }
+  }
   apply_plan(env, 0, plan);
 
   GrantLog granted(env, 0, 0);
