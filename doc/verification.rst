@@ -59,15 +59,16 @@ Test                        What it covers
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
 ==========================  ==============================================================
 
-The hazard tests run with ``make test-top-hazard`` until they pass, and then move into
-the lists of ``make test``.
+``make test-top`` also runs two hazard tests, and ``make accept`` runs the third on a
+second harness build with ``EPOCH_BITS = 9``. A new hazard test is listed for
+``make test-top-hazard`` until it passes.
 
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
-``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, and every map sent whole matches the model.
-``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot and just before the next snapshot.
-``epoch_wrap``              The wrap test of the poll sweep for 600 frames, on the harness built with ``EPOCH_BITS = 9``.
+``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
+``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
+``epoch_wrap``              The wrap test of the poll sweep for 600 frames (``make accept``).
 ==========================  ==============================================================
 
 ``make accept`` runs the longer acceptance runs, which are not part of ``make test``:

@@ -10,18 +10,19 @@ TOP_TB_EXTRA_FLAGS ?=
 
 # Continuous integration runs, a test name with an optional frame-count scale
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67
+	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4
+	dr3_idle_poll:0.4 record_history_window
 
-# Hazard tests, moved into the lists above once they pass, and the one that needs the
-# harness built with EPOCH_BITS = 9
-TOP_TB_HAZARD := backpressure_hold record_history_window
-TOP_TB_HAZARD_EPOCH9 := epoch_wrap
+# Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
+# above once they pass
+TOP_TB_HAZARD :=
 
-# Acceptance runs, each a separate target so that make -j2 runs two at a time
+# Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
+# wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity
+TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
 	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 \
@@ -34,7 +35,8 @@ TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 TESTS += test-top
 
-.PHONY: test-top top-tb top-tb-epoch9 test-top-hazard accept accept-top $(addprefix accept-top-,$(TOP_TB_ACCEPT))
+.PHONY: test-top top-tb top-tb-epoch9 test-top-hazard accept accept-top \
+	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -60,11 +62,9 @@ top-tb: $(TOP_TB_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
-# Hazard tests that do not pass yet, run on demand and not by make test
-test-top-hazard: $(TOP_TB_BIN) $(TOP_TB_EPOCH9_BIN)
-	@echo "top: running the hazard tests"
-	@$(TOP_TB_BIN) $(TOP_TB_HAZARD); status=$$?; \
-	  $(TOP_TB_EPOCH9_BIN) $(TOP_TB_HAZARD_EPOCH9) && exit $$status
+test-top-hazard: $(TOP_TB_BIN)
+	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
+	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
 test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"
@@ -72,10 +72,15 @@ test-top: $(TOP_TB_BIN)
 
 accept: accept-top
 
-accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT))
-	@echo "top: $(words $(TOP_TB_ACCEPT)) acceptance runs passed"
+accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
+	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) acceptance runs passed"
 
 $(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_BIN)
 	@mkdir -p $(TOP_TB_DIR)/accept
 	@echo "top: acceptance run $*, log in $(TOP_TB_DIR)/accept/$*.log"
 	@$(TOP_TB_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
+
+$(addprefix accept-top-,$(TOP_TB_ACCEPT_EPOCH9)): accept-top-%: $(TOP_TB_EPOCH9_BIN)
+	@mkdir -p $(TOP_TB_DIR)/accept
+	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_DIR)/accept/$*.log"
+	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log

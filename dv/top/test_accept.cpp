@@ -191,8 +191,8 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   std::array<uint32_t, kPorts> residue{};
   for (int p = 0; p < kPorts; ++p) residue[p] = ports[p].residue;
   for (int p = 0; p < kPorts; ++p) {
-    env.framer(p).set_cycle_listener([&tally, &env, &residue, warm](int port, const CycleCheck& check) {
-      if (check.cycle_id <= warm || check.overcommit || check.truncated) return;
+    env.framer(p).set_cycle_listener([&tally, &env, &residue, warm, cycles](int port, const CycleCheck& check) {
+      if (check.cycle_id <= warm || check.overcommit || check.truncated || tally[port].cycles >= cycles) return;
       const gd::PortCfg& cfg = check.cfg;
       const int n = cfg.frames();
       int64_t spare = 0;

@@ -221,7 +221,7 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
   big.weight = 50;
   big.maximum = 150000;
   big.est_mode = 1;
-  big.rate = 36000;
+  big.rate = 40000;
   plan.allocs.push_back(big);
 
   // Lengthen the job with many allocs of fixed words, so that a record right after the
@@ -245,22 +245,25 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
   }
   apply_plan(env, 0, plan);
 
+  // Hold the traffic estimate at 30,000 words a frame with one record a frame for a frame
+  // outside the history window, which is never boosted, in place of the ONU's own records
   GrantLog granted(env, 0, 0);
   std::vector<std::pair<uint64_t, uint16_t>> boundaries;
+  env.onus(0).set_filter([](UpstreamAlloc& alloc) { return (alloc.record.tag & 0x3FF) != 0; });
   env.set_frame_hook([&](const FrameEvent& event) {
-    if (event.port == 0 && event.snapshot && event.boundary) boundaries.push_back({event.cycle, event.map_frame});
+    if (event.port != 0) return;
+    if (event.snapshot && event.boundary) boundaries.push_back({event.cycle, event.map_frame});
+    if (event.frame_start && env.model().active_cfg(0).rate != 0) {
+      RecordDesc steady;
+      steady.tag = static_cast<uint32_t>(env.model().est(0, 0).gen) << 10;
+      steady.frame = static_cast<uint16_t>(event.frame - 20) & 0xFF;
+      steady.used = 30000;
+      env.onus(0).schedule(event.cycle + 1000, encode_record(steady));
+    }
   });
   env.start_sync(0, 100, kNominalPeriod);
 
-  // Start the traffic estimate with a few large records, then wait for grants in four frames in a row
-  env.wait_until([&] { return env.timer(0).frames() >= 1; }, 3 * kNominalPeriod, "the first frame");
-  for (int i = 0; i < 8; ++i) {
-    RecordDesc start;
-    start.tag = static_cast<uint32_t>(env.model().est(0, 0).gen) << 10;
-    start.frame = env.timer(0).frame();
-    start.used = 60000;
-    env.onus(0).schedule(env.cycle() + 10 + i, encode_record(start));
-  }
+  // Wait for grants in four frames in a row
   env.wait_until(
       [&] {
         const uint16_t frame = env.timer(0).frame();
@@ -269,8 +272,8 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
         }
         return true;
       },
-      40 * kNominalPeriod, "grants in four frames in a row");
-  run_frames(env, 8, "warm-up");
+      60 * kNominalPeriod, "grants in four frames in a row");
+  run_frames(env, 24, "warm-up");
 
   // Send the record right after a boundary snapshot, then just before the next snapshot
   for (uint64_t round = 0; round < 2 * rounds; ++round) {
@@ -290,9 +293,13 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
     record.used = granted.words(old_frame);
     const uint64_t at = early ? snapshot + 2 : snapshot + kNominalPeriod - 400;
     env.onus(0).schedule(at, encode_record(record));
-    rep().info("round %llu: record for frame %u (%u words used) at S%+lld of the cycle of frame %u",
-               static_cast<unsigned long long>(round), old_frame, record.used,
-               static_cast<long long>(at - snapshot), first);
+    uint32_t demand = 0;
+    for (const gd::GatherItem& item : env.model().last_job(0).lane0) {
+      if (item.index == 0) demand = item.demand;
+    }
+    rep().info("round %llu: record for frame %u (%u words used) at S%+lld of the cycle of frame %u, "
+               "whose job saw a demand of %u words", static_cast<unsigned long long>(round), old_frame,
+               record.used, static_cast<long long>(at - snapshot), first, demand);
     run_frames(env, 5, "next cycle");
   }
   final_checks(env, {0});

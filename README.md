@@ -61,13 +61,13 @@ counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant record of the allocator bench, the top-level tests not run with the present fill rules (see the known issues) | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 15 tests of `make test-top` and in `fairness_a`, `fairness_b` and `epoch_wrap`, and every grant record of the three allocator benches. The other acceptance runs were not run with the present fill rules | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 26,685 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.15% (1.43 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.77 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | not measured with the present fill rules | `make accept` (`fairness_a`, `fairness_b`) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 3 of 240 best-effort allocs of the 13-word residue at N = 4, up to 1.47 words short of 3.47. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
 
 `make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
@@ -106,14 +106,9 @@ a test, a probe or by reasoning.
   the 10-minute aim, mostly in the three allocator builds and the top-level build. A
   2-core machine will take longer.
 - The acceptance run `main_full_long` was not run on this release.
-- The reference model in `dv/model` still forms the fill grants by the earlier rules (a
-  level for two words less than the capacity and a carried pool per pipeline), so
-  `make test-top` and `make accept`, which compare with it, are expected to report grant
-  mismatches until it follows the present Fills section. The allocator bench forms the fill grants and credits itself
-  meanwhile, from the same section.
-- The release margin, activity and top-level fairness figures above were measured
-  before the present fill rules, which add a second-level pass and a floor pass of up to
-  512 cycles each to every fill that searches a level. They are to be measured again.
+- The release margin and activity figures above were measured before the present fill
+  rules, which add a second-level pass and a floor pass of up to 512 cycles each to every
+  fill that searches a level. They are to be measured again.
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
   its capacity, still gets the spare words that the non-assured fill cannot place. That
   happens only when the non-assured fill has fewer open members than spare words, as
@@ -121,27 +116,24 @@ a test, a probe or by reasoning.
   significant bits of the level leave it a few words short. In `random-15` of the
   one-port bench one word a job went to 18 such allocs, up to 7 words over 64 jobs for
   one of them. That test holds only its allocs of 4 words or more to the rule.
+- `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
+  240 allocs, 3 allocs got 2 words over 64 cycles against water-filling shares of 3.02
+  to 3.47 words, more than the one word allowed. The maps match the model, so the grant
+  rule causes it. The residue's spare words go to the open members one word at a time by
+  rank and work-list position, and 64 rotations do not even them out to within a word.
+  In `fairness_a` the 2-word residue at N = 2 reached the one-word allowance exactly.
 - A member's credit is clamped to two words either way. A member refused for lack of
   budget in several jobs in a row loses what it was owed beyond two words.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
-- The poll sweep refreshes the stored epochs of every entry it visits, so they no longer
-  alias after 65,536 frames. The assertions on the refresh bounds run in every test, but
-  no test reaches the wrap yet. The top-level test with `EPOCH_BITS = 9` that the
-  allocation specification describes under *Poll sweep* is not written, and the
-  reference model does not take `EPOCH_BITS`.
-- A record now reads 0 words for a frame that the newest cycle's write-back overwrites,
-  whether or not the write-back has landed. The reference model still reads the history
-  as it stands, and the top-level test of this case (*Write-back* in the allocation
-  specification) is not written. A record for a frame of the newest cycle that was
-  applied before that cycle's write-back would still read 0. The timing rules exclude
-  this case, but no check enforces it.
-- `gd_out` merges the misses that occur while a truncation marker waits for the output
-  into that marker, which counts them in `maps_missed`. The top-level framer model
-  expects one marker per map and does not check merged markers. The held-port test of
-  *Framer backpressure* in the interface specification is not written.
+- `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
+  `EPOCH_BITS = 9`, takes about 17 minutes for its 600 frames, so it runs in
+  `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
+  steps, so it does not take `EPOCH_BITS`.
+- A record for a frame of the newest cycle that was applied before that cycle's
+  write-back would read 0. The timing rules exclude this case, but no check enforces it.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
