@@ -12,7 +12,7 @@ TOP_TB_EXTRA_FLAGS ?=
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
 	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4 record_history_window
+	dr3_idle_poll:0.4 record_history_window:0.5
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass

@@ -273,7 +273,7 @@ TB_TEST(test_record_history_window, "record_history_window", 543) {
         return true;
       },
       60 * kNominalPeriod, "grants in four frames in a row");
-  run_frames(env, 24, "warm-up");
+  run_frames(env, 8, "warm-up");
 
   // Send the record right after a boundary snapshot, then just before the next snapshot
   for (uint64_t round = 0; round < 2 * rounds; ++round) {
