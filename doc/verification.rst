@@ -17,16 +17,19 @@ Reference model
 ---------------
 
 The model (``dv/model``) keeps the shadow and active tables, the est entries with their
-live and snapshot copies, the poll sweep, the frames-left count and the carried fill
-fractions of every port. The harness tells it every register write with the cycle in
-which its response was first valid, every accepted ``rpt`` beat with its cycle, and
-every snapshot. It also keeps each port's active calendar, taken at every applied
-commit, the commit check with its refusal reasons, and the hint store. The harness tells
-it every ``hint`` beat in the cycle in which the design accepted it, and the model judges
-the hint in that cycle as *Hints* states. It then predicts each map. Its gather visits every valid entry, which
-the specification makes equal to the RTL's bitmap walk. A separate double-precision
-water-filling function gives the fair shares for the fairness checks. ``make test-model``
-runs the model's own checks.
+live and snapshot copies, the poll sweep and the frames-left count of every port. The
+harness tells it every register write with the cycle in which its response was first
+valid, every accepted ``rpt`` beat with its cycle, and every snapshot. It then predicts
+each map. Its gather visits every valid entry, which the specification makes equal to
+the RTL's bitmap walk. Its epochs are 16 bits wide, so the wrap of a build with fewer
+epoch bits is checked against results that no wrap has touched. A separate
+double-precision water-filling function gives the fair shares for the allocator
+fairness checks. ``make test-model`` runs the model's own checks, among them fills
+computed by hand for the ranks, the spare budget and the credit clamp. It also keeps
+each port's active calendar, taken at every applied commit, the commit check with its
+refusal reasons, and the hint store. The harness tells it every ``hint`` beat in the
+cycle in which the design accepted it, and the model judges the hint in that cycle as
+*Hints* states.
 
 Top-level harness
 -----------------
@@ -74,6 +77,10 @@ ahead, inside the horizon, that appear in their frame (target every one). A hint
 later one replaced, or that a commit may have made stale, is left out of the share. The
 framer checks calendar grants for overlap with every other burst as it does dynamic ones.
 
+``make test-top`` also runs two hazard tests, and ``make accept`` runs the third on a
+second harness build with ``EPOCH_BITS = 9``. A new hazard test is listed for
+``make test-top-hazard`` until it passes.
+
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
@@ -86,7 +93,6 @@ Test                        What it covers
 ``hint_deleted_alloc``      Hints for removed, fixed-interval and dynamic allocs, a port that is off, bad types, counter and ``IRQ_GLB`` clears.
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
-==========================  ==============================================================
 
 These run with ``make test-top-cal``, and ``uc4_fronthaul`` (200 frames) with
 ``make accept-top-cal``. They join ``make test`` and ``make accept`` once the calendar
@@ -95,10 +101,12 @@ model. In that mode the harness takes hints itself and holds ``tready`` low for 
 stand-in copy time after each applied commit, and the calendar checkers see the model's
 maps and counters.
 
-``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
+==========================  =======================================================``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
 ``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),
 ``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
-at N = 1, 2 and 4 against double-precision water-filling), ``dr12_fec_packed_long``,
+at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
+double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
+words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long`` and ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame).
 
@@ -108,12 +116,19 @@ Unit testbenches
 ``test-alloc`` drives ``gd_alloc`` as three builds (four ports at full size, one port with
 64 ONUs and 256 allocs, and two ports with 16 ONUs and 64 allocs). It plays the
 estimation unit and the burst builder, with random gaps and backpressure, and compares
-every grant record and job summary with the model. Its tests cover all-fit and
-overcommitted fills, uneven lanes, the design-review cases DR-9 and DR-10, low
-capacities that reach every branch of the level search, random weights, caps and
-demands with and without FEC, a queue of jobs from all ports, and stalls. The fairness
-rule holds every alloc whose fair share is at least 4 words per job, and every alloc of
-the DR-9 case, within 2% of water-filling over 64 jobs.
+every grant record and job summary with the model's allocation job. Its tests cover
+all-fit and overcommitted fills, uneven lanes, the design-review cases DR-9 and DR-10,
+shares of 1 to 4 words per job, best-effort fills left 2 to 13 words by non-assured
+fills that fit, both fills level-searched over every entry, low capacities that reach
+every branch of the level search, random weights, caps and demands with and without
+FEC, a queue of jobs from all ports, and stalls.
+
+The fairness tests run 64 jobs and compare the grants with double-precision weighted
+max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share
+and residue cases every fill member's total, and each fill class's total, must lie
+within 2% of its water-filling total, or within one word when that is more. The random
+fairness cases start from random credits, so they hold every alloc whose fair share is
+at least 4 words per job within 2% and only report the totals.
 
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing

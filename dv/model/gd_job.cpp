@@ -28,6 +28,16 @@ unsigned bit_length(uint64_t value) {
   return result;
 }
 
+// Level with 16 fraction bits for x words over the weight f
+uint64_t level16_of(uint64_t x, uint64_t f) {
+  const unsigned z = floor_log2(f);
+  const uint64_t r = (uint64_t(1) << (z + 17)) / f;
+  return uint64_t((unsigned __int128)(x)*r >> (z + 1));
+}
+
+// Shift that keeps a level to 16 significant bits
+unsigned level_shift_of(uint64_t l16) { return bit_length(l16) > 16 ? bit_length(l16) - 16 : 0; }
+
 uint64_t bin_edge(int bin) {
   const unsigned e = (bin + 8) >> 1;
   const unsigned m = (bin + 8) & 1;
@@ -56,6 +66,16 @@ unsigned bit_reverse(unsigned value, unsigned bits) {
   for (unsigned i = 0; i < bits; i++) result |= ((value >> i) & 1u) << (bits - 1 - i);
   return result;
 }
+
+// Signed fill credit held as its 10-bit pattern
+int credit_value(uint16_t pattern) {
+  const int value = int(pattern & kCreditMask);
+  return value > kCreditMax ? value - int(kCreditMask) - 1 : value;
+}
+
+uint16_t credit_pattern(int value) { return uint16_t(value & int(kCreditMask)); }
+
+int clamp_credit(int value) { return std::min(std::max(value, kCreditMin), kCreditMax); }
 
 // Port configuration helpers
 int PortCfg::frames() const {
@@ -223,9 +243,10 @@ uint64_t encode_map_header(int port, uint16_t frame, uint16_t grant_count) {
          (uint64_t(grant_count) << 24);
 }
 
-uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent) {
+uint64_t encode_map_truncated(int port, uint16_t frame, uint16_t grants_sent, uint16_t maps_missed,
+                              bool no_job) {
   return (uint64_t(kDescTruncated) << 60) | (uint64_t(port & 3) << 58) | (uint64_t(frame) << 40) |
-         (uint64_t(grants_sent) << 24);
+         (uint64_t(grants_sent) << 24) | (uint64_t(no_job) << 16) | maps_missed;
 }
 
 // Grant parts of one entry
@@ -245,24 +266,13 @@ ItemParts item_parts(uint32_t demand, const SlaEntry& sla, bool poll_pending, ui
   return parts;
 }
 
-bool CarriedFractions::operator==(const CarriedFractions& other) const {
-  return non_assured == other.non_assured && best_effort == other.best_effort;
-}
-
-std::string CarriedFractions::str() const {
-  char text[96];
-  snprintf(text, sizeof text, "non-assured %u %u best-effort %u %u", non_assured[0], non_assured[1],
-           best_effort[0], best_effort[1]);
-  return text;
-}
-
 // One fill
-FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, const PipelineFractions& carried) {
+FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   FillResult result;
   const size_t count = members.size();
   result.grant.assign(count, 0);
   result.credit.assign(count, 0);
-  result.carried = carried;
+  result.rank.assign(count, -1);
 
   // Take every want when they fit
   uint64_t want_sum = 0;
@@ -274,10 +284,9 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, c
     return result;
   }
 
-  // Keep one word for the carried fraction of each pipeline
-  const uint64_t level_capacity = capacity > 2 ? capacity - 2 : 0;
+  // Search the level for the whole capacity
+  const uint64_t level_capacity = capacity;
   result.level_capacity = level_capacity;
-
   // Build the histogram
   std::vector<uint64_t> level(count);
   std::vector<int> bin(count);
@@ -360,44 +369,82 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity, c
     return result;
   }
 
-  // Form the level with 16 fraction bits, kept to 16 significant bits
-  const uint64_t x = level_capacity - wsat;
-  const unsigned z = floor_log2(fabove);
-  const uint64_t r = (uint64_t(1) << (z + 17)) / fabove;
-  const uint64_t l16 = uint64_t((unsigned __int128)(x)*r >> (z + 1));
-  const unsigned q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
-  const uint64_t lm = l16 >> q;
+  // Form the first level, then the second level without the members that the first one fills
+  uint64_t l16 = level16_of(level_capacity - wsat, fabove);
+  unsigned q = level_shift_of(l16);
+  uint64_t lm = l16 >> q;
+  result.first_level_m = lm;
+  result.first_level_shift = q;
+  uint64_t wfull = 0;
+  uint64_t fopen = 0;
+  for (const FillMember& member : members) {
+    if (member.want <= ((lm * member.weight) << q) >> 16) {
+      wfull += member.want;
+    } else {
+      fopen += member.weight;
+    }
+  }
+  assert(fopen > 0 && wfull <= capacity);
+  result.wfull = wfull;
+  result.fopen = fopen;
+  l16 = level16_of(capacity - wfull, fopen);
+  q = level_shift_of(l16);
+  lm = l16 >> q;
   result.level16 = l16;
   result.level_m = lm;
   result.level_shift = q;
 
-  // Grant shares with pools that start from the carried fractions
-  uint64_t pool[2] = {carried[0], carried[1]};
+  // Floor pass: floor grants and open members by rank
+  std::vector<uint64_t> floor_grant(count);
+  std::vector<uint64_t> fraction(count);
+  uint64_t floor_sum = 0;
   for (size_t i = 0; i < count; i++) {
     const FillMember& member = members[i];
     const uint64_t s = (lm * member.weight) << q;
     const uint64_t fl = s >> 16;
-    const uint64_t fr = (s >> 8) & 255;
-    uint64_t& pl = pool[member.pipeline & 1];
+    fraction[i] = (s >> 8) & 255;
     if (member.want <= fl) {
+      floor_grant[i] = member.want;
+    } else {
+      floor_grant[i] = fl;
+      const int credit = credit_value(member.credit);
+      const int owed = credit + int(fraction[i]);
+      result.rank[i] = credit >= 128 ? 0 : owed >= 128 ? 1 : owed >= 0 ? 2 : 3;
+      result.open[result.rank[i]]++;
+    }
+    floor_sum += floor_grant[i];
+  }
+  assert(floor_sum <= capacity);
+  result.floor_total = floor_sum;
+
+  // Deal the spare budget to the ranks in order, the last rank taking the rest
+  const uint64_t budget = capacity - floor_sum;
+  uint64_t left[kRanks];
+  uint64_t dealt = 0;
+  for (int r = 0; r < kRanks; r++) {
+    left[r] = r == kRanks - 1 ? budget - dealt : std::min<uint64_t>(budget - dealt, result.open[r]);
+    dealt += left[r];
+    result.rank_budget[r] = left[r];
+  }
+  result.budget = budget;
+
+  // Grant pass in step order, spare words while the rank's budget lasts
+  for (size_t i = 0; i < count; i++) {
+    const FillMember& member = members[i];
+    const int rank = result.rank[i];
+    if (rank < 0) {
       result.grant[i] = member.want;
       result.credit[i] = 0;
+    } else if (left[rank] > 0) {
+      left[rank]--;
+      result.grant[i] = uint32_t(floor_grant[i] + 1);
+      result.credit[i] = credit_pattern(clamp_credit(credit_value(member.credit) + int(fraction[i]) - 256));
     } else {
-      pl += fr;
-      if (member.credit + fr >= 256 && pl >= 256) {
-        result.grant[i] = uint32_t(fl + 1);
-        pl -= 256;
-        result.credit[i] = uint16_t(member.credit + fr - 256);
-      } else {
-        result.grant[i] = uint32_t(fl);
-        result.credit[i] = uint16_t(std::min<uint64_t>(member.credit + fr, kCreditMax));
-      }
+      result.grant[i] = uint32_t(floor_grant[i]);
+      result.credit[i] = credit_pattern(clamp_credit(credit_value(member.credit) + int(fraction[i])));
     }
     result.total += result.grant[i];
   }
-
-  // Carry what is left of each pool to the next fill of the class
-  for (int p = 0; p < 2; p++) result.carried[p] = uint8_t(std::min<uint64_t>(pool[p], 255));
   return result;
 }
 
@@ -487,13 +534,11 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
       member.weight = items[i]->weight;
       member.recip = items[i]->recip;
       member.credit = items[i]->credit;
-      member.pipeline = result.lane[i];
       members.push_back(member);
       where.push_back(i);
     }
     const uint64_t fill_capacity = elig == 1 ? result.cap_non_assured : result.cap_best_effort;
-    const PipelineFractions& carried = elig == 1 ? params.carried.non_assured : params.carried.best_effort;
-    FillResult fill = run_fill(members, fill_capacity, carried);
+    FillResult fill = run_fill(members, fill_capacity);
     for (size_t m = 0; m < where.size(); m++) {
       result.fill_wire[where[m]] = fill.grant[m];
       new_credit[where[m]] = fill.credit[m];
@@ -502,11 +547,9 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
     if (elig == 1) {
       result.used_non_assured = fill.total;
       result.cap_best_effort = fill_capacity - fill.total;
-      result.carried.non_assured = fill.carried;
       result.fill_na = fill;
     } else {
       result.used_best_effort = fill.total;
-      result.carried.best_effort = fill.carried;
       result.fill_be = fill;
     }
   }

@@ -227,7 +227,6 @@ void Env::assert_reset() {
   }
   model_->reset();
   hint_closed_cycle_ = ~0ULL;
-  for (CarriedPools& pools : carried_) pools = CarriedPools{};
   init_error_ = false;
   tbl_cached_.fill(false);
 }
@@ -363,8 +362,7 @@ void Env::on_frame_event(const FrameEvent& event) {
 
         // Recompute the job from the document and hold the model to it
         const int64_t calendar_words = static_cast<int64_t>(model_->calendar(p).region) * cfg.frames();
-        const SpecJob spec =
-            spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, carried_[p], calendar_words);
+        const SpecJob spec = spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, calendar_words);
         check.spec_payload = spec.payload;
         check_model_job(p, event.map_frame, trace, spec);
         if (!model_loopback()) framer_[p]->start_cycle(check);
@@ -410,6 +408,13 @@ void Env::check_model_job(int port, uint16_t frame, const gd::JobTrace& trace, c
       rep().error("port %d job of frame %u: model grants alloc %u %u words, the allocation document "
                   "gives %llu", port, frame, rec.index, rec.payload,
                   static_cast<unsigned long long>(expected));
+    }
+    const auto credit = spec.credit.find(tag);
+    if (rec.credit_write != (credit != spec.credit.end()) ||
+        (rec.credit_write && rec.credit != credit->second)) {
+      rep().error("port %d job of frame %u: model gives alloc %u the credit %u (write %d), the allocation "
+                  "document %d", port, frame, rec.index, rec.credit, rec.credit_write,
+                  credit == spec.credit.end() ? -1 : static_cast<int>(credit->second));
     }
     ++records;
   }

@@ -10,26 +10,37 @@ TOP_TB_EXTRA_FLAGS ?=
 
 # Continuous integration runs, a test name with an optional frame-count scale
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67
+	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4
+	dr3_idle_poll:0.4 record_history_window:0.5
 
 # Calendar and hint runs, kept out of the lists above until the calendar and hint units are in
 TOP_TB_CAL := uc4_fronthaul_short dr5_hint_stale dr11_commit_refused:0.5 dr16_hint_horizon hint_two_same \
 	hint_snapshot_edges hint_deleted_alloc hint_backpressure:0.5 hint_reset
 
-# Acceptance runs, each a separate target so that make -j2 runs two at a time
+# Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
+# above once they pass
+TOP_TB_HAZARD :=
+
+# Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
+# wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity
+TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
-TOP_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
-	--top-module gd_top -Mdir $(TOP_TB_DIR) -o Vgd_top -j 4 \
+TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
+	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model"
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
+
+# Second harness build whose stored epochs wrap after 512 frames
+TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
+TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 TESTS += test-top
 
-.PHONY: test-top test-top-cal top-tb accept accept-top accept-top-cal $(addprefix accept-top-,$(TOP_TB_ACCEPT))
+.PHONY: test-top test-top-cal top-tb top-tb-epoch9 test-top-hazard accept accept-top accept-top-cal \
+	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -41,10 +52,23 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
 		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) \
-		$(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
+		$(LINT_WAIVERS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+
+$(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
+		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
+	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9) -GEPOCH_BITS=9 \
+		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(TOP_TB_PROBES) \
+		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 top-tb: $(TOP_TB_BIN)
+
+top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
+
+test-top-hazard: $(TOP_TB_BIN)
+	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
+	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
 test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"
@@ -64,10 +88,15 @@ accept-top-uc4_fronthaul: $(TOP_TB_BIN)
 	@echo "top: acceptance run uc4_fronthaul, log in $(TOP_TB_DIR)/accept/uc4_fronthaul.log"
 	@$(TOP_TB_BIN) uc4_fronthaul 2>&1 | tee $(TOP_TB_DIR)/accept/uc4_fronthaul.log
 
-accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT))
-	@echo "top: $(words $(TOP_TB_ACCEPT)) acceptance runs passed"
+accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
+	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) acceptance runs passed"
 
 $(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_BIN)
 	@mkdir -p $(TOP_TB_DIR)/accept
 	@echo "top: acceptance run $*, log in $(TOP_TB_DIR)/accept/$*.log"
 	@$(TOP_TB_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
+
+$(addprefix accept-top-,$(TOP_TB_ACCEPT_EPOCH9)): accept-top-%: $(TOP_TB_EPOCH9_BIN)
+	@mkdir -p $(TOP_TB_DIR)/accept
+	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_DIR)/accept/$*.log"
+	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log

@@ -23,7 +23,8 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - One shared allocator with two one-alloc-per-cycle pipelines: fixed, assured and poll
   grants in full, then non-assured and best-effort weighted max-min fills by a 64-bin
   histogram level search with a 64-sub-bin refine, an 18-bit reciprocal and a 16x16
-  multiply, with fractional credit carried across DBA cycles of 1, 2 or 4 frames.
+  multiply, and the spare words of each fill dealt by a signed per-alloc credit carried
+  across DBA cycles of 1, 2 or 4 frames.
 - Grouping of each ONU's allocs into one burst with guard, preamble and FEC overhead
   from three burst profiles per port, packed across the frames of the cycle and cut at
   frame ends.
@@ -63,14 +64,14 @@ counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in every test | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 15 tests of `make test-top` and in `fairness_a`, `fairness_b` and `epoch_wrap`, and every grant record of the three allocator benches. The other acceptance runs were not run with the present fill rules | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 26,685 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
-| Fill shares over 64 jobs, allocs with a share of 4 words or more | within 2% of water-filling | worst 0.83% (DR-10 cases), 0.39% (DR-9 case) | `make test` (`test-alloc`) |
-| Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
-| Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
+| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.15% (1.43 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.77 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 3 of 240 best-effort allocs of the 13-word residue at N = 4, up to 1.47 words short of 3.47. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
+| Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
 
 `make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
 It gave 276,097 cells and 48,871 um2 including 23 RAM macros. OpenSTA on that netlist
@@ -111,33 +112,34 @@ a test, a probe or by reasoning.
   the 10-minute aim, mostly in the three allocator builds and the top-level build. A
   2-core machine will take longer.
 - The acceptance run `main_full_long` was not run on this release.
-- For allocs whose fair share is below 4 words per job, the 64-job average can be more
-  than 2% off water-filling (the model shows up to 10% at a level of 1.8 words), because
-  whole words are granted and the fraction is carried only up to four words.
-- When the non-assured fill takes almost all of the capacity, the best-effort fill is
-  left a few words, levels for two words less and grants almost nothing. In `fairness_a`
-  and `fairness_b` such fills (2 to 13 words a cycle) got 28% to 58% of their
-  water-filling words over 64 cycles, within the harness's allowance of one word a
-  cycle but not within 2%.
+- The release margin and activity figures above were measured before the present fill
+  rules, which add a second-level pass and a floor pass of up to 512 cycles each to every
+  fill that searches a level. They are to be measured again.
+- A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
+  its capacity, still gets the spare words that the non-assured fill cannot place. That
+  happens only when the non-assured fill has fewer open members than spare words, as
+  with one open member whose share is above about 32,768 words, where the 16
+  significant bits of the level leave it a few words short. In `random-15` of the
+  one-port bench one word a job went to 18 such allocs, up to 7 words over 64 jobs for
+  one of them. That test holds only its allocs of 4 words or more to the rule.
+- `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
+  240 allocs, 3 allocs got 2 words over 64 cycles against water-filling shares of 3.02
+  to 3.47 words, more than the one word allowed. The maps match the model, so the grant
+  rule causes it. The residue's spare words go to the open members one word at a time by
+  rank and work-list position, and 64 rotations do not even them out to within a word.
+  In `fairness_a` the 2-word residue at N = 2 reached the one-word allowance exactly.
+- A member's credit is clamped to two words either way. A member refused for lack of
+  budget in several jobs in a row loses what it was owed beyond two words.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
-- The poll sweep refreshes the stored epochs of every entry it visits, so they no longer
-  alias after 65,536 frames. The assertions on the refresh bounds run in every test, but
-  no test reaches the wrap yet. The top-level test with `EPOCH_BITS = 9` that the
-  allocation specification describes under *Poll sweep* is not written, and the
-  reference model does not take `EPOCH_BITS`.
-- A record now reads 0 words for a frame that the newest cycle's write-back overwrites,
-  whether or not the write-back has landed. The reference model still reads the history
-  as it stands, and the top-level test of this case (*Write-back* in the allocation
-  specification) is not written. A record for a frame of the newest cycle that was
-  applied before that cycle's write-back would still read 0. The timing rules exclude
-  this case, but no check enforces it.
-- `gd_out` merges the misses that occur while a truncation marker waits for the output
-  into that marker, which counts them in `maps_missed`. The top-level framer model
-  expects one marker per map and does not check merged markers. The held-port test of
-  *Framer backpressure* in the interface specification is not written.
+- `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
+  `EPOCH_BITS = 9`, takes about 17 minutes for its 600 frames, so it runs in
+  `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
+  steps, so it does not take `EPOCH_BITS`.
+- A record for a frame of the newest cycle that was applied before that cycle's
+  write-back would read 0. The timing rules exclude this case, but no check enforces it.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
