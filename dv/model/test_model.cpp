@@ -869,6 +869,8 @@ void test_calendar_block() {
   model.advance(cycle + 10);
   if (read(0x18) != 0x0F || read(0x50) != 0) fail(name, "IRQ_GLB and HINT_STALE clears");
   printf("test calendar block: done\n");
+}
+
 // Check that a record reads no history older than eight frames before the newest cycle's last frame,
 // also while the last write-back has not landed
 void test_history_window() {
