@@ -583,9 +583,11 @@ void Env::check_irq() {
   const uint32_t expected = expected_irq();
   if (seen != expected) rep().error("IRQ_STATUS 0x%08x, expected 0x%08x", seen, expected);
   const uint32_t enable = read(kRegIrqEnable);
+  const uint32_t global = read(kRegIrqGlb) & read(kRegIrqGlbEn);
   run(2);
-  if (irq_level() != ((seen & enable) != 0)) {
-    rep().error("irq_o %d with IRQ_STATUS 0x%08x and IRQ_ENABLE 0x%08x", irq_level(), seen, enable);
+  if (irq_level() != ((seen & enable) != 0 || global != 0)) {
+    rep().error("irq_o %d with IRQ_STATUS 0x%08x, IRQ_ENABLE 0x%08x and enabled IRQ_GLB bits 0x%02x",
+                irq_level(), seen, enable, global);
   }
 }
 
