@@ -83,27 +83,25 @@ module gd_fifo #(
     logic              ram_read;
     logic              ram_write;
     logic              bypass;
-    logic              fill;
-    logic [ WIDTH-1:0] fill_data;
     logic [ WIDTH-1:0] buffer_q       [BufferDepth];
     logic [       1:0] buffer_count_q;
     logic [       1:0] buffer_next;
     logic              buffer_head_q;
     logic              buffer_tail_q;
+    logic              bypass_slot;
     logic [CountW-1:0] held_count;
 
     // Count the output buffer after this cycle's pop and landing read
     assign buffer_next = buffer_count_q + 2'(pending_q) - 2'(pop);
 
-    // Write around the RAM when it and the read in flight are empty
-    assign bypass      = push & (ram_count_q == '0) & ~pending_q & (buffer_next < 2'(BufferDepth));
+    // Write around the RAM when it is empty and the buffer has room behind the landing read. The
+    // landing read and the bypass may fill both slots in one cycle, so the head never waits on
+    // a read while entries are held.
+    assign bypass      = push & (ram_count_q == '0) & (buffer_next < 2'(BufferDepth));
     assign ram_write   = push & ~bypass;
 
     // Read ahead while the buffer can take the data next cycle
     assign ram_read    = (ram_count_q != '0) & (buffer_next < 2'(BufferDepth));
-
-    assign fill        = pending_q | bypass;
-    assign fill_data   = pending_q ? ram_rdata : in_data_i;
 
     gd_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -138,17 +136,17 @@ module gd_fifo #(
       end
     end
 
-    // Track the output buffer
+    // Track the output buffer, with the landing read ahead of the bypass
+    assign bypass_slot = buffer_tail_q ^ pending_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         buffer_count_q <= '0;
         buffer_head_q  <= 1'b0;
         buffer_tail_q  <= 1'b0;
       end else begin
-        buffer_count_q <= buffer_count_q + 2'(fill) - 2'(pop);
-        if (fill) begin
-          buffer_tail_q <= ~buffer_tail_q;
-        end
+        buffer_count_q <= buffer_next + 2'(bypass);
+        buffer_tail_q  <= bypass_slot ^ bypass;
         if (pop) begin
           buffer_head_q <= ~buffer_head_q;
         end
@@ -156,8 +154,11 @@ module gd_fifo #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (fill) begin
-        buffer_q[buffer_tail_q] <= fill_data;
+      if (pending_q) begin
+        buffer_q[buffer_tail_q] <= ram_rdata;
+      end
+      if (bypass) begin
+        buffer_q[bypass_slot] <= in_data_i;
       end
     end
 
@@ -166,9 +167,11 @@ module gd_fifo #(
     assign held_count  = ram_count_q + CountW'(pending_q) + CountW'(buffer_count_q);
 
     // Buffer checks
-    `GD_ASSERT(a_buf_bound, buffer_count_q <= 2'(BufferDepth), clk_i, rst_ni)
-    `GD_ASSERT(a_fill_room, fill |-> (buffer_count_q - 2'(pop) < 2'(BufferDepth)), clk_i, rst_ni)
+    `GD_ASSERT(a_buf_bound, buffer_count_q + 2'(pending_q) <= 2'(BufferDepth), clk_i, rst_ni)
+    `GD_ASSERT(a_primed, (ram_count_q != '0) |-> (buffer_count_q + 2'(pending_q) == 2'(BufferDepth)),
+               clk_i, rst_ni)
     `GD_ASSERT(a_count_sum, count_q == held_count, clk_i, rst_ni)
+    `GD_ASSERT(a_head_shown, (count_q != '0) |-> out_valid_o, clk_i, rst_ni)
   end
 
   // Parameter checks

@@ -2,8 +2,9 @@
 
 package gd_macro_pkg;
 
-  // Map arrays above this size to macros in the layout build
-  localparam int unsigned FlopMaxBits = 4096;
+  // Map arrays above this size to macros in the layout build. Half a kilobit of flops with their
+  // enables and read multiplexer already costs more cells than the smallest register file.
+  localparam int unsigned FlopMaxBits = 512;
 
 `ifdef GD_ASAP7_MACROS
   localparam bit MacrosEnabled = 1'b1;
