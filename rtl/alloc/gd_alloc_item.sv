@@ -21,6 +21,11 @@ module gd_alloc_item
 
   localparam int unsigned DiffW = WireW + 1;
 
+  // Entries parked from stage 4 to stage 15, which is 11 cycles at one item a cycle
+  localparam int unsigned ParkLatency = 11;
+  localparam int unsigned ParkDepth = 16;
+  localparam int unsigned ParkAddrW = $clog2(ParkDepth);
+
   // Item fields kept after the demand is split
   typedef struct packed {
     alloc_idx_t   index;
@@ -37,18 +42,30 @@ module gd_alloc_item
     logic         poll_pending;
   } carry_t;
 
+  // Entry fields that wait in a register file while the wire conversions and the multiply run
+  typedef struct packed {
+    alloc_idx_t   index;
+    gen_t         gen;
+    onu_t         onu;
+    profile_idx_t profile;
+    logic         fec;
+    sla_words_t   base;
+    weight_t      weight;
+    credit_t      credit;
+    logic         work;
+  } park_t;
+
   // Words carried beside the wire conversions
   typedef struct packed {
-    work_t  entry;
+    fill_e  fill;
     recip_t recip;
-    logic   work;
     logic   poll;
   } convert_side_t;
 
   // Words carried beside the scaled want multiply
   typedef struct packed {
-    work_t       entry;
-    logic        work;
+    fill_e       fill;
+    wire_words_t want;
     wire_words_t guaranteed;
   } scale_side_t;
 
@@ -94,6 +111,12 @@ module gd_alloc_item
   logic                        poll_due;
   fill_e                       fill_d;
   convert_side_t               side4_d;
+  park_t                       park_d;
+
+  // Parked entries
+  logic          [ParkAddrW-1:0] park_write_q;
+  logic          [ParkAddrW-1:0] park_read_q;
+  park_t                         park_rdata;
 
   // Wire conversions
   logic                        wire_valid;
@@ -109,7 +132,6 @@ module gd_alloc_item
 
   // Stage 9 guaranteed words and want
   logic                        valid9_q;
-  wire_words_t                 want9_q;
   recip_t                      recip9_q;
   scale_side_t                 side9_q;
   scale_side_t                 side9_d;
@@ -168,27 +190,28 @@ module gd_alloc_item
     end
   end
 
+  // Load the stages past the input every cycle. Their inputs hold while no item flows, so they
+  // do not toggle then, and no enable multiplexer is spent on each bit.
+
   // Take the fixed words off the demand and the maximum
   always_ff @(posedge clk_i) begin
-    if (valid0_q) begin
-      item1_q <= '{
-        index: item0_q.index,
-        gen: item0_q.gen,
-        onu: item0_q.onu,
-        profile: item0_q.profile,
-        fixed: item0_q.fixed,
-        assured: item0_q.assured,
-        maximum: item0_q.maximum,
-        elig: item0_q.elig,
-        weight: item0_q.weight,
-        recip: item0_q.recip,
-        credit: item0_q.credit,
-        poll_pending: item0_q.poll_pending
-      };
-      after_fixed_q <= $signed({1'b0, item0_q.demand}) - $signed(DiffW'(item0_q.fixed));
-      room_q <= $signed(DiffW'(item0_q.maximum)) - $signed(DiffW'(item0_q.fixed));
-      poll_cap_q <= (SlaW'(poll_size_i) < item0_q.maximum) ? SlaW'(poll_size_i) : item0_q.maximum;
-    end
+    item1_q <= '{
+      index: item0_q.index,
+      gen: item0_q.gen,
+      onu: item0_q.onu,
+      profile: item0_q.profile,
+      fixed: item0_q.fixed,
+      assured: item0_q.assured,
+      maximum: item0_q.maximum,
+      elig: item0_q.elig,
+      weight: item0_q.weight,
+      recip: item0_q.recip,
+      credit: item0_q.credit,
+      poll_pending: item0_q.poll_pending
+    };
+    after_fixed_q <= $signed({1'b0, item0_q.demand}) - $signed(DiffW'(item0_q.fixed));
+    room_q <= $signed(DiffW'(item0_q.maximum)) - $signed(DiffW'(item0_q.fixed));
+    poll_cap_q <= (SlaW'(poll_size_i) < item0_q.maximum) ? SlaW'(poll_size_i) : item0_q.maximum;
   end
 
   // Take the assured words off both
@@ -196,13 +219,11 @@ module gd_alloc_item
   assign room_assured = room_q - $signed(DiffW'(item1_q.assured));
 
   always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      item2_q         <= item1_q;
-      rest_q          <= SlaW'(rest_d);
-      after_assured_q <= $signed({1'b0, rest_d}) - $signed(DiffW'(item1_q.assured));
-      limit_q         <= (room_assured < 0) ? '0 : SlaW'(room_assured);
-      poll_cap2_q     <= poll_cap_q;
-    end
+    item2_q         <= item1_q;
+    rest_q          <= SlaW'(rest_d);
+    after_assured_q <= $signed({1'b0, rest_d}) - $signed(DiffW'(item1_q.assured));
+    limit_q         <= (room_assured < 0) ? '0 : SlaW'(room_assured);
+    poll_cap2_q     <= poll_cap_q;
   end
 
   // Split the rest into assured words and the fill want
@@ -212,12 +233,10 @@ module gd_alloc_item
                           (over_assured < WireW'(limit_q)) ? SlaW'(over_assured) : limit_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid2_q) begin
-      item3_q        <= item2_q;
-      assured_part_q <= assured_part_d;
-      fill_want_q    <= fill_want_d;
-      poll_cap3_q    <= poll_cap2_q;
-    end
+    item3_q        <= item2_q;
+    assured_part_q <= assured_part_d;
+    fill_want_q    <= fill_want_d;
+    poll_cap3_q    <= poll_cap2_q;
   end
 
   // Look up the FEC setting of a profile
@@ -243,30 +262,27 @@ module gd_alloc_item
 
   // Build the work entry
   always_comb begin
-    side4_d = '0;
-    side4_d.entry.index = item3_q.index;
-    side4_d.entry.gen = item3_q.gen;
-    side4_d.entry.onu = item3_q.onu;
-    side4_d.entry.profile = item3_q.profile;
-    side4_d.entry.fec = profile_fec(item3_q.profile);
-    side4_d.entry.base = item3_q.fixed + assured_part_q + poll_d;
-    side4_d.entry.fill = fill_d;
-    side4_d.entry.weight = item3_q.weight;
-    side4_d.entry.credit = item3_q.credit;
-    side4_d.recip = item3_q.recip;
-    side4_d.work          = (item3_q.fixed != '0) | (assured_part_q != '0) |
-                            (fill_want_q != '0) | (poll_d != '0);
-    side4_d.poll = poll_due & (poll_cap3_q != '0);
+    park_d.index   = item3_q.index;
+    park_d.gen     = item3_q.gen;
+    park_d.onu     = item3_q.onu;
+    park_d.profile = item3_q.profile;
+    park_d.fec     = profile_fec(item3_q.profile);
+    park_d.base    = item3_q.fixed + assured_part_q + poll_d;
+    park_d.weight  = item3_q.weight;
+    park_d.credit  = item3_q.credit;
+    park_d.work    = (item3_q.fixed != '0) | (assured_part_q != '0) | (fill_want_q != '0) |
+                     (poll_d != '0);
+    side4_d.fill   = fill_d;
+    side4_d.recip  = item3_q.recip;
+    side4_d.poll   = poll_due & (poll_cap3_q != '0);
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid3_q) begin
-      fixed4_q    <= item3_q.fixed;
-      assured4_q  <= assured_part_q;
-      variable4_q <= (fill_want_q != '0) ? fill_want_q : poll_d;
-      fec4_q      <= profile_fec(item3_q.profile);
-      side4_q     <= side4_d;
-    end
+    fixed4_q    <= item3_q.fixed;
+    assured4_q  <= assured_part_q;
+    variable4_q <= (fill_want_q != '0) ? fill_want_q : poll_d;
+    fec4_q      <= profile_fec(item3_q.profile);
+    side4_q     <= side4_d;
   end
 
   // Convert the parts to wire words
@@ -318,23 +334,43 @@ module gd_alloc_item
     .busy_o (wire_busy[2])
   );
 
-  // Sum the guaranteed words and pick the want
-  always_comb begin
-    side9_d            = '0;
-    side9_d.entry      = wire_side.entry;
-    side9_d.work       = wire_side.work;
-    side9_d.guaranteed = wire_fixed + wire_assured + (wire_side.poll ? wire_variable : '0);
-    if (wire_side.entry.fill != FillNone) begin
-      side9_d.entry.want = wire_variable;
+  // Park the entry until its bin is known
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_write_q <= '0;
+      park_read_q  <= '0;
+    end else begin
+      if (valid3_q) begin
+        park_write_q <= park_write_q + 1'b1;
+      end
+      if (scale_valid) begin
+        park_read_q <= park_read_q + 1'b1;
+      end
     end
   end
 
+  gd_ram_1r1w #(
+    .DEPTH(ParkDepth),
+    .WIDTH($bits(park_t))
+  ) u_park (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .read_i (scale_valid),
+    .raddr_i(park_read_q),
+    .rdata_o(park_rdata),
+    .write_i(valid3_q),
+    .waddr_i(park_write_q),
+    .wdata_i(park_d)
+  );
+
+  // Sum the guaranteed words and pick the want
+  assign side9_d.fill       = wire_side.fill;
+  assign side9_d.want       = (wire_side.fill != FillNone) ? wire_variable : '0;
+  assign side9_d.guaranteed = wire_fixed + wire_assured + (wire_side.poll ? wire_variable : '0);
+
   always_ff @(posedge clk_i) begin
-    if (wire_valid) begin
-      want9_q  <= side9_d.entry.want;
-      recip9_q <= wire_side.recip;
-      side9_q  <= side9_d;
-    end
+    recip9_q <= wire_side.recip;
+    side9_q  <= side9_d;
   end
 
   // Scale the want by the reciprocal weight
@@ -347,7 +383,7 @@ module gd_alloc_item
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .valid_i  (valid9_q),
-    .a_i      (want9_q),
+    .a_i      (side9_q.want),
     .b_i      (recip9_q),
     .side_i   (side9_q),
     .valid_o  (scale_valid),
@@ -367,11 +403,9 @@ module gd_alloc_item
   end
 
   always_ff @(posedge clk_i) begin
-    if (scale_valid) begin
-      scaled15_q <= scaled;
-      exp15_q    <= exp_d;
-      side15_q   <= scale_side;
-    end
+    scaled15_q <= scaled;
+    exp15_q    <= exp_d;
+    side15_q   <= scale_side;
   end
 
   // Take the mantissa bits below the leading one
@@ -388,9 +422,20 @@ module gd_alloc_item
   )) ? BinW'(NumBins - 1) : BinW'(bin_raw);
   assign sub_bin_d = mantissa[BinW-1:0];
 
+  // Join the parked entry to its want and bin
   always_comb begin
-    entry16_d = side15_q.entry;
-    if (side15_q.entry.fill != FillNone) begin
+    entry16_d         = '0;
+    entry16_d.index   = park_rdata.index;
+    entry16_d.gen     = park_rdata.gen;
+    entry16_d.onu     = park_rdata.onu;
+    entry16_d.profile = park_rdata.profile;
+    entry16_d.fec     = park_rdata.fec;
+    entry16_d.base    = park_rdata.base;
+    entry16_d.fill    = side15_q.fill;
+    entry16_d.want    = side15_q.want;
+    entry16_d.weight  = park_rdata.weight;
+    entry16_d.credit  = park_rdata.credit;
+    if (side15_q.fill != FillNone) begin
       entry16_d.bin     = bin_d;
       entry16_d.sub_bin = sub_bin_d;
     end
@@ -398,7 +443,7 @@ module gd_alloc_item
 
   always_ff @(posedge clk_i) begin
     if (valid15_q) begin
-      work16_q       <= side15_q.work;
+      work16_q       <= park_rdata.work;
       entry16_q      <= entry16_d;
       guaranteed16_q <= side15_q.guaranteed;
     end
@@ -416,9 +461,13 @@ module gd_alloc_item
   `GD_ASSERT_KNOWN_IF(a_item_known, item_i, valid_i, clk_i, rst_ni)
   `GD_ASSERT(a_profile_range, valid_i |-> (32'(item_i.profile) < NumProfiles), clk_i, rst_ni)
   `GD_ASSERT(a_elig_range, valid_i |-> (item_i.elig != 2'd3), clk_i, rst_ni)
-  `GD_ASSERT(a_member_weight,
-             valid4_q && (side4_q.entry.fill != FillNone) |-> (side4_q.entry.weight != '0), clk_i,
+  `GD_ASSERT(a_member_weight, valid3_q && (fill_d != FillNone) |-> (item3_q.weight != '0), clk_i,
              rst_ni)
+
+  // Park checks
+  `GD_ASSERT_PARAM(a_park_depth, ParkDepth > ParkLatency)
+  `GD_ASSERT(a_park_latency, valid3_q |-> ##ParkLatency scale_valid, clk_i, rst_ni)
+  `GD_ASSERT(a_park_held, scale_valid |-> (park_write_q != park_read_q), clk_i, rst_ni)
 
   // Parts never exceed the maximum
   logic [31:0] parts_sum;
@@ -431,9 +480,8 @@ module gd_alloc_item
              valid3_q && parts_legal |-> (parts_sum <= 32'(item3_q.maximum)), clk_i, rst_ni)
   `GD_ASSERT(a_guaranteed_bound, valid9_q |-> (32'(side9_q.guaranteed) <= GuaranteedItemMax),
              clk_i, rst_ni)
-  `GD_ASSERT(a_want_bound, valid9_q |-> (32'(want9_q) <= WantMax), clk_i, rst_ni)
-  `GD_ASSERT(a_member_scaled,
-             valid15_q && (side15_q.entry.fill != FillNone) |-> (exp15_q >= ExpW'(9)), clk_i,
-             rst_ni)
+  `GD_ASSERT(a_want_bound, valid9_q |-> (32'(side9_q.want) <= WantMax), clk_i, rst_ni)
+  `GD_ASSERT(a_member_scaled, valid15_q && (side15_q.fill != FillNone) |-> (exp15_q >= ExpW'(9)),
+             clk_i, rst_ni)
 
 endmodule
