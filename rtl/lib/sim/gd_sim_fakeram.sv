@@ -22,10 +22,13 @@ module gd_sim_fakeram #(
     end
   end
 
-  // Read only on a read cycle so the output holds through writes and idle cycles
+  // Read the entry before a write, and leave the output unknown after a cycle without a read,
+  // as the vendor model does, so that a design that relies on a held output fails in simulation
   always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
+    if (ce_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -25,10 +25,13 @@ module gd_sim_fakeregfile #(
     end
   end
 
-  // Read the entry before a write in the same cycle, and hold the output otherwise
+  // Read the entry before a write in the same cycle, and leave the output unknown after a cycle
+  // without a read, as the single-port vendor model does
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
