@@ -350,8 +350,9 @@ module gd_alloc_item
   end
 
   gd_ram_1r1w #(
-    .DEPTH(ParkDepth),
-    .WIDTH($bits(park_t))
+    .DEPTH    (ParkDepth),
+    .WIDTH    ($bits(park_t)),
+    .HOLD_DATA(1'b0)
   ) u_park (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

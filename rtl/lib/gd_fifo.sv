@@ -104,8 +104,9 @@ module gd_fifo #(
     assign ram_read    = (ram_count_q != '0) & (buffer_next < 2'(BufferDepth));
 
     gd_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .HOLD_DATA(1'b0)
     ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

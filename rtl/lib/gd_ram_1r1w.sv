@@ -3,9 +3,10 @@
 `include "gd_assert.svh"
 
 module gd_ram_1r1w #(
-  parameter  int unsigned DEPTH = 64,
-  parameter  int unsigned WIDTH = 64,
-  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH     = 64,
+  parameter  int unsigned WIDTH     = 64,
+  parameter  bit          HOLD_DATA = 1'b1,
+  localparam int unsigned AddrW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -97,7 +98,32 @@ module gd_ram_1r1w #(
 
     // Select the read row
     assign rdata_padded = row_rdata[read_row_q];
-    assign rdata_o      = rdata_padded[WIDTH-1:0];
+
+    // Hold the read data until the next read, since the macro output is not defined after a
+    // cycle without a read. A reader that takes the data in the cycle after its read clears
+    // HOLD_DATA and saves the register.
+    if (HOLD_DATA) begin : g_hold
+      logic             landed_q;
+      logic [WIDTH-1:0] held_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          landed_q <= 1'b0;
+        end else begin
+          landed_q <= read_en;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (landed_q) begin
+          held_q <= rdata_padded[WIDTH-1:0];
+        end
+      end
+
+      assign rdata_o = landed_q ? rdata_padded[WIDTH-1:0] : held_q;
+    end else begin : g_no_hold
+      assign rdata_o = rdata_padded[WIDTH-1:0];
+    end
 
     if (PadW > WIDTH) begin : g_pad
       logic [PadW-WIDTH-1:0] rdata_pad_unused;
@@ -117,9 +143,10 @@ module gd_ram_1r1w #(
       end
     end
 
-    // Read into a register that holds until the next read
+    // Read into a register that holds until the next read, or that loads every cycle when the
+    // data need not be held
     always_ff @(posedge clk_i) begin
-      if (read_en) begin
+      if (read_en || !HOLD_DATA) begin
         rdata_q <= mem_q[raddr_i];
       end
     end
