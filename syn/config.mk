@@ -1,22 +1,54 @@
-# Layout build of Gerygone-DBA on ASAP7
+# Gerygone-DBA on ASAP7
 
 GD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 GD_FLIST ?= rtl/gd_top.f
 
-export DESIGN_NAME = gd_top
+# Build (full or pnr) and the unit laid out, gd_top for synthesis of the whole block
+GD_BUILD ?= pnr
+GD_UNIT ?= gd_top
+
+GD_PORTS_full := 4
+GD_PORTS_pnr := 1
+GD_SIZE_full := NUM_ONUS 256 NUM_ALLOCS 1024
+GD_SIZE_pnr := NUM_ONUS 64 NUM_ALLOCS 256
+
+# Parameters of each unit that can be a layout top
+GD_PARAMS_gd_top = NUM_PORTS $(GD_PORTS_$(GD_BUILD)) $(GD_SIZE_$(GD_BUILD))
+GD_PARAMS_gd_cfg = $(GD_PARAMS_gd_top)
+GD_PARAMS_gd_alloc = $(GD_PARAMS_gd_top)
+GD_PARAMS_gd_est = $(GD_SIZE_$(GD_BUILD))
+GD_PARAMS_gd_burst = PORT 0 $(GD_SIZE_$(GD_BUILD))
+GD_PARAMS_gd_rpt = PORT 0
+GD_PARAMS_gd_out = PORT 0
+
+export DESIGN_NAME = $(GD_UNIT)
 export DESIGN_NICKNAME = gerygone_dba
+export FLOW_VARIANT = $(GD_BUILD)_$(GD_UNIT)
 export PLATFORM = asap7
 
 # Sources
 export VERILOG_FILES := $(shell python3 $(GD_ROOT)/syn/flist.py --root $(GD_ROOT) $(GD_FLIST))
 export VERILOG_INCLUDE_DIRS := $(shell python3 $(GD_ROOT)/syn/flist.py --root $(GD_ROOT) --incdirs $(GD_FLIST))
 export VERILOG_DEFINES = -DGD_ASAP7_MACROS -DSYNTHESIS
-export VERILOG_TOP_PARAMS = NUM_PORTS 1 NUM_ONUS 64 NUM_ALLOCS 256
+export VERILOG_TOP_PARAMS = $(GD_PARAMS_$(GD_UNIT))
 export SDC_FILE = $(GD_ROOT)/syn/constraints.sdc
+
+# Keep each unit of the whole block as its own module, so that it is counted and laid out alone
+GD_PORT_UNITS := gd_rpt gd_est gd_burst gd_out
+GD_PORT_INDICES := $(shell seq 0 $$(($(GD_PORTS_$(GD_BUILD)) - 1)))
+ifeq ($(GD_UNIT),gd_top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES = gd_cfg$$gd_top.u_cfg gd_alloc$$gd_top.u_alloc \
+  $(foreach unit,$(GD_PORT_UNITS),$(foreach port,$(GD_PORT_INDICES), \
+    $(unit)$$gd_top.g_port[$(port)].u_$(unit:gd_%=%)))
+endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Map for area, since the timing-driven script takes hours on the full-size build
+export ABC_AREA ?= 1
 export ADDER_MAP_FILE :=
 
 # Memory macros

@@ -43,10 +43,18 @@ foreach unit $units {
 }
 say $handle [format "%-20s %10d %10d %8d" total {*}$totals]
 
-# Time the netlist before placement
-say $handle "worst setup slack: [format %.1f [sta::worst_slack_cmd max]] ps"
-say $handle "total negative setup slack: [format %.1f [sta::total_negative_slack_cmd max]] ps"
+# Time the netlist before placement, data paths apart from the reset net, which is one
+# unbuffered net until the layout flow buffers it
+foreach group {clk_i asynchronous} {
+  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    error "report: no $group paths to time"
+  }
+  set path [lindex $paths 0]
+  say $handle [format "worst %s slack: %.1f ps (%s to %s)" $group [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
 close $handle
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded \
+report_checks -path_delay max -path_group clk_i -group_path_count 5 -format full_clock_expanded \
   > [file join $::env(REPORTS_DIR) gd_paths.txt]
 puts "report: [file normalize $report_file]"

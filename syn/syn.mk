@@ -4,22 +4,31 @@ ORFS_WORK := $(CURDIR)/$(BUILD_DIR)/syn
 ORFS_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(ORFS_WORK) GD_ROOT=$(CURDIR) GD_FLIST=$(RTL_FLIST)
 
-SYNTH_TARGET := syn-synth
-PNR_TARGET := syn-pnr
+# Unit laid out by make pnr
+UNIT ?= gd_alloc
+PNR_UNITS := gd_cfg gd_alloc gd_est gd_burst gd_rpt gd_out
 
-.PHONY: syn-synth syn-pnr tools-flow
+SYNTH_TARGET := synth-full
+PNR_TARGET := pnr-unit
+
+.PHONY: synth-full synth-pnr pnr-unit tools-flow
 
 tools-flow:
 	@test -f $(FLOW_HOME)/Makefile || { echo "error: the ORFS flow is not at $(FLOW_HOME)" >&2; exit 1; }
 	@$(call require_tool,openroad)
 	@$(call require_tool,$(YOSYS))
 
-syn-synth: $(RTL_FLIST) tools-flow
+# Synthesize a build with its units kept apart, then count the units and time the netlist
+synth-full synth-pnr: synth-%: $(RTL_FLIST) tools-flow
 	@mkdir -p $(ORFS_WORK)
-	@echo "synth: ASAP7 synthesis of the pnr build in $(ORFS_WORK)"
-	$(ORFS_MAKE) synth
+	@echo "synth: ASAP7 synthesis of the $* build in $(ORFS_WORK)"
+	$(ORFS_MAKE) GD_BUILD=$* synth
+	@echo "synth: counting units and timing the $* build at the WC corner"
+	$(ORFS_MAKE) GD_BUILD=$* RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=gd_report run
 
-syn-pnr: $(RTL_FLIST) tools-flow
+# Lay out one unit of the layout build
+pnr-unit: $(RTL_FLIST) tools-flow
+	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "error: UNIT must be one of $(PNR_UNITS)" >&2; exit 1; }
 	@mkdir -p $(ORFS_WORK)
-	@echo "pnr: ASAP7 layout of the pnr build in $(ORFS_WORK)"
-	$(ORFS_MAKE) finish
+	@echo "pnr: ASAP7 layout of $(UNIT) of the pnr build in $(ORFS_WORK)"
+	$(ORFS_MAKE) GD_BUILD=pnr GD_UNIT=$(UNIT) finish
