@@ -103,24 +103,15 @@ module gd_ram_1r1w #(
     // cycle without a read. A reader that takes the data in the cycle after its read clears
     // HOLD_DATA and saves the register.
     if (HOLD_DATA) begin : g_hold
-      logic             landed_q;
-      logic [WIDTH-1:0] held_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          landed_q <= 1'b0;
-        end else begin
-          landed_q <= read_en;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (landed_q) begin
-          held_q <= rdata_padded[WIDTH-1:0];
-        end
-      end
-
-      assign rdata_o = landed_q ? rdata_padded[WIDTH-1:0] : held_q;
+      gd_ram_hold #(
+        .WIDTH(WIDTH)
+      ) u_hold (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .read_i (read_en),
+        .rdata_i(rdata_padded[WIDTH-1:0]),
+        .rdata_o(rdata_o)
+      );
     end else begin : g_no_hold
       assign rdata_o = rdata_padded[WIDTH-1:0];
     end
