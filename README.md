@@ -51,7 +51,40 @@ make lint test elab
 | `make test` | unit testbenches of the allocator and the burst builder, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL (not run in CI) |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (not run in CI) |
+| `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
+| `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) |
+| `make pnr UNIT=gd_alloc` | layout of one unit of the layout build (not run in CI) |
+
+## Synthesis and layout
+
+Both builds are synthesized with the ASAP7 register-file and RAM macros, from one
+configuration (`syn/config.mk`) and one set of timing constraints
+(`syn/constraints.sdc`, a 2,353 ps clock). `GD_BUILD` picks the build (`full` or
+`pnr`) and `GD_UNIT` the module that is the layout top. Synthesis keeps `gd_cfg`,
+`gd_alloc` and every port's `gd_rpt`, `gd_est`, `gd_burst` and `gd_out` as modules of
+their own, so that each unit is counted apart and can be laid out alone. After
+synthesis, `syn/report.tcl` counts the cells, flip-flops and macros under each unit
+instance and times the netlist at the slow corner, and writes both to `gd_units.txt`
+and `gd_paths.txt` in the run's report folder. It gives the data paths apart from the
+reset recovery checks, because the reset net is not buffered before layout. The cell
+mapping uses the area script of the flow, because the timing-driven script had not
+finished mapping the allocator of the layout build after 14 minutes.
+
+Every array above 512 bits behind `gd_ram_1rw`, `gd_ram_1r1w` or `gd_fifo` is held in
+macros when `GD_ASAP7_MACROS` is defined, since half a kilobit of flip-flops with their
+enables and read multiplexer already costs more cells than the smallest register file.
+A RAM wrapper holds its read data until the next read in both forms, unless its
+reader clears `HOLD_DATA` and takes the data in the cycle after the read. A FIFO of that
+size keeps a two-entry output buffer in flip-flops in front of its register file, and
+shows its head in the same cycles as the flip-flop FIFO.
+
+The weight reciprocal of the commit copy stays a constant table of 256 entries, about
+510 cells on its own. A divider that keeps up with one copy beat a cycle needs one stage
+per quotient bit with the beat carried beside it, which takes more than the table.
+
+`make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`, `gd_alloc`,
+`gd_est`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's parameters) with the same
+configuration and constraints, so that no layout run has to hold the whole block.
 
 ## Measured results
 
@@ -69,13 +102,44 @@ counts are at the nominal period of 53,125 cycles per frame.
 | Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
 
-`make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
-It gave 276,097 cells and 48,871 um2 including 23 RAM macros. OpenSTA on that netlist
-at the slow (WC) corner, with ideal clocks, no wire load and reset recovery checks
-off, gave a worst data-path setup slack of +794.8 ps at the 2,353 ps clock (an input to
-a `gd_cfg` counter, then the record FIFO to an est RAM address). These are
-pre-placement figures. `make pnr` was not run, so no layout, clock tree or hold figure
-is claimed.
+The layout build after `make synth-pnr`, before placement, is below. The same target on
+the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
+57,207 in `gd_est`, 42,644 in `gd_burst`, 19,005 in `gd_rpt` and 291,152 in all, with
+51,604 flip-flops and 23 macros.
+
+| Unit | Cells | Flip-flops | Macros |
+|---|---|---|---|
+| `gd_cfg` | 56,035 | 9,102 | 2 |
+| `gd_alloc` | 77,560 | 13,832 | 8 |
+| `gd_est` | 39,840 | 6,258 | 20 |
+| `gd_burst` | 18,642 | 3,377 | 10 |
+| `gd_rpt` | 987 | 158 | 1 |
+| `gd_out` | 4,429 | 650 | 0 |
+| top-level glue | 49 | 2 | 0 |
+| total | 197,542 | 33,379 | 41 |
+
+Every unit of the layout build except `gd_alloc` is below 60,000 cells, which one
+layout run holds in about 18 GB (see the known issues). The worst data-path setup slack
+at the slow (WC) corner is +929.4 ps at the 2,353 ps clock, with ideal clocks and no
+wire load, from the `rpt` input of the port to an event counter of `gd_cfg`.
+
+The full-size build after `make synth` is below, each port's units summed.
+
+| Unit | Cells | Flip-flops | Macros |
+|---|---|---|---|
+| `gd_cfg` | 200,278 | 31,207 | 20 |
+| `gd_alloc` | 81,836 | 14,191 | 20 |
+| `gd_est` | 242,889 | 30,624 | 56 |
+| `gd_burst` | 95,430 | 15,572 | 64 |
+| `gd_rpt` | 3,929 | 632 | 4 |
+| `gd_out` | 17,642 | 2,600 | 0 |
+| top-level glue | 171 | 2 | 0 |
+| total | 642,175 | 94,828 | 164 |
+
+Its worst data-path setup slack at the slow corner is +843.0 ps, from the frame register
+of a burst packer to the count of its item FIFO. The run took 36 minutes and 3.2 GB on a
+shared 8-core machine. These are pre-placement figures.
+`make pnr` was not run, so no layout, clock tree or hold figure is claimed.
 
 ## Known issues
 
@@ -90,12 +154,24 @@ a test, a probe or by reasoning.
   second-reading cases R2-2, R2-5 and R2-6 wait for these units.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- `make pnr` was not run. The one-port layout build is 276,097 cells after synthesis
-  (the allocator alone about 99,000 in a hierarchical run), far above the 40,000-cell
-  guide for a whole-block layout, so the layout will have to be done at reduced size or
-  by unit. Many small arrays (the allocator histograms, the FIFOs, the reciprocal table)
-  are flip-flops, and 41,049 of the flip-flops have no reset. Timing is measured only
-  before placement.
+- `gd_alloc` of the layout build is 77,560 cells after synthesis, above the 60,000
+  cells that one layout run holds in about 18 GB. Its two level histograms take about
+  14,000 cells each in flip-flops. They cannot move into a register file, because the
+  scan reads a bin in the cycle in which it names it and a register file answers one
+  cycle later. Issuing each bin one cycle ahead in `gd_alloc_scan` would let each
+  histogram move into one register file.
+- `make pnr` was not run, so no unit has been laid out. Timing is measured only before
+  placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
+  netlist, so its recovery checks fail by far until the layout flow buffers it.
+- The synthesis maps cells with the area script of the flow. The timing-driven script
+  was not run to the end on this release.
+- The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
+  tile. The macro models leave their output unknown after a cycle without a read, as
+  the vendor model does. With these models 10 of the 13 CI top-level tests failed until
+  the RAM wrappers held their read data themselves, because `gd_burst_link` keeps
+  reading a record RAM output while its consumer stalls. All 13 pass on this release
+  with `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS
+  -f rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`.
 - Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
   CI, because every row rebuilds a test target and the full table takes about two
   hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
