@@ -2,6 +2,7 @@
 # Mutant draw and run
 
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -18,13 +19,15 @@ RANDOM_SOURCE = BUILD / "random-source.bin"
 RESULTS = BUILD / "results.tsv"
 SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
-          "and the test target of the row must catch it.\n")
+          "and the test target of the row must catch it.\n"
+          "# Targets: test-alloc, test-burst or test-top; one bench such as test-alloc-two; one top-level test "
+          "of make test as test-top:NAME; equivalent:FILE for an eqy proof; waived.\n")
+MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
 
 UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst"]
 PER_UNIT = 3
 TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst"}
-BUILD_TARGETS = {"test-alloc": "alloc-tb", "test-burst": "burst-tb", "test-top": "top-tb"}
 SHARED = ["Makefile", "dv", "doc", "include", "scripts", "syn"]
 
 SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|wire|reg|parameter|localparam|"
@@ -235,7 +238,28 @@ def draw(args):
     print("mutants: %d rows added, %d in the table" % (added, len(rows)))
 
 
-# Run one target in a tree whose RTL is a copy
+# Row targets: a make target of make test, a single bench or a single top-level test
+TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+
+
+def build_target(target):
+    if target.startswith("test-top"):
+        return "top-tb"
+    if target.startswith("equivalent:") or target == "waived":
+        return None
+    name, _, bench = target.partition("-")[2].partition("-")
+    if not bench:
+        return name + "-tb"
+    return "build/%s-tb/%s/V%s" % (name, bench, "gd_" + name)
+
+
+def test_command(target):
+    if target.startswith("test-top:"):
+        return ["mutants-top-test", "MUTANT_TOP_TEST=" + target.partition(":")[2]]
+    return [target]
+
+
+# Run make in a tree whose RTL is a copy
 def make_tree(name):
     tree = BUILD / name
     if tree.exists():
@@ -248,14 +272,14 @@ def make_tree(name):
     return tree
 
 
-def make(tree, target, log, deadline):
+def make(tree, args, log, deadline, build_jobs):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     left = deadline - time.monotonic()
     if left <= 0:
         return "timeout"
+    command = ["make", "-C", str(tree), "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs] + args
     with open(log, "a") as out:
-        proc = subprocess.Popen(["make", "-C", str(tree), target], stdout=out, stderr=subprocess.STDOUT, env=env,
-                                start_new_session=True)
+        proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
         try:
             return proc.wait(timeout=left)
         except subprocess.TimeoutExpired:
@@ -272,41 +296,88 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def run_row(row, timeout, baseline):
-    source = (ROOT / row["file"]).read_text().splitlines(keepends=True) if (ROOT / row["file"]).exists() else []
-    index = locate(source, row)
-    if index is None:
-        return "line-gone"
-    target = row["target"]
-    if target not in baseline:
-        print("mutants: checking %s on the unchanged RTL" % target, flush=True)
-        baseline[target] = check_baseline(target, timeout)
-        print("mutants: %s baseline %s" % (target, baseline[target]), flush=True)
-    if baseline[target] != "ok":
-        return baseline[target]
-    tree = make_tree(row["id"])
-    lines = source[:]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    (tree / row["file"]).write_text("".join(lines))
-    log = tree / "mutant.log"
-    deadline = time.monotonic() + timeout
-    built = make(tree, BUILD_TARGETS[target], log, deadline)
-    if built != 0:
-        return "timeout" if built == "timeout" else "build-error"
-    tested = make(tree, target, log, deadline)
-    if tested == "timeout":
-        return "timeout"
-    return "survived" if tested == 0 else "killed"
+class Runner:
+    """Baselines are built once per bench and run once per target, and rows wait only for their own."""
+
+    def __init__(self, pool, timeout, build_jobs):
+        self.pool = pool
+        self.timeout = timeout
+        self.build_jobs = build_jobs
+        self.builds = {}
+        self.tests = {}
+
+    def note(self, text):
+        print("mutants: " + text, flush=True)
+
+    # Unchanged RTL
+    def base_build(self, bench):
+        tree = make_tree("base-" + bench.replace("/", "-"))
+        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, self.build_jobs)
+        self.note("baseline %s %s" % (bench, "built" if status == 0 else "did not build"))
+        return tree if status == 0 else None
+
+    def base_test(self, target):
+        tree = self.builds[build_target(target)].result()
+        if tree is None:
+            return "no-bench"
+        log = tree / ("%s.log" % target.replace(":", "-"))
+        status = make(tree, test_command(target), log, time.monotonic() + self.timeout, self.build_jobs)
+        result = "ok" if status == 0 else "timeout" if status == "timeout" else "bench-fails"
+        self.note("baseline %s %s" % (target, "passed" if result == "ok" else result))
+        return result
+
+    def start_baseline(self, target):
+        bench = build_target(target)
+        if bench and bench not in self.builds:
+            self.builds[bench] = self.pool.submit(self.base_build, bench)
+        if bench and target not in self.tests:
+            self.tests[target] = self.pool.submit(self.base_test, target)
+
+    # One row on a copy
+    def row(self, row):
+        start = time.monotonic()
+        status = self.score(row)
+        seconds = int(time.monotonic() - start)
+        self.note("%s %s after %d s (%s)" % (row["id"], status, seconds, row["target"]))
+        return row["id"], status, seconds
+
+    def score(self, row):
+        path = ROOT / row["file"]
+        source = path.read_text().splitlines(keepends=True) if path.exists() else []
+        index = locate(source, row)
+        if index is None:
+            return "line-gone"
+        target = row["target"]
+        if not TARGET.match(target):
+            return "bad-target"
+        if target == "waived":
+            return "waived"
+        tree = make_tree(row["id"])
+        lines = source[:]
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        (tree / row["file"]).write_text("".join(lines))
+        log = tree / "mutant.log"
+        deadline = time.monotonic() + self.timeout
+        if target.startswith("equivalent:"):
+            proof = make(tree, ["mutants-equivalence", "MUTANT_EQY=" + target.partition(":")[2],
+                                "MUTANT_GOLD=" + str(ROOT)], log, deadline, self.build_jobs)
+            return "equivalent" if proof == 0 else "timeout" if proof == "timeout" else "not-proved"
+        built = make(tree, [build_target(target)], log, deadline, self.build_jobs)
+        if built != 0:
+            return "timeout" if built == "timeout" else "build-error"
+        baseline = self.tests[target].result()
+        if baseline != "ok":
+            return baseline
+        tested = make(tree, test_command(target), log, deadline, self.build_jobs)
+        if tested == "timeout":
+            return "timeout"
+        return "survived" if tested == 0 else "killed"
 
 
-def check_baseline(target, timeout):
-    tree = make_tree("base-" + target)
-    log = tree / "mutant.log"
-    deadline = time.monotonic() + timeout
-    if make(tree, BUILD_TARGETS[target], log, deadline) != 0:
-        return "no-bench"
-    return "ok" if make(tree, target, log, deadline) == 0 else "bench-fails"
+def default_jobs():
+    # Allow about 1.5 GB for each job's build or run, and 12 GB for the whole run
+    return max(1, min(os.cpu_count() or 1, int(12 / 1.5)))
 
 
 def run(args):
@@ -318,15 +389,22 @@ def run(args):
     if not rows:
         print("mutants: no rows to run")
         return 1
-    baseline = {}
-    results = []
-    for row in rows:
-        start = time.monotonic()
-        print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"], row["operator"],
-                                                 row["target"]), flush=True)
-        status = run_row(row, args.timeout, baseline)
-        results.append((row["id"], status, int(time.monotonic() - start)))
-        print("mutants: %s %s after %d s" % results[-1], flush=True)
+    jobs = args.jobs or default_jobs()
+    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    print("mutants: %d rows, %d at a time, %d compile jobs each" % (len(rows), jobs, build_jobs), flush=True)
+    begin = time.monotonic()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runner = Runner(pool, args.timeout, build_jobs)
+        for row in rows:
+            if TARGET.match(row["target"]):
+                runner.start_baseline(row["target"])
+        for row in rows:
+            print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
+                                                     row["operator"], row["target"]), flush=True)
+        futures = [pool.submit(runner.row, row) for row in rows]
+        results = [future.result() for future in futures]
+
     # Keep the last result of every row
     merged = {}
     if RESULTS.exists():
@@ -335,9 +413,15 @@ def run(args):
     for result in results:
         merged[result[0]] = "%s\t%s\t%d\n" % result
     RESULTS.write_text("".join(merged[key] for key in sorted(merged)))
-    killed = sum(status == "killed" for _, status, _ in results)
-    print("mutants: %d passed, %d failed" % (killed, len(results) - killed))
-    return 0 if killed == len(results) else 1
+    for result in results:
+        print("mutants: %-5s %-12s %5d s" % result)
+    passed = sum(status in ("killed", "equivalent", "waived") for _, status, _ in results)
+    waived = sum(r["target"] == "waived" for r in read_table())
+    if waived > MAX_WAIVED:
+        print("mutants: error: %d rows are waived, at most %d may be" % (waived, MAX_WAIVED))
+    print("mutants: %d rows in %d s" % (len(results), time.monotonic() - begin))
+    print("mutants: %d passed, %d failed" % (passed, len(results) - passed))
+    return 0 if passed == len(results) and waived <= MAX_WAIVED else 1
 
 
 def prune(args):
@@ -361,6 +445,7 @@ def main():
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
     runner.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one build and run")
+    runner.add_argument("--jobs", type=int, default=0, help="rows run at once, from the core count when absent")
     sub.add_parser("prune", help="drop rows whose last run did not build or whose line is gone")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prune": prune}[args.mode](args) or 0

@@ -1,10 +1,14 @@
 # Mutant runs over the table of deliberate test bugs
 
 MUTANT_ARGS ?=
+MUTANT_TOP_TEST ?=
+MUTANT_EQY ?=
+MUTANT_GOLD ?=
+MUTANT_EQY_JOBS ?= 2
 
 MUTANT_TARGETS += mutants-run
 
-.PHONY: mutants-run mutants-draw mutants-prune
+.PHONY: mutants-run mutants-draw mutants-prune mutants-top-test mutants-equivalence
 
 # Apply each row to a copy of the RTL under build/mutants and run its test target
 mutants-run:
@@ -18,3 +22,26 @@ mutants-draw:
 # Drop rows whose last run did not build or whose line is gone
 mutants-prune:
 	$(PYTHON) scripts/mutants.py prune
+
+# Run one top-level test of make test with its continuous integration scale
+mutants-top-test:
+	@entry="$(filter $(MUTANT_TOP_TEST) $(MUTANT_TOP_TEST):%,$(TOP_TB_CI_A) $(TOP_TB_CI_B))"; \
+	if [ -z "$(MUTANT_TOP_TEST)" ] || [ -z "$$entry" ]; then \
+	  echo "error: '$(MUTANT_TOP_TEST)' is not a top-level test of make test" >&2; exit 1; fi; \
+	test -x $(TOP_TB_BIN) || { echo "error: $(TOP_TB_BIN) is not built" >&2; exit 1; }; \
+	echo "mutants: top-level test $$entry"; \
+	$(TOP_TB_BIN) $$entry
+
+# Prove a mutant copy equivalent to the unchanged RTL in MUTANT_GOLD
+mutants-equivalence:
+	@test -f "$(MUTANT_EQY)" || { echo "error: no equivalence script '$(MUTANT_EQY)'" >&2; exit 1; }
+	@test -d "$(MUTANT_GOLD)/rtl" || { echo "error: MUTANT_GOLD does not name a tree with rtl" >&2; exit 1; }
+	@$(call require_tool,eqy)
+	@mkdir -p $(BUILD_DIR)/eqy
+	@echo "mutants: eqy $(MUTANT_EQY) against $(MUTANT_GOLD)"
+	@sed -e 's|@GOLD@|$(abspath $(MUTANT_GOLD))|g' -e 's|@GATE@|$(CURDIR)|g' $(MUTANT_EQY) > $(BUILD_DIR)/eqy/proof.eqy
+	eqy -j $(MUTANT_EQY_JOBS) -f -d $(BUILD_DIR)/eqy/proof $(BUILD_DIR)/eqy/proof.eqy > $(BUILD_DIR)/eqy/proof.log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/eqy/proof.log; exit 1; }
+	@grep -q "Successfully proved designs equivalent" $(BUILD_DIR)/eqy/proof.log \
+	  || { tail -n 30 $(BUILD_DIR)/eqy/proof.log; echo "error: eqy did not prove equivalence" >&2; exit 1; }
+	@echo "mutants: equivalence proved"

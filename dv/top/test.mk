@@ -10,9 +10,9 @@ TOP_TB_EXTRA_FLAGS ?=
 
 # Continuous integration runs, a test name with an optional frame-count scale
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67
+	late_demand:0.5 dr7_aligned_drain:0.67 truncation_markers
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4
+	dr3_idle_poll:0.4 calendar_check
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \

@@ -41,7 +41,7 @@ You need Verilator, slang, Yosys, a C++ compiler and GNU make. The checks that C
 are
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
@@ -50,7 +50,7 @@ make lint test elab
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | unit testbenches of the allocator and the burst builder, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy of the RTL (not run in CI) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against its test or proved equivalent with eqy, eight rows at a time |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (not run in CI) |
 
 ## Measured results
