@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,6 +18,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 BUILD = ROOT / "build/mutants"
 RANDOM_SOURCE = BUILD / "random-source.bin"
 RESULTS = BUILD / "results.tsv"
+PRUNED = ROOT / "dv/mutants/pruned.tsv"
 SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
           "and the test target of the row must catch it.\n"
@@ -56,6 +58,13 @@ def read_table():
                 continue
             rows.append(dict(zip(COLUMNS, text.split("\t"))))
     return rows
+
+
+def read_pruned():
+    if not PRUNED.exists():
+        return []
+    return [dict(zip(["id", "file", "old", "result"], text.split("\t")))
+            for text in PRUNED.read_text().splitlines() if text and not text.startswith("#")]
 
 
 def write_table(rows):
@@ -139,7 +148,8 @@ def op_const(code):
     outside = re.sub(r"\[[^\]]*\]", lambda b: " " * len(b.group()), code)
     for m in SIZED.finditer(outside):
         value = literal_value(m)
-        if value is None:
+        # Skip a case label, which a step would only duplicate
+        if value is None or re.match(r"\s*:(?!:)", outside[m.end():]):
             continue
         width = int(m.group(1))
         new = value + 1 if value + 1 < (1 << width) else value - 1
@@ -205,14 +215,16 @@ def draw(args):
     pool = "\n".join(c for u in units for c in candidates(u)) + "\n"
     shuffled = subprocess.run(["shuf", "--random-source=%s" % RANDOM_SOURCE], input=pool, text=True,
                               capture_output=True, check=True).stdout.splitlines()
+    pruned = read_pruned()
     used = {(r["file"], r["line"]) for r in rows}
+    gone = {(r["file"], r["old"]) for r in pruned}
     need = {}
     for position, unit in enumerate(UNITS):
         control = 2 if position % 2 == 0 else 1
         have = [r for r in rows if r["unit"] == unit]
         need[unit] = {"control": control - sum(r["class"] == "control" for r in have),
                       "data": PER_UNIT - control - sum(r["class"] == "data" for r in have)}
-    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    next_id = 1 + max([int(r["id"][1:]) for r in rows + pruned] or [0])
     cache = {}
     added = 0
     for entry in shuffled:
@@ -220,6 +232,8 @@ def draw(args):
         if (file, line) in used:
             continue
         lines = cache.setdefault(file, (ROOT / file).read_text().splitlines())
+        if (file, lines[int(line) - 1].strip()) in gone:
+            continue
         kind = classify(lines[int(line) - 1])
         if need[unit][kind] <= 0:
             continue
@@ -297,17 +311,25 @@ def locate(lines, row):
 
 
 class Runner:
-    """Baselines are built once per bench and run once per target, and rows wait only for their own."""
+    """Baselines are built once per bench and run once per target, by the first row that needs them."""
 
-    def __init__(self, pool, timeout, build_jobs):
-        self.pool = pool
+    def __init__(self, timeout, build_jobs):
         self.timeout = timeout
         self.build_jobs = build_jobs
-        self.builds = {}
-        self.tests = {}
+        self.lock = threading.Lock()
+        self.cells = {}
 
     def note(self, text):
         print("mutants: " + text, flush=True)
+
+    def once(self, key, compute):
+        with self.lock:
+            cell = self.cells.setdefault(key, {"lock": threading.Lock(), "done": False, "value": None})
+        with cell["lock"]:
+            if not cell["done"]:
+                cell["value"] = compute()
+                cell["done"] = True
+            return cell["value"]
 
     # Unchanged RTL
     def base_build(self, bench):
@@ -317,7 +339,8 @@ class Runner:
         return tree if status == 0 else None
 
     def base_test(self, target):
-        tree = self.builds[build_target(target)].result()
+        bench = build_target(target)
+        tree = self.once(("build", bench), lambda: self.base_build(bench))
         if tree is None:
             return "no-bench"
         log = tree / ("%s.log" % target.replace(":", "-"))
@@ -325,13 +348,6 @@ class Runner:
         result = "ok" if status == 0 else "timeout" if status == "timeout" else "bench-fails"
         self.note("baseline %s %s" % (target, "passed" if result == "ok" else result))
         return result
-
-    def start_baseline(self, target):
-        bench = build_target(target)
-        if bench and bench not in self.builds:
-            self.builds[bench] = self.pool.submit(self.base_build, bench)
-        if bench and target not in self.tests:
-            self.tests[target] = self.pool.submit(self.base_test, target)
 
     # One row on a copy
     def row(self, row):
@@ -366,7 +382,7 @@ class Runner:
         built = make(tree, [build_target(target)], log, deadline, self.build_jobs)
         if built != 0:
             return "timeout" if built == "timeout" else "build-error"
-        baseline = self.tests[target].result()
+        baseline = self.once(("test", target), lambda: self.base_test(target))
         if baseline != "ok":
             return baseline
         tested = make(tree, test_command(target), log, deadline, self.build_jobs)
@@ -394,11 +410,8 @@ def run(args):
     print("mutants: %d rows, %d at a time, %d compile jobs each" % (len(rows), jobs, build_jobs), flush=True)
     begin = time.monotonic()
     BUILD.mkdir(parents=True, exist_ok=True)
+    runner = Runner(args.timeout, build_jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        runner = Runner(pool, args.timeout, build_jobs)
-        for row in rows:
-            if TARGET.match(row["target"]):
-                runner.start_baseline(row["target"])
         for row in rows:
             print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
                                                      row["operator"], row["target"]), flush=True)
@@ -428,11 +441,16 @@ def prune(args):
     if not RESULTS.exists():
         print("mutants: no results to prune from")
         return 1
-    gone = {line.split("\t")[0] for line in RESULTS.read_text().splitlines()
+    gone = {line.split("\t")[0]: line.split("\t")[1] for line in RESULTS.read_text().splitlines()
             if line.split("\t")[1] in ("build-error", "line-gone")}
     rows = read_table()
     kept = [r for r in rows if r["id"] not in gone]
     write_table(kept)
+    removed = [r for r in rows if r["id"] in gone]
+    if removed:
+        with open(PRUNED, "a") as out:
+            for r in removed:
+                out.write("\t".join([r["id"], r["file"], r["old"], gone[r["id"]]]) + "\n")
     print("mutants: %d rows removed, %d kept" % (len(rows) - len(kept), len(kept)))
     return 0
 
