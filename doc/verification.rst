@@ -55,6 +55,8 @@ Test                        What it covers
 ``overload_short``          All ports overloaded for a short run.
 ``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
+``truncation_markers``      ``tready`` held low across two deadlines, a cut map and a map that never started.
+``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
 ==========================  ==============================================================
 
 ``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
@@ -84,7 +86,84 @@ function. It also checks overlap, frame ends, contiguity and shortening on its o
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds deliberate test bugs, drawn by ``scripts/mutants.py``
-with ``shuf`` from a fixed random source, three per unit, each applied to a copy of the
-RTL and run against the test target of its row. A build error or a wall-clock time-out
-is not a kill, and a row whose target already fails on the unchanged RTL is not scored.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row names a one-line fault in
+the RTL (old text, new text), its unit, whether the line is control or data logic, and
+the target that must catch it. ``scripts/mutants.py draw`` takes the lines with ``shuf``
+from a fixed random source, three per built unit, two control and one data line or the
+reverse. The table is committed before any run. A row leaves it only when its fault does
+not build or its line is gone, and such rows are kept in ``dv/mutants/pruned.tsv`` so that
+a later draw, which only adds rows, does not take the same line again.
+
+``make mutants`` puts each fault into a copy of the RTL under ``build/mutants`` and runs the
+target of its row, eight rows at a time on an 8-core machine (fewer with fewer cores, and
+never more than the 12 GB memory budget allows at 1.5 GB a row). Each row finds its line
+by its old text, so edits elsewhere in the file do not move it. The unchanged RTL is built
+once per bench and each target is run on it once. A row whose target fails on the
+unchanged RTL is not scored. A build error or a wall-clock time-out (30 minutes a row) is
+not a kill, while a failed assertion or the cycle watchdog of a testbench is.
+
+================================  ============================================================
+Target                            What the row runs
+================================  ============================================================
+``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it.
+``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``).
+``test-top``                      Both groups of top-level tests.
+``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
+``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
+``waived``                        Nothing. At most two rows may be waived, each with its reason below.
+================================  ============================================================
+
+The six built units have 17 rows. M005 was pruned before the table was first committed,
+and M008 and M020 left it because their faults did not build (each stepped a case label of
+the reciprocal table into a duplicate). The draw now steps the value of such a line
+instead, and ``gd_cfg`` is one row short until the next draw. The calendar, hint, power-state and quiet-window units get
+the other rows of the 30 when they are built.
+
+=====  ========  =======  ===========================  ==========================================
+Row    Unit      Class    Result                       Caught by
+=====  ========  =======  ===========================  ==========================================
+M001   gd_cfg    control  killed                       ``calendar_check``
+M002   gd_alloc  control  killed                       ``test-alloc-two``
+M003   gd_est    data     killed                       ``main_small``
+M004   gd_est    control  killed                       ``main_small``
+M006   gd_burst  data     waived                       none, see below
+M007   gd_cfg    control  killed                       ``calendar_check``
+M009   gd_burst  data     killed                       ``test-burst``
+M010   gd_alloc  control  waived                       none, see below
+M011   gd_out    data     killed                       ``truncation_markers``
+M012   gd_alloc  data     waived                       none, see below
+M013   gd_burst  control  equivalent                   eqy, ``dv/mutants/M013.eqy``
+M014   gd_out    data     killed                       ``main_full``
+M015   gd_out    control  killed                       ``main_small``
+M016   gd_rpt    control  killed                       ``axil_access``
+M017   gd_rpt    data     killed                       ``axil_access``
+M018   gd_rpt    control  killed                       ``main_small``
+M019   gd_est    data     equivalent                   eqy, ``dv/mutants/M019.eqy``
+=====  ========  =======  ===========================  ==========================================
+
+M001, M007 and M011 survived the first run of the whole top-level group. They changed
+the calendar check at commit and the marker that closes a map which never started, and no
+test reached either. ``calendar_check`` (a commit refused for reason 2 when a 1,000-word
+fixed-interval alloc sits ahead of another of the same ONU, and applied when the second
+alloc belongs to another ONU) and ``truncation_markers`` (a framer that holds ``tready``
+low across two deadlines) were added to ``make test`` and kill them.
+
+Three rows are waived, one more than the two allowed, and the README lists this as a
+known issue. M006 sets the payload flag of the cut size unit of the packer while the unit
+takes no request. The flag then travels down the seven-stage size pipeline beside an
+invalid request, and the packer reads a result only with its valid bit, seven cycles
+after a request it made itself, so no output changes. An eqy proof on the packer with
+four allocs passed the base case to depth 10, but its induction step failed with a
+counterexample that was not analysed and may come from an unreachable state. M010 sets
+the stage-15 valid bit of the allocator's item pipeline at reset, which sends one item
+with the pipeline's old contents into the gather sums in the first cycle after reset.
+The gather clear at the start of the first job, at least three cycles later, removes it,
+so no grant or summary changes. M012 sets the running weight sum of the level scan to all
+ones at reset, and every scan loads it at its start before the first read. For M010 and
+M012 the induction would have to span the wait for the next job or a whole scan.
+
+The proofs use the SAT strategy of eqy and SymbiYosys with Bitwuzla. M013 (the reset value
+of the last-read flag of the map assembly) is proved on the map RAM and the assembly
+together, with four allocs, because the flag is read only with the read data that
+follows a grant. M019 (the default value of a temporary of the est record apply stage) is
+proved on that module.

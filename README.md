@@ -68,6 +68,7 @@ counts are at the nominal period of 53,125 cycles per frame.
 | Fill shares over 64 jobs, allocs with a share of 4 words or more | within 2% of water-filling | worst 0.83% (DR-10 cases), 0.39% (DR-9 case) | `make test` (`test-alloc`) |
 | Fill shares over 64 DBA cycles at the top, N = 1, 2, 4 | within 2% | worst 0.125% in every fill of more than a few words a cycle, see the known issues for the rest | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | about 2,300 cycles | `make test` (`test-alloc`) |
+| Mutants of the six built units | each killed or proved equivalent, at most two waived | 12 killed, 2 proved equivalent with eqy, 3 waived, of 17 | `make mutants` |
 
 `make synth` was run once on the one-port layout build (1 port, 64 ONUs, 256 allocs).
 It gave 276,097 cells and 48,871 um2 including 23 RAM macros. OpenSTA on that netlist
@@ -96,11 +97,24 @@ a test, a probe or by reasoning.
   by unit. Many small arrays (the allocator histograms, the FIFOs, the reciprocal table)
   are flip-flops, and 41,049 of the flip-flops have no reset. Timing is measured only
   before placement.
-- Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
-  CI, because every row rebuilds a test target and the full table takes about two
-  hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
-  M006 and M013 (burst builder) survived `test-burst` and have neither a new test nor an
-  equivalence proof yet, and the other 14 rows have not been scored.
+- Only 17 of the 30 mutants are drawn, for the six built units. `gd_cfg` has two rows,
+  because two of its drawn faults stepped a case label of the reciprocal table and did
+  not build, and the replacement row has not been drawn and run yet. The calendar, hint,
+  power-state and quiet-window units get the other rows when they are built.
+- Three mutants are waived without a kill or a proof, one more than the two allowed.
+  M006 (the payload flag of the burst builder's cut size unit while it takes no
+  request), M010 (a reset value in the allocator's item pipeline) and M012 (a reset
+  value of the level scan's weight sum) cannot change an output by reasoning, but no
+  test can kill them and no eqy proof was finished. For M006 the induction of depth 10
+  over the packer found a counterexample after about 25 minutes that was not analysed,
+  and for M010 and M012 the induction would have to span a whole job or scan. M013 and
+  M019 survive every test and are proved equivalent with eqy instead.
+  *Gerygone-DBA verification* gives the reasons.
+- The mutant runs found that no test reached the calendar check at commit or a
+  truncation marker for a map that never started. `calendar_check` and
+  `truncation_markers` now cover both, but the reference model does not predict commit
+  refusals, so `calendar_check` compares the `COMMIT` fields with values worked out from
+  the specification, and the framer allows truncation only in `truncation_markers`.
 - `make lint test elab` took 632 s in a clean clone on an 8-core machine, slightly above
   the 10-minute aim, mostly in the three allocator builds and the top-level build. A
   2-core machine will take longer.
