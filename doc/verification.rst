@@ -110,7 +110,7 @@ Target                            What the row runs
 ``test-top``                      Both groups of top-level tests.
 ``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
 ``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
-``waived``                        Nothing. At most two rows may be waived, each with its reason below.
+``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.
 ================================  ============================================================
 
 The six built units have 17 rows. M005 was pruned before the table was first committed,
