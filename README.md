@@ -115,9 +115,13 @@ a test, a probe or by reasoning.
   `truncation_markers` now cover both, but the reference model does not predict commit
   refusals, so `calendar_check` compares the `COMMIT` fields with values worked out from
   the specification, and the framer allows truncation only in `truncation_markers`.
-- `make lint test elab` took 632 s in a clean clone on an 8-core machine, slightly above
-  the 10-minute aim, mostly in the three allocator builds and the top-level build. A
-  2-core machine will take longer.
+- `make lint test elab mutants` was measured in clean clones on an 8-core machine that
+  other jobs kept at a load average of about 20. `make lint test elab` took about
+  1,160 s, well above the 10-minute aim, and `make mutants` with the final table took
+  1,419 s, eight rows at a time, most of it in eleven top-level builds at one compile job
+  each. A whole CI run before M006 was waived took 2,961 s, because the failed M006 proof
+  ran into the 30-minute row limit. An idle machine will be faster, and a 2-core machine
+  runs two rows at a time and will take several times as long.
 - The acceptance run `main_full_long` was not run on this release.
 - For allocs whose fair share is below 4 words per job, the 64-job average can be more
   than 2% off water-filling (the model shows up to 10% at a level of 1.8 words), because
