@@ -10,9 +10,10 @@ TOP_TB_EXTRA_FLAGS ?=
 
 # Continuous integration runs, a test name with an optional frame-count scale
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold
+	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold \
+	truncation_markers
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4 record_history_window:0.5
+	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check
 
 # Calendar and hint runs, kept out of the lists above until the calendar and hint units are in
 TOP_TB_CAL := uc4_fronthaul_short dr5_hint_stale dr11_commit_refused:0.5 dr16_hint_horizon hint_two_same \
