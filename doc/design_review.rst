@@ -30,7 +30,8 @@ Findings
      - serious
      - The snapshot is applied at acceptance by a marker in every input queue, and the
        gather waits for the marker.
-     - ``dr1_snapshot_rule`` (top)
+     - ``dr1_snapshot_rule`` (top) for records, ``hint_snapshot_edges`` (top) for hints
+       at S-1, S and S+1. Wakes wait for the power states.
    * - DR-2
      - Cycle boundaries from the frame number modulo N pack a frame twice when N changes
        from 1 to 4, and a counter load mid-cycle starts a new cycle over packed frames.
@@ -54,13 +55,13 @@ Findings
        that entry, and its grant overlaps the next slot.
      - serious
      - The hint keeps its alloc-ID and is checked against the entry at use.
-     - Hints are not built yet.
+     - ``dr5_hint_stale`` and ``hint_deleted_alloc`` (top)
    * - DR-6
      - A calendar ONU put to sleep keeps its fixed-interval grants.
      - serious
      - Frame assembly masks the due calendar grants of a sleeping ONU and keeps its
        slot reserved.
-     - Power states and the calendar are not built yet.
+     - Frame assembly has the mask input, held open until the power states are built.
    * - DR-7
      - The gather walked the live bitmap, so a queue that drains after the snapshot hid
        its alloc from a later port's job.
@@ -89,7 +90,9 @@ Findings
        1,800 words.
      - serious
      - Slot order and a commit check of the worst-case start change.
-     - The calendar is not built yet.
+     - ``dr11_commit_refused`` and ``calendar_check`` (top), refusal, status and
+       interrupt, then hints of every size with mixed intervals. ``uc4_fronthaul_short``
+       (top) and ``uc4_fronthaul`` (``make accept-top-cal``) measure the start variation.
    * - DR-12
      - A burst cut at a frame end can need more parity words than its alloc was given.
      - minor
@@ -115,7 +118,7 @@ Findings
      - Hints more than eight frames ahead were dropped.
      - minor
      - A 16-frame hint store. Hints beyond it are refused and counted.
-     - Hints are not built yet.
+     - ``dr16_hint_horizon`` (top)
 
 Second reading
 --------------
@@ -171,4 +174,4 @@ Second reading
        without end.
      - not built yet
      - Its report grant goes in its own slot and ends at its first calendar grant.
-     - Power states and the calendar are not built yet.
+     - Power states are not built yet.
