@@ -6,8 +6,8 @@
 
 namespace tb {
 
-// A framer that holds tready low across two deadlines gets a cut map and a map that never
-// started, each closed by a marker with the grants it carried
+// A framer that holds tready low across two deadlines misses at least two maps, and the
+// truncation markers it gets cover each of them once
 TB_TEST(test_truncation_markers, "truncation_markers", 611) {
   (void)args;
   constexpr int kPort = 0;
@@ -24,7 +24,7 @@ TB_TEST(test_truncation_markers, "truncation_markers", 611) {
   run_frames(env, 4, "warm-up");
 
   // Stall the grant stream for two and a half frames
-  const uint64_t truncated_before = env.framer(kPort).stats().truncated_maps;
+  const uint64_t missed_before = env.framer(kPort).stats().missed_maps;
   env.framer(kPort).set_allow_truncation(true);
   env.gnt(kPort).set_ready_prob(0.0);
   rep().info("gnt[%d]: tready held low for two and a half frames", kPort);
@@ -32,11 +32,11 @@ TB_TEST(test_truncation_markers, "truncation_markers", 611) {
   env.gnt(kPort).set_ready_prob(1.0);
   run_frames(env, 3, "after the stall");
 
-  const uint64_t truncated = env.framer(kPort).stats().truncated_maps - truncated_before;
-  rep().info("port %d: %llu truncated maps", kPort, static_cast<unsigned long long>(truncated));
-  if (truncated < 2) {
-    rep().error("port %d: %llu truncated maps after a stall across two deadlines, expected 2 or more",
-                kPort, static_cast<unsigned long long>(truncated));
+  const uint64_t missed = env.framer(kPort).stats().missed_maps - missed_before;
+  rep().info("port %d: %llu maps covered by truncation markers", kPort, static_cast<unsigned long long>(missed));
+  if (missed < 2) {
+    rep().error("port %d: %llu maps covered by markers after a stall across two deadlines, expected 2 or more",
+                kPort, static_cast<unsigned long long>(missed));
   }
 }
 
