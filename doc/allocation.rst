@@ -254,42 +254,46 @@ A member with ``w <= fl`` is full. Every other member is open, and its floor gra
 ``fl``. The floor grant of a full member is ``w``.
 
 The credit ``c`` of a member, as the job reads it, is a signed 10-bit number in 1/256
-words, from -512 to 511, and ``clamp(x) = min(max(x, -512), 511)``. An open member has
-the rank
+words, from -512 to 511, and ``clamp(x) = min(max(x, -512), 511)``. An open member is
+owed ``o = c + fr``, from -512 to 766, and has the rank
 
-=====  ========================================  ========================================
-Rank   Condition                                 Meaning
-=====  ========================================  ========================================
-0      ``c >= 128``                              Refused a word in an earlier job
-1      ``c < 128`` and ``c + fr >= 128``         Owed at least half a word
-2      ``0 <= c + fr < 128``                     Owed less than half a word
-3      ``c + fr < 0``                            Ahead of its share
-=====  ========================================  ========================================
+=====  ==============================  ==========================================
+Rank   Condition                       Meaning
+=====  ==============================  ==========================================
+0      ``o >= 448``                    Owed at least 1.75 words
+1      ``384 <= o < 448``              Owed at least 1.5 words
+2      ``320 <= o < 384``              Owed at least 1.25 words
+3      ``256 <= o < 320``              Owed at least one word
+4      ``192 <= o < 256``              Owed at least 0.75 words
+5      ``128 <= o < 192``              Owed at least half a word
+6      ``0 <= o < 128``                Owed less than half a word
+7      ``o < 0``                       Ahead of its share
+=====  ==============================  ==========================================
 
 The fill grants in two passes over the work lists, both in the work-list order below.
 
-1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0``, ``n1``
-   and ``n2`` count the open members of ranks 0, 1 and 2. The spare budget is
+1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0`` to
+   ``n6`` count the open members of ranks 0 to 6. The spare budget is
    ``B = Cc - F``. It holds the fractions of the open members and whatever the level
    leaves below the capacity. ``B`` is never negative, because the second level is at
    most the water-filling level.
 2. Budget split. The spare words are dealt to the ranks in order,
-   ``B0 = min(B, n0)``, ``B1 = min(B - B0, n1)``, ``B2 = min(B - B0 - B1, n2)`` and
-   ``B3 = B - B0 - B1 - B2``.
+   ``Br = min(B - B0 - ... - B(r-1), nr)`` for ``r`` from 0 to 6, and
+   ``B7 = B - B0 - ... - B6``.
 3. Grant pass. The members are taken one at a time, step by step, pipeline 0 before
    pipeline 1 within a step, and both pipelines draw on the one budget. A full member is
    granted ``g = w`` and its credit becomes 0. An open member of rank ``r`` takes a
    spare word when ``Br > 0`` at its turn. Then ``Br = Br - 1``, ``g = fl + 1`` and
-   ``c = clamp(c + fr - 256)``. Otherwise ``g = fl`` and ``c = clamp(c + fr)``, so a
-   member refused for lack of budget keeps its whole fraction for a later job.
+   ``c = clamp(o - 256)``. Otherwise ``g = fl`` and ``c = clamp(o)``, so a member
+   refused for lack of budget keeps its whole fraction for a later job.
 
 An open member has ``fl < w``, so ``g <= w`` for every member, and the fill grants at
 most ``F + B = Cc``. A fill over its capacity grants its whole capacity whenever it has
-at least ``B`` open members. Ranks 0 and 1 serve the members that are owed a word, those
-refused in an earlier job first, and ranks 2 and 3 take the words that truncation of
-the level and of the fractions leaves. A credit stays from -128 to 127 while rank 1 is
-served, ranks 2 and 3 take it lower and a refusal takes it higher, so each member's
-grants follow its shares to within about a word.
+at least ``B`` open members. Ranks 0 to 5 serve the members that are owed at least half
+a word, the most owed first, and ranks 6 and 7 take the words that truncation of the
+level and of the fractions leaves. When a fill is short of spare words, the members
+refused are the least owed, so no member's debt grows while others are served ahead of
+it, and each member's grants follow its shares to within about a word.
 
 Words of ``B`` that no member takes stay in the fill's capacity. Those of the
 non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only
