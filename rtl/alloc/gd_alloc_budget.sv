@@ -29,7 +29,6 @@ module gd_alloc_budget
 
   // The last rank takes what the others leave, so it needs no count
   localparam int unsigned CountedRanks = NumRanks - 1;
-  localparam int unsigned RankW = $clog2(NumRanks);
 
   logic [MemberCountW-1:0] count_q      [CountedRanks];
   logic                    split_q;

@@ -44,14 +44,24 @@ package gd_alloc_pkg;
   localparam int signed CreditMax = 2 ** (CreditW - 1) - 1;
 
   // Spare word rank of an open fill member, served in this order
-  localparam int unsigned NumRanks = 4;
+  localparam int unsigned NumRanks = 8;
+  localparam int unsigned RankW = $clog2(NumRanks);
 
-  typedef enum logic [1:0] {
-    RankOverdue = 2'd0,
-    RankOwed    = 2'd1,
-    RankNear    = 2'd2,
-    RankAhead   = 2'd3
+  typedef enum logic [RankW-1:0] {
+    RankOwed7Quarters = 3'd0,
+    RankOwed6Quarters = 3'd1,
+    RankOwed5Quarters = 3'd2,
+    RankOwed4Quarters = 3'd3,
+    RankOwed3Quarters = 3'd4,
+    RankOwed2Quarters = 3'd5,
+    RankNear          = 3'd6,
+    RankAhead         = 3'd7
   } rank_e;
+
+  // Quarter words owed, seven at rank 0 down to two at the last quarter rank
+  localparam int unsigned QuarterShift = FractionW - 2;
+  localparam int unsigned TopRankQuarters = 7;
+  localparam int unsigned LowRankQuarters = 2;
 
   // Fill membership of a work item
   typedef enum logic [1:0] {

@@ -39,7 +39,8 @@ module gd_alloc_share
   typedef logic signed [SumW-1:0] credit_sum_t;
 
   localparam credit_sum_t WordFraction = credit_sum_t'(1 << FractionW);
-  localparam credit_sum_t HalfFraction = credit_sum_t'(1 << (FractionW - 1));
+  localparam credit_sum_t TopRankOwed = credit_sum_t'(TopRankQuarters << QuarterShift);
+  localparam credit_sum_t LowRankOwed = credit_sum_t'(LowRankQuarters << QuarterShift);
 
   // Words carried beside the multiply
   typedef struct packed {
@@ -66,6 +67,7 @@ module gd_alloc_share
   logic        [    FractionW-1:0] fraction;
   credit_sum_t                     credit;
   credit_sum_t                     credit_sum;
+  logic        [        RankW-1:0] owed_quarters;
   rank_e                           rank_d;
 
   // Stage 6 grant and credit
@@ -106,16 +108,17 @@ module gd_alloc_share
                      FloorW'(shifted >> LevelFracW);
   assign fraction = shifted[LevelFracW-FractionW+:FractionW];
 
-  // Rank the member by its credit, and by its credit plus its fraction
+  // Rank the member by the quarter words it is owed, the most owed first
   assign credit = credit_sum_t'($signed(mul_side.entry.credit));
   assign credit_sum = credit + credit_sum_t'({1'b0, fraction});
+  assign owed_quarters = credit_sum[QuarterShift+:RankW];
 
   always_comb begin
     rank_d = RankAhead;
-    if (credit >= HalfFraction) begin
-      rank_d = RankOverdue;
-    end else if (credit_sum >= HalfFraction) begin
-      rank_d = RankOwed;
+    if (credit_sum >= TopRankOwed) begin
+      rank_d = RankOwed7Quarters;
+    end else if (credit_sum >= LowRankOwed) begin
+      rank_d = rank_e'(RankW'(TopRankQuarters) - owed_quarters);
     end else if (credit_sum >= 0) begin
       rank_d = RankNear;
     end
@@ -193,10 +196,17 @@ module gd_alloc_share
 
   // Share checks
   `GD_ASSERT_PARAM(a_sum_width, CreditMax + (1 << FractionW) < (1 << (SumW - 1)))
+  `GD_ASSERT_PARAM(a_quarter_ranks, TopRankQuarters - LowRankQuarters + 3 == NumRanks)
+  `GD_ASSERT_PARAM(a_quarter_width, TopRankQuarters < (1 << RankW))
   `GD_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_take_known, take_i, clk_i, rst_ni)
   `GD_ASSERT(a_shift_range, valid_i |-> (32'(shift_i) <= MaxLevelShift), clk_i, rst_ni)
   `GD_ASSERT(a_take_on_request, take_i |-> request_o, clk_i, rst_ni)
+  `GD_ASSERT(a_rank_ahead, request_o |-> ((rank_o == RankAhead) == (split_sum_q < 0)), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_rank_top,
+             request_o |-> ((rank_o == RankOwed7Quarters) == (split_sum_q >= TopRankOwed)), clk_i,
+             rst_ni)
   `GD_ASSERT(a_open_below_want, request_o |-> (split_floor_q < split_side_q.entry.want), clk_i,
              rst_ni)
   `GD_ASSERT(a_grant_within_want,
