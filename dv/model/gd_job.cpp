@@ -407,10 +407,11 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
       floor_grant[i] = member.want;
     } else {
       floor_grant[i] = fl;
-      const int credit = credit_value(member.credit);
-      const int owed = credit + int(fraction[i]);
-      result.rank[i] = credit >= 128 ? 0 : owed >= 128 ? 1 : owed >= 0 ? 2 : 3;
-      result.open[result.rank[i]]++;
+      const int owed = credit_value(member.credit) + int(fraction[i]);
+      int rank = 0;
+      while (rank < kRanks - 1 && owed < kRankOwed[rank]) rank++;
+      result.rank[i] = rank;
+      result.open[rank]++;
     }
     floor_sum += floor_grant[i];
   }

@@ -346,7 +346,10 @@ struct FillMember {
 };
 
 // Ranks of an open fill member, the spare budget dealt in this order
-constexpr int kRanks = 4;
+constexpr int kRanks = 8;
+
+// Least amount owed of ranks 0 to 6 in 1/256 words, rank 7 taking the rest
+constexpr int kRankOwed[kRanks - 1] = {448, 384, 320, 256, 192, 128, 0};
 
 struct FillResult {
   std::vector<uint32_t> grant;

@@ -156,12 +156,21 @@ struct GrantCase {
 };
 
 const GrantCase kGrantCases[] = {
-    {"all rank 2", 10, {0, 0, 0}, {4, 3, 3}, {-171, 85, 85}, {2, 2, 2}, {0, 0, 1, 0}},
-    {"ranks 1, 3 and 2", 10, {50, -100, 0}, {4, 3, 3}, {-121, -15, 85}, {1, 3, 2}, {0, 1, 0, 0}},
-    {"rank 0 before rank 1", 10, {100, 130, 0}, {3, 4, 3}, {185, -41, 85}, {1, 0, 2}, {1, 0, 0, 0}},
-    {"rank 0 runs short, clamp high", 10, {511, 511, -512}, {4, 3, 3}, {340, 511, -427}, {0, 0, 3}, {1, 0, 0, 0}},
-    {"rank 3 refused before rank 2", 10, {-512, 0, 0}, {3, 4, 3}, {-427, -171, 85}, {3, 2, 2}, {0, 0, 1, 0}},
-    {"rank 3 budget, clamp low", 11, {-512, -300, 0}, {4, 3, 4}, {-512, -130, -86}, {3, 3, 1}, {0, 1, 0, 1}},
+    {"all rank 6", 10, {0, 0, 0}, {4, 3, 3}, {-171, 85, 85}, {6, 6, 6}, {0, 0, 0, 0, 0, 0, 1, 0}},
+    {"ranks 5, 7 and 6", 10, {50, -100, 0}, {4, 3, 3}, {-121, -15, 85}, {5, 7, 6}, {0, 0, 0, 0, 0, 1, 0, 0}},
+    {"rank 4 before rank 5", 10, {100, 130, 0}, {3, 4, 3}, {185, -41, 85}, {5, 4, 6}, {0, 0, 0, 0, 1, 0, 0, 0}},
+    {"rank 2 before rank 3", 10, {200, 250, 0}, {3, 4, 3}, {285, 79, 85}, {3, 2, 6}, {0, 0, 1, 0, 0, 0, 0, 0}},
+    {"rank 0 runs short, clamp high", 10, {511, 511, -512}, {4, 3, 3}, {340, 511, -427}, {0, 0, 7},
+     {1, 0, 0, 0, 0, 0, 0, 0}},
+    {"rank 7 refused before rank 6", 10, {-512, 0, 0}, {3, 4, 3}, {-427, -171, 85}, {7, 6, 6},
+     {0, 0, 0, 0, 0, 0, 1, 0}},
+    {"rank 7 budget, clamp low", 11, {-512, -300, 0}, {4, 3, 4}, {-512, -130, -86}, {7, 7, 5},
+     {0, 0, 0, 0, 0, 1, 0, 1}},
+    {"rank edges 448 and 384", 11, {278, 277, 214}, {4, 4, 3}, {192, 191, 384}, {0, 1, 1}, {1, 1, 0, 0, 0, 0, 0, 0}},
+    {"rank edges 320, 256 and 255", 11, {150, 85, 86}, {4, 3, 4}, {64, 255, 0}, {2, 4, 3}, {0, 0, 1, 1, 0, 0, 0, 0}},
+    {"rank edges 319, 192 and 191", 10, {234, 107, 106}, {4, 3, 3}, {63, 192, 191}, {3, 4, 5},
+     {0, 0, 0, 1, 0, 0, 0, 0}},
+    {"rank edges 127, 128 and -1", 10, {42, 43, -86}, {3, 4, 3}, {127, -128, -1}, {6, 5, 7}, {0, 0, 0, 0, 0, 1, 0, 0}},
 };
 
 std::vector<FillMember> equal_members(const int (&credit)[3]) {
@@ -275,7 +284,8 @@ void test_fill_capacity() {
       over++;
     }
     for (int i = 0; i < count; i++) over += fill.grant[i] > members[i].want;
-    const uint64_t open = uint64_t(fill.open[0]) + fill.open[1] + fill.open[2] + fill.open[3];
+    uint64_t open = 0;
+    for (uint32_t ranked : fill.open) open += ranked;
     if (!fill.all_fit && open >= fill.budget && fill.total != capacity) short_fills++;
     if (!fill.all_fit && fill.floor_total + fill.budget != capacity) budget_bad++;
     if (!fill.all_fit && (fill.level_m << fill.level_shift) < (fill.first_level_m << fill.first_level_shift)) {
@@ -869,6 +879,8 @@ void test_calendar_block() {
   model.advance(cycle + 10);
   if (read(0x18) != 0x0F || read(0x50) != 0) fail(name, "IRQ_GLB and HINT_STALE clears");
   printf("test calendar block: done\n");
+}
+
 // Check that a record reads no history older than eight frames before the newest cycle's last frame,
 // also while the last write-back has not landed
 void test_history_window() {

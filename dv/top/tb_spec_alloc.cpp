@@ -149,7 +149,7 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
   std::vector<int64_t> owed(members.size());
   std::vector<int> rank(members.size(), -1);
   uint64_t floors = 0;
-  uint64_t ranked[4] = {0, 0, 0, 0};
+  uint64_t ranked[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   for (size_t i = 0; i < members.size(); ++i) {
     const uint64_t s = (lm * members[i].weight) << q;
     const uint64_t fl = s >> 16;
@@ -157,10 +157,13 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
     floor[i] = std::min<uint64_t>(fl, members[i].want);
     floors += floor[i];
     if (members[i].want > fl) {
-      if (members[i].credit >= 128) {
-        rank[i] = 0;
+      // Rank by quarter words owed from half a word up, 1.75 words and more in rank 0
+      if (owed[i] < 0) {
+        rank[i] = 7;
+      } else if (owed[i] < 128) {
+        rank[i] = 6;
       } else {
-        rank[i] = owed[i] >= 128 ? 1 : (owed[i] >= 0 ? 2 : 3);
+        rank[i] = 7 - static_cast<int>(std::min<int64_t>(owed[i] / 64, 7));
       }
       ++ranked[rank[i]];
     }
@@ -168,11 +171,13 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
 
   // Spare words by rank, then one pass in step order
   const uint64_t spare = capacity - floors;
-  uint64_t words[4];
-  words[0] = std::min(spare, ranked[0]);
-  words[1] = std::min(spare - words[0], ranked[1]);
-  words[2] = std::min(spare - words[0] - words[1], ranked[2]);
-  words[3] = spare - words[0] - words[1] - words[2];
+  uint64_t words[8];
+  uint64_t unspent = spare;
+  for (int r = 0; r < 7; ++r) {
+    words[r] = std::min(unspent, ranked[r]);
+    unspent -= words[r];
+  }
+  words[7] = unspent;
   for (size_t i = 0; i < members.size(); ++i) {
     Member& m = members[i];
     if (rank[i] < 0) {
