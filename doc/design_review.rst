@@ -92,7 +92,7 @@ Findings
      - Slot order and a commit check of the worst-case start change.
      - ``dr11_commit_refused`` and ``calendar_check`` (top), refusal, status and
        interrupt, then hints of every size with mixed intervals. ``uc4_fronthaul_short``
-       (top) and ``uc4_fronthaul`` (``make accept-top-cal``) measure the start variation.
+       (top) and ``uc4_fronthaul`` (``make accept``) measure the start variation.
    * - DR-12
      - A burst cut at a frame end can need more parity words than its alloc was given.
      - minor

@@ -62,7 +62,7 @@ Test                        What it covers
 ``overload_short``          All ports overloaded for a short run.
 ``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
-``truncation_markers``      ``tready`` held low across two deadlines, a cut map and a map that never started.
+``truncation_markers``      ``tready`` held low across two deadlines, and the markers cover at least the two missed maps.
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
 ==========================  ==============================================================
 
@@ -79,9 +79,7 @@ ahead, inside the horizon, that appear in their frame (target every one). A hint
 later one replaced, or that a commit may have made stale, is left out of the share. The
 framer checks calendar grants for overlap with every other burst as it does dynamic ones.
 
-``make test-top`` also runs two hazard tests, and ``make accept`` runs the third on a
-second harness build with ``EPOCH_BITS = 9``. A new hazard test is listed for
-``make test-top-hazard`` until it passes.
+A new hazard test is listed for ``make test-top-hazard`` until it passes.
 
 ==========================  ==============================================================
 Test                        What it covers
@@ -95,22 +93,26 @@ Test                        What it covers
 ``hint_deleted_alloc``      Hints for removed, fixed-interval and dynamic allocs, a port that is off, bad types, counter and ``IRQ_GLB`` clears.
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
+``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
+``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
+==========================  ==============================================================
 
-These run with ``make test-top-cal``, and ``uc4_fronthaul`` (200 frames) with
-``make accept-top-cal``. They join ``make test`` and ``make accept`` once the calendar
-and hint units are in. Before that, ``--model-loopback`` checks the harness against the
-model. In that mode the harness takes hints itself and holds ``tready`` low for a
-stand-in copy time after each applied commit, and the calendar checkers see the model's
-maps and counters.
+These run in ``make test``. ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
+fronthaul case at full length, and ``epoch_wrap`` (``make accept``) runs the wrap test of
+the poll sweep for 600 frames on a second harness build with ``EPOCH_BITS = 9``. The
+option ``--model-loopback`` checks the harness against the model alone. In that mode the
+harness takes hints itself and holds ``tready`` low for a stand-in copy time after each
+applied commit, and the calendar checkers see the model's maps and counters.
 
-==========================  =======================================================``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
+``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
 ``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),
 ``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
 at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
 double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
 words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
-``dr3_idle_poll``, ``main_full_long`` and ``activity`` (32 of 1,024 allocs active per port,
-enable activity and table reads per active alloc per frame).
+``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
+enable activity and table reads per active alloc per frame), ``uc4_fronthaul`` and
+``epoch_wrap``.
 
 Unit testbenches
 ----------------

@@ -10,14 +10,11 @@ TOP_TB_EXTRA_FLAGS ?=
 
 # Continuous integration runs, a test name with an optional frame-count scale
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold \
-	truncation_markers
+	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold truncation_markers \
+	uc4_fronthaul_short dr11_commit_refused:0.5 hint_two_same hint_deleted_alloc hint_backpressure:0.5
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check
-
-# Calendar and hint runs, kept out of the lists above until the calendar and hint units are in
-TOP_TB_CAL := uc4_fronthaul_short dr5_hint_stale dr11_commit_refused:0.5 dr16_hint_horizon hint_two_same \
-	hint_snapshot_edges hint_deleted_alloc hint_backpressure:0.5 hint_reset
+	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
+	hint_snapshot_edges hint_reset
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
@@ -26,7 +23,7 @@ TOP_TB_HAZARD :=
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
-	main_full_long activity
+	main_full_long activity uc4_fronthaul
 TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
@@ -40,7 +37,7 @@ TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 TESTS += test-top
 
-.PHONY: test-top test-top-cal top-tb top-tb-epoch9 test-top-hazard accept accept-top accept-top-cal \
+.PHONY: test-top top-tb top-tb-epoch9 test-top-hazard accept accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
@@ -75,19 +72,7 @@ test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"
 	@dv/top/run_tests.sh $(TOP_TB_BIN) "$(TOP_TB_CI_A)" "$(TOP_TB_CI_B)"
 
-test-top-cal: $(TOP_TB_BIN)
-	@echo "top: running the calendar and hint tests"
-	@$(TOP_TB_BIN) $(TOP_TB_CAL)
-
 accept: accept-top
-
-# Calendar acceptance run, kept out of accept until the calendar and hint units are in
-accept-top-cal: accept-top-uc4_fronthaul
-
-accept-top-uc4_fronthaul: $(TOP_TB_BIN)
-	@mkdir -p $(TOP_TB_DIR)/accept
-	@echo "top: acceptance run uc4_fronthaul, log in $(TOP_TB_DIR)/accept/uc4_fronthaul.log"
-	@$(TOP_TB_BIN) uc4_fronthaul 2>&1 | tee $(TOP_TB_DIR)/accept/uc4_fronthaul.log
 
 accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) acceptance runs passed"
