@@ -6,11 +6,12 @@ at 9.95328 or 2.48832 Gb/s, and the block builds every port's 125 us bandwidth m
 hardware from allocation records, on one clock near 425 MHz (53,125 cycles per frame).
 
 ```
- AXI4-Lite --> gd_cfg (registers, shadow tables, commit, interrupts) --------------+
-                 | port settings and commit copies                                 |
+ AXI4-Lite --> gd_cfg (registers, shadow tables, commit check, interrupts) ---------+
+                 | port settings and commit copies (SLA, ONU, calendar)            |
  rpt[p] --> gd_rpt[p] --> gd_est[p] --(gather)--> gd_alloc (shared) --> gd_burst[p] --> gd_out[p] --> gnt[p]
-                             ^                                             |
-                             +------------(history and credit)-------------+
+                             ^                                             |  ^
+                             +------------(history and credit)-------------+  |
+ hint ----> gd_hint (shared) --(hint store writes)--> gd_cal[p] --(calendar grants, region)
  frame_sync[p] --> gd_out[p] (frame timing, snapshot, cycle boundary, deadline)
 ```
 
@@ -19,20 +20,30 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - Four ports, each with its own frame timing from a frame-sync toggle, measured period,
   sync tolerance, re-lock, and a deadline 8,516 cycles before the next frame.
 - Demand per alloc from status reports or traffic monitoring, with a copy-on-write
-  snapshot that applies the snapshot rule at acceptance, report aging and a poll sweep.
+  snapshot that applies the snapshot rule at acceptance, report aging and a poll sweep
+  that also keeps the stored epochs of every entry in range.
 - One shared allocator with two one-alloc-per-cycle pipelines: fixed, assured and poll
   grants in full, then non-assured and best-effort weighted max-min fills by a 64-bin
-  histogram level search with a 64-sub-bin refine, an 18-bit reciprocal and a 16x16
-  multiply, and the spare words of each fill dealt by a signed per-alloc credit carried
-  across DBA cycles of 1, 2 or 4 frames.
+  histogram level search with a 64-sub-bin refine and a second level without the
+  members the first one fills, an 18-bit reciprocal and a 16x16 multiply. A floor pass
+  finds the spare words of each fill, and they are dealt to the members most owed by
+  their signed per-alloc credit, so rounding never takes a fill above its capacity and
+  unused non-assured words reach the best-effort fill. DBA cycles of 1, 2 or 4 frames.
 - Grouping of each ONU's allocs into one burst with guard, preamble and FEC overhead
   from three burst profiles per port, packed across the frames of the cycle and cut at
   frame ends.
+- A service-interval calendar per port: one slot per calendar ONU at a fixed anchor in
+  every frame, fixed-interval entries by ascending interval ahead of low-latency ones, a
+  commit check that refuses calendars that do not fit or could move a fixed-interval
+  start by more than 256 words, and the dynamic region after the calendar region.
+- One hint intake for all ports, which takes a hint every cycle, stamps it with its
+  port's map frame at acceptance, checks it against the port's 64 calendar entries at
+  once and stores it for up to 15 frames ahead, with a second check at use.
 - Shadow SLA, ONU and calendar tables with a commit at the DBA-cycle boundary and a
   generation count in every tag, so late records of a deleted alloc are dropped.
-- One hint intake for all ports, which takes a hint every cycle, stamps it with its
-  port's map frame at acceptance and checks it against the port's 64 calendar entries
-  at once.
+- Deadline tracking with truncation markers that cover every missed map, merged while
+  the framer holds the stream, and a cycle skipped rather than a hang when a port's
+  burst builder has no free context.
 - AXI4-Lite registers, a C register header (`include/gd_regs.h`) and interrupts.
 
 The specification is in `doc/`: `interface.rst` (ports, descriptors, registers,
@@ -45,7 +56,7 @@ You need Verilator, slang, Yosys, a C++ compiler and GNU make. The checks that C
 are
 
 ```
-make lint test elab mutants
+make lint test elab
 ```
 
 | Target | What it does |
@@ -92,42 +103,48 @@ configuration and constraints, so that no layout run has to hold the whole block
 
 ## Measured results
 
-The figures below were measured on this release with the make targets named. Cycle
-counts are at the nominal period of 53,125 cycles per frame.
+The figures below were measured on this release with the make targets named, unless the
+row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 15 tests of `make test-top` and in `fairness_a`, `fairness_b` and `epoch_wrap`, and every grant record of the three allocator benches. The other acceptance runs were not run with the present fill rules | `make test`, `make accept` |
-| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 26,685 cycles smallest, no mismatch | `make accept` (`overload_long`) |
+| Grants matching the reference model | every grant | every grant of every map in the 26 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
-| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.15% (1.43 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.77 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 3 of 240 best-effort allocs of the 13-word residue at N = 4, up to 1.47 words short of 3.47. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
+| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.01% (0.89 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.94 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
+| Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
+| Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
 | Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
 57,207 in `gd_est`, 42,644 in `gd_burst`, 19,005 in `gd_rpt` and 291,152 in all, with
-51,604 flip-flops and 23 macros.
+51,604 flip-flops and 23 macros, without the calendar and the hint intake.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 56,035 | 9,102 | 2 |
-| `gd_alloc` | 77,560 | 13,832 | 8 |
-| `gd_est` | 39,840 | 6,258 | 20 |
-| `gd_burst` | 18,642 | 3,377 | 10 |
-| `gd_rpt` | 987 | 158 | 1 |
-| `gd_out` | 4,429 | 650 | 0 |
-| top-level glue | 49 | 2 | 0 |
-| total | 197,542 | 33,379 | 41 |
+| `gd_cfg` | 20,187 | 3,235 | 7 |
+| `gd_alloc` | 78,946 | 14,075 | 8 |
+| `gd_hint` | 9,295 | 254 | 0 |
+| `gd_est` | 40,456 | 6,282 | 20 |
+| `gd_cal` | 66,330 | 9,002 | 9 |
+| `gd_burst` | 19,667 | 3,538 | 11 |
+| `gd_rpt` | 1,100 | 158 | 1 |
+| `gd_out` | 3,989 | 565 | 0 |
+| top-level glue | 51 | 2 | 0 |
+| total | 240,021 | 37,111 | 56 |
 
-Every unit of the layout build except `gd_alloc` is below 60,000 cells, which one
-layout run holds in about 18 GB (see the known issues). The worst data-path setup slack
-at the slow (WC) corner is +929.4 ps at the 2,353 ps clock, with ideal clocks and no
-wire load, from the `rpt` input of the port to an event counter of `gd_cfg`.
+Every unit of the layout build except `gd_alloc` and `gd_cal` is below 60,000 cells,
+which one layout run holds in about 18 GB (see the known issues). The worst data-path
+setup slack at the slow (WC) corner is +900.0 ps at the 2,353 ps clock, with ideal
+clocks and no wire load, from a generation read register of `gd_cal` to a RAM wrapper
+of `gd_est`.
 
-The full-size build after `make synth` is below, each port's units summed.
+The full-size build after `make synth` is below, each port's units summed. It was run
+before the calendar and the hint intake were merged and has not been run since.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
@@ -150,47 +167,22 @@ shared 8-core machine. These are pre-placement figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The calendar, power-state and quiet-window units are not built. The hint intake is
-  built, but with no calendar it finds no low-latency entry and drops every hint of a
-  valid type and port as unknown, so `HINT_STALE` stays 0. The `wake` stream holds
+- The power-state and quiet-window units are not built. The `wake` stream holds
   `tready` low, the wake counters and `IRQ_GLB` bits 6 and 7 stay 0, ranging results
   are dropped and counted in `CNT_RANGING`, `PWR_CMD`, `PWR_STATE`, `RANGE_CMD` and
-  `EQD_FIFO` store nothing, the report region and windows take no room, and commit
-  refusal reason 3 never occurs.
-  The design-review cases DR-4, DR-5, DR-6, DR-11, DR-13, DR-14 and DR-16 and the
-  second-reading cases R2-2, R2-5 and R2-6 wait for these units.
+  `EQD_FIFO` store nothing, the report region and windows take no room, commit refusal
+  reason 3 never occurs, and the awake mask of the calendar grants is held open. The
+  design-review cases DR-4, DR-6, DR-13 and DR-14 and the second-reading cases R2-2,
+  R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- `gd_alloc` of the layout build is 77,560 cells after synthesis, above the 60,000
-  cells that one layout run holds in about 18 GB. Its two level histograms take about
-  14,000 cells each in flip-flops. They cannot move into a register file, because the
-  scan reads a bin in the cycle in which it names it and a register file answers one
-  cycle later. Issuing each bin one cycle ahead in `gd_alloc_scan` would let each
-  histogram move into one register file.
-- `make pnr` was not run, so no unit has been laid out. Timing is measured only before
-  placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
-  netlist, so its recovery checks fail by far until the layout flow buffers it.
-- The synthesis maps cells with the area script of the flow. The timing-driven script
-  was not run to the end on this release.
-- The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
-  tile. The macro models leave their output unknown after a cycle without a read, as
-  the vendor model does. With these models 10 of the 13 CI top-level tests failed until
-  the RAM wrappers held their read data themselves, because `gd_burst_link` keeps
-  reading a record RAM output while its consumer stalls. All 13 pass on this release
-  with `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS
-  -f rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`.
-- Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
-  CI, because every row rebuilds a test target and the full table takes about two
-  hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
-  M006 and M013 (burst builder) survived `test-burst` and have neither a new test nor an
-  equivalence proof yet, and the other 14 rows have not been scored.
-- `make lint test elab` took 632 s in a clean clone on an 8-core machine, slightly above
-  the 10-minute aim, mostly in the three allocator builds and the top-level build. A
-  2-core machine will take longer.
-- The acceptance run `main_full_long` was not run on this release.
-- The release margin and activity figures above were measured before the present fill
-  rules, which add a second-level pass and a floor pass of up to 512 cycles each to every
-  fill that searches a level. They are to be measured again.
+- The mutants are not run in CI. @@MUTANTS@@
+- `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
+  240 allocs, 2 allocs got 2 words over 64 cycles against water-filling shares of 3.07
+  and 3.47 words, more than the one word allowed. The maps match the model, so the grant
+  rule causes it. With eight ranks by the words owed, one alloc fewer is outside than
+  with four, and the worst shortfall is the same 1.47 words. In `fairness_a` the 2-word
+  residue at N = 2 reached the one-word allowance exactly.
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
   its capacity, still gets the spare words that the non-assured fill cannot place. That
   happens only when the non-assured fill has fewer open members than spare words, as
@@ -198,14 +190,53 @@ a test, a probe or by reasoning.
   significant bits of the level leave it a few words short. In `random-15` of the
   one-port bench one word a job went to 18 such allocs, up to 7 words over 64 jobs for
   one of them. That test holds only its allocs of 4 words or more to the rule.
-- `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
-  240 allocs, 3 allocs got 2 words over 64 cycles against water-filling shares of 3.02
-  to 3.47 words, more than the one word allowed. The maps match the model, so the grant
-  rule causes it. The residue's spare words go to the open members one word at a time by
-  rank and work-list position, and 64 rotations do not even them out to within a word.
-  In `fairness_a` the 2-word residue at N = 2 reached the one-word allowance exactly.
 - A member's credit is clamped to two words either way. A member refused for lack of
   budget in several jobs in a row loses what it was owed beyond two words.
+- In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
+  demand in some cycles, in the model and the RTL alike. The cause was not found. The
+  runs use traffic-monitored allocs on their residue ports instead.
+- `gd_alloc` of the layout build is 77,560 cells after synthesis, above the 60,000
+  cells that one layout run holds in about 18 GB. Its two level histograms take about
+  14,000 cells each in flip-flops. They cannot move into a register file, because the
+  scan reads a bin in the cycle in which it names it and a register file answers one
+  cycle later. Issuing each bin one cycle ahead in `gd_alloc_scan` would let each
+  histogram move into one register file.
+- `gd_cal` of the layout build is 66,330 cells after synthesis, also above 60,000. Its
+  active calendar of 64 entries and the sort, placement and walk state are flip-flops.
+  The full-size build was synthesized only before the calendar and the hint intake
+  were merged (642,175 cells, +843.0 ps).
+- `make pnr` was not run, so no unit has been laid out. Timing is measured only before
+  placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
+  netlist, so its recovery checks fail by far until the layout flow buffers it.
+- The synthesis maps cells with the area script of the flow. The timing-driven script
+  was not run to the end.
+- The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
+  tile. The 13 top-level tests of the time passed with the macro models before the
+  calendar and hint units were merged, with `make test-top TOP_TB_DIR=build/top-tb-macros
+  TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
+  part of `make test` and was not run on this release.
+- @@CITIME@@
+- Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
+  `epoch_wrap` were not run on the design as released. `main_full_long` passed before
+  this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
+  24,432 cycles), and `epoch_wrap` passed on the allocator and hazard changes alone
+  (600 maps, 0 mismatches). `fairness_a` and `fairness_b` ran before the size changes
+  were merged. The `activity` run provisions no calendar allocs.
+- Every map header waits for the calendar grant list of its frame, about 80 cycles after
+  the snapshot, and the allocation job after an applied commit waits about 840 cycles
+  for the calendar's sort and placement.
+- If a burst builder falls a whole frame behind its snapshots, its delayed calendar walk
+  can see a commit copy replace the calendar, or a hint for frame f + 16 replace the hint
+  for frame f. No assertion covers this. Calendar grant lists pair with maps by order,
+  with no frame tag.
+- Slot order puts periodic entries ahead by ascending power-of-two interval, so a
+  fixed-interval start only moves at a commit, and the start variation that
+  `uc4_fronthaul` measures is 0 by construction. The reason-2 check is therefore stricter
+  than the movement it guards against. The hint checker of the harness takes its list of
+  used entries and the slot order from the model's calendar.
+- The hint intake compares the alloc-ID of an incoming hint with the 64 entries of its
+  port in the cycle of acceptance, a path from `hint_tdata_i` that has not been timed
+  with the calendar in place.
 - The first poll grant after an alloc is provisioned can come up to about twice the poll
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
@@ -213,17 +244,11 @@ a test, a probe or by reasoning.
 - `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
   `EPOCH_BITS = 9`, takes about 17 minutes for its 600 frames, so it runs in
   `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
-  steps, so it does not take `EPOCH_BITS`.
+  steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
+  it visits. Its effect on table writes was not measured.
 - A record for a frame of the newest cycle that was applied before that cycle's
   write-back would read 0. The timing rules exclude this case, but no check enforces it.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
   that end after the next snapshot, and the reference model does not follow one.
-- The top-level `DR-1` test covers records only, because no hint can be stored before the
-  calendar is built, and wakes are not built. The hint stamps at S-1, S and S+1 are
-  checked only in the hint intake's unit bench.
-- The calendar and hint tests (`TOP_TB_CAL` for `make test-top-cal`, and `uc4_fronthaul`
-  for `make accept-top-cal`) fail until `gd_cal` and `gd_hint` are in, because the
-  `hint` stream holds `tready` low, `IRQ_GLB` and `IRQ_GLB_EN` answer SLVERR and no
-  calendar grant is sent. They are kept out of `make test` and `make accept` until then.
