@@ -5,6 +5,7 @@ module gd_burst_asm_map
   import gd_burst_pkg::*;
 #(
   parameter  int unsigned PORT        = 0,
+  parameter  int unsigned NUM_ONUS    = 4,
   parameter  int unsigned NUM_ALLOCS  = 4,
   localparam int unsigned PieceCountW = $clog2(NUM_ALLOCS + MaxCycleFrames + 1)
 ) (
@@ -27,6 +28,12 @@ module gd_burst_asm_map
   input  logic                                         head_job_done_i,
   input  logic                                         head_newer_i,
   output logic                                         retire_o,
+
+  // Calendar grants
+  input  cal_grant_t                cal_grant_i,
+  input  logic                      cal_grant_valid_i,
+  output logic                      cal_grant_ready_o,
+  input  logic       [NUM_ONUS-1:0] onu_awake_i,
 
   // Map stream
   output logic [63:0] map_tdata_o,
@@ -61,6 +68,7 @@ module gd_burst_asm_map
 
   gd_burst_asm #(
     .PORT      (PORT),
+    .NUM_ONUS  (NUM_ONUS),
     .NUM_ALLOCS(NUM_ALLOCS)
   ) u_asm (
     .clk_i           (clk_i),
@@ -81,6 +89,10 @@ module gd_burst_asm_map
     .map_entry_i     (map_read_entry),
     .map_skip_o      (map_skip),
     .map_skip_count_o(map_skip_count),
+    .cal_grant_i      (cal_grant_i),
+    .cal_grant_valid_i(cal_grant_valid_i),
+    .cal_grant_ready_o(cal_grant_ready_o),
+    .onu_awake_i      (onu_awake_i),
     .map_tdata_o     (map_tdata_o),
     .map_tvalid_o    (map_tvalid_o),
     .map_tready_i    (map_tready_i),
