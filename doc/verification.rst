@@ -176,11 +176,15 @@ Target                            What the row runs
 ``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.
 ================================  ============================================================
 
-The six built units have 17 rows. M005 was pruned before the table was first committed,
-and M008 and M020 left it because their faults did not build (each stepped a case label of
-the reciprocal table into a duplicate). The draw now steps the value of such a line
-instead, and ``gd_cfg`` is one row short until the next draw. The calendar, hint, power-state and quiet-window units get
-the other rows of the 30 when they are built.
+The six units built first have 15 rows. M005 was pruned before the table was first
+committed, and M008 and M020 left it because their faults did not build (each stepped a
+case label of the reciprocal table into a duplicate). M007 and M011 left it when the
+calendar unit was merged, because their old text no longer occurs. The same-ONU check that
+M007 changed was rewritten, and the marker default that M011 changed is now written with
+aligned spacing. The draw now steps the value of a case line instead, and ``gd_cfg`` and
+``gd_out`` are short of rows until the next draw. The calendar, hint, power-state and
+quiet-window units get the other rows of the 30. The results below are from one run of
+``make mutants`` on this release.
 
 =====  ========  =======  ===========================  ==========================================
 Row    Unit      Class    Result                       Caught by
@@ -190,10 +194,8 @@ M002   gd_alloc  control  killed                       ``test-alloc-two``
 M003   gd_est    data     killed                       ``main_small``
 M004   gd_est    control  killed                       ``main_small``
 M006   gd_burst  data     waived                       none, see below
-M007   gd_cfg    control  killed                       ``calendar_check``
 M009   gd_burst  data     killed                       ``test-burst``
 M010   gd_alloc  control  waived                       none, see below
-M011   gd_out    data     killed                       ``truncation_markers``
 M012   gd_alloc  data     waived                       none, see below
 M013   gd_burst  control  equivalent                   eqy, ``dv/mutants/M013.eqy``
 M014   gd_out    data     killed                       ``main_full``
@@ -227,6 +229,6 @@ M012 the induction would have to span the wait for the next job or a whole scan.
 
 The proofs use the SAT strategy of eqy and SymbiYosys with Bitwuzla. M013 (the reset value
 of the last-read flag of the map assembly) is proved on the map RAM and the assembly
-together, with four allocs, because the flag is read only with the read data that
-follows a grant. M019 (the default value of a temporary of the est record apply stage) is
-proved on that module.
+together, with four allocs, four ONUs and free calendar grant inputs, because the flag is
+read only with the read data that follows a grant. M019 (the default value of a temporary
+of the est record apply stage) is proved on that module.

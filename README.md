@@ -105,6 +105,7 @@ counts are at the nominal period of 53,125 cycles per frame.
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.15% (1.43 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.77 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 3 of 240 best-effort allocs of the 13-word residue at N = 4, up to 1.47 words short of 3.47. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
 | Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
+| Mutants of the six units built first | each killed or proved equivalent, at most two waived | 10 killed, 2 proved equivalent with eqy, 3 waived, of 15 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
@@ -179,11 +180,25 @@ a test, a probe or by reasoning.
   reading a record RAM output while its consumer stalls. All 13 pass on this release
   with `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS
   -f rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`.
-- Only 18 of the 30 mutants are drawn (three for each built unit). They are not run in
-  CI, because every row rebuilds a test target and the full table takes about two
-  hours. Of the rows run so far, M002 (allocator) and M009 (burst builder) were killed,
-  M006 and M013 (burst builder) survived `test-burst` and have neither a new test nor an
-  equivalence proof yet, and the other 14 rows have not been scored.
+- Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
+  has one row and `gd_out` two, because M008 and M020 did not build and the lines of M007
+  and M011 are gone. The calendar and hint units have no rows yet. The next draw adds them.
+- M011 left the table because its old text no longer occurs, yet the statement it changed,
+  the default of the marker in `gd_out_emit`, is still there with aligned spacing. Rows find
+  their line by exact text, so a reformatted line counts as gone.
+- Three mutants are waived without a kill or a proof, one more than the two allowed.
+  M006 (the payload flag of the burst builder's cut size unit while it takes no
+  request), M010 (a reset value in the allocator's item pipeline) and M012 (a reset
+  value of the level scan's weight sum) cannot change an output by reasoning, but no
+  test can kill them and no eqy proof was finished. For M006 the induction of depth 10
+  over the packer found a counterexample after about 25 minutes that was not analysed,
+  and for M010 and M012 the induction would have to span a whole job or scan. M013 and
+  M019 survive every test and are proved equivalent with eqy instead.
+  *Gerygone-DBA verification* gives the reasons.
+- `make mutants` on this release took 1,121 s on an 8-core machine that other jobs kept
+  at a load average of about 20, eight rows at a time. Most of it went into eight
+  top-level builds at one compile job each, which all wait for the build of the unchanged
+  RTL before they run their tests.
 - `make lint test elab` took 632 s in a clean clone on an 8-core machine, slightly above
   the 10-minute aim, mostly in the three allocator builds and the top-level build. A
   2-core machine will take longer.
