@@ -118,6 +118,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
 | Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
+| Mutants of the six units built first | each killed or proved equivalent, at most two waived | 10 killed, 2 proved equivalent with eqy, 3 waived, of 15 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
@@ -176,7 +177,27 @@ a test, a probe or by reasoning.
   R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- The mutants are not run in CI. @@MUTANTS@@
+- Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
+  has one row and `gd_out` two, because M008 and M020 did not build and the lines of M007
+  and M011 are gone. The calendar and hint units have no rows yet. The next draw adds them.
+- M011 left the table because its old text no longer occurs, yet the statement it changed,
+  the default of the marker in `gd_out_emit`, is still there with aligned spacing. Rows find
+  their line by exact text, so a reformatted line counts as gone.
+- Three mutants are waived without a kill or a proof, one more than the two allowed.
+  M006 (the payload flag of the burst builder's cut size unit while it takes no
+  request), M010 (a reset value in the allocator's item pipeline) and M012 (a reset
+  value of the level scan's weight sum) cannot change an output by reasoning, but no
+  test can kill them and no eqy proof was finished. For M006 the induction of depth 10
+  over the packer found a counterexample after about 25 minutes that was not analysed,
+  and for M010 and M012 the induction would have to span a whole job or scan. M013 and
+  M019 survive every test and are proved equivalent with eqy instead.
+  *Gerygone-DBA verification* gives the reasons.
+- `make mutants` is not part of CI, because it doubles the time of CI. Its last run, on
+  the merged design just before the final allocator rank change (which touches no
+  mutant line), took 1,121 s on an 8-core machine that other jobs kept
+  at a load average of about 20, eight rows at a time, and passed. Most of it went into eight
+  top-level builds at one compile job each, which all wait for the build of the unchanged
+  RTL before they run their tests.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
   240 allocs, 2 allocs got 2 words over 64 cycles against water-filling shares of 3.07
   and 3.47 words, more than the one word allowed. The maps match the model, so the grant
@@ -215,7 +236,7 @@ a test, a probe or by reasoning.
   calendar and hint units were merged, with `make test-top TOP_TB_DIR=build/top-tb-macros
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release.
-- @@CITIME@@
+- CI_TIME_LINE
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
   this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
