@@ -180,9 +180,6 @@ a test, a probe or by reasoning.
 - Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
   has one row and `gd_out` two, because M008 and M020 did not build and the lines of M007
   and M011 are gone. The calendar and hint units have no rows yet. The next draw adds them.
-- M011 left the table because its old text no longer occurs, yet the statement it changed,
-  the default of the marker in `gd_out_emit`, is still there with aligned spacing. Rows find
-  their line by exact text, so a reformatted line counts as gone.
 - Three mutants are waived without a kill or a proof, one more than the two allowed.
   M006 (the payload flag of the burst builder's cut size unit while it takes no
   request), M010 (a reset value in the allocator's item pipeline) and M012 (a reset
@@ -192,12 +189,13 @@ a test, a probe or by reasoning.
   and for M010 and M012 the induction would have to span a whole job or scan. M013 and
   M019 survive every test and are proved equivalent with eqy instead.
   *Gerygone-DBA verification* gives the reasons.
-- `make mutants` is not part of CI, because it doubles the time of CI. Its last run, on
-  the merged design just before the final allocator rank change (which touches no
-  mutant line), took 1,121 s on an 8-core machine that other jobs kept
-  at a load average of about 20, eight rows at a time, and passed. Most of it went into eight
-  top-level builds at one compile job each, which all wait for the build of the unchanged
-  RTL before they run their tests.
+- `make mutants` is not part of CI, because it would double the time of CI. Its last
+  run, on the merged design just before the final change of the allocator's fill ranks
+  (which touches no mutant line), passed in 867 s on an 8-core machine that other jobs
+  kept busy, eight rows at a time.
+- M011 left the table because its old text no longer occurs. The statement it changed,
+  the default of the marker in `gd_out_emit`, is still there with aligned spacing, so
+  the fault that `truncation_markers` was added to catch is no longer run.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
   240 allocs, 2 allocs got 2 words over 64 cycles against water-filling shares of 3.07
   and 3.47 words, more than the one word allowed. The maps match the model, so the grant
@@ -216,7 +214,7 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- `gd_alloc` of the layout build is 77,560 cells after synthesis, above the 60,000
+- `gd_alloc` of the layout build is 78,946 cells after synthesis, above the 60,000
   cells that one layout run holds in about 18 GB. Its two level histograms take about
   14,000 cells each in flip-flops. They cannot move into a register file, because the
   scan reads a bin in the cycle in which it names it and a register file answers one
@@ -236,7 +234,9 @@ a test, a probe or by reasoning.
   calendar and hint units were merged, with `make test-top TOP_TB_DIR=build/top-tb-macros
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release.
-- CI_TIME_LINE
+- `make lint test elab` took 1,125 s in a clean clone on an 8-core machine, above the
+  10-minute aim, mostly in the top-level build and its 26 tests and the three
+  allocator builds. A 2-core machine will take longer.
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
   this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
