@@ -117,6 +117,7 @@ module gd_alloc
   // Scan and level
   logic                                              scan_start;
   logic                                              scan_sub;
+  logic                                              scan_read;
   logic         [          BinW-1:0]                 scan_read_bin;
   logic         [               1:0][  BinWantW-1:0] scan_want;
   logic         [               1:0][BinWeightW-1:0] scan_weight;
@@ -507,6 +508,7 @@ module gd_alloc
     .want_base_i  (scan_sub ? sat_want_q : '0),
     .weight_base_i(scan_sub ? above_weight_q : fill_weight_total),
     .base_bin_i   (level_bin_q),
+    .read_o       (scan_read),
     .read_bin_o   (scan_read_bin),
     .read_want_i  (scan_want),
     .read_weight_i(scan_weight),
@@ -563,6 +565,7 @@ module gd_alloc
       .read_i            (pass_read[h]),
       .read_addr_i       (ListAddrW'(step_q)),
       .read_last_i       (step_q == step_count - 1'b1),
+      .hist_read_i       (scan_read),
       .hist_read_bin_i   (scan_read_bin),
       .hist_want_o       (scan_want[h]),
       .hist_weight_o     (scan_weight[h]),
@@ -743,7 +746,8 @@ module gd_alloc
   // Fill invariants
   `GD_ASSERT(a_fill_within_capacity, fill_end |-> (fill_grant_sum <= WantSumW'(fill_cap_q)), clk_i,
              rst_ni)
-  `GD_ASSERT(a_scan_alone, scan_busy |-> !(|hist_busy) && !(|gather_hist), clk_i, rst_ni)
+  `GD_ASSERT(a_scan_alone, scan_start || scan_busy |-> !(|hist_busy) && !(|gather_hist), clk_i,
+             rst_ni)
   `GD_ASSERT(a_sub_scan_found, (state_q == StSubScan) && scan_done |-> scan_found, clk_i, rst_ni)
   `GD_ASSERT(a_open_within_capacity,
              open_end |-> (fill_grant_sum <= WantSumW'(fill_cap_q)) && (open_weight_sum != '0),

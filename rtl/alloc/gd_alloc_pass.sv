@@ -32,6 +32,7 @@ module gd_alloc_pass
   input logic                    read_last_i,
 
   // Histogram reads for the scan
+  input  logic                  hist_read_i,
   input  logic [      BinW-1:0] hist_read_bin_i,
   output logic [  BinWantW-1:0] hist_want_o,
   output logic [BinWeightW-1:0] hist_weight_o,
@@ -186,6 +187,7 @@ module gd_alloc_pass
     .add_bin_i    (hist_bin),
     .add_want_i   (hist_want),
     .add_weight_i (hist_weight),
+    .read_i       (hist_read_i),
     .read_bin_i   (hist_read_bin_i),
     .read_want_o  (hist_want_o),
     .read_weight_o(hist_weight_o),

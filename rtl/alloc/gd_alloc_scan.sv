@@ -14,6 +14,7 @@ module gd_alloc_scan
   input  cap_t                                  want_base_i,
   input  logic [WeightSumW-1:0]                 weight_base_i,
   input  logic [      BinW-1:0]                 base_bin_i,
+  output logic                                  read_o,
   output logic [      BinW-1:0]                 read_bin_o,
   input  logic [           1:0][  BinWantW-1:0] read_want_i,
   input  logic [           1:0][BinWeightW-1:0] read_weight_i,
@@ -118,7 +119,9 @@ module gd_alloc_scan
     end
   end
 
-  assign read_bin_o = issue_bin_q;
+  // Name each bin one cycle ahead of its issue, since the histogram answers a cycle later
+  assign read_o     = start_i | (issue_q & (issue_bin_q != BinW'(NumBins - 1)));
+  assign read_bin_o = issue_q ? issue_bin_q + 1'b1 : '0;
 
   // Valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,6 +251,7 @@ module gd_alloc_scan
   // Scan checks
   `GD_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
   `GD_ASSERT(a_start_idle, start_i |-> !busy_o, clk_i, rst_ni)
+  `GD_ASSERT(a_read_ahead, read_o |=> issue_q && (issue_bin_q == $past(read_bin_o)), clk_i, rst_ni)
   `GD_ASSERT(a_weight_no_underflow, b_valid_q |-> (b_weight_q <= acc_weight_q), clk_i, rst_ni)
   `GD_ASSERT(a_fit_exact, e_valid_q && fits |-> (e_want_q <= ScanW'(cap_q)), clk_i, rst_ni)
   `GD_ASSERT(a_sub_base, start_i && sub_mode_i |-> (32'(base_bin_i) >= MinRefineBin), clk_i, rst_ni)
