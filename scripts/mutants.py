@@ -23,14 +23,14 @@ README = ROOT / "README.md"
 SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
           "and the test target of the row must catch it.\n"
-          "# Targets: test-alloc, test-burst or test-top; one bench such as test-alloc-two; one top-level test "
+          "# Targets: test-alloc, test-burst, test-hint or test-top; one bench such as test-alloc-two; one top-level test "
           "of make test as test-top:NAME; equivalent:FILE for an eqy proof; waived.\n")
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
 
-UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst"]
+UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst", "gd_cal", "gd_hint", "gd_pwr", "gd_qwin"]
 PER_UNIT = 3
-TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst"}
+TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst", "gd_hint": "test-hint"}
 SHARED = ["Makefile", "dv", "doc", "include", "scripts", "syn"]
 
 SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|wire|reg|parameter|localparam|"
@@ -211,7 +211,8 @@ def make_random_source():
 def draw(args):
     rows = read_table()
     units = [u for u in UNITS if list(unit_dir(u).glob("*.sv"))]
-    print("mutants: drawing for units with RTL: %s" % " ".join(units))
+    drawn = [u for u in units if not args.units or u in args.units]
+    print("mutants: drawing for %s from the lines of %s" % (" ".join(drawn), " ".join(units)))
     make_random_source()
     pool = "\n".join(c for u in units for c in candidates(u)) + "\n"
     shuffled = subprocess.run(["shuf", "--random-source=%s" % RANDOM_SOURCE], input=pool, text=True,
@@ -230,7 +231,7 @@ def draw(args):
     added = 0
     for entry in shuffled:
         unit, file, line = entry.split("\t")
-        if (file, line) in used:
+        if unit not in drawn or (file, line) in used:
             continue
         lines = cache.setdefault(file, (ROOT / file).read_text().splitlines())
         if (file, lines[int(line) - 1].strip()) in gone:
@@ -254,7 +255,7 @@ def draw(args):
 
 
 # Row targets: a make target of make test, a single bench or a single top-level test
-TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
 
 
 def build_target(target):
@@ -465,7 +466,8 @@ def prune(args):
 def main():
     parser = argparse.ArgumentParser(description="Draw mutants into the table, or run them against their tests")
     sub = parser.add_subparsers(dest="mode", required=True)
-    sub.add_parser("draw", help="append rows for units that have fewer than three")
+    drawer = sub.add_parser("draw", help="append rows for units that have fewer than three")
+    drawer.add_argument("--units", nargs="*", help="units that get rows, all with RTL when absent")
     runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")

@@ -1,6 +1,7 @@
 # Mutant runs over the table of deliberate test bugs
 
 MUTANT_ARGS ?=
+MUTANT_DRAW_ARGS ?=
 MUTANT_TOP_TEST ?=
 MUTANT_EQY ?=
 MUTANT_GOLD ?=
@@ -15,9 +16,9 @@ mutants-run:
 	@echo "mutants: running the rows of dv/mutants/mutants.tsv $(MUTANT_ARGS)"
 	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
 
-# Append rows for units with fewer than three
+# Append rows for units with fewer than three, or only for those of MUTANT_DRAW_ARGS="--units ..."
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw
+	$(PYTHON) scripts/mutants.py draw $(MUTANT_DRAW_ARGS)
 
 # Drop rows whose last run did not build or whose line is gone
 mutants-prune:
