@@ -393,6 +393,16 @@ class Runner:
         return "survived" if tested == 0 else "killed"
 
 
+# Tools that the selected rows need
+def missing_tools(rows):
+    tools = ["make"]
+    if any(r["target"].startswith("test-") for r in rows):
+        tools.append("verilator")
+    if any(r["target"].startswith("equivalent:") for r in rows):
+        tools += ["eqy", "sby", "yosys-abc", "bitwuzla"]
+    return [tool for tool in tools if not shutil.which(tool)]
+
+
 def default_jobs():
     # Allow about 1.5 GB for each job's build or run, and 12 GB for the whole run
     return max(1, min(os.cpu_count() or 1, int(12 / 1.5)))
@@ -408,7 +418,12 @@ def run(args):
         print("mutants: no rows to run")
         return 1
     jobs = args.jobs or default_jobs()
-    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // jobs)
+    missing = missing_tools(rows)
+    for tool in missing:
+        print("mutants: error: %s is not on PATH, so the rows that need it cannot run" % tool)
+    if missing:
+        return 1
     print("mutants: %d rows, %d at a time, %d compile jobs each" % (len(rows), jobs, build_jobs), flush=True)
     begin = time.monotonic()
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -438,11 +453,10 @@ def run(args):
     for row_id in undocumented:
         print("mutants: error: %s is waived but not listed in the known issues of README.md" % row_id)
     if len(waived) > MAX_WAIVED:
-        print("mutants: %d rows are waived, more than the %d allowed, and README.md lists this" %
-              (len(waived), MAX_WAIVED))
+        print("mutants: error: %d rows are waived, more than the %d allowed" % (len(waived), MAX_WAIVED))
     print("mutants: %d rows in %d s" % (len(results), time.monotonic() - begin))
     print("mutants: %d passed, %d failed" % (passed, len(results) - passed))
-    return 0 if passed == len(results) and not undocumented else 1
+    return 0 if passed == len(results) and not undocumented and len(waived) <= MAX_WAIVED else 1
 
 
 def prune(args):
@@ -473,6 +487,7 @@ def main():
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
     runner.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one build and run")
     runner.add_argument("--jobs", type=int, default=0, help="rows run at once, from the core count when absent")
+    runner.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each row, the cores per row when absent")
     sub.add_parser("prune", help="drop rows whose last run did not build or whose line is gone")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prune": prune}[args.mode](args) or 0
