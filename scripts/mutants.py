@@ -211,6 +211,10 @@ def make_random_source():
 def draw(args):
     rows = read_table()
     units = [u for u in UNITS if list(unit_dir(u).glob("*.sv"))]
+    unknown = [u for u in args.units or [] if u not in units]
+    if unknown:
+        print("mutants: error: %s is not a unit with RTL" % " ".join(unknown))
+        return 1
     drawn = [u for u in units if not args.units or u in args.units]
     print("mutants: drawing for %s from the lines of %s" % (" ".join(drawn), " ".join(units)))
     make_random_source()
