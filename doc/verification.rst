@@ -153,25 +153,42 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row names a one-line fault in
 the RTL (old text, new text), its unit, whether the line is control or data logic, and
-the target that must catch it. ``scripts/mutants.py draw`` takes the lines with ``shuf``
-from a fixed random source, three per built unit, two control and one data line or the
-reverse. The table is committed before any run. A row leaves it only when its fault does
-not build or its line is gone, and such rows are kept in ``dv/mutants/pruned.tsv`` so that
-a later draw, which only adds rows, does not take the same line again.
+the target that must catch it. ``scripts/mutants.py draw`` shuffles the lines of every
+built unit with ``shuf`` from a fixed random source and takes three per unit. The ten
+units are taken in the order ``gd_cfg``, ``gd_out``, ``gd_rpt``, ``gd_est``, ``gd_alloc``,
+``gd_burst``, ``gd_cal``, ``gd_hint``, ``gd_pwr`` and ``gd_qwin``. The first unit and every
+second one after it get two control lines and one data line, and the others one control
+line and two data lines, so that 15 of the 30 rows are control. ``make mutants-draw``
+draws for every built unit that is short of rows, and ``MUTANT_DRAW_ARGS="--units
+gd_hint"`` limits the new rows to the units named. The table is committed before any
+run. A row leaves it only when its fault does not build or its line is gone, and such
+rows are kept in ``dv/mutants/pruned.tsv`` so that a later draw, which only adds rows,
+does not take the same line again.
 
 ``make mutants`` puts each fault into a copy of the RTL under ``build/mutants`` and runs the
 target of its row, eight rows at a time on an 8-core machine (fewer with fewer cores, and
-never more than the 12 GB memory budget allows at 1.5 GB a row). Each row finds its line
-by its old text, so edits elsewhere in the file do not move it. The unchanged RTL is built
-once per bench and each target is run on it once. A row whose target fails on the
-unchanged RTL is not scored. A build error or a wall-clock time-out (30 minutes a row) is
-not a kill, while a failed assertion or the cycle watchdog of a testbench is.
+never more than the 12 GB memory budget allows at 1.5 GB a row). ``MUTANT_ARGS`` passes
+``--ids``, ``--jobs`` and ``--build-jobs`` to the script. The unchanged RTL is built once per
+bench and each target is run on it once. A row whose target fails on the unchanged RTL is
+not scored.
+
+Each row finds its line by its old text, so edits elsewhere in the file do not move it.
+The match ignores only the spaces at the start and end of the line. A line whose inner
+spacing has been realigned therefore counts as gone, and its row is pruned like a row
+whose statement was deleted.
+
+A failed assertion or the cycle watchdog of a testbench is a kill. A build error, a
+wall-clock time-out (30 minutes a row) or a line that is gone is not. ``make mutants``
+fails unless every row is killed, proved equivalent or waived, and it also fails when a
+tool that a selected row needs is not on the path, when a waived row is missing from the
+known issues of the README, or when more than two rows are waived. CI runs ``make
+mutants`` after ``make lint test elab``.
 
 ================================  ============================================================
 Target                            What the row runs
 ================================  ============================================================
-``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it.
-``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``).
+``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it (also ``test-hint``).
+``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``).
 ``test-top``                      Both groups of top-level tests.
 ``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
 ``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
@@ -184,29 +201,43 @@ case label of the reciprocal table into a duplicate). M007 and M011 left it when
 calendar unit was merged, because their old text no longer occurs. The same-ONU check that
 M007 changed was rewritten, and the marker default that M011 changed is now written with
 aligned spacing. The draw now steps the value of a case line instead, and ``gd_cfg`` and
-``gd_out`` are short of rows until the next draw. The calendar, hint, power-state and
-quiet-window units get the other rows of the 30. The results below are from one run of
-``make mutants`` on this release.
+``gd_out`` are short of rows until a draw for them. The hint intake has M021 to M023 from
+one draw, which was committed before they ran. ``gd_cal`` is drawn after its
+restructuring, and the power-state and quiet-window units when they are built.
 
-=====  ========  =======  ===========================  ==========================================
-Row    Unit      Class    Result                       Caught by
-=====  ========  =======  ===========================  ==========================================
-M001   gd_cfg    control  killed                       ``calendar_check``
-M002   gd_alloc  control  killed                       ``test-alloc-two``
-M003   gd_est    data     killed                       ``main_small``
-M004   gd_est    control  killed                       ``main_small``
-M006   gd_burst  data     waived                       none, see below
-M009   gd_burst  data     killed                       ``test-burst``
-M010   gd_alloc  control  waived                       none, see below
-M012   gd_alloc  data     waived                       none, see below
-M013   gd_burst  control  equivalent                   eqy, ``dv/mutants/M013.eqy``
-M014   gd_out    data     killed                       ``main_full``
-M015   gd_out    control  killed                       ``main_small``
-M016   gd_rpt    control  killed                       ``axil_access``
-M017   gd_rpt    data     killed                       ``axil_access``
-M018   gd_rpt    control  killed                       ``main_small``
-M019   gd_est    data     equivalent                   eqy, ``dv/mutants/M019.eqy``
-=====  ========  =======  ===========================  ==========================================
+The results below are from one run of ``make mutants`` on this release, with
+``MUTANT_ARGS="--jobs 2 --build-jobs 1"`` on an 8-core machine that other jobs kept at a
+load of about 30. It took 4,156 s, and every row passed. A row's time includes the
+build of its faulty copy, and for the first row of each bench also the build and run of
+the unchanged RTL. M012's target was ``waived`` until this release, and M009 and the
+hint rows ran on one bench of their testbench instead of the whole of it.
+
+=====  ========  =======  ==========  ========  ===========================================
+Row    Unit      Class    Result      Time (s)  Caught by
+=====  ========  =======  ==========  ========  ===========================================
+M001   gd_cfg    control  killed         1,271  ``calendar_check``
+M002   gd_alloc  control  killed           205  ``test-alloc-two``
+M003   gd_est    data     killed         1,067  ``main_small``
+M004   gd_est    control  killed           819  ``main_small``
+M006   gd_burst  data     waived             0  none, see below
+M009   gd_burst  data     killed           233  ``test-burst-small``
+M010   gd_alloc  control  waived             0  none, see below
+M012   gd_alloc  data     equivalent        50  eqy, ``dv/mutants/M012.eqy``
+M013   gd_burst  control  equivalent       334  eqy, ``dv/mutants/M013.eqy``
+M014   gd_out    data     killed           814  ``main_full``
+M015   gd_out    control  killed           758  ``main_small``
+M016   gd_rpt    control  killed           726  ``axil_access``
+M017   gd_rpt    data     killed           723  ``axil_access``
+M018   gd_rpt    control  killed           721  ``main_small``
+M019   gd_est    data     equivalent       286  eqy, ``dv/mutants/M019.eqy``
+M021   gd_hint   control  killed            76  ``test-hint-four``
+M022   gd_hint   data     killed            36  ``test-hint-four``
+M023   gd_hint   data     killed            40  ``test-hint-four``
+=====  ========  =======  ==========  ========  ===========================================
+
+M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
+tests. M022, the default of the drop reason, trips the assertion ``a_one_outcome`` of
+``gd_hint`` in cycle 16, before the bench's own checks see a wrong reason.
 
 M001, M007 and M011 survived the first run of the whole top-level group. They changed
 the calendar check at commit and the marker that closes a map which never started, and no
@@ -215,22 +246,33 @@ fixed-interval alloc sits ahead of another of the same ONU, and applied when the
 alloc belongs to another ONU) and ``truncation_markers`` (a framer that holds ``tready``
 low across two deadlines) were added to ``make test`` and kill them.
 
-Three rows are waived, one more than the two allowed, and the README lists this as a
-known issue. M006 sets the payload flag of the cut size unit of the packer while the unit
-takes no request. The flag then travels down the seven-stage size pipeline beside an
-invalid request, and the packer reads a result only with its valid bit, seven cycles
-after a request it made itself, so no output changes. An eqy proof on the packer with
-four allocs passed the base case to depth 10, but its induction step failed with a
-counterexample that was not analysed and may come from an unreachable state. M010 sets
-the stage-15 valid bit of the allocator's item pipeline at reset, which sends one item
-with the pipeline's old contents into the gather sums in the first cycle after reset.
-The gather clear at the start of the first job, at least three cycles later, removes it,
-so no grant or summary changes. M012 sets the running weight sum of the level scan to all
-ones at reset, and every scan loads it at its start before the first read. For M010 and
-M012 the induction would have to span the wait for the next job or a whole scan.
+Two rows are waived, the most allowed, and the README lists both as a known issue. M006
+sets the payload flag of the cut size unit of the packer while the unit takes no request.
+The flag then travels down the seven-stage size pipeline beside an invalid request, and
+the packer reads a result only with its valid bit, seven cycles after a request it made
+itself, so no output changes. An eqy proof on the packer with four allocs passed the base
+case to depth 10, but its induction step failed with a counterexample that was not
+analysed and may come from an unreachable state. A second run at the default parameters
+left the cut size unit, its result nets and the piece sizes unmatched and gave PDR the
+partitions that SAT could not prove. SAT proved 1,446 of its 1,460 partitions and PDR 3
+more, and PDR had not decided the fourth after 34 minutes when the run was stopped, so 11
+stay open. M010 sets the stage-15 valid bit of the allocator's item pipeline at reset,
+which sends one item with the pipeline's old contents into the gather sums in the first
+cycle after reset. The gather clear at the start of the first job, at least three cycles
+later, removes it, so no grant or summary changes. An eqy run on ``gd_alloc_item`` alone
+fails at the stage-16 outputs, as it must, so a proof needs the gather and the job control
+of ``gd_alloc`` as well.
 
-The proofs use the SAT strategy of eqy and SymbiYosys with Bitwuzla. M013 (the reset value
-of the last-read flag of the map assembly) is proved on the map RAM and the assembly
-together, with four allocs, four ONUs and free calendar grant inputs, because the flag is
-read only with the read data that follows a grant. M019 (the default value of a temporary
-of the est record apply stage) is proved on that module.
+The proofs use the SAT strategy of eqy, and SymbiYosys with Bitwuzla or with the PDR
+engine of ABC. M012 (the reset value of the running weight sum of the level scan) is
+proved on ``gd_alloc_scan``, which the allocator instantiates without parameters. Every
+scan loads the sum at its start, and the valid chain that adds to the sum stays low from
+reset until a start. The script leaves the sum, the issue flag and the first two valid
+stages unmatched, so that one partition holds the sum and the chain, and PDR proves that
+partition with no bound on the wait for a start. Induction of a fixed depth could not,
+which is why M012 was waived before. The same script fails when the faulty copy also
+resets the issue flag or the second valid stage to 1, so the proof rests on the chain.
+M013 (the reset value of the last-read flag of the map assembly) is proved on the map RAM
+and the assembly together, with four allocs, four ONUs and free calendar grant inputs,
+because the flag is read only with the read data that follows a grant. M019 (the default
+value of a temporary of the est record apply stage) is proved on that module.

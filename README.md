@@ -52,11 +52,11 @@ timing), `allocation.rst` (demand, allocation and packing to the bit), `units.rs
 
 ## Building and testing
 
-You need Verilator, slang, Yosys, a C++ compiler and GNU make. The checks that CI runs
-are
+You need Verilator, slang, Yosys, eqy and SymbiYosys with ABC and Bitwuzla, a C++
+compiler and GNU make. The checks that CI runs are
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
@@ -65,7 +65,7 @@ make lint test elab
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar and the hint intake, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against its test or proved equivalent with eqy, eight rows at a time (not run in CI) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, eight rows at a time, failing on any row that is not killed, proved or waived |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) |
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build (not run in CI) |
@@ -118,7 +118,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
 | Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
-| Mutants of the six units built first | each killed or proved equivalent, at most two waived | 10 killed, 2 proved equivalent with eqy, 3 waived, of 15 | `make mutants` |
+| Mutants of the seven units drawn so far | each killed or proved equivalent, at most two waived | 13 killed, 3 proved equivalent with eqy, 2 waived, of 18 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
@@ -177,25 +177,25 @@ a test, a probe or by reasoning.
   R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
-  has one row and `gd_out` two, because M008 and M020 did not build and the lines of M007
-  and M011 are gone. The calendar and hint units have no rows yet. The next draw adds them.
-- Three mutants are waived without a kill or a proof, one more than the two allowed.
-  M006 (the payload flag of the burst builder's cut size unit while it takes no
-  request), M010 (a reset value in the allocator's item pipeline) and M012 (a reset
-  value of the level scan's weight sum) cannot change an output by reasoning, but no
+- Only 18 of the 30 mutants are drawn. `gd_cfg` has one row and `gd_out` two, because
+  M008 and M020 did not build and the lines of M007 and M011 are gone, and no draw has
+  refilled them yet. `gd_cal` has no rows, because it is drawn after its restructuring,
+  and the power-state and quiet-window units are not built.
+- Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
+  flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
+  value in the allocator's item pipeline) cannot change an output by reasoning, but no
   test can kill them and no eqy proof was finished. For M006 the induction of depth 10
-  over the packer found a counterexample after about 25 minutes that was not analysed,
-  and for M010 and M012 the induction would have to span a whole job or scan. M013 and
-  M019 survive every test and are proved equivalent with eqy instead.
-  *Gerygone-DBA verification* gives the reasons.
-- `make mutants` is not part of CI, because it would double the time of CI. Its last
-  run, on the merged design just before the final change of the allocator's fill ranks
-  (which touches no mutant line), passed in 867 s on an 8-core machine that other jobs
-  kept busy, eight rows at a time.
+  over the packer found a counterexample that was not analysed, and a PDR run that left
+  the cut size unit unmatched still had 11 of 1,460 partitions open when it was stopped
+  after about 40 minutes. M010's fault reaches the outputs of the item pipeline, so a
+  proof needs the gather sums and the job control of `gd_alloc` as well. M012, M013 and
+  M019 survive every test and are proved equivalent with eqy instead. *Gerygone-DBA
+  verification* gives the reasons.
 - M011 left the table because its old text no longer occurs. The statement it changed,
-  the default of the marker in `gd_out_emit`, is still there with aligned spacing, so
-  the fault that `truncation_markers` was added to catch is no longer run.
+  the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
+  matches its line by the exact text apart from the spaces at either end, and that rule
+  is kept, so the fault that `truncation_markers` was added to catch is no longer run,
+  and a reformatting of the RTL can prune rows in the same way.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
   240 allocs, 2 allocs got 2 words over 64 cycles against water-filling shares of 3.07
   and 3.47 words, more than the one word allowed. The maps match the model, so the grant
@@ -234,9 +234,15 @@ a test, a probe or by reasoning.
   calendar and hint units were merged, with `make test-top TOP_TB_DIR=build/top-tb-macros
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release.
-- `make lint test elab` took 1,125 s in a clean clone on an 8-core machine, above the
-  10-minute aim, mostly in the top-level build and its 26 tests and the three
-  allocator builds. A 2-core machine will take longer.
+- CI runs `make lint test elab mutants`, and the whole of it was not timed on this
+  release. `make lint test elab` took 1,125 s in a clean clone on an 8-core machine,
+  above the 10-minute aim, mostly in the top-level build and its 26 tests and the three
+  allocator builds. `make mutants` took 4,156 s for its 18 rows at two rows at a time
+  with one compile job each, on an 8-core machine that other jobs kept at a load of
+  about 30, and 867 s for the 15 rows of the previous release at eight rows at a time,
+  as CI runs it. From these parts CI should take about 35 minutes on an 8-core machine
+  of its own, most of it in ten builds of the top-level harness, one for `make test` and
+  nine for the mutants. A 2-core machine will take longer.
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
   this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
