@@ -23,14 +23,14 @@ README = ROOT / "README.md"
 SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
           "and the test target of the row must catch it.\n"
-          "# Targets: test-alloc, test-burst or test-top; one bench such as test-alloc-two; one top-level test "
+          "# Targets: test-alloc, test-burst, test-hint or test-top; one bench such as test-alloc-two; one top-level test "
           "of make test as test-top:NAME; equivalent:FILE for an eqy proof; waived.\n")
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
 
-UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst"]
+UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst", "gd_cal", "gd_hint", "gd_pwr", "gd_qwin"]
 PER_UNIT = 3
-TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst"}
+TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst", "gd_hint": "test-hint"}
 SHARED = ["Makefile", "dv", "doc", "include", "scripts", "syn"]
 
 SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|wire|reg|parameter|localparam|"
@@ -211,7 +211,12 @@ def make_random_source():
 def draw(args):
     rows = read_table()
     units = [u for u in UNITS if list(unit_dir(u).glob("*.sv"))]
-    print("mutants: drawing for units with RTL: %s" % " ".join(units))
+    unknown = [u for u in args.units or [] if u not in units]
+    if unknown:
+        print("mutants: error: %s is not a unit with RTL" % " ".join(unknown))
+        return 1
+    drawn = [u for u in units if not args.units or u in args.units]
+    print("mutants: drawing for %s from the lines of %s" % (" ".join(drawn), " ".join(units)))
     make_random_source()
     pool = "\n".join(c for u in units for c in candidates(u)) + "\n"
     shuffled = subprocess.run(["shuf", "--random-source=%s" % RANDOM_SOURCE], input=pool, text=True,
@@ -230,7 +235,7 @@ def draw(args):
     added = 0
     for entry in shuffled:
         unit, file, line = entry.split("\t")
-        if (file, line) in used:
+        if unit not in drawn or (file, line) in used:
             continue
         lines = cache.setdefault(file, (ROOT / file).read_text().splitlines())
         if (file, lines[int(line) - 1].strip()) in gone:
@@ -254,7 +259,7 @@ def draw(args):
 
 
 # Row targets: a make target of make test, a single bench or a single top-level test
-TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
 
 
 def build_target(target):
@@ -392,6 +397,16 @@ class Runner:
         return "survived" if tested == 0 else "killed"
 
 
+# Tools that the selected rows need
+def missing_tools(rows):
+    tools = ["make"]
+    if any(r["target"].startswith("test-") for r in rows):
+        tools.append("verilator")
+    if any(r["target"].startswith("equivalent:") for r in rows):
+        tools += ["eqy", "sby", "yosys-abc", "bitwuzla"]
+    return [tool for tool in tools if not shutil.which(tool)]
+
+
 def default_jobs():
     # Allow about 1.5 GB for each job's build or run, and 12 GB for the whole run
     return max(1, min(os.cpu_count() or 1, int(12 / 1.5)))
@@ -407,7 +422,12 @@ def run(args):
         print("mutants: no rows to run")
         return 1
     jobs = args.jobs or default_jobs()
-    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // jobs)
+    missing = missing_tools(rows)
+    for tool in missing:
+        print("mutants: error: %s is not on PATH, so the rows that need it cannot run" % tool)
+    if missing:
+        return 1
     print("mutants: %d rows, %d at a time, %d compile jobs each" % (len(rows), jobs, build_jobs), flush=True)
     begin = time.monotonic()
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -437,11 +457,10 @@ def run(args):
     for row_id in undocumented:
         print("mutants: error: %s is waived but not listed in the known issues of README.md" % row_id)
     if len(waived) > MAX_WAIVED:
-        print("mutants: %d rows are waived, more than the %d allowed, and README.md lists this" %
-              (len(waived), MAX_WAIVED))
+        print("mutants: error: %d rows are waived, more than the %d allowed" % (len(waived), MAX_WAIVED))
     print("mutants: %d rows in %d s" % (len(results), time.monotonic() - begin))
     print("mutants: %d passed, %d failed" % (passed, len(results) - passed))
-    return 0 if passed == len(results) and not undocumented else 1
+    return 0 if passed == len(results) and not undocumented and len(waived) <= MAX_WAIVED else 1
 
 
 def prune(args):
@@ -465,12 +484,14 @@ def prune(args):
 def main():
     parser = argparse.ArgumentParser(description="Draw mutants into the table, or run them against their tests")
     sub = parser.add_subparsers(dest="mode", required=True)
-    sub.add_parser("draw", help="append rows for units that have fewer than three")
+    drawer = sub.add_parser("draw", help="append rows for units that have fewer than three")
+    drawer.add_argument("--units", nargs="*", help="units that get rows, all with RTL when absent")
     runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
     runner.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one build and run")
     runner.add_argument("--jobs", type=int, default=0, help="rows run at once, from the core count when absent")
+    runner.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each row, the cores per row when absent")
     sub.add_parser("prune", help="drop rows whose last run did not build or whose line is gone")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prune": prune}[args.mode](args) or 0
