@@ -225,10 +225,10 @@ a test, a probe or by reasoning.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
 - The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
-  tile. The 13 top-level tests of the time passed with the macro models before the
-  calendar and hint units were merged, with `make test-top TOP_TB_DIR=build/top-tb-macros
-  TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
-  part of `make test` and was not run on this release.
+  tile. The 26 top-level tests passed with the macro models on this release, with
+  `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f
+  rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`. The allocator benches
+  have no such option.
 - `make lint test elab` took 1,125 s in a clean clone on an 8-core machine, above the
   10-minute aim, mostly in the top-level build and its 26 tests and the three
   allocator builds. A 2-core machine will take longer.
