@@ -117,7 +117,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
-| Allocation job of 1,024 overloaded allocs | | 3,381 cycles with one fill searching a level (DR-9), 4,580 with both (`two-fills`) | `make test` (`test-alloc`) |
+| Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the six units built first | each killed or proved equivalent, at most two waived | 10 killed, 2 proved equivalent with eqy, 3 waived, of 15 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
