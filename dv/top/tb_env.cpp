@@ -226,6 +226,7 @@ void Env::assert_reset() {
     edges_[p].clear();
   }
   model_->reset();
+  versions_.reset();
   hint_closed_cycle_ = ~0ULL;
   init_error_ = false;
   tbl_cached_.fill(false);
@@ -288,6 +289,7 @@ uint32_t Env::read_checked(uint16_t addr) {
 
 void Env::on_write_response(const AxilOp& op) {
   const int expected = model_->reg_write(op.addr, op.data, op.resp_cycle, op.strb);
+  versions_.write(op.addr, op.data, op.strb, op.resp, op.resp_cycle);
   if (expected != op.resp && !(model_loopback() && loopback_register(op.addr))) {
     ++response_mismatches_;
     if (check_responses_) {
@@ -338,6 +340,8 @@ void Env::on_frame_event(const FrameEvent& event) {
     snapshots_[p].push_back(event.cycle);
     if (snapshots_[p].size() > 4096) snapshots_[p].erase(snapshots_[p].begin(), snapshots_[p].begin() + 2048);
     const gd::SnapInfo info = model_->snapshot(p, event.cycle, event.map_frame);
+    const VersionPtr version = versions_.snapshot(p, event.cycle, event.map_frame, event.boundary,
+                                                  info.commit_applied, info.commit_refused);
     if (info.boundary != event.boundary) {
       rep().error("port %d: snapshot of frame %u is %sa boundary in the model but %sin the timer",
                   p, event.map_frame, info.boundary ? "" : "not ", event.boundary ? "" : "not ");
@@ -377,6 +381,7 @@ void Env::on_frame_event(const FrameEvent& event) {
       map.cycle_frames = cfg.frames();
       map.beats = model_->expected_map(p, event.map_frame);
       map.cfg = cfg;
+      map.version = version;
       if (map.beats.empty()) {
         rep().error("port %d: model has no map for frame %u after its snapshot", p,
                     event.map_frame);
@@ -614,13 +619,14 @@ void Env::summary() {
     const FramerStats& s = framer_[p]->stats();
     if (s.maps == 0) continue;
     rep().info("port %d: %llu maps, %llu grants, %llu mismatched, %llu truncated, %llu late, "
-               "%llu cycles checked, min margin %lld, min slack %lld, max map end %llu, "
-               "%llu records sent", p,
+               "%llu cycles checked, %llu held to their version, min margin %lld, min slack %lld, "
+               "max map end %llu, %llu records sent", p,
                static_cast<unsigned long long>(s.maps), static_cast<unsigned long long>(s.grants),
                static_cast<unsigned long long>(s.mismatched_maps),
                static_cast<unsigned long long>(s.truncated_maps),
                static_cast<unsigned long long>(s.late_maps),
                static_cast<unsigned long long>(s.checked_cycles),
+               static_cast<unsigned long long>(s.version_maps),
                s.min_margin == ~0ULL ? -1LL : static_cast<long long>(s.min_margin),
                s.min_slack == ~0ULL ? -1LL : static_cast<long long>(s.min_slack),
                static_cast<unsigned long long>(s.max_map_end),

@@ -19,6 +19,7 @@
 #include "tb_spec_alloc.h"
 #include "tb_stream.h"
 #include "tb_sync.h"
+#include "tb_versions.h"
 
 namespace tb {
 
@@ -133,6 +134,7 @@ class Env {
   OnuPort& onus(int port) { return *onus_[port]; }
   Framer& framer(int port) { return *framer_[port]; }
   Probes& probes() { return probes_; }
+  VersionTracker& versions() { return versions_; }
   VerilatedContext* context() { return context_.get(); }
   void enable_probes(bool on) { probes_on_ = on; }
 
@@ -185,6 +187,7 @@ class Env {
   std::array<std::vector<uint64_t>, kPorts> snapshots_;
   Probes probes_;
   bool probes_on_ = false;
+  VersionTracker versions_;
 
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = ~0ULL;

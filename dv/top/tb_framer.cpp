@@ -180,6 +180,7 @@ void Framer::finish_map(uint64_t cycle) {
   }
 
   check_geometry(beats, expected);
+  if (expected.version) check_version(beats, expected);
   account_cycle(beats, expected, truncated);
   if (truncated) {
     take_marker(beats.back(), frame, beats.size() - 2);
@@ -306,7 +307,7 @@ void Framer::note_frame(uint16_t frame, bool whole) {
 }
 
 void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
-  const gd::PortCfg& cfg = expected.cfg;
+  const gd::PortCfg& cfg = expected.version ? expected.version->cfg : expected.cfg;
   const int64_t frame_words = cfg.frame_words();
   int64_t previous_end = 0;
   int64_t previous_start = -1;
@@ -332,19 +333,22 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
       rep().error("port %d frame %u: grant profile %u", port_, expected.frame, g.profile);
       continue;
     }
-    const gd::OnuEntry& onu = model_.active_onu(port_, static_cast<int>(g.onu));
-    if (!onu.valid || onu.profile != g.profile) {
-      rep().error("port %d frame %u: grant for ONU %u with profile %u, ONU valid %d profile %u",
-                  port_, expected.frame, g.onu, g.profile, onu.valid, onu.profile);
-    }
-    if (onu.calendar != (g.kind == 1)) {
-      rep().error("port %d frame %u: grant of kind %u for ONU %u whose calendar bit is %d", port_,
-                  expected.frame, g.kind, g.onu, onu.calendar);
-    }
-    const gd::EstEntry& est = model_.est(port_, static_cast<int>(g.tag & 0x3FF));
-    if (est.sla.onu != g.onu) {
-      rep().error("port %d frame %u: tag %u.%u belongs to ONU %u, grant names ONU %u", port_,
-                  expected.frame, g.tag >> 10, g.tag & 0x3FF, est.sla.onu, g.onu);
+    // Without a committed version, the tables in use when the map ends
+    if (!expected.version) {
+      const gd::OnuEntry& onu = model_.active_onu(port_, static_cast<int>(g.onu));
+      if (!onu.valid || onu.profile != g.profile) {
+        rep().error("port %d frame %u: grant for ONU %u with profile %u, ONU valid %d profile %u",
+                    port_, expected.frame, g.onu, g.profile, onu.valid, onu.profile);
+      }
+      if (onu.calendar != (g.kind == 1)) {
+        rep().error("port %d frame %u: grant of kind %u for ONU %u whose calendar bit is %d", port_,
+                    expected.frame, g.kind, g.onu, onu.calendar);
+      }
+      const gd::EstEntry& est = model_.est(port_, static_cast<int>(g.tag & 0x3FF));
+      if (est.sla.onu != g.onu) {
+        rep().error("port %d frame %u: tag %u.%u belongs to ONU %u, grant names ONU %u", port_,
+                    expected.frame, g.tag >> 10, g.tag & 0x3FF, est.sla.onu, g.onu);
+      }
     }
     if (g.size == 0) rep().error("port %d frame %u: grant of size 0", port_, expected.frame);
     if (g.report_request != (g.kind == 0)) {
@@ -388,6 +392,97 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
                   static_cast<long long>(frame_words));
     }
     previous_end = burst_end;
+  }
+}
+
+// Hold every grant to the one committed version that the map must come from
+void Framer::check_version(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
+  const TableVersion& version = *expected.version;
+  const gd::PortCfg& cfg = version.cfg;
+  const unsigned long long number = static_cast<unsigned long long>(version.number);
+  ++stats_.version_maps;
+  if (cfg.rate == 0) {
+    rep().error("port %d: map of frame %u while version %llu has the port off", port_, expected.frame,
+                number);
+  }
+
+  // The model builds from the same settings
+  bool same = cfg.rate == expected.cfg.rate && cfg.cycle_len == expected.cfg.cycle_len;
+  for (int i = 0; i < gd::kNumProfiles; ++i) {
+    same = same && cfg.profile[i].guard == expected.cfg.profile[i].guard &&
+           cfg.profile[i].preamble == expected.cfg.profile[i].preamble &&
+           cfg.profile[i].fec == expected.cfg.profile[i].fec;
+  }
+  if (!same) {
+    rep().error("port %d frame %u: the model's settings (rate %u, N %d) are not those of version %llu "
+                "(rate %u, N %d)", port_, expected.frame, expected.cfg.rate, expected.cfg.frames(),
+                number, cfg.rate, cfg.frames());
+  }
+
+  for (size_t i = 1; i < beats.size(); ++i) {
+    if (type_of(beats[i]) != kDescGrant) continue;
+    const GrantDesc g = decode_grant(beats[i]);
+    if (g.kind > 1 || g.profile > 2) continue;
+    const uint32_t index = g.tag & 0x3FF;
+    const uint32_t gen = g.tag >> 10;
+    const gd::SlaEntry& sla = version.sla[index];
+    const gd::OnuEntry& onu = version.onu[g.onu];
+    const std::string grant = describe_beat(beats[i]);
+
+    // Alloc, generation, ONU and profile
+    if (!sla.valid || version.gen[index] != gen) {
+      rep().error("port %d frame %u: %s, but alloc %u of version %llu is %s at generation %u", port_,
+                  expected.frame, grant.c_str(), index, number, sla.valid ? "valid" : "deleted",
+                  version.gen[index]);
+      continue;
+    }
+    if (sla.onu != g.onu || !onu.valid || onu.profile != g.profile) {
+      rep().error("port %d frame %u: %s, but version %llu gives alloc %u to ONU %u, valid %d, profile %u",
+                  port_, expected.frame, grant.c_str(), number, index, sla.onu, onu.valid, onu.profile);
+      continue;
+    }
+    const gd::Profile& prof = cfg.profile[g.profile];
+    const uint32_t wire = wire_words(g.size, prof.fec);
+
+    // Dynamic grants after the calendar region
+    if (g.kind == 0) {
+      if (sla.timing != 0 || onu.calendar) {
+        rep().error("port %d frame %u: dynamic %s for a calendar alloc of version %llu", port_,
+                    expected.frame, grant.c_str(), number);
+      }
+      if (g.burst_first && g.start < version.region + prof.guard + prof.preamble) {
+        rep().error("port %d frame %u: %s opens its burst inside the calendar region of %u words of "
+                    "version %llu", port_, expected.frame, grant.c_str(), version.region, number);
+      }
+      if (g.size > sla.maximum) {
+        rep().error("port %d frame %u: %s above the maximum %u of version %llu", port_, expected.frame,
+                    grant.c_str(), sla.maximum, number);
+      }
+      continue;
+    }
+
+    // Calendar grants inside their slot, due and sized by one used entry
+    const auto slot = version.slots.find(g.onu);
+    if (slot == version.slots.end() || g.start < slot->second.anchor ||
+        g.start + wire > slot->second.anchor + slot->second.size) {
+      rep().error("port %d frame %u: calendar %s outside its ONU's slot of version %llu", port_,
+                  expected.frame, grant.c_str(), number);
+    }
+    bool placed = false;
+    for (int e = 0; e < kCalEntries && !placed; ++e) {
+      const gd::CalEntry& cal = version.cal[e];
+      if (!version.cal_used(e) || cal.alloc != index) continue;
+      if (sla.timing == 1) {
+        const bool due = (expected.frame & ((1u << cal.interval) - 1)) == cal.phase;
+        placed = due && g.size == cal.fixed_size;
+      } else {
+        placed = g.size <= cal.max_size;
+      }
+    }
+    if (!placed) {
+      rep().error("port %d frame %u: calendar %s matches no due entry of version %llu", port_,
+                  expected.frame, grant.c_str(), number);
+    }
   }
 }
 

@@ -17,7 +17,14 @@ constexpr uint32_t kAllocB = 20;
 constexpr uint32_t kOnuC = 1;
 constexpr uint32_t kAllocC = 30;
 
+// Committed versions that the same writes give, for the mixed-settings checker
+VersionTracker& self_versions() {
+  static VersionTracker versions;
+  return versions;
+}
+
 void model_write(gd::Model& model, uint64_t& cycle, uint16_t addr, uint32_t data) {
+  self_versions().write(addr, data, 0xF, kRespOkay, cycle);
   model.reg_write(addr, data, cycle++);
 }
 
@@ -42,8 +49,10 @@ GrantDesc grant(uint32_t onu, uint32_t alloc, uint32_t start, uint32_t size, boo
 
 // Feed one map and count the errors it raises
 uint64_t feed(Framer& framer, const gd::PortCfg& cfg, uint16_t frame, uint64_t& cycle,
-              const std::vector<uint64_t>& seen, const std::vector<uint64_t>& expected) {
+              const std::vector<uint64_t>& seen, const std::vector<uint64_t>& expected,
+              VersionPtr version = nullptr) {
   ExpectedMap map;
+  map.version = std::move(version);
   map.frame = frame;
   map.snapshot_cycle = cycle;
   map.cycle_id = 0;
@@ -82,6 +91,7 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
 
   // Active ONUs and allocs in the model, committed at a snapshot
   gd::Model model(kPorts, kOnus, kAllocs);
+  self_versions().reset();
   uint64_t cycle = 10;
   model_write(model, cycle, port_reg(kPort, kPortCtrl), 2);
   model_write(model, cycle, port_reg(kPort, kPortProfile0), 8 | (12 << 8));
@@ -112,12 +122,27 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
   calendar_sla.timing = 1;
   model_table(model, cycle, 0, kAllocC, sla_words(calendar_sla));
   model_write(model, cycle, port_reg(kPort, kPortCommit), 1);
-  model.snapshot(kPort, cycle + 10, 1);
+  const gd::SnapInfo info = model.snapshot(kPort, cycle + 10, 1);
+  const VersionPtr first = self_versions().snapshot(kPort, cycle + 10, 1, true, info.commit_applied,
+                                                    info.commit_refused);
   cycle += 100;
   const gd::PortCfg cfg = model.active_cfg(kPort);
   if (!model.active_onu(kPort, kOnuA).valid || cfg.frame_words() != kFrameWords10G) {
     rep().fatal("the model did not take the self-test provisioning");
   }
+
+  // A second version moves ONU B to profile 0 and deletes alloc A, without the model
+  gd::Model other(kPorts, kOnus, kAllocs);
+  uint64_t other_cycle = cycle;
+  OnuFields moved;
+  moved.report_alloc = kAllocB;
+  model_table(other, other_cycle, 1, kOnuB, onu_words(moved));
+  SlaFields deleted;
+  deleted.valid = false;
+  model_table(other, other_cycle, 0, kAllocA, sla_words(deleted));
+  model_write(other, other_cycle, port_reg(kPort, kPortCommit), 1);
+  const VersionPtr second = self_versions().snapshot(kPort, other_cycle + 10, 2, true, true, false);
+  cycle = other_cycle + 100;
 
   Framer framer(kPort, model);
   struct Case {
@@ -125,13 +150,14 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
     std::vector<uint64_t> seen;
     std::vector<uint64_t> expected;
     bool flagged;
+    VersionPtr version;
   };
   std::vector<Case> cases;
   uint16_t frame = 2;
 
   // Give each case its own frame number, as consecutive maps have
   auto add = [&](const char* what, const std::vector<uint64_t>& seen,
-                 const std::vector<uint64_t>& expected, bool flagged) {
+                 const std::vector<uint64_t>& expected, bool flagged, VersionPtr version = nullptr) {
     const uint16_t number = static_cast<uint16_t>(2 + cases.size());
     auto renumber = [number](std::vector<uint64_t> beats) {
       for (uint64_t& beat : beats) {
@@ -139,7 +165,7 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
       }
       return beats;
     };
-    cases.push_back({what, renumber(seen), renumber(expected), flagged});
+    cases.push_back({what, renumber(seen), renumber(expected), flagged, std::move(version)});
   };
 
   // A clean map: ONU A at 20, ONU B after A's burst with FEC words and its overhead
@@ -193,8 +219,22 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
   trunc.push_back(encode_trunc(kPort, frame, 2));
   add("truncation marker count", trunc, trunc, true);
 
+  // A map held to the version that it comes from, whose commit took every alloc to generation 1
+  std::vector<GrantDesc> versioned = clean;
+  for (GrantDesc& grant : versioned) grant.tag = (1u << 10) | (grant.tag & 0x3FF);
+  add("map of its committed version", with_header(frame, versioned), with_header(frame, versioned), false,
+      first);
+  add("map of the version before", with_header(frame, versioned), with_header(frame, versioned), true,
+      second);
+  g = versioned;
+  g[2].profile = 0;
+  add("profile of the next version", with_header(frame, g), with_header(frame, g), true, first);
+  g = versioned;
+  g[0].tag = kAllocA;
+  add("generation of the version before", with_header(frame, g), with_header(frame, g), true, first);
+
   for (Case& c : cases) {
-    const uint64_t errors = feed(framer, cfg, frame, cycle, c.seen, c.expected);
+    const uint64_t errors = feed(framer, cfg, frame, cycle, c.seen, c.expected, c.version);
     frame = static_cast<uint16_t>(frame + 1);
     const bool flagged = errors != 0;
     rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
