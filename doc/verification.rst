@@ -46,6 +46,20 @@ no alloc gets less than its fixed, assured and poll words for the model's demand
 than its maximum. A second allocation job, written apart from the model, is fed the same
 gather items and names the side that breaks the specification when the two disagree.
 
+The harness also follows the committed table versions itself, so that no map can mix old
+and new settings unnoticed. It keeps its own copy of the shadow registers and tables from
+the writes that it issued, with the cycle of each response, and decides every cycle
+boundary from the cycle lengths that it committed. At a boundary that applies a commit it
+copies the marked entries, the whole calendar and the port registers into a new version,
+with the generation of every alloc whose valid bit or alloc-ID changed. Only the refusal
+of a commit is taken from the model. Each map is then held to the version in use at the
+boundary of its cycle. Every grant must name a valid alloc of that version at its
+generation, with that version's ONU and profile, and every burst must fit the frame at
+that version's rate with its profiles. A dynamic burst must start after the version's
+calendar region, and a calendar grant must lie in its ONU's slot and match a due entry of
+the version. The check is on in every top-level test, and ``harness_selftest`` shows that it
+flags a map held to the wrong version.
+
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
@@ -97,6 +111,21 @@ Test                        What it covers
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
 ==========================  ==============================================================
 
+Reprovisioning tests
+~~~~~~~~~~~~~~~~~~~~
+
+These tests change the tables and port settings while traffic runs, and each commit is
+applied at its port's next cycle boundary.
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``uc6_reprovision``         All four ports overloaded, with random SLA changes, alloc additions and deletions, ONU profile changes, ONU additions and deletions, rate switches between 2.5G and 10G, N changes, profile changes and calendar changes, each followed by a commit request three times in four. ``make test`` runs 40 frames and ``make accept`` 500.
+``rate_switch_mid_cycle``   A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
+``deleted_alloc_record``    Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
+``table_write_held``        A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
+==========================  ==============================================================
+
 These run in ``make test``. ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
 fronthaul case at full length, and ``epoch_wrap`` (``make accept``) runs the wrap test of
 the poll sweep for 600 frames on a second harness build with ``EPOCH_BITS = 9``. The
@@ -111,8 +140,8 @@ at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
 double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
 words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
-enable activity and table reads per active alloc per frame), ``uc4_fronthaul`` and
-``epoch_wrap``.
+enable activity and table reads per active alloc per frame), ``uc4_fronthaul``,
+``uc6_reprovision`` (500 frames) and ``epoch_wrap``.
 
 Unit testbenches
 ----------------

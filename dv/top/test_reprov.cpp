@@ -1,0 +1,703 @@
+// Reprovisioning in service
+
+#include <algorithm>
+#include <map>
+#include <set>
+
+#include "tb_plan.h"
+#include "tb_report.h"
+#include "tb_tables.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint16_t kCalSizeLimit = 200;
+
+// Provisioning that the random reprovisioning edits, kept by the harness
+struct PortBook {
+  PortSetup setup;
+  std::map<int, OnuSpec> onus;
+  std::map<int, AllocSpec> allocs;
+  std::vector<gd::CalEntry> cal;
+  int cal_onu = -1;
+  double rate_share = 0;
+};
+
+struct OpCounts {
+  uint64_t sla = 0;
+  uint64_t added = 0;
+  uint64_t deleted = 0;
+  uint64_t onu_profile = 0;
+  uint64_t onu_added = 0;
+  uint64_t onu_deleted = 0;
+  uint64_t rate = 0;
+  uint64_t cycle = 0;
+  uint64_t profile = 0;
+  uint64_t calendar = 0;
+  uint64_t commits = 0;
+};
+
+int free_index(Rng& rng, const std::map<int, AllocSpec>& used, const std::set<int>& reserved) {
+  for (;;) {
+    const int index = static_cast<int>(rng.below(kAllocs));
+    if (!used.count(index) && !reserved.count(index)) return index;
+  }
+}
+
+// Random limits of a dynamic alloc that follow the SLA rules
+void random_sla(Rng& rng, AllocSpec& a, double rate_share) {
+  const uint32_t pick = rng.below(5);
+  a.elig = pick == 0 ? 0 : pick <= 2 ? 1 : 2;
+  a.weight = a.elig ? static_cast<uint8_t>(rng.range(1, 255)) : 0;
+  a.est_mode = rng.chance(0.3) ? 1 : 0;
+  a.timing = 0;
+  a.fixed = rng.chance(0.3) ? rng.below(120) : 0;
+  a.assured = rng.chance(0.6) ? rng.below(400) : 0;
+  const uint32_t room = a.elig ? static_cast<uint32_t>(rng.uniform() * 3.0 * rate_share * 4) : 0;
+  a.maximum = a.fixed + a.assured + room + 1 + rng.below(64);
+  a.rate = rate_share * (0.2 + 1.6 * rng.uniform());
+}
+
+// Provision a new dynamic alloc of an ONU with random limits
+void add_alloc(Env& env, int port, PortBook& book, int index, int onu) {
+  AllocSpec a;
+  a.index = index;
+  a.onu = onu;
+  a.alloc_id = static_cast<uint16_t>(env.rng().below(1u << 14));
+  random_sla(env.rng(), a, book.rate_share);
+  env.provision_alloc(port, a);
+  book.allocs[index] = a;
+}
+
+void write_port_ctrl(Env& env, int port, const PortSetup& setup) {
+  env.write(port_reg(port, kPortCtrl), setup.rate | (static_cast<uint32_t>(setup.cycle_code) << 4));
+}
+
+void write_profile(Env& env, int port, int index, const gd::Profile& prof) {
+  env.write(port_reg(port, static_cast<uint16_t>(kPortProfile0 + 4 * index)),
+            prof.guard | (static_cast<uint32_t>(prof.preamble) << 8) |
+                (static_cast<uint32_t>(prof.fec) << 16));
+}
+
+// One calendar ONU with a constant, a periodic and a low-latency entry, sized to fit 2.5G
+void add_calendar(Env& env, int port, PortBook& book, std::set<int>& reserved) {
+  Rng& rng = env.rng();
+  int onu = static_cast<int>(rng.below(kOnus));
+  while (book.onus.count(onu)) onu = static_cast<int>(rng.below(kOnus));
+  OnuSpec spec;
+  spec.onu = onu;
+  spec.profile = static_cast<uint8_t>(rng.below(3));
+  spec.calendar = true;
+  spec.eqd = kNominalPeriod + rng.below(kNominalPeriod);
+  book.cal_onu = onu;
+  book.cal.assign(3, gd::CalEntry());
+  std::vector<int> indices;
+  for (int i = 0; i < 3; ++i) {
+    indices.push_back(free_index(rng, book.allocs, reserved));
+    reserved.insert(indices.back());
+  }
+  spec.report_alloc = static_cast<uint16_t>(indices[0]);
+  env.provision_onu(port, spec);
+  for (int i = 0; i < 3; ++i) {
+    AllocSpec a;
+    a.index = indices[i];
+    a.onu = onu;
+    a.alloc_id = static_cast<uint16_t>(rng.below(1u << 14));
+    a.timing = i == 2 ? 2 : 1;
+    a.maximum = 1000;
+    env.provision_alloc(port, a);
+    gd::CalEntry& cal = book.cal[i];
+    cal.alloc = static_cast<uint16_t>(a.index);
+    cal.valid = true;
+    cal.interval = i == 1 ? 2 : 0;
+    cal.phase = i == 1 ? static_cast<uint8_t>(rng.below(4)) : 0;
+    cal.fixed_size = i == 2 ? 0 : static_cast<uint16_t>(rng.range(16, kCalSizeLimit));
+    cal.max_size = i == 2 ? static_cast<uint16_t>(rng.range(32, kCalSizeLimit)) : 0;
+    cal.default_size = i == 2 ? static_cast<uint16_t>(rng.below(cal.max_size + 1)) : 0;
+    env.calendar_write(port, 10 + 7 * i, cal);
+  }
+}
+
+// Provision one port from a plan and a calendar ONU, and request its first commit
+PortBook provision(Env& env, int port, const PlanShape& shape, std::set<int>& reserved) {
+  const PortPlan plan = make_plan(env.rng(), shape);
+  fast_axil(env);
+  PortBook book;
+  book.setup = plan.setup;
+  book.rate_share = shape.load * frame_words_of(shape.rate) / (shape.onus * shape.allocs_per_onu);
+  env.setup_port(port, plan.setup);
+  env.write(port_reg(port, kPortSync), kNominalPeriod | (plan.sync_tolerance << 24));
+  for (const OnuSpec& onu : plan.onus) {
+    env.provision_onu(port, onu);
+    book.onus[onu.onu] = onu;
+  }
+  for (const AllocSpec& alloc : plan.allocs) {
+    env.provision_alloc(port, alloc);
+    book.allocs[alloc.index] = alloc;
+  }
+  add_calendar(env, port, book, reserved);
+  env.commit(port);
+  normal_axil(env);
+  return book;
+}
+
+// One random change of the shadow state, sometimes followed by a commit request
+void reprovision(Env& env, int port, PortBook& book, OpCounts& counts, std::set<int>& reserved) {
+  Rng& rng = env.rng();
+  const uint32_t op = rng.below(100);
+  std::vector<int> allocs;
+  for (const auto& entry : book.allocs) allocs.push_back(entry.first);
+  std::vector<int> onus;
+  for (const auto& entry : book.onus) onus.push_back(entry.first);
+
+  if (op < 25 && !allocs.empty()) {
+    AllocSpec& a = book.allocs[allocs[rng.below(allocs.size())]];
+    random_sla(rng, a, book.rate_share);
+    env.provision_alloc(port, a);
+    ++counts.sla;
+  } else if (op < 40 && !onus.empty() && book.allocs.size() < 200) {
+    const int index = free_index(rng, book.allocs, reserved);
+    add_alloc(env, port, book, index, onus[rng.below(onus.size())]);
+    ++counts.added;
+  } else if (op < 55 && allocs.size() > 8) {
+    const int index = allocs[rng.below(allocs.size())];
+    env.delete_alloc(port, index);
+    book.allocs.erase(index);
+    ++counts.deleted;
+  } else if (op < 63 && !onus.empty()) {
+    OnuSpec& onu = book.onus[onus[rng.below(onus.size())]];
+    onu.profile = static_cast<uint8_t>((onu.profile + 1 + rng.below(2)) % 3);
+    env.provision_onu(port, onu);
+    ++counts.onu_profile;
+  } else if (op < 68 && book.onus.size() < 40) {
+    OnuSpec onu;
+    onu.onu = static_cast<int>(rng.below(kOnus));
+    while (book.onus.count(onu.onu) || onu.onu == book.cal_onu) onu.onu = static_cast<int>(rng.below(kOnus));
+    onu.profile = static_cast<uint8_t>(rng.below(3));
+    onu.eqd = kNominalPeriod + rng.below(kNominalPeriod);
+    const int count = rng.range(1, 3);
+    std::vector<int> indices;
+    for (int i = 0; i < count; ++i) {
+      indices.push_back(free_index(rng, book.allocs, reserved));
+      reserved.insert(indices.back());
+    }
+    onu.report_alloc = static_cast<uint16_t>(indices[0]);
+    env.provision_onu(port, onu);
+    book.onus[onu.onu] = onu;
+    for (int index : indices) {
+      reserved.erase(index);
+      add_alloc(env, port, book, index, onu.onu);
+    }
+    ++counts.onu_added;
+  } else if (op < 72 && onus.size() > 4) {
+    const int victim = onus[rng.below(onus.size())];
+    for (int index : allocs) {
+      if (book.allocs[index].onu != victim) continue;
+      env.delete_alloc(port, index);
+      book.allocs.erase(index);
+    }
+    const uint32_t words[4] = {0, 0, 0, 0};
+    env.table_write(1, port, victim, words);
+    book.onus.erase(victim);
+    ++counts.onu_deleted;
+  } else if (op < 80) {
+    book.setup.rate = book.setup.rate == 2 ? 1 : 2;
+    write_port_ctrl(env, port, book.setup);
+    ++counts.rate;
+  } else if (op < 87) {
+    book.setup.cycle_code = static_cast<uint8_t>((book.setup.cycle_code + 1 + rng.below(2)) % 3);
+    write_port_ctrl(env, port, book.setup);
+    ++counts.cycle;
+  } else if (op < 93) {
+    const int index = static_cast<int>(rng.below(3));
+    gd::Profile& prof = book.setup.profile[index];
+    prof.guard = static_cast<uint8_t>(rng.range(4, 16));
+    prof.preamble = static_cast<uint8_t>(rng.range(8, 24));
+    prof.fec = rng.chance(0.4);
+    write_profile(env, port, index, prof);
+    ++counts.profile;
+  } else {
+    const int which = static_cast<int>(rng.below(3));
+    gd::CalEntry& cal = book.cal[which];
+    if (which == 0) cal.fixed_size = static_cast<uint16_t>(rng.range(0, kCalSizeLimit));
+    if (which == 1) {
+      cal.phase = static_cast<uint8_t>(rng.below(4));
+      cal.fixed_size = static_cast<uint16_t>(rng.range(16, kCalSizeLimit));
+    }
+    if (which == 2) {
+      cal.max_size = static_cast<uint16_t>(rng.range(32, kCalSizeLimit));
+      cal.default_size = static_cast<uint16_t>(rng.below(cal.max_size + 1));
+    }
+    env.calendar_write(port, 10 + 7 * which, cal);
+    ++counts.calendar;
+  }
+  if (rng.chance(0.75)) {
+    env.commit(port);
+    ++counts.commits;
+  }
+}
+
+// Furthest word that any grant of a map reaches, with the map's frame
+void note_grant_end(const std::vector<uint64_t>& beats, std::map<uint16_t, uint32_t>& ends) {
+  if (beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+  uint32_t end = 0;
+  for (size_t i = 1; i < beats.size(); ++i) {
+    if (bits(beats[i], 63, 60) != kDescGrant) continue;
+    const GrantDesc g = decode_grant(beats[i]);
+    end = std::max(end, g.start + g.size);
+  }
+  ends[static_cast<uint16_t>(bits(beats[0], 55, 40))] = end;
+}
+
+void check_commit_count(Env& env, int port) {
+  const uint32_t commit = env.read_checked(port_reg(port, kPortCommit));
+  const uint64_t applied = env.versions().applied(port);
+  if ((commit >> 16) != (applied & 0xFFFF)) {
+    rep().error("port %d: COMMIT counts %u applied commits, the harness applied %llu", port,
+                commit >> 16, static_cast<unsigned long long>(applied));
+  }
+}
+
+void check_all_held(Env& env, int port) {
+  const FramerStats& s = env.framer(port).stats();
+  const uint64_t whole = s.maps - s.truncated_maps;
+  if (s.version_maps < whole) {
+    rep().error("port %d: %llu of %llu maps were held to a committed version", port,
+                static_cast<unsigned long long>(s.version_maps), static_cast<unsigned long long>(whole));
+  }
+}
+
+}  // namespace
+
+// Random reprovisioning of all four ports under overload
+TB_TEST(test_uc6_reprovision, "uc6_reprovision", 701) {
+  static const uint8_t kCycleCodes[kPorts] = {0, 1, 2, 2};
+  static const uint16_t kOffsets[kPorts] = {20000, 15000, 25000, 5000};
+  const uint64_t frames = scaled(500, args);
+  env.set_watchdog((frames + 20) * 2 * kNominalPeriod);
+  env.reset();
+
+  std::array<PortBook, kPorts> books;
+  std::array<std::set<int>, kPorts> reserved;
+  for (int p = 0; p < kPorts; ++p) {
+    PlanShape shape;
+    shape.onus = 24;
+    shape.allocs_per_onu = 3;
+    shape.rate = 2;
+    shape.cycle_code = kCycleCodes[p];
+    shape.snapshot_offset = kOffsets[p];
+    shape.load = 1.6;
+    shape.idle_share = 0.05;
+    shape.fec = p == 3;
+    books[p] = provision(env, p, shape, reserved[p]);
+    rep().info("port %d: %zu ONUs, %zu allocs, N %d, snapshot offset %u, calendar ONU %d", p,
+               books[p].onus.size(), books[p].allocs.size(), cycle_frames_of(shape.cycle_code),
+               shape.snapshot_offset, books[p].cal_onu);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 7919 * p + 4001 * (p & 1), kNominalPeriod);
+  run_frames(env, 3, "warm-up");
+
+  // Count the maps that fill their frame, as overload makes the last frame of a cycle
+  std::array<uint64_t, kPorts> maps{};
+  std::array<uint64_t, kPorts> full{};
+  std::array<uint64_t, kPorts> grants{};
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    std::map<uint16_t, uint32_t> ends;
+    note_grant_end(beats, ends);
+    if (ends.empty()) return;
+    ++maps[port];
+    grants[port] += beats.size() - 1;
+    const uint32_t words = env.model().active_cfg(port).frame_words();
+    if (ends.begin()->second + words / 100 >= words) ++full[port];
+  });
+
+  // Changes at random times, several per frame over the ports
+  OpCounts counts;
+  const uint64_t start = env.cycle();
+  const uint64_t end = start + frames * kNominalPeriod;
+  std::array<uint64_t, kPorts> next{};
+  for (int p = 0; p < kPorts; ++p) next[p] = start + env.rng().below(kNominalPeriod);
+  uint64_t reported = 0;
+  while (env.cycle() < end) {
+    int port = 0;
+    for (int p = 1; p < kPorts; ++p) port = next[p] < next[port] ? p : port;
+    if (next[port] >= end) {
+      env.run(end - env.cycle());
+      break;
+    }
+    if (next[port] > env.cycle()) env.run(next[port] - env.cycle());
+    reprovision(env, port, books[port], counts, reserved[port]);
+    next[port] = env.cycle() + 2000 + env.rng().below(2 * kNominalPeriod);
+
+    const uint64_t done = (env.cycle() - start) / kNominalPeriod;
+    if (done >= reported + 10) {
+      reported = done;
+      std::string line;
+      for (int p = 0; p < kPorts; ++p) {
+        line += strf(" p%d %llu maps, version %llu,", p,
+                     static_cast<unsigned long long>(env.framer(p).stats().maps),
+                     static_cast<unsigned long long>(env.versions().applied(p)));
+      }
+      rep().info("reprovision: frame %llu of %llu,%s %llu commits requested",
+                 static_cast<unsigned long long>(done), static_cast<unsigned long long>(frames), line.c_str(),
+                 static_cast<unsigned long long>(counts.commits));
+    }
+  }
+
+  // Commit what is pending and let it apply
+  for (int p = 0; p < kPorts; ++p) env.commit(p);
+  run_frames(env, 6, "settle");
+  rep().info("changes: %llu SLA, %llu allocs added, %llu deleted, %llu ONU profiles, %llu ONUs added, "
+             "%llu deleted, %llu rate switches, %llu N changes, %llu profiles, %llu calendar, %llu "
+             "commit requests",
+             static_cast<unsigned long long>(counts.sla), static_cast<unsigned long long>(counts.added),
+             static_cast<unsigned long long>(counts.deleted),
+             static_cast<unsigned long long>(counts.onu_profile),
+             static_cast<unsigned long long>(counts.onu_added),
+             static_cast<unsigned long long>(counts.onu_deleted),
+             static_cast<unsigned long long>(counts.rate), static_cast<unsigned long long>(counts.cycle),
+             static_cast<unsigned long long>(counts.profile),
+             static_cast<unsigned long long>(counts.calendar),
+             static_cast<unsigned long long>(counts.commits));
+  std::vector<int> ports = {0, 1, 2, 3};
+  final_checks(env, ports);
+  for (int p = 0; p < kPorts; ++p) {
+    check_commit_count(env, p);
+    check_all_held(env, p);
+    rep().info("port %d: %llu versions applied, %llu maps held to their version, %llu of %llu maps "
+               "filled to within 1%% of the frame end, %.1f grants a map", p,
+               static_cast<unsigned long long>(env.versions().applied(p)),
+               static_cast<unsigned long long>(env.framer(p).stats().version_maps),
+               static_cast<unsigned long long>(full[p]), static_cast<unsigned long long>(maps[p]),
+               maps[p] ? static_cast<double>(grants[p]) / static_cast<double>(maps[p]) : 0.0);
+    if (env.framer(p).stats().maps + 8 < frames) {
+      rep().error("port %d: %llu maps in %llu frames", p,
+                  static_cast<unsigned long long>(env.framer(p).stats().maps),
+                  static_cast<unsigned long long>(frames));
+    }
+  }
+}
+
+namespace {
+
+// Wait for the next snapshot of a port, so that a commit written now applies a frame later
+void wait_after_snapshot(Env& env, int port) {
+  const uint64_t snap = env.timer(port).next_snapshot_estimate();
+  env.wait_until([&] { return env.cycle() > snap; }, 2 * kNominalPeriod, "a snapshot");
+}
+
+PlanShape small_shape(uint8_t cycle_code, uint16_t snapshot_offset) {
+  PlanShape shape;
+  shape.onus = 12;
+  shape.allocs_per_onu = 3;
+  shape.rate = 2;
+  shape.cycle_code = cycle_code;
+  shape.snapshot_offset = snapshot_offset;
+  shape.load = 1.6;
+  shape.idle_share = 0;
+  shape.fec = false;
+  shape.mixed_fec = false;
+  return shape;
+}
+
+}  // namespace
+
+// A rate switch written in the middle of an N = 4 cycle applies at the next boundary
+TB_TEST(test_rate_switch_mid_cycle, "rate_switch_mid_cycle", 702) {
+  env.set_watchdog(80 * 2 * kNominalPeriod);
+  env.reset();
+  std::set<int> reserved;
+  PortBook book = provision(env, 0, small_shape(2, 20000), reserved);
+
+  // Fixed words that fill a 10G cycle past its third frame, whatever the reports say
+  fast_axil(env);
+  int fixed_allocs = 0;
+  for (auto& entry : book.allocs) {
+    if (fixed_allocs == 10) break;
+    AllocSpec& a = entry.second;
+    a.fixed = 9000;
+    a.maximum = std::max<uint32_t>(a.maximum, a.fixed + a.assured);
+    env.provision_alloc(0, a);
+    ++fixed_allocs;
+  }
+  env.commit(0);
+  normal_axil(env);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 6, "warm-up");
+
+  std::vector<std::pair<uint64_t, uint16_t>> boundaries;
+  std::map<uint16_t, uint32_t> ends;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port == 0 && info.boundary) boundaries.push_back({event.cycle, event.map_frame});
+  });
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port == 0) note_grant_end(beats, ends);
+  });
+
+  for (const uint8_t rate : {uint8_t{1}, uint8_t{2}}) {
+    // Write the switch in the second frame of a cycle
+    const size_t seen = boundaries.size();
+    env.wait_until([&] { return boundaries.size() > seen; }, 6 * kNominalPeriod, "a boundary");
+    const uint64_t first = boundaries.back().first;
+    const uint16_t cycle_frame = boundaries.back().second;
+    env.wait_until([&] { return env.cycle() >= first + kNominalPeriod + kNominalPeriod / 2; },
+                   2 * kNominalPeriod, "the middle of the cycle");
+    const uint32_t before = env.read_checked(port_reg(0, kPortCommit)) >> 16;
+    book.setup.rate = rate;
+    write_port_ctrl(env, 0, book.setup);
+    env.commit(0);
+    const uint64_t written = env.cycle();
+    const uint32_t pending = env.read_checked(port_reg(0, kPortCommit));
+    rep().info("port 0: rate %s requested %llu cycles after the boundary of frame %u, COMMIT 0x%08x",
+               rate == 1 ? "2.5G" : "10G", static_cast<unsigned long long>(written - first), cycle_frame,
+               pending);
+    if ((pending & 1) == 0 || (pending >> 16) != before) {
+      rep().error("port 0: COMMIT 0x%08x right after the request, expected pending with %u applied",
+                  pending, before);
+    }
+
+    // The next boundary applies it, and every map of the new cycle follows the new rate
+    env.wait_until([&] { return boundaries.size() > seen + 1; }, 6 * kNominalPeriod, "the next boundary");
+    const uint16_t next_frame = boundaries.back().second;
+    if (next_frame != static_cast<uint16_t>(cycle_frame + 4)) {
+      rep().error("port 0: boundary at frame %u, four frames after %u expected", next_frame, cycle_frame);
+    }
+    env.run(200);
+    const uint32_t after = env.read_checked(port_reg(0, kPortCommit));
+    if ((after & 1) != 0 || (after >> 16) != before + 1) {
+      rep().error("port 0: COMMIT 0x%08x after the boundary, expected %u applied and none pending", after,
+                  before + 1);
+    }
+    env.wait_until([&] { return ends.count(static_cast<uint16_t>(next_frame + 3)) != 0; },
+                   6 * kNominalPeriod, "the maps of the new cycle");
+
+    uint32_t old_end = 0;
+    for (int k = 2; k < 4; ++k) old_end = std::max(old_end, ends[static_cast<uint16_t>(cycle_frame + k)]);
+    uint32_t new_end = 0;
+    for (int k = 0; k < 4; ++k) new_end = std::max(new_end, ends[static_cast<uint16_t>(next_frame + k)]);
+    rep().info("port 0: maps closed after the request reach word %u, maps of the new cycle word %u",
+               old_end, new_end);
+    const uint32_t small = kFrameWords2G5;
+    if (rate == 1 && (old_end <= small || new_end > small)) {
+      rep().error("port 0: the switch to 2.5G took effect before or after its boundary (old cycle to "
+                  "word %u, new cycle to word %u)", old_end, new_end);
+    }
+    if (rate == 2 && (old_end > small || new_end <= small)) {
+      rep().error("port 0: the switch to 10G took effect before or after its boundary (old cycle to "
+                  "word %u, new cycle to word %u)", old_end, new_end);
+    }
+  }
+  env.set_snap_hook(nullptr);
+  env.set_map_hook(nullptr);
+  run_frames(env, 2, "drain");
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+  check_all_held(env, 0);
+}
+
+// Records for an alloc that the last commit deleted carry an old generation and are dropped
+TB_TEST(test_deleted_alloc_record, "deleted_alloc_record", 703) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  std::set<int> reserved;
+  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 5, "warm-up");
+
+  // Delete an alloc that carries traffic
+  int victim = -1;
+  for (const auto& entry : book.allocs) {
+    if (entry.second.rate > 0 && entry.second.elig != 0) victim = entry.first;
+  }
+  if (victim < 0) rep().fatal("port 0: no alloc with traffic to delete");
+  wait_after_snapshot(env, 0);
+  const uint32_t old_tag = (static_cast<uint32_t>(env.versions().current(0)->gen[victim]) << 10) |
+                           static_cast<uint32_t>(victim);
+  const uint32_t before = env.read_checked(port_reg(0, kPortCntBadTag));
+  rep().info("port 0: deleting alloc %d, tag %u.%u, CNT_BAD_TAG %u", victim, old_tag >> 10, victim, before);
+
+  uint64_t applied_at = 0;
+  std::vector<uint64_t> accepted;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port == 0 && info.commit_applied && applied_at == 0) applied_at = event.cycle;
+  });
+  env.set_record_hook([&](int port, uint64_t beat, uint64_t cycle) {
+    if (port == 0 && bits(beat, 63, 60) == kDescRecord && bits(beat, 57, 44) == old_tag) {
+      accepted.push_back(cycle);
+    }
+  });
+
+  // Offer one record of the old tag in each cycle around the boundary that applies the deletion
+  fast_axil(env);
+  env.delete_alloc(0, victim);
+  env.commit(0);
+  normal_axil(env);
+  const uint64_t snap = env.timer(0).next_snapshot_estimate();
+  env.rpt(0).set_gap_prob(0.0);
+  env.set_step_hook([&](uint64_t cycle) {
+    if (cycle + 4 < snap || cycle > snap + 4) return;
+    RecordDesc r;
+    r.report_valid = true;
+    r.tag = old_tag;
+    r.frame = env.timer(0).frame();
+    r.occupancy = 4000;
+    r.used = 20;
+    env.rpt(0).push_front(encode_record(r));
+  });
+  run_frames(env, 1, "deletion applied");
+  env.set_step_hook(nullptr);
+  env.rpt(0).set_gap_prob(0.3);
+  run_frames(env, 4, "late records");
+  if (applied_at != snap) {
+    rep().error("port 0: the deletion applied at cycle %llu, the boundary snapshot was %llu",
+                static_cast<unsigned long long>(applied_at), static_cast<unsigned long long>(snap));
+  }
+
+  // Every old-tag record accepted from the boundary snapshot on is dropped
+  uint64_t late = 0;
+  std::string around;
+  for (uint64_t cycle : accepted) {
+    if (cycle >= applied_at) ++late;
+    if (cycle + 4 >= applied_at && cycle <= applied_at + 4) {
+      around += strf(" S%+lld", static_cast<long long>(cycle) - static_cast<long long>(applied_at));
+    }
+  }
+  const uint32_t after = env.read_checked(port_reg(0, kPortCntBadTag));
+  rep().info("port 0: %zu records of tag %u.%u accepted, %llu from the boundary on, near it at%s, "
+             "CNT_BAD_TAG %u to %u", accepted.size(), old_tag >> 10, victim,
+             static_cast<unsigned long long>(late), around.c_str(), before, after);
+  if (after - before != late) {
+    rep().error("port 0: CNT_BAD_TAG rose by %u, %llu records of the deleted alloc came after its "
+                "deletion", after - before, static_cast<unsigned long long>(late));
+  }
+  if (late == 0 || late == accepted.size()) {
+    rep().error("port 0: the records did not straddle the boundary snapshot");
+  }
+  env.set_snap_hook(nullptr);
+  env.set_record_hook(nullptr);
+  final_checks(env, {0});
+  check_all_held(env, 0);
+}
+
+// A table write during the commit copy of its port is held, one of another port is not
+TB_TEST(test_table_write_held, "table_write_held", 704) {
+  constexpr int kMarked = 16;
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  std::array<PortBook, 2> books;
+  std::set<int> reserved[2];
+  for (int p = 0; p < 2; ++p) books[p] = provision(env, p, small_shape(0, 20000 - 5000 * p), reserved[p]);
+  for (int p = 0; p < 2; ++p) env.start_sync(p, 100 + 9001 * p, kNominalPeriod);
+  run_frames(env, 4, "warm-up");
+  fast_axil(env);
+
+  // Post a table command in the boundary cycle of a port 0 commit and time its response
+  AxilOpPtr op;
+  uint64_t applied_at = 0;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port != 0 || !info.commit_applied || op) return;
+    applied_at = event.cycle;
+    op = env.axil().post_write(kRegTblCmd, 2);
+  });
+  auto timed_command = [&](int port, int table, int index, const EntryWords& words, const char* what) {
+    wait_after_snapshot(env, 0);
+    op.reset();
+    applied_at = 0;
+    int marked = 0;
+    for (const auto& entry : books[0].allocs) {
+      if (marked++ == kMarked) break;
+      env.provision_alloc(0, entry.second);
+    }
+    env.commit(0);
+    for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
+    env.write(kRegTblSel, static_cast<uint32_t>(table) | (static_cast<uint32_t>(port) << 8) |
+                              (static_cast<uint32_t>(index) << 16));
+    env.wait_until([&] { return op && op->done; }, 3 * kNominalPeriod, what);
+    const uint64_t accepted = std::max(op->addr_cycle, op->data_cycle);
+    rep().info("%s: boundary %llu, command taken %llu, response %llu (%llu cycles)", what,
+               static_cast<unsigned long long>(applied_at), static_cast<unsigned long long>(accepted),
+               static_cast<unsigned long long>(op->resp_cycle),
+               static_cast<unsigned long long>(op->resp_cycle - accepted));
+    if (op->resp != kRespOkay) rep().error("%s: response %u", what, op->resp);
+    return op->resp_cycle - accepted;
+  };
+
+  // Latency of a command outside any copy
+  const OnuSpec& changed = books[0].onus.begin()->second;
+  EntryWords same = onu_words({true, changed.profile, false, changed.report_alloc, 0, 0, 0, 0});
+  for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), same[i]);
+  env.write(kRegTblSel, 1u | (static_cast<uint32_t>(changed.onu) << 16));
+  AxilOpPtr plain = env.axil().post_write(kRegTblCmd, 2);
+  env.wait_until([&] { return plain->done; }, 10000, "a table command");
+  const uint64_t base = plain->resp_cycle - std::max(plain->addr_cycle, plain->data_cycle);
+  rep().info("table command outside a copy: %llu cycles", static_cast<unsigned long long>(base));
+
+  // Port 0: change the profile of one ONU during its copy
+  const uint8_t old_profile = changed.profile;
+  const uint8_t new_profile = static_cast<uint8_t>((old_profile + 1) % 3);
+  std::map<uint64_t, std::set<uint32_t>> profiles;
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != 0 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.onu == static_cast<uint32_t>(changed.onu)) profiles[env.cycle()].insert(g.profile);
+    }
+  });
+  const EntryWords moved = onu_words({true, new_profile, false, changed.report_alloc, 0, 0, 0, 0});
+  const uint64_t held = timed_command(0, 1, changed.onu, moved, "port 0 ONU write during the port 0 copy");
+  const uint64_t held_at = op->resp_cycle;
+  const uint64_t copy_floor = applied_at + kMarked + kCalEntries;
+  if (op->resp_cycle <= copy_floor) {
+    rep().error("port 0: the response came in cycle %llu, before the copy of %d marked entries and %d "
+                "calendar entries could end (cycle %llu)", static_cast<unsigned long long>(op->resp_cycle),
+                kMarked, kCalEntries, static_cast<unsigned long long>(copy_floor));
+  }
+
+  // Port 1: a command during the port 0 copy is not held
+  const AllocSpec& other = books[1].allocs.begin()->second;
+  const EntryWords words = sla_words({true, other.alloc_id, static_cast<uint32_t>(other.onu), other.elig,
+                                      other.est_mode, 0, other.fixed, other.weight, other.assured,
+                                      other.maximum});
+  const uint64_t free_run = timed_command(1, 0, other.index, words, "port 1 SLA write during the port 0 copy");
+  if (free_run > base + 2) {
+    rep().error("port 1: a command during the port 0 copy took %llu cycles, %llu outside a copy",
+                static_cast<unsigned long long>(free_run), static_cast<unsigned long long>(base));
+  }
+  const uint64_t second_commit = applied_at;
+  if (held <= base + kCalEntries) {
+    rep().error("port 0: a command during its own copy took %llu cycles, %llu outside a copy",
+                static_cast<unsigned long long>(held), static_cast<unsigned long long>(base));
+  }
+
+  // The held write went to the second commit, not the first
+  env.set_snap_hook(nullptr);
+  run_frames(env, 2, "second commit in use");
+  env.set_map_hook(nullptr);
+  uint64_t old_maps = 0;
+  uint64_t new_maps = 0;
+  for (const auto& entry : profiles) {
+    const bool after = entry.first > second_commit;
+    const uint8_t want = after ? new_profile : old_profile;
+    if (entry.second.size() != 1 || *entry.second.begin() != want) {
+      rep().error("port 0: map ending in cycle %llu grants ONU %d profile %u, expected %u (held write "
+                  "answered %llu, second commit %llu)", static_cast<unsigned long long>(entry.first),
+                  changed.onu, *entry.second.begin(), want, static_cast<unsigned long long>(held_at),
+                  static_cast<unsigned long long>(second_commit));
+    }
+    ++(after ? new_maps : old_maps);
+  }
+  rep().info("port 0: ONU %d granted in %llu maps with profile %u and %llu with profile %u", changed.onu,
+             static_cast<unsigned long long>(old_maps), old_profile, static_cast<unsigned long long>(new_maps),
+             new_profile);
+  if (old_maps == 0 || new_maps == 0) rep().error("port 0: ONU %d was not granted on both sides", changed.onu);
+  normal_axil(env);
+  final_checks(env, {0, 1});
+  for (int p = 0; p < 2; ++p) {
+    check_commit_count(env, p);
+    check_all_held(env, p);
+  }
+}
+
+}  // namespace tb
