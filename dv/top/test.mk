@@ -19,7 +19,7 @@ TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
-TOP_TB_HAZARD :=
+TOP_TB_HAZARD := commit_during_table_command
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.

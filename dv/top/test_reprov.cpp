@@ -700,4 +700,56 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
   }
 }
 
+// A commit is applied at its boundary while a table command of the port is still in progress
+TB_TEST(test_commit_during_table_command, "commit_during_table_command", 705) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  std::set<int> reserved;
+  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 4, "warm-up");
+  fast_axil(env);
+
+  uint64_t applied_at = 0;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port == 0 && info.commit_applied) applied_at = event.cycle;
+  });
+
+  // Delete an alloc and request a commit, then issue a table command the given cycles before the boundary
+  for (const uint64_t lead : {uint64_t{400}, uint64_t{30}}) {
+    wait_after_snapshot(env, 0);
+    const int victim = book.allocs.rbegin()->first;
+    const AllocSpec kept = book.allocs.begin()->second;
+    env.delete_alloc(0, victim);
+    book.allocs.erase(victim);
+    const uint32_t before = env.read_checked(port_reg(0, kPortCommit)) >> 16;
+    env.commit(0);
+    const EntryWords words = sla_words({true, kept.alloc_id, static_cast<uint32_t>(kept.onu), kept.elig,
+                                        kept.est_mode, 0, kept.fixed, kept.weight, kept.assured,
+                                        kept.maximum});
+    for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
+    env.write(kRegTblSel, static_cast<uint32_t>(kept.index) << 16);
+    const uint64_t snap = env.timer(0).next_snapshot_estimate();
+    env.wait_until([&] { return env.cycle() + lead >= snap; }, 2 * kNominalPeriod, "the command time");
+    applied_at = 0;
+    AxilOpPtr op = env.axil().post_write(kRegTblCmd, 2);
+    env.wait_until([&] { return op->done && env.cycle() > snap + 300; }, kNominalPeriod, "the command");
+    const uint32_t after = env.read_checked(port_reg(0, kPortCommit));
+    rep().info("alloc %d deleted, table command taken %lld cycles before the boundary and answered %lld "
+               "cycles after it, COMMIT 0x%08x", victim,
+               static_cast<long long>(snap) - static_cast<long long>(std::max(op->addr_cycle, op->data_cycle)),
+               static_cast<long long>(op->resp_cycle) - static_cast<long long>(snap), after);
+    if (applied_at != snap || (after & 1) != 0 || (after >> 16) != before + 1) {
+      rep().error("the commit requested before the command was not applied at the boundary in cycle %llu "
+                  "(COMMIT 0x%08x, %u applied before)", static_cast<unsigned long long>(snap), after, before);
+    }
+    run_frames(env, 2, "after the commit");
+  }
+  env.set_snap_hook(nullptr);
+  normal_axil(env);
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+  check_all_held(env, 0);
+}
+
 }  // namespace tb

@@ -269,6 +269,24 @@ a test, a probe or by reasoning.
   it visits. Its effect on table writes was not measured.
 - A record for a frame of the newest cycle that was applied before that cycle's
   write-back would read 0. The timing rules exclude this case, but no check enforces it.
+- `commit_during_table_command` fails, so it runs in `make test-top-hazard` and not in
+  `make test`. When a table command of a port is taken before the port's boundary and
+  answered after it (a command takes about 142 cycles), the design does not apply the
+  commit that was pending before the command. `COMMIT` still shows it pending 300 cycles
+  after the boundary, the calendar copy does not start, and the maps of that cycle still
+  grant an alloc that the commit deletes. *Commit* requires the commit to apply at that
+  boundary. `uc6_reprovision` with seed 7013 meets the same case on port 1 in frame 9.
+- The committed-version check of the harness takes the refusal of a commit from the
+  reference model, so a refusal that both get wrong in the same way is not caught there.
+  `COMMIT` and `CNT_REFUSED` are still read back against the model.
+- `table_write_held` can only check that a held table command is answered after the
+  earliest cycle in which the copy could end (one beat per marked entry and 64 calendar
+  beats after the boundary), because the end of the copy is not visible at the top. A
+  table command outside any copy took 142 cycles in that test.
+- `uc6_reprovision` provisions 24 ONUs with 3 allocs each and one calendar ONU per port,
+  not full tables, so that 500 frames run in about an hour. It changes no snapshot
+  offset, poll, stale or discovery register and sends no hints, so low-latency entries
+  get their default size.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
