@@ -108,7 +108,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 26 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 30 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
@@ -236,7 +236,11 @@ a test, a probe or by reasoning.
   part of `make test` and was not run on this release.
 - `make lint test elab` took 1,125 s in a clean clone on an 8-core machine, above the
   10-minute aim, mostly in the top-level build and its 26 tests and the three
-  allocator builds. A 2-core machine will take longer.
+  allocator builds. A 2-core machine will take longer. That was before the four
+  reprovisioning tests joined `make test-top`. On a machine that other jobs kept at a load
+  of about 38, its two groups of 16 and 14 tests then took about 48 minutes, of which the
+  reprovisioning tests took 225, 105, 297 and 55 s. `make lint test elab` was not timed
+  again.
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
   this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
