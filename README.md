@@ -110,6 +110,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 |---|---|---|---|
 | Grants matching the reference model | every grant | every grant of every map in the 30 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`) |
+| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | not met. Ports 1 to 3 matched in all 509 maps each, and port 0 up to its map of frame 254. From a commit that the design deferred at the boundary of frame 255 of port 0 (see the known issues), 138 maps of port 0 differed. 1,416 commit requests, 799 versions applied | `make accept` (`uc6_reprovision`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
@@ -280,6 +281,11 @@ a test, a probe or by reasoning.
   after the boundary, the calendar copy does not start, and the maps of that cycle still
   grant an alloc that the commit deletes. *Commit* requires the commit to apply at that
   boundary. `uc6_reprovision` with seed 7013 meets the same case on port 1 in frame 9.
+- `uc6_reprovision` fails in `make accept`. At the boundary of frame 255 of port 0 a
+  table command of the port, taken 63 cycles before the boundary and answered 79 cycles
+  after it, deferred the pending commit as above. The maps of port 0 then differed from
+  the model in 138 of 509 maps, because the two sides' demand and credit state had parted. Its 40-frame run in
+  `make test` passes.
 - The committed-version check of the harness takes the refusal of a commit from the
   reference model, so a refusal that both get wrong in the same way is not caught there.
   `COMMIT` and `CNT_REFUSED` are still read back against the model.
