@@ -284,8 +284,8 @@ a test, a probe or by reasoning.
 - `uc6_reprovision` fails in `make accept`. At the boundary of frame 255 of port 0 a
   table command of the port, taken 63 cycles before the boundary and answered 79 cycles
   after it, deferred the pending commit as above. The maps of port 0 then differed from
-  the model in 138 of 509 maps, because the two sides' demand and credit state had parted. Its 40-frame run in
-  `make test` passes.
+  the model in 138 of 509 maps, because the two sides' demand and credit state had
+  parted. Its 40-frame run in `make test` passes.
 - The committed-version check of the harness takes the refusal of a commit from the
   reference model, so a refusal that both get wrong in the same way is not caught there.
   `COMMIT` and `CNT_REFUSED` are still read back against the model.
@@ -296,7 +296,9 @@ a test, a probe or by reasoning.
 - `uc6_reprovision` provisions 24 ONUs with 3 allocs each and one calendar ONU per port,
   not full tables, so that 500 frames run in about an hour. It changes no snapshot
   offset, poll, stale or discovery register and sends no hints, so low-latency entries
-  get their default size.
+  get their default size. Demand builds up over the first frames through poll grants, and
+  in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
+  frame end.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
