@@ -239,8 +239,8 @@ a test, a probe or by reasoning.
   10-minute aim, mostly in the top-level build and its 26 tests and the three
   allocator builds. A 2-core machine will take longer. That was before the four
   reprovisioning tests joined `make test-top`. On a machine that other jobs kept at a load
-  of about 38, its two groups of 16 and 14 tests then took about 48 minutes, of which the
-  reprovisioning tests took 225, 105, 297 and 55 s. `make lint test elab` was not timed
+  of about 20, its two groups of 16 and 14 tests then took 21 minutes, of which the
+  reprovisioning tests took 84, 28, 114 and 22 s. `make lint test elab` was not timed
   again.
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
