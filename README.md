@@ -108,7 +108,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 26 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 30 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
@@ -117,6 +117,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
+| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | not met. Ports 1 to 3 matched in all 509 maps each, and port 0 up to its map of frame 254. From a commit that the design deferred at the boundary of frame 255 of port 0 (see the known issues), 138 maps of port 0 differed. 1,416 commit requests, 799 versions applied | `make accept` (`uc6_reprovision`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the seven units drawn so far | each killed or proved equivalent, at most two waived | 13 killed, 3 proved equivalent with eqy, 2 waived, of 18 | `make mutants` |
 
@@ -238,6 +239,31 @@ a test, a probe or by reasoning.
   as CI runs it. From these parts CI should take about 35 minutes on an 8-core machine
   of its own, most of it in ten builds of the top-level harness, one for `make test` and
   nine for the mutants. A 2-core machine will take longer.
+- `commit_during_table_command` fails, so it runs in `make test-top-hazard` and not in
+  `make test`. When a table command of a port is taken before the port's boundary and
+  answered after it (a command takes about 142 cycles), the design does not apply the
+  commit that was pending before the command. `COMMIT` still shows it pending 300 cycles
+  after the boundary, the calendar copy does not start, and the maps of that cycle still
+  grant an alloc that the commit deletes. *Commit* requires the commit to apply at that
+  boundary. `uc6_reprovision` with seed 7013 meets the same case on port 1 in frame 9.
+- `uc6_reprovision` fails in `make accept`. At the boundary of frame 255 of port 0 a
+  table command of the port, taken 63 cycles before the boundary and answered 79 cycles
+  after it, deferred the pending commit as above. The maps of port 0 then differed from
+  the model in 138 of 509 maps, because the two sides' demand and credit state had
+  parted. Its 40-frame run in `make test` passes.
+- The committed-version check of the harness takes the refusal of a commit from the
+  reference model, so a refusal that both get wrong in the same way is not caught there.
+  `COMMIT` and `CNT_REFUSED` are still read back against the model.
+- `table_write_held` can only check that a held table command is answered after the
+  earliest cycle in which the copy could end (one beat per marked entry and 64 calendar
+  beats after the boundary), because the end of the copy is not visible at the top. A
+  table command outside any copy took 142 cycles in that test.
+- `uc6_reprovision` provisions 24 ONUs with 3 allocs each and one calendar ONU per port,
+  not full tables, so that 500 frames run in about an hour. It changes no snapshot
+  offset, poll, stale or discovery register and sends no hints, so low-latency entries
+  get their default size. Demand builds up over the first frames through poll grants, and
+  in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
+  frame end.
 - Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
   `epoch_wrap` were not run on the design as released. `main_full_long` passed before
   this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
