@@ -152,7 +152,10 @@ of earlier boundaries of the port since reset. It uses the port registers and ta
 they stand after the boundary's commit.
 
 For each valid est entry with dynamic timing whose ONU is valid and awake, the job
-forms the demand ``d`` from the copy of the demand state that it reads.
+forms the demand ``d`` from the copy of the demand state that it reads. Awake means
+awake at the boundary snapshot as the power states are settled there (see *Power
+states* in *Gerygone-DBA interface specification*). The entries of a sleeping ONU are
+not work items, and the gather leaves their active bits and every field unchanged.
 
 * Status-reported (``est_mode = 0``). The report counts when ``rep_valid = 1`` and the
   age ``(F - rep_frame) mod 256`` is at most the stale limit. Then
@@ -177,7 +180,9 @@ Capacity
 ~~~~~~~~
 
 With ``FL`` the frame length of the port's rate and ``ds(k)`` the start of the dynamic
-region in frame ``F + k``, the capacity of the cycle in wire words is
+region in frame ``F + k`` (the calendar region plus the planned report region, see
+*Report region* in *Gerygone-DBA interface specification*), the capacity of the cycle
+in wire words is
 
 ``C = sat(sum over k < N of (FL - ds(k)) - sum over the ONU set of OH(profile) - (N - 1) * SP)``.
 
@@ -319,6 +324,10 @@ Every work item yields one grant record with the payload
 ``gp = fx + a + poll + P(g)``, where ``g`` is 0 for an item in no fill. A fill member's
 record also carries its new credit, as the 10-bit two's complement pattern.
 
+The record also carries its fill words ``P(g)`` apart, so that frame assembly can tell
+the fill words of each placed piece (see *Report region* in *Gerygone-DBA interface
+specification*).
+
 Packing
 -------
 
@@ -420,4 +429,8 @@ Frame assembly
 The map of frame ``F + k`` is assembled at the snapshot that closes it, or, at the
 boundary snapshot, as soon as packing is done. It holds the due calendar grants, the
 report grants, the window grants and the dynamic grants of that frame, in that order.
+The calendar grants of ONUs that sleep in the frame are left out, and the report grants
+and the trimming of dynamic grants for extra report slots follow *Report region* in
+*Gerygone-DBA interface specification*. A trimmed grant's ``x`` words are taken off
+history slot ``(F + k) mod 8`` of its alloc when that slot still holds frame ``F + k``.
 The map header carries the frame number that the port gives the frame at that snapshot.

@@ -457,8 +457,8 @@ Offset   Name               Access  Reset    Fields
 0x58     ``CNT_OVERCOMMIT`` RC      0        cycles whose guaranteed grants exceeded the capacity
 0x5C     ``CNT_SHORTENED``  RC      0        allocs whose grant was cut at packing
 0x60     ``CNT_REFUSED``    RC      0        commits refused
-0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep)
-0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU, read [9:8] its state, [31:16] frames left on its timer
+0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
+0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake)
 0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range in the next cycle's window
 0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read pops.
 =======  =================  ======  =======  =========================================================================
@@ -517,10 +517,10 @@ Word     Bits        Field            Meaning
 0        2:1         profile          Burst profile, 0 to 2
 0        3           calendar         Calendar ONU, carries only calendar allocs
 0        17:8        report_alloc     Alloc index used for report, ranging and wake grants
-0        25:24       timer_set        Power timer set, 0 to 3
-1        15:0        doze_frames      Frames of doze before the ONU may be granted again
-1        31:16       sleep_frames     Frames of a sleep period
-2        15:0        aware_frames     Frames of the aware window after each sleep period
+0        25:24       reserved
+1        15:0        doze_frames      Frames of the sleep phase in doze
+1        31:16       sleep_frames     Frames of the sleep phase in cyclic and watchful sleep
+2        15:0        aware_frames     Frames of the aware phase in doze and cyclic sleep
 =======  ==========  ===============  ==================================================
 
 ONU rules: profile not 3; report_alloc below ``NUM_ALLOCS``; the calendar bit changes
@@ -592,9 +592,10 @@ Hint accepted in the snapshot cycle of its target frame     Dropped as late.
 Hint accepted in the cycle before that snapshot             Used in that frame.
 Hint stored, then a commit removes or moves its alloc       Dropped as stale at use. The entry gets its default size.
 Hint and the calendar copy of its port                      Judged against the old calendar in the boundary cycle, held until the copy ends after it.
-Wake request and sleep command for one ONU in one frame     The wake wins when it is accepted before the snapshot at which the sleep would take effect. The sleep command is then dropped.
-Two power commands for one ONU before a boundary            The last one applies.
-Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot.
+Wake request and sleep command pending at one snapshot      The wake wins and the command is dropped. A command written after that snapshot stays pending.
+Two power commands for one ONU before a boundary            The last one written replaces the earlier one.
+Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot and gets a grant in that frame.
+Wake request and a commit copy that removes its ONU         The wake is judged after the copy, so it is dropped and counted.
 ==========================================================  ===========================================================================
 
 Demand, allocation and packing
@@ -621,11 +622,10 @@ Calendar, hints, power states and windows
 The frame timeline of a port has four regions in this order: the calendar region from
 word 0, the report region, a quiet window when one is open in the frame, and the
 dynamic region to the frame end. Frame assembly takes the due calendar grants, the
-report grants, the window grants and the packed dynamic grants in that order. The
-calendar is built. The report region and windows are not built yet and take no room,
-so the dynamic region starts at the end of the calendar region. The rules of the
-regions not built yet are given here so that the model and the tests can be written
-ahead.
+report grants, the window grants and the dynamic grants in that order. The calendar,
+the power states and the report region are built. Quiet windows are not built yet and
+take no room, so the dynamic region of a frame starts at the end of its report region.
+The window rules are given here so that the model and the tests can be written ahead.
 
 Calendar
 ~~~~~~~~
@@ -739,20 +739,145 @@ increments its counter, ``HINT_LATE`` to ``WAKE_TYPE``, by one. Stored hints of 
 ports that are dropped as stale in the same cycle count 2 in ``HINT_STALE`` and set
 bit 5 once.
 
-Power states. Each ONU is awake, in doze, in cyclic sleep or in watchful sleep. A
-``PWR_CMD`` to leave the awake state takes effect at the next cycle boundary. A
-sleeping ONU is left out of allocation and the poll sweep. In each frame of its aware
-window it gets one report grant of ``REPORT`` words, in its own calendar slot when it is
-a calendar ONU and otherwise in the report region. A wake request for a provisioned ONU
-makes it awake at the next snapshot. From then on a dynamic ONU gets a report grant in
-every frame until the first frame in which it has a dynamic burst, and a calendar ONU
-gets its report grant in its own slot until its first calendar grant. The report region
-of a frame is sized for the report grants due in that frame alone, so a sleeping ONU
-costs nothing outside its aware window. A wake that needs room in a frame whose cycle
-is already packed takes it by trimming best-effort grants and then non-assured grants
-of that frame, and the history of the trimmed allocs is corrected.
+Power states
+~~~~~~~~~~~~
 
-Quiet windows. A discovery window opens every ``DISCOVERY`` period frames, and a
+Each ONU of a port is awake, in doze, in cyclic sleep or in watchful sleep. An ONU in
+one of the three sleep states is *sleeping*. A sleeping ONU alternates between a sleep
+phase, in which it gets no grant, and an aware phase, in which it gets one report grant
+in every frame. The phase lengths in frames come from the ONU's active entry:
+
+===============  ================  ================
+State            Sleep phase       Aware phase
+===============  ================  ================
+doze             ``doze_frames``   ``aware_frames``
+cyclic sleep     ``sleep_frames``  ``aware_frames``
+watchful sleep   ``sleep_frames``  1
+===============  ================  ================
+
+A length of 0 counts as 1. The length of a phase is taken from the active entry when
+the phase starts. An ONU that is not provisioned is awake and has no pending command.
+
+A power command is written to ``PWR_CMD``. The port keeps one pending command per ONU,
+and a later command for the ONU replaces it. A command is pending at the snapshot S(f)
+when its write response was first valid in a cycle before the snapshot cycle. A wake
+request is pending at S(f) when it was accepted in a cycle before the snapshot cycle,
+as the snapshot rule states.
+
+The power state of every ONU of a port in frame ``f`` is settled at S(f), after the
+commit copy when S(f) is a boundary at which a commit applies, in three steps.
+
+1. Wake. An ONU with a pending wake request or a pending command to the awake state
+   becomes awake, and its pending command is dropped. When it was sleeping, it is
+   *woken* from frame ``f`` on.
+2. Commands. When S(f) is a cycle boundary, each pending command to a sleep state
+   applies. The ONU enters that state in its sleep phase, frame ``f`` is the first frame
+   of the phase, and it is no longer woken. A command for an ONU that is not
+   provisioned at S(f) is dropped. A pending command to a sleep state waits for the
+   next boundary otherwise.
+3. Timers. Every other sleeping ONU moves on by one frame. When its phase has run for
+   its length, frame ``f`` is the first frame of its other phase.
+
+A commit copy that makes an ONU not provisioned puts it in the awake state, not woken
+and without a pending command. A wake request for an ONU that is not provisioned at
+S(f), or whose index is at or above ``NUM_ONUS``, is dropped in step 1, counted in
+``WAKE_DROP`` and raises global event 6. A wake request accepted while its port is off
+is dropped, counted and raised the same way at acceptance. The states of a port whose
+rate is off are not settled, and its pending commands and wake requests wait.
+``PWR_STATE`` reads the state as settled at the last snapshot.
+
+A woken ONU stops being woken after the first frame in which it has a calendar grant
+or a dynamic grant, and when it enters a sleep state.
+
+Allocation and calendar grants of sleeping ONUs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The allocation job of a cycle leaves out every ONU that is sleeping at the boundary
+snapshot: its alloc entries are not work items, and their demand, credit, active bits
+and pending polls keep their values. No command can put an ONU to sleep inside a cycle,
+so a job never covers an ONU that sleeps in one of its frames. The due calendar grants
+of an ONU that is sleeping in the frame are dropped at assembly, and its slot stays
+reserved and empty, without moving any other grant.
+
+Report grants
+~~~~~~~~~~~~~
+
+A report grant has kind 2, the ONU's profile, ``burst_first`` 1, ``report_request`` 1,
+the tag of the ONU's ``report_alloc`` (with the generation that the est entry holds)
+and ``REPORT`` words. It forms a burst of its own. In frame ``f`` a provisioned ONU gets
+one report grant when
+
+* it is sleeping and in its aware phase in frame ``f``, or
+* it is woken and has no calendar grant and no dynamic grant in frame ``f``.
+
+A calendar ONU gets its report grant in the report region like a dynamic ONU, and only
+in frames in which it has no calendar grant, so no ONU ever has two bursts in a frame.
+With ``REPORT`` 0 no report grant is given and no room is planned.
+
+Report region
+~~~~~~~~~~~~~
+
+At each cycle boundary S(F) the port plans the report region of every frame ``F + k``
+of the new cycle. The planned set of frame ``F + k`` holds every provisioned ONU that,
+as settled at S(F), is woken, or is sleeping and would be in its aware phase in frame
+``F + k`` when no wake request came. The report slot of an ONU has ``OH + wire(REPORT)``
+words, with the guard, preamble and delimiter ``OH`` and the FEC setting of its profile.
+The planned slots lie in ascending ONU order from the end of the calendar region, and
+ONUs are taken while the next slot ends at or before the frame end ``FL``. An ONU of the
+planned set that does not fit is left out of the plan. The planned region ``rp(k)`` is
+the sum of the planned slots, and the dynamic region of frame ``F + k`` starts at
+``ds(k)``, the calendar region plus ``rp(k)``. The allocation and the packing of the
+cycle use ``ds(k)``.
+
+When frame ``F + k`` is assembled, an ONU that gets a report grant and has a planned slot
+in that frame gets it in its slot, with ``start`` at the slot's start plus ``OH``. A
+planned slot whose ONU gets no report grant stays empty. An ONU that gets a report
+grant and has no planned slot (it was woken after the boundary, or did not fit) gets an
+*extra* slot. The extra slots lie in ascending ONU order from ``ds(k)``, and the dynamic
+grants of the frame move later to make room, as follows.
+
+Let ``e`` be the end of the last dynamic grant of the frame (``start + wire(size)``), or
+``ds(k)`` when the frame has none. Each dynamic grant has trimmable words
+``t = min(size - 1, u)``, where ``u`` is the number of its payload words that come from
+the fill of its grant record. The fill words of a record are the last ``P(g)`` words of
+its payload ``gp`` (see *Grant record* in *Gerygone-DBA allocation and packing*), and a
+grant that holds the record's payload words ``o`` to ``o + size - 1`` has
+``u = max(0, min(size, o + size - (gp - P(g))))``. ``TB`` is the sum of
+``wire(size) - wire(size - t)`` over the grants of best-effort allocs (elig 2), and
+``TN`` the same sum over the grants of non-assured allocs (elig 1). Extra slots are
+given in ascending ONU order while their sum ``E`` stays at most
+``(FL - e) + TB + TN``. The first ONU that does not fit, and every later one, gets no
+report grant in this frame and stays woken.
+
+The words needed are ``T = max(0, E - (FL - e))``. Best-effort grants are trimmed first,
+then non-assured grants, each class in ascending start order, with a running need ``R``
+that starts at ``T`` for the best-effort grants and at ``max(0, T - TB)`` for the
+non-assured grants. A grant of that class is trimmed by ``x = min(t, R)`` payload words,
+which frees ``wire(size) - wire(size - x)`` words, and ``R`` falls by the words freed, to
+no less than 0. Every dynamic grant of the frame then keeps its order and its
+``burst_first``, has ``size - x`` words, and starts at its old start plus ``E`` less the
+words freed by the grants before it in the frame. Grants within a burst stay contiguous,
+the gaps between bursts keep their length, and the last burst ends at or before ``FL``.
+Only fill words are trimmed, so fixed, assured and poll words are never cut. Each
+trimmed grant takes its ``x`` words off its alloc's grant history for frame ``F + k``.
+
+Wake requests
+~~~~~~~~~~~~~
+
+Wake requests arrive on the ``wake`` stream, one descriptor per beat. A beat whose type
+is not 0x4, or whose port is at or above ``NUM_PORTS``, is dropped, counted in
+``WAKE_TYPE`` and raises global event 7. The stream takes one beat per cycle. It holds
+``tready`` low while the logic behind it is in reset, and may hold it low while its
+queue is full. Several wake requests for one ONU that are pending at one snapshot act as
+one. A wake request for an ONU that is awake and not woken only drops its pending
+command. A wake request accepted before S(f) gives the ONU a grant in frame ``f`` (a
+report grant, a calendar grant or a dynamic grant) unless its extra slot does not fit,
+which needs a frame with fewer fill words than the report slots that the frame lacks.
+
+Quiet windows
+~~~~~~~~~~~~~
+
+A discovery window opens every ``DISCOVERY`` period frames, and a
 ranging window for each ONU queued with ``RANGE_CMD``. Each window is placed at the
 first position after the report region where its full length is free of due calendar
 slots, within the frame and the next frame. A window is never shortened. When no such

@@ -4,8 +4,9 @@ Gerygone-DBA units
 The block is split into one configuration unit, one shared allocator, and a set of
 units per port. Each port has its own frame timing and emission (``gd_out``), record
 ingest (``gd_rpt``), demand estimation (``gd_est``), calendar (``gd_cal``) and burst
-builder (``gd_burst``). One hint intake (``gd_hint``) serves every port. The power
-state (``gd_pwr``) and window (``gd_qwin``) units are not built yet. Every type named here is declared in
+builder (``gd_burst``) and power states (``gd_pwr``). One hint intake (``gd_hint``)
+and one wake intake serve every port. The window unit (``gd_qwin``) is not built yet.
+Every type named here is declared in
 ``gd_pkg``, and ``gd_top`` connects the units by these names.
 
 .. code-block:: text
@@ -67,11 +68,13 @@ fails when, for some ONU, the sum over its periodic entries less the last one in
 order exceeds 256, which is the same as the rule on every periodic entry. ``sla_copy_t.recip`` is
 ``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
-pulse that sets its status bit and increments its counter by one.
+pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
+gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
+response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
 
 The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
 per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake
-unit, which is tied to 0 while that unit is not built. Each pulse sets its ``IRQ_GLB``
+intake and the ``gd_pwr`` units. Each pulse sets its ``IRQ_GLB``
 bit and increments its counter by one. ``HINT_STALE`` counts every port's pulse, so two
 ports that drop a stored hint in the same cycle add 2.
 
@@ -136,8 +139,9 @@ both lanes into its two work lists, and runs the passes of the fills. It sends t
 records of port p on ``grant_rec_o[p]`` in steps, lane 0 before lane 1 within a step.
 ``grant_job_last_o[p]`` marks the last beat of the job and carries ``grant_summary_o[p]``.
 A job without work items sends that one beat with no lane valid. Overcommit is raised
-on ``port_evt_o[p]``. The dynamic region starts ``dyn_start_i`` are 0 while the regions
-ahead of it are not built.
+on ``port_evt_o[p]``. It takes the dynamic region start of each frame of the cycle,
+``ds(k)``, on ``dyn_start_i`` from ``gd_pwr`` once ``dyn_ready_i`` is high. Each grant
+record carries its fill words ``P(g)`` in ``grant_rec_t.fill``.
 
 gd_burst
 --------
@@ -184,7 +188,41 @@ also when the frame has no calendar grant.
 
 ``gd_burst`` takes one list for each map that it sends, before the map header. It drops
 the calendar grants of an ONU whose bit of ``onu_awake_i`` is 0, without moving any
-other grant, and the header's ``grant_count`` counts the calendar grants that it keeps.
+other grant, and the header's ``grant_count`` counts the grants that it keeps.
+
+gd_pwr
+------
+
+``gd_pwr`` keeps the power state of every ONU of its port: state, phase, frames left,
+woken flag and pending command, in RAM or flops by size, with one bit per ONU in a
+sleeping bitmap and a woken bitmap so that its per-frame walk visits only ONUs whose
+timers run. It settles the states of frame ``f`` after the snapshot S(f) (after the
+commit copy at a boundary), as *Power states* in *Gerygone-DBA interface
+specification* states, and then raises ``pwr_frame_ready_o`` until the next snapshot.
+``onu_awake_o`` has one bit per ONU for the settled frame, and ``onu_gather_o`` holds
+the awake bits of the last boundary for the gather of ``gd_est``.
+
+At a boundary it plans the report regions of the cycle. It takes the calendar region
+from ``gd_cal`` (``cal_start_i``, valid with ``cal_ready_i``) and drives
+``dyn_start_o``, the ``ds(k)`` of each frame of the cycle, with ``dyn_ready_o``. The
+port's allocation job waits for ``dyn_ready_o``.
+
+For each map, ``gd_burst`` sends ``onu_burst_i`` with a ``onu_burst_valid_i`` pulse:
+one bit per ONU that has a kept calendar grant or a dynamic grant in the frame.
+``gd_pwr`` answers with the frame's report grants on ``rep_grant_o`` in ascending ONU
+order, each with its tag, profile and, for a planned slot, its payload start, and then
+one beat with ``last`` set that carries no grant. It clears the woken flag of each ONU
+with a bit set in ``onu_burst_i``. It reads the generation of each report alloc from
+``gd_est`` on a second generation read port.
+
+The wake intake takes the ``wake`` stream for all ports, one beat per cycle, checks
+the type and port, stamps each request with the snapshot count of its port at
+acceptance, and passes it to that port's ``gd_pwr``, which applies it at the first
+snapshot after its stamp. ``wake_evt_o`` pulses drop and type events for ``gd_cfg``.
+
+``gd_burst`` places the report grants and trims the dynamic grants of the frame as
+*Report region* states. It sends each trim on ``hist_trim_o`` (alloc index, frame and
+words), and ``gd_est`` takes the words off that history slot.
 
 gd_hint
 -------

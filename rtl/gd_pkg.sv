@@ -219,6 +219,7 @@ package gd_pkg;
     logic [3:0] poll_interval_log2;
     logic [7:0] poll_size;
     logic [3:0] stale_limit;
+    logic [7:0] report_words;
     logic [3:0] sync_tolerance;
     period_t    nominal_period;
   } port_cfg_t;
@@ -312,6 +313,48 @@ package gd_pkg;
     words_t       size;
   } cal_grant_t;
 
+  // Dynamic region start of each frame of a DBA cycle
+  typedef words_t [MaxCycleFrames-1:0] dyn_starts_t;
+
+  // Power command of one ONU, gd_cfg to gd_pwr
+  typedef struct packed {
+    onu_t       onu;
+    pwr_state_e state;
+  } pwr_cmd_t;
+
+  // Power state of one ONU as PWR_STATE reads it
+  typedef struct packed {
+    words_t     left;
+    logic       cmd_pending;
+    logic       woken;
+    logic       aware;
+    pwr_state_e state;
+  } pwr_status_t;
+
+  // Accepted wake request, wake intake to the gd_pwr of its port
+  typedef struct packed {
+    onu_t   onu;
+    epoch_t stamp;
+  } wake_req_t;
+
+  // Report grant of one map, gd_pwr to gd_burst. A beat with last set ends the list and
+  // carries no grant. start is the payload start of a planned slot.
+  typedef struct packed {
+    logic         last;
+    logic         planned;
+    profile_idx_t profile;
+    tag_t         tag;
+    onu_t         onu;
+    words_t       start;
+  } rep_grant_t;
+
+  // History trim of one dynamic grant, gd_burst to gd_est
+  typedef struct packed {
+    alloc_idx_t index;
+    frame_t     frame;
+    words_t     words;
+  } hist_trim_t;
+
   // Frame events from gd_out to the units of its port
   typedef struct packed {
     logic       frame_start;
@@ -357,6 +400,7 @@ package gd_pkg;
     onu_t         onu;
     profile_idx_t profile;
     wire_words_t  payload;
+    wire_words_t  fill;
     credit_t      credit;
     logic         credit_write;
   } grant_rec_t;
