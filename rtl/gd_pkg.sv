@@ -244,7 +244,9 @@ package gd_pkg;
     profile_idx_t profile;
     logic         calendar;
     alloc_idx_t   report_alloc;
-    logic [1:0]   timer_set;
+    words_t       doze_frames;
+    words_t       sleep_frames;
+    words_t       aware_frames;
   } onu_entry_t;
 
   // Commit copy of one SLA entry into its est entry

@@ -8,4 +8,5 @@ rtl/gd_pkg.sv
 -f rtl/burst/gd_burst.f
 -f rtl/cal/gd_cal.f
 -f rtl/hint/gd_hint.f
+-f rtl/pwr/gd_pwr.f
 rtl/top/gd_top.sv

@@ -9,5 +9,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/gd_rst_sync.sv"
 // AXI4-Lite protection bits carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.sv" -match "*s_axil_*prot_i*"
 
-// Wake payloads wait for their unit, and the wake stream is held not ready
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.sv" -match "*wake_t*"

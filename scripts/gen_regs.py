@@ -66,7 +66,8 @@ PORT_REGS = [
     ("CNT_SHORTENED", 0x5C, 0, []),
     ("CNT_REFUSED", 0x60, 0, []),
     ("PWR_CMD", 0x80, None, [("ONU", 0, 8), ("STATE", 8, 2)]),
-    ("PWR_STATE", 0x84, 0, [("ONU", 0, 8), ("STATE", 8, 2), ("TIMER", 16, 16)]),
+    ("PWR_STATE", 0x84, 0, [("ONU", 0, 8), ("STATE", 8, 2), ("AWARE", 10, 1),
+                             ("WOKEN", 11, 1), ("CMD_PENDING", 12, 1), ("TIMER", 16, 16)]),
     ("RANGE_CMD", 0x88, None, [("ONU", 0, 8)]),
     ("EQD_FIFO", 0x8C, 0, [("EQD", 0, 20), ("ONU", 20, 8), ("VALID", 31, 1)]),
 ]
@@ -81,7 +82,7 @@ TABLES = [
                 ("FIXED", 1, 0, 18), ("WEIGHT", 1, 24, 8), ("ASSURED", 2, 0, 18),
                 ("MAXIMUM", 3, 0, 18)]),
     ("ONU", 1, [("VALID", 0, 0, 1), ("PROFILE", 0, 1, 2), ("CALENDAR", 0, 3, 1),
-                ("REPORT_ALLOC", 0, 8, 10), ("TIMER_SET", 0, 24, 2),
+                ("REPORT_ALLOC", 0, 8, 10),
                 ("DOZE_FRAMES", 1, 0, 16), ("SLEEP_FRAMES", 1, 16, 16),
                 ("AWARE_FRAMES", 2, 0, 16)]),
     ("CAL", 2, [("ALLOC", 0, 0, 10), ("VALID", 0, 16, 1), ("INTERVAL", 0, 24, 3),

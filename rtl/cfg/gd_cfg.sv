@@ -51,6 +51,11 @@ module gd_cfg
   input  logic       [NUM_PORTS-1:0] hint_stale_i,
   input  logic       [          1:0] wake_evt_i,
 
+  output pwr_cmd_t    [NUM_PORTS-1:0] pwr_cmd_o,
+  output logic        [NUM_PORTS-1:0] pwr_cmd_valid_o,
+  output onu_t        [NUM_PORTS-1:0] pwr_sel_o,
+  input  pwr_status_t [NUM_PORTS-1:0] pwr_status_i,
+
   output sla_copy_t [NUM_PORTS-1:0] sla_copy_o,
   output logic      [NUM_PORTS-1:0] sla_copy_valid_o,
   input  logic      [NUM_PORTS-1:0] sla_copy_ready_i,
@@ -310,7 +315,9 @@ module gd_cfg
                                 frame_evt_i[p].deadline, frame_evt_i[p].map_frame,
                                 frame_evt_i[p].epoch, frame_evt_i[p].cycle_count};
 
-    gd_cfg_port u_port (
+    gd_cfg_port #(
+      .NUM_ONUS(NUM_ONUS)
+    ) u_port (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .wr_en_i           (port_wr_en[p]),
@@ -333,6 +340,10 @@ module gd_cfg
       .min_margin_i      (min_margin_i[p]),
       .min_margin_clear_o(min_margin_clear_o[p]),
       .irq_event_o       (irq_event[p]),
+      .pwr_cmd_o         (pwr_cmd_o[p]),
+      .pwr_cmd_valid_o   (pwr_cmd_valid_o[p]),
+      .pwr_sel_o         (pwr_sel_o[p]),
+      .pwr_status_i      (pwr_status_i[p]),
       .shadow_profile_o  (shadow_profile[p]),
       .cal_any_valid_i   (cal_any_valid[p]),
       .check_stale_i     (check_stale),

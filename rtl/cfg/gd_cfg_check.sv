@@ -443,8 +443,8 @@ module gd_cfg_check
   assign unused_rdata = ^{g2_sla_q.fixed, g2_sla_q.assured, g2_sla_q.maximum, g2_sla_q.elig,
                           g2_sla_q.weight, g2_sla_q.est_mode, acc_side_q.used,
                           onu_rdata.entry.report_alloc,
-                          onu_rdata.entry.timer_set, onu_rdata.doze_frames,
-                          onu_rdata.sleep_frames, onu_rdata.aware_frames};
+                          onu_rdata.entry.doze_frames, onu_rdata.entry.sleep_frames,
+                          onu_rdata.entry.aware_frames};
 
   // Engine checks
   `GD_ASSERT(a_port_in_range, (state_q != EngIdle) |-> (32'(port_q) < NUM_PORTS), clk_i, rst_ni)

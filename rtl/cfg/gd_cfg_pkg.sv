@@ -65,12 +65,9 @@ package gd_cfg_pkg;
     words_t               max_size;
   } cal_entry_t;
 
-  // Shadow ONU entry with the power timer fields
+  // Shadow ONU entry
   typedef struct packed {
     onu_entry_t entry;
-    words_t     doze_frames;
-    words_t     sleep_frames;
-    words_t     aware_frames;
   } onu_shadow_t;
 
   // Burst overhead and start movement limits
@@ -123,12 +120,11 @@ package gd_cfg_pkg;
     onu.entry.calendar = word_field(words[OnuCalendarWord], OnuCalendarLsb, OnuCalendarW) != '0;
     onu.entry.report_alloc =
       alloc_idx_t'(word_field(words[OnuReportAllocWord], OnuReportAllocLsb, OnuReportAllocW));
-    onu.entry.timer_set = 2'(word_field(words[OnuTimerSetWord], OnuTimerSetLsb, OnuTimerSetW));
-    onu.doze_frames =
+    onu.entry.doze_frames =
       words_t'(word_field(words[OnuDozeFramesWord], OnuDozeFramesLsb, OnuDozeFramesW));
-    onu.sleep_frames =
+    onu.entry.sleep_frames =
       words_t'(word_field(words[OnuSleepFramesWord], OnuSleepFramesLsb, OnuSleepFramesW));
-    onu.aware_frames =
+    onu.entry.aware_frames =
       words_t'(word_field(words[OnuAwareFramesWord], OnuAwareFramesLsb, OnuAwareFramesW));
     return onu;
   endfunction
@@ -140,10 +136,9 @@ package gd_cfg_pkg;
     words[OnuProfileWord] |= data_t'(onu.entry.profile) << OnuProfileLsb;
     words[OnuCalendarWord] |= data_t'(onu.entry.calendar) << OnuCalendarLsb;
     words[OnuReportAllocWord] |= data_t'(onu.entry.report_alloc) << OnuReportAllocLsb;
-    words[OnuTimerSetWord] |= data_t'(onu.entry.timer_set) << OnuTimerSetLsb;
-    words[OnuDozeFramesWord] |= data_t'(onu.doze_frames) << OnuDozeFramesLsb;
-    words[OnuSleepFramesWord] |= data_t'(onu.sleep_frames) << OnuSleepFramesLsb;
-    words[OnuAwareFramesWord] |= data_t'(onu.aware_frames) << OnuAwareFramesLsb;
+    words[OnuDozeFramesWord] |= data_t'(onu.entry.doze_frames) << OnuDozeFramesLsb;
+    words[OnuSleepFramesWord] |= data_t'(onu.entry.sleep_frames) << OnuSleepFramesLsb;
+    words[OnuAwareFramesWord] |= data_t'(onu.entry.aware_frames) << OnuAwareFramesLsb;
     return words;
   endfunction
 

@@ -6,7 +6,9 @@ module gd_cfg_port
   import gd_pkg::*;
   import gd_reg_pkg::*;
   import gd_cfg_pkg::*;
-(
+#(
+  parameter int unsigned NUM_ONUS = 256
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -31,6 +33,11 @@ module gd_cfg_port
   input  period_t                   min_margin_i,
   output logic                      min_margin_clear_o,
   output logic      [IrqEvents-1:0] irq_event_o,
+
+  output pwr_cmd_t    pwr_cmd_o,
+  output logic        pwr_cmd_valid_o,
+  output onu_t        pwr_sel_o,
+  input  pwr_status_t pwr_status_i,
 
   output profile_t [NumProfiles-1:0] shadow_profile_o,
   input  logic                       cal_any_valid_i,
@@ -87,9 +94,14 @@ module gd_cfg_port
   assign poll_interval = PollIntervalW'(wr_data_i >> PollIntervalLsb);
   assign stale_limit   = StaleLimitW'(wr_data_i >> StaleLimitLsb);
 
+  logic [PwrCmdOnuW-1:0] cmd_onu;
+
+  assign cmd_onu = PwrCmdOnuW'(wr_data_i >> PwrCmdOnuLsb);
+
   always_comb begin
     rule_error = 1'b0;
     unique case (wr_offset_i)
+      OffPwrCmd:   rule_error = (32'(cmd_onu) >= NUM_ONUS);
       OffPortCtrl: rule_error = (ctrl_rate == 2'd3) || (ctrl_cycle == 2'd3);
       OffPoll:     rule_error = (32'(poll_interval) < PollMin) || (32'(poll_interval) > PollMax);
       OffStale:    rule_error = (32'(stale_limit) < StaleMin) || (32'(stale_limit) > StaleMax);
@@ -112,6 +124,7 @@ module gd_cfg_port
   logic write_status;
   logic write_margin;
   logic write_pwr_state;
+  logic write_pwr_cmd;
   logic [NumProfiles-1:0] write_profile;
 
   assign write_ctrl      = do_write & (wr_offset_i == OffPortCtrl);
@@ -126,6 +139,7 @@ module gd_cfg_port
   assign write_status    = do_write & (wr_offset_i == OffPortStatus);
   assign write_margin    = do_write & (wr_offset_i == OffMinMargin);
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
+  assign write_pwr_cmd   = do_write & (wr_offset_i == OffPwrCmd);
 
   for (genvar k = 0; k < NumProfiles; k++) begin : g_profile_write
     assign write_profile[k] = do_write & (wr_offset_i == OffProfile0 + 8'(4 * k));
@@ -143,6 +157,7 @@ module gd_cfg_port
     poll_interval_log2: 4'(ResetPoll >> PollIntervalLsb),
     poll_size: 8'(ResetPoll >> PollSizeLsb),
     stale_limit: 4'(ResetStale >> StaleLimitLsb),
+    report_words: 8'(ResetReport >> ReportWordsLsb),
     sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
@@ -150,7 +165,6 @@ module gd_cfg_port
   port_cfg_t                    shadow_q;
   port_cfg_t                    active_q;
   data_t                        discovery_q;
-  logic      [ReportWordsW-1:0] report_q;
   onu_t                         pwr_select_q;
 
   // Commit state
@@ -188,7 +202,6 @@ module gd_cfg_port
       shadow_q     <= CfgReset;
       active_q     <= CfgReset;
       discovery_q  <= '0;
-      report_q     <= ReportWordsW'(ResetReport);
       pwr_select_q <= '0;
     end else begin
       if (write_ctrl) begin
@@ -214,7 +227,7 @@ module gd_cfg_port
         discovery_q <= wr_data_i;
       end
       if (write_report) begin
-        report_q <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
+        shadow_q.report_words <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
       end
       if (write_pwr_state) begin
         pwr_select_q <= onu_t'(wr_data_i >> PwrStateOnuLsb);
@@ -236,6 +249,12 @@ module gd_cfg_port
   end
 
   assign port_cfg_o       = active_q;
+  assign pwr_sel_o        = pwr_select_q;
+
+  // Pass a power command on in the cycle before its write response
+  assign pwr_cmd_o.onu       = onu_t'(cmd_onu);
+  assign pwr_cmd_o.state     = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
+  assign pwr_cmd_valid_o     = write_pwr_cmd;
   assign shadow_profile_o = shadow_q.profile;
 
   // Make a request pending from the cycle after its response is first valid
@@ -403,7 +422,7 @@ module gd_cfg_port
       end
       OffStale:     rd_data_o[StaleLimitLsb+:StaleLimitW] = shadow_q.stale_limit;
       OffDiscovery: rd_data_o = discovery_q;
-      OffReport:    rd_data_o[ReportWordsLsb+:ReportWordsW] = report_q;
+      OffReport:    rd_data_o[ReportWordsLsb+:ReportWordsW] = shadow_q.report_words;
       OffPortStatus: begin
         rd_data_o[StickyBits-1:0]      = status_q;
         rd_data_o[PortStatusLockedLsb] = sync_locked_i;
@@ -415,7 +434,14 @@ module gd_cfg_port
       OffCntOvercommit, OffCntShortened, OffCntRefused: begin
         rd_data_o = count_q[read_counter];
       end
-      OffPwrState:  rd_data_o[PwrStateOnuLsb+:PwrStateOnuW] = pwr_select_q;
+      OffPwrState: begin
+        rd_data_o[PwrStateOnuLsb+:PwrStateOnuW]     = pwr_select_q;
+        rd_data_o[PwrStateStateLsb+:PwrStateStateW] = pwr_status_i.state;
+        rd_data_o[PwrStateAwareLsb]                 = pwr_status_i.aware;
+        rd_data_o[PwrStateWokenLsb]                 = pwr_status_i.woken;
+        rd_data_o[PwrStateCmdPendingLsb]            = pwr_status_i.cmd_pending;
+        rd_data_o[PwrStateTimerLsb+:PwrStateTimerW] = pwr_status_i.left;
+      end
       default:      rd_data_o = '0;
     endcase
   end

@@ -37,6 +37,15 @@ module gd_est
   output logic               gen_req_ready_o,
   output gen_t               gen_rsp_gen_o,
   output logic               gen_rsp_valid_o,
+  input  alloc_idx_t         pwr_gen_req_index_i,
+  input  logic               pwr_gen_req_valid_i,
+  output logic               pwr_gen_req_ready_o,
+  output gen_t               pwr_gen_rsp_gen_o,
+  output logic               pwr_gen_rsp_valid_o,
+  input  logic [NUM_ONUS-1:0] onu_gather_i,
+  input  hist_trim_t         hist_trim_i,
+  input  logic               hist_trim_valid_i,
+  output logic               hist_trim_ready_o,
   input  hist_wb_t           hist_wb_i,
   input  logic               hist_wb_valid_i,
   output logic               hist_wb_ready_o,
@@ -159,6 +168,7 @@ module gd_est
   est_op_t copy_op;
   est_op_t sweep_op;
   est_op_t wb_op;
+  est_op_t trim_op;
 
   always_comb begin
     rec_op                               = '0;
@@ -200,6 +210,14 @@ module gd_est
     wb_op.data.wb.op.packed_words        = hist_wb_i.packed_words;
     wb_op.data.wb.op.credit              = hist_wb_i.credit;
     wb_op.data.wb.op.credit_write        = hist_wb_i.credit_write;
+
+    trim_op                              = '0;
+    trim_op.kind                         = OpTrim;
+    trim_op.index                        = hist_trim_i.index;
+    trim_op.access                       = (32'(hist_trim_i.index) < NUM_ALLOCS);
+    trim_op.epoch                        = epoch_q;
+    trim_op.data.trim.op.frame           = hist_trim_i.frame[RecFrameW-1:0];
+    trim_op.data.trim.op.words           = hist_trim_i.words;
   end
 
   // Take the epoch of the job that packed the write-back. A write-back of the last job can
@@ -212,17 +230,21 @@ module gd_est
   logic sel_copy;
   logic sel_sweep;
   logic sel_wb;
+  logic sel_trim;
 
   always_comb begin
     sel_rec   = 1'b0;
     sel_copy  = 1'b0;
     sel_sweep = 1'b0;
     sel_wb    = 1'b0;
+    sel_trim  = 1'b0;
     unique case (state_q)
       EstRun: begin
         if (!marker_take) begin
           if (hist_wb_valid_i) begin
             sel_wb = 1'b1;
+          end else if (hist_trim_valid_i) begin
+            sel_trim = 1'b1;
           end else if (est_rec_valid_i && !est_rec_i.marker) begin
             sel_rec = 1'b1;
           end
@@ -243,6 +265,8 @@ module gd_est
     op = sweep_op;
     if (sel_wb) begin
       op = wb_op;
+    end else if (sel_trim) begin
+      op = trim_op;
     end else if (sel_rec) begin
       op = rec_op;
     end else if (sel_copy) begin
@@ -250,11 +274,12 @@ module gd_est
     end
   end
 
-  assign op_valid         = sel_rec || sel_copy || sel_sweep || sel_wb;
+  assign op_valid         = sel_rec || sel_copy || sel_sweep || sel_wb || sel_trim;
   assign est_rec_ready_o  = marker_take || (sel_rec && op_ready);
   assign sla_copy_ready_o = sel_copy && op_ready;
   assign onu_copy_ready_o = (state_q == EstCopy);
   assign hist_wb_ready_o  = sel_wb && op_ready;
+  assign hist_trim_ready_o = sel_trim && op_ready;
 
   // Sequence the snapshot steps
   logic copy_seen;
@@ -440,10 +465,30 @@ module gd_est
   assign gen_take = gen_req_valid_i && gen_open_q && gen_free;
   assign gen_req_ready_o = gen_take;
 
+  // Serve the reads of gd_pwr the same way, after those of gd_cal in a half that both want
+  logic [$clog2(GenWaitLimit + 1)-1:0] pwr_wait_q;
+  logic                                pwr_half;
+  logic [                    PosW-1:0] pwr_pos;
+  logic                                pwr_free;
+  logic                                pwr_take;
+  logic                                pwr_rsp_half_q;
+
+  assign pwr_half = pwr_gen_req_index_i[0];
+  assign pwr_pos = pwr_gen_req_index_i[PosW:1];
+  assign pwr_free = !apply_read[pwr_half] && !apply_write[pwr_half] && !lane_read[pwr_half] &&
+                    !apply_inflight[pwr_half] && (state_q != EstInit) &&
+                    !(gen_take && (gen_half == pwr_half));
+  assign pwr_take = pwr_gen_req_valid_i && gen_open_q && pwr_free;
+  assign pwr_gen_req_ready_o = pwr_take;
+
   always_comb begin
     gen_block = '0;
     if (gen_req_valid_i && gen_open_q && gen_wait_q == GenWaitLimit[$bits(gen_wait_q)-1:0]) begin
       gen_block[gen_half] = 1'b1;
+    end
+    if (pwr_gen_req_valid_i && gen_open_q &&
+        pwr_wait_q == GenWaitLimit[$bits(pwr_wait_q)-1:0]) begin
+      gen_block[pwr_half] = 1'b1;
     end
   end
 
@@ -473,6 +518,26 @@ module gd_est
 
   assign gen_rsp_gen_o = ram_rdata[gen_rsp_half_q].gen;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwr_wait_q          <= '0;
+      pwr_gen_rsp_valid_o <= 1'b0;
+      pwr_rsp_half_q      <= 1'b0;
+    end else begin
+      if (pwr_take || !pwr_gen_req_valid_i || !gen_open_q) begin
+        pwr_wait_q <= '0;
+      end else if (pwr_wait_q != GenWaitLimit[$bits(pwr_wait_q)-1:0]) begin
+        pwr_wait_q <= pwr_wait_q + 1'b1;
+      end
+      pwr_gen_rsp_valid_o <= pwr_take;
+      if (pwr_take) begin
+        pwr_rsp_half_q <= pwr_half;
+      end
+    end
+  end
+
+  assign pwr_gen_rsp_gen_o = ram_rdata[pwr_rsp_half_q].gen;
+
   // Rotation start of the job
   always_comb begin
     for (int b = 0; b < PosW; b++) begin
@@ -493,7 +558,7 @@ module gd_est
     // reads never meet in one cycle
     assign init_write = (state_q == EstInit);
     assign ram_req    = init_write || apply_read[h] || apply_write[h] || lane_read[h] ||
-                        (gen_take && (gen_half == h[0]));
+                        (gen_take && (gen_half == h[0])) || (pwr_take && (pwr_half == h[0]));
     assign ram_write = init_write || apply_write[h];
     assign ram_wdata = init_write ? '0 : apply_write_data;
 
@@ -506,6 +571,8 @@ module gd_est
         ram_addr = apply_read_pos;
       end else if (gen_take && (gen_half == h[0])) begin
         ram_addr = gen_pos;
+      end else if (pwr_take && (pwr_half == h[0])) begin
+        ram_addr = pwr_pos;
       end else begin
         ram_addr = lane_read_pos[h];
       end
@@ -549,6 +616,7 @@ module gd_est
       .clear_o         (lane_clear[h]),
       .clear_pos_o     (lane_clear_pos[h]),
       .onu_valid_i     (onu_valid_q),
+      .onu_gather_i    (onu_gather_i),
       .onu_profile_i   (onu_profile_q),
       .read_o          (lane_read[h]),
       .read_pos_o      (lane_read_pos[h]),
@@ -586,7 +654,8 @@ module gd_est
     // Port checks
     `GD_ASSERT_ONEHOT0(
       a_ram_one_user, {
-      init_write, apply_read[h], apply_write[h], lane_read[h], gen_take && (gen_half == h[0])},
+      init_write, apply_read[h], apply_write[h], lane_read[h], gen_take && (gen_half == h[0]),
+      pwr_take && (pwr_half == h[0])},
       clk_i, rst_ni)
     `GD_ASSERT(a_lane_read_alone, lane_read[h] |-> !apply_inflight[h], clk_i, rst_ni)
   end
@@ -600,11 +669,13 @@ module gd_est
   // Unused configuration and event fields
   logic unused_inputs;
 
-  assign unused_inputs = ^{port_cfg_i.profile, port_cfg_i.snapshot_offset,
+  assign unused_inputs = ^{port_cfg_i.profile, port_cfg_i.snapshot_offset, port_cfg_i.report_words,
                            port_cfg_i.sync_tolerance, port_cfg_i.nominal_period,
                            frame_evt_i.frame_start, frame_evt_i.deadline,
                            onu_copy_i.entry.calendar, onu_copy_i.entry.report_alloc,
-                           onu_copy_i.entry.timer_set,
+                           onu_copy_i.entry.doze_frames, onu_copy_i.entry.sleep_frames,
+                           onu_copy_i.entry.aware_frames,
+                           hist_trim_i.frame[FrameW-1:RecFrameW],
                            job_frame_q[FrameW-1:RecFrameW], job_count_q[CountW-1:PosW],
                            evt.map_frame[FrameW-1:RecFrameW], evt.epoch, evt_count};
 
@@ -645,6 +716,14 @@ module gd_est
              clk_i, rst_ni)
   `GD_ASSERT(a_no_ops_in_init, state_q == EstInit |-> !op_valid, clk_i, rst_ni)
   `GD_ASSERT(a_gen_range, gen_req_valid_i |-> 32'(gen_req_index_i) < NUM_ALLOCS, clk_i, rst_ni)
+  `GD_ASSERT(a_pwr_gen_range, pwr_gen_req_valid_i |-> 32'(pwr_gen_req_index_i) < NUM_ALLOCS,
+             clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_pwr_gen_stable, pwr_gen_req_valid_i, pwr_gen_req_ready_o,
+                       pwr_gen_req_index_i, clk_i, rst_ni)
+  `GD_ASSERT_STABLE_HS(a_trim_stable, hist_trim_valid_i, hist_trim_ready_o, hist_trim_i, clk_i,
+                       rst_ni)
+  `GD_ASSERT(a_trim_range, hist_trim_valid_i |-> 32'(hist_trim_i.index) < NUM_ALLOCS, clk_i,
+             rst_ni)
   `GD_ASSERT_STABLE_HS(a_gen_stable, gen_req_valid_i, gen_req_ready_o, gen_req_index_i, clk_i,
                        rst_ni)
   `GD_ASSERT(a_lanes_together, gather_done_o != '0 |-> gather_ready_q == 1'b0, clk_i, rst_ni)

@@ -107,6 +107,7 @@ module gd_est_apply
     copy_op_t                        copy;
     sweep_op_t                       sweep;
     wb_op_t                          wb;
+    trim_op_t                        trim;
     rec_frame_t                      report_age;
     rec_frame_t                      hist_age;
     rec_frame_t                      cycle_age;
@@ -130,6 +131,7 @@ module gd_est_apply
     copy       = a2_op_q.data.copy;
     sweep      = a2_op_q.data.sweep.op;
     wb         = a2_op_q.data.wb.op;
+    trim       = a2_op_q.data.trim.op;
     next       = entry;
     t1         = '0;
     boost      = 1'b0;
@@ -272,6 +274,17 @@ module gd_est_apply
           next.poll_pending     = 1'b0;
         end
         write = a2_op_q.access;
+      end
+
+      OpTrim: begin
+        // Take the trimmed words off the frame's slot while the slot still holds that frame
+        hist_age = entry.hist_last - trim.frame;
+        in_window = (hist_age < rec_frame_t'(HistSlots));
+        granted   = entry.hist[trim.frame[2:0]];
+        if (in_window) begin
+          next.hist[trim.frame[2:0]] = (granted > trim.words) ? (granted - trim.words) : '0;
+        end
+        write = a2_op_q.access && in_window;
       end
 
       default: begin

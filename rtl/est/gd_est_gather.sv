@@ -29,6 +29,7 @@ module gd_est_gather
   output logic                        clear_o,
   output logic         [    PosW-1:0] clear_pos_o,
   input  logic         [NUM_ONUS-1:0] onu_valid_i,
+  input  logic         [NUM_ONUS-1:0] onu_gather_i,
   input  profile_idx_t [NUM_ONUS-1:0] onu_profile_i,
   output logic                        read_o,
   output logic         [    PosW-1:0] read_pos_o,
@@ -232,6 +233,7 @@ module gd_est_gather
     side_d.poll_pending  = poll_pending_q;
     side_d.dynamic       = sla_q.valid && (sla_q.timing == TimingDynamic);
     side_d.onu_valid     = onu_in_range && onu_valid_i[sla_q.onu[OnuIdxW-1:0]];
+    side_d.onu_awake     = !onu_in_range || onu_gather_i[sla_q.onu[OnuIdxW-1:0]];
   end
 
   always_ff @(posedge clk_i) begin
@@ -263,7 +265,7 @@ module gd_est_gather
   assign part_fill    = (side.elig != EligNone) && (read_demand > side.fixed_assured) &&
                         ({1'b0, side.maximum} > side.fixed_assured);
   assign part_poll = side.poll_pending && (poll_size_i != '0) && (side.maximum != '0);
-  assign work         = side.dynamic && side.onu_valid &&
+  assign work         = side.dynamic && side.onu_valid && side.onu_awake &&
                         (part_fixed || part_assured || part_fill || part_poll);
 
   // An entry that is not valid and dynamic becomes so only through a commit copy, which sets its
@@ -273,7 +275,8 @@ module gd_est_gather
                       ((side.fixed == '0) && (read_demand == '0) && (live_demand == '0) &&
                        !side.poll_pending);
 
-  assign clear_o = stage_valid_q[G5] && idle_entry && !stage_touched_q[G5];
+  // The entries of a sleeping ONU keep their bits, so that they are read again once it wakes
+  assign clear_o = stage_valid_q[G5] && idle_entry && !stage_touched_q[G5] && side.onu_awake;
   assign clear_pos_o = stage_pos_q[G5];
 
   always_comb begin

@@ -53,11 +53,12 @@ package gd_est_pkg;
   } lane_state_e;
 
   // Entry operations of the update pipeline
-  typedef enum logic [1:0] {
-    OpRecord    = 2'd0,
-    OpCopy      = 2'd1,
-    OpSweep     = 2'd2,
-    OpWriteBack = 2'd3
+  typedef enum logic [2:0] {
+    OpRecord    = 3'd0,
+    OpCopy      = 3'd1,
+    OpSweep     = 3'd2,
+    OpWriteBack = 3'd3,
+    OpTrim      = 3'd4
   } est_op_e;
 
   typedef struct packed {
@@ -88,6 +89,11 @@ package gd_est_pkg;
     logic                        credit_write;
   } wb_op_t;
 
+  typedef struct packed {
+    rec_frame_t frame;
+    words_t     words;
+  } trim_op_t;
+
   localparam int unsigned OpDataW = $bits(copy_op_t);
 
   typedef struct packed {
@@ -105,11 +111,17 @@ package gd_est_pkg;
     wb_op_t                            op;
   } wb_op_pad_t;
 
+  typedef struct packed {
+    logic [OpDataW-$bits(trim_op_t)-1:0] pad;
+    trim_op_t                            op;
+  } trim_op_pad_t;
+
   typedef union packed {
     rec_op_pad_t   rec;
     copy_op_t      copy;
     sweep_op_pad_t sweep;
     wb_op_pad_t    wb;
+    trim_op_pad_t  trim;
   } est_op_data_u;
 
   // One operation on one entry. An operation without access reads and writes no entry.
@@ -137,6 +149,7 @@ package gd_est_pkg;
     logic          poll_pending;
     logic          dynamic;
     logic          onu_valid;
+    logic          onu_awake;
   } gather_side_t;
 
   // Longest poll interval in frames

@@ -121,7 +121,8 @@ module gd_top
   logic         [NUM_PORTS-1:0] hint_stale;
   hint_write_t  [NUM_PORTS-1:0] hint_write;
   logic         [NUM_PORTS-1:0] hint_write_valid;
-  logic         [NUM_ONUS-1:0]  onu_awake;
+  dyn_starts_t  [NUM_PORTS-1:0] cal_start;
+  logic         [NUM_PORTS-1:0] cal_ready;
 
   // Ingest to estimation
   est_rec_t     [NUM_PORTS-1:0] est_rec;
@@ -149,7 +150,32 @@ module gd_top
   logic         [NUM_PORTS-1:0] hist_wb_ready;
 
   // Region starts of the frames of a cycle
-  words_t       [NUM_PORTS-1:0][MaxCycleFrames-1:0] dyn_start;
+  dyn_starts_t  [NUM_PORTS-1:0] dyn_start;
+
+  // Power states
+  pwr_cmd_t     [NUM_PORTS-1:0]               pwr_cmd;
+  logic         [NUM_PORTS-1:0]               pwr_cmd_valid;
+  onu_t         [NUM_PORTS-1:0]               pwr_sel;
+  pwr_status_t  [NUM_PORTS-1:0]               pwr_status;
+  wake_req_t                                  wake_req;
+  logic         [NUM_PORTS-1:0]               wake_req_valid;
+  logic         [NUM_PORTS-1:0]               wake_drop;
+  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_awake;
+  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_gather;
+  logic         [NUM_PORTS-1:0]               pwr_frame_ready;
+  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_burst;
+  logic         [NUM_PORTS-1:0]               onu_burst_valid;
+  rep_grant_t   [NUM_PORTS-1:0]               rep_grant;
+  logic         [NUM_PORTS-1:0]               rep_grant_valid;
+  logic         [NUM_PORTS-1:0]               rep_grant_ready;
+  hist_trim_t   [NUM_PORTS-1:0]               hist_trim;
+  logic         [NUM_PORTS-1:0]               hist_trim_valid;
+  logic         [NUM_PORTS-1:0]               hist_trim_ready;
+  alloc_idx_t   [NUM_PORTS-1:0]               pwr_gen_req_index;
+  logic         [NUM_PORTS-1:0]               pwr_gen_req_valid;
+  logic         [NUM_PORTS-1:0]               pwr_gen_req_ready;
+  gen_t         [NUM_PORTS-1:0]               pwr_gen_rsp_gen;
+  logic         [NUM_PORTS-1:0]               pwr_gen_rsp_valid;
 
   // Burst builder to output
   logic         [NUM_PORTS-1:0][63:0] map_tdata;
@@ -206,6 +232,10 @@ module gd_top
     .hint_evt_i        (hint_evt),
     .hint_stale_i      (hint_stale),
     .wake_evt_i        (wake_evt),
+    .pwr_cmd_o         (pwr_cmd),
+    .pwr_cmd_valid_o   (pwr_cmd_valid),
+    .pwr_sel_o         (pwr_sel),
+    .pwr_status_i      (pwr_status),
     .sla_copy_o        (sla_copy),
     .sla_copy_valid_o  (sla_copy_valid),
     .sla_copy_ready_i  (sla_copy_ready),
@@ -264,12 +294,24 @@ module gd_top
     .hint_evt_o        (hint_evt)
   );
 
-  // The wake stream stays closed while the wake unit is not built
-  assign wake_tready_o = 1'b0;
-  assign wake_evt      = '0;
-
-  // Every ONU is awake until the power unit is in
-  assign onu_awake = '1;
+  // Wake intake
+  gd_pwr_wake #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_ONUS (NUM_ONUS)
+  ) u_wake (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_sync_n),
+    .init_done_i     (init_done),
+    .wake_tdata_i    (wake_tdata_i),
+    .wake_tvalid_i   (wake_tvalid_i),
+    .wake_tready_o   (wake_tready_o),
+    .frame_evt_i     (frame_evt),
+    .port_on_i       (port_on),
+    .wake_req_o      (wake_req),
+    .wake_req_valid_o(wake_req_valid),
+    .port_drop_i     (wake_drop),
+    .wake_evt_o      (wake_evt)
+  );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
 
@@ -285,8 +327,16 @@ module gd_top
       job_evt[p].boundary = frame_evt[p].boundary & job_open[p];
     end
 
-    // Start the allocation job once the calendar region of the cycle is known
+    // Start the allocation job once the report regions of the cycle are planned
     assign gather_ready[p] = gather_ready_est[p] & dyn_ready[p];
+
+    // The burst builder does not yet send its grant bits, take report grants or trim
+    // history, so no report list is asked for and no trim arrives
+    assign onu_burst[p]       = '0;
+    assign onu_burst_valid[p] = 1'b0;
+    assign rep_grant_ready[p] = 1'b1;
+    assign hist_trim[p]       = '0;
+    assign hist_trim_valid[p] = 1'b0;
 
     // Calendar and hint store
     gd_cal #(
@@ -307,8 +357,8 @@ module gd_top
       .gen_req_ready_i   (gen_req_ready[p]),
       .gen_rsp_valid_i   (gen_rsp_valid[p]),
       .gen_rsp_gen_i     (gen_rsp_gen[p]),
-      .dyn_start_o       (dyn_start[p]),
-      .dyn_ready_o       (dyn_ready[p]),
+      .dyn_start_o       (cal_start[p]),
+      .dyn_ready_o       (cal_ready[p]),
       .ll_view_o         (ll_view[p]),
       .copy_busy_o       (cal_copy_busy[p]),
       .hint_stale_o      (hint_stale[p]),
@@ -400,10 +450,57 @@ module gd_top
       .gen_req_ready_o    (gen_req_ready[p]),
       .gen_rsp_gen_o      (gen_rsp_gen[p]),
       .gen_rsp_valid_o    (gen_rsp_valid[p]),
+      .pwr_gen_req_index_i(pwr_gen_req_index[p]),
+      .pwr_gen_req_valid_i(pwr_gen_req_valid[p]),
+      .pwr_gen_req_ready_o(pwr_gen_req_ready[p]),
+      .pwr_gen_rsp_gen_o  (pwr_gen_rsp_gen[p]),
+      .pwr_gen_rsp_valid_o(pwr_gen_rsp_valid[p]),
+      .onu_gather_i       (onu_gather[p]),
+      .hist_trim_i        (hist_trim[p]),
+      .hist_trim_valid_i  (hist_trim_valid[p]),
+      .hist_trim_ready_o  (hist_trim_ready[p]),
       .hist_wb_i          (hist_wb[p]),
       .hist_wb_valid_i    (hist_wb_valid[p]),
       .hist_wb_ready_o    (hist_wb_ready[p]),
       .port_evt_o         (evt_est[p])
+    );
+
+    // Power states
+    gd_pwr #(
+      .NUM_ONUS  (NUM_ONUS),
+      .NUM_ALLOCS(NUM_ALLOCS)
+    ) u_pwr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .port_cfg_i       (port_cfg[p]),
+      .frame_evt_i      (frame_evt[p]),
+      .onu_copy_i       (onu_copy[p]),
+      .onu_copy_valid_i (onu_copy_valid[p] & onu_copy_ready[p]),
+      .copy_done_i      (copy_done[p]),
+      .pwr_cmd_i        (pwr_cmd[p]),
+      .pwr_cmd_valid_i  (pwr_cmd_valid[p]),
+      .pwr_sel_i        (pwr_sel[p]),
+      .pwr_status_o     (pwr_status[p]),
+      .wake_req_i       (wake_req),
+      .wake_req_valid_i (wake_req_valid[p]),
+      .wake_drop_o      (wake_drop[p]),
+      .cal_start_i      (cal_start[p]),
+      .cal_ready_i      (cal_ready[p]),
+      .dyn_start_o      (dyn_start[p]),
+      .dyn_ready_o      (dyn_ready[p]),
+      .onu_awake_o      (onu_awake[p]),
+      .onu_gather_o     (onu_gather[p]),
+      .pwr_frame_ready_o(pwr_frame_ready[p]),
+      .onu_burst_i      (onu_burst[p]),
+      .onu_burst_valid_i(onu_burst_valid[p]),
+      .rep_grant_o      (rep_grant[p]),
+      .rep_grant_valid_o(rep_grant_valid[p]),
+      .rep_grant_ready_i(rep_grant_ready[p]),
+      .gen_req_index_o  (pwr_gen_req_index[p]),
+      .gen_req_valid_o  (pwr_gen_req_valid[p]),
+      .gen_req_ready_i  (pwr_gen_req_ready[p]),
+      .gen_rsp_gen_i    (pwr_gen_rsp_gen[p]),
+      .gen_rsp_valid_i  (pwr_gen_rsp_valid[p])
     );
 
     // Grouping, packing and frame assembly
@@ -430,7 +527,7 @@ module gd_top
       .cal_grant_i      (cal_grant[p]),
       .cal_grant_valid_i(cal_grant_valid[p]),
       .cal_grant_ready_o(cal_grant_ready[p]),
-      .onu_awake_i      (onu_awake),
+      .onu_awake_i      (onu_awake[p]),
       .map_tdata_o      (map_tdata[p]),
       .map_tvalid_o     (map_tvalid[p]),
       .map_tready_i     (map_tready[p]),
@@ -438,5 +535,10 @@ module gd_top
       .port_evt_o       (evt_burst[p])
     );
   end
+
+  // The burst builder does not take these yet
+  logic unused_pwr;
+
+  assign unused_pwr = ^{pwr_frame_ready, rep_grant, rep_grant_valid, hist_trim_ready};
 
 endmodule
