@@ -224,6 +224,76 @@ snapshot after its stamp. ``wake_evt_o`` pulses drop and type events for ``gd_cf
 *Report region* states. It sends each trim on ``hist_trim_o`` (alloc index, frame and
 words), and ``gd_est`` takes the words off that history slot.
 
+Storage
+~~~~~~~
+
+The per-ONU state of ``gd_pwr`` is held as follows.
+
+==================  ===============================  =================================
+Store               Contents                         Kind
+==================  ===============================  =================================
+Timer RAM           state, phase, frames left        ``gd_ram_1r1w``, one word per ONU
+Entry RAM           the ONU copy with its lengths    ``gd_ram_1r1w``, one word per ONU
+Provisioned bitmap  valid bit of the ONU copy        flops
+Sleeping bitmap     ONU in a sleep state             flops
+Woken bitmap        woken flag                       flops
+Aware bitmap        sleeping and in aware phase      flops
+Command bitmaps     pending command and its state    flops, live and captured copy
+Wake bitmaps        pending wake                     flops, live and captured copy
+Plan bitmaps        planned slot in frame ``k``      flops, one per frame of a cycle
+Gather bitmap       awake bits of the last boundary  flops
+==================  ===============================  =================================
+
+Settling a frame
+~~~~~~~~~~~~~~~~
+
+In the snapshot cycle ``gd_pwr`` copies the live command and wake bitmaps into the
+captured copies and clears the live wakes. A command reaches ``gd_pwr`` in the cycle
+in which its write response is first valid, so one written in that cycle or later is
+not captured. A command written after the capture marks its ONU, so that settling
+the captured command does not clear the newer one. A wake whose stamp is older than
+the port's epoch is set in the captured copy, since it was accepted before the
+snapshot and reaches ``gd_pwr`` one cycle after acceptance.
+
+The walk starts three cycles after the snapshot, and at a boundary once
+``copy_done_i`` has been seen and ``cal_ready_i`` is high. It visits, in ascending ONU
+order, every ONU that is sleeping, has a captured wake, or has a captured command that
+applies at this snapshot, and at a boundary every woken ONU too. A two-level search
+picks the lowest bit of the visit set each cycle, one group of 16 ONUs and then one
+ONU in it. The walk reads both RAMs, settles the ONU in the next cycle and writes its
+timer word and bitmap bits back. At a boundary a third stage adds the ONU's report
+slot to the plan of each frame ``k`` of the cycle in which it is woken or would be in
+its aware phase. That test compares ``k`` with the ends of the next three phases, each
+length capped at 4 frames. When the port's rate is off at the start of the walk, no
+ONU is visited and the captured wakes return to the live bitmap.
+
+A commit copy that makes an ONU not provisioned clears its sleeping, woken and aware
+bits and a command written before the snapshot. Its captured wake is dropped and
+counted when the walk reaches it.
+
+``pwr_status_o`` is read from the timer RAM in cycles in which the walk leaves the
+read port free, two cycles after ``pwr_sel_i`` changes. During a walk it holds the
+value read before the walk started.
+
+Report list
+~~~~~~~~~~~
+
+On ``onu_burst_valid_i`` the list unit loads the ONUs that need a report grant (aware
+bit, or woken bit without a bit in ``onu_burst_i``) together with the planned ONUs of
+the frame, walks them in ascending order with its own two-level search and adds up the
+planned slots from the calendar region. It queues each ONU that needs a grant, reads
+its report alloc's generation with one read in flight, and sends the grants through a
+four-entry FIFO, then the ``last`` beat.
+
+Wake intake
+~~~~~~~~~~~
+
+The wake intake (``gd_pwr_wake``) judges a beat in the cycle of acceptance and passes
+it to its port one cycle later. A beat whose ONU is at or above ``NUM_ONUS`` is dropped
+at acceptance, like a beat for a port that is off. Drops of the intake and of the
+``gd_pwr`` walks are added to a counter, which raises ``wake_evt_o[0]`` once a cycle
+until it is empty, so that drops of several ports in one cycle are all counted.
+
 gd_hint
 -------
 

@@ -437,14 +437,17 @@ module gd_pwr
         wake_live_q <= wake_live_q | wake_cap_q;
       end
 
-      // Apply the commit copy
+      // Apply the commit copy. It stands for the state at the snapshot, so a command written
+      // since then stays pending.
       if (onu_copy_valid_i && ((32'(onu_copy_i.onu) >> OnuIdxW) == 0)) begin
         prov_q[onu_idx_t'(onu_copy_i.onu)] <= onu_copy_i.entry.valid;
         if (!onu_copy_i.entry.valid) begin
           sleeping_q[onu_idx_t'(onu_copy_i.onu)] <= 1'b0;
           woken_q[onu_idx_t'(onu_copy_i.onu)]    <= 1'b0;
           aware_q[onu_idx_t'(onu_copy_i.onu)]    <= 1'b0;
-          cmd_live_q[onu_idx_t'(onu_copy_i.onu)] <= 1'b0;
+          if (!cmd_new_q[onu_idx_t'(onu_copy_i.onu)]) begin
+            cmd_live_q[onu_idx_t'(onu_copy_i.onu)] <= 1'b0;
+          end
         end
       end
 
@@ -636,7 +639,7 @@ module gd_pwr
              rst_ni)
   `GD_ASSERT(a_copy_before_walk, onu_copy_valid_i |-> (settle_q != SettleWalk) &&
              (settle_q != SettleDrain), clk_i, rst_ni)
-  `GD_ASSERT(a_wake_lands_first, wake_old |-> (settle_q == SettleWait), clk_i, rst_ni)
+  `GD_ASSERT(a_wake_lands_first, wake_old |-> snapshot || (settle_q == SettleWait), clk_i, rst_ni)
   `GD_ASSERT(a_burst_after_settle, onu_burst_valid_i |-> frame_ready_q, clk_i, rst_ni)
   `GD_ASSERT(a_rep_not_in_walk, rep_read |-> !pick_take, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_cmd_known, pwr_cmd_valid_i, clk_i, rst_ni)

@@ -168,13 +168,17 @@ shared 8-core machine. These are pre-placement figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The power-state and quiet-window units are not built. The `wake` stream holds
-  `tready` low, the wake counters and `IRQ_GLB` bits 6 and 7 stay 0, ranging results
-  are dropped and counted in `CNT_RANGING`, `PWR_CMD`, `PWR_STATE`, `RANGE_CMD` and
-  `EQD_FIFO` store nothing, the report region and windows take no room, commit refusal
-  reason 3 never occurs, and the awake mask of the calendar grants is held open. The
-  design-review cases DR-4, DR-6, DR-13 and DR-14 and the second-reading cases R2-2,
-  R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
+- The quiet-window unit is not built. Ranging results are dropped and counted in
+  `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
+  commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
+- The power unit `gd_pwr` and the wake intake are built and tested alone by
+  `make test-pwr`, but the burst builder does not yet send its grant bits, take the
+  report list or trim dynamic grants. So no report grant is sent, the planned report
+  region of a frame with sleeping or woken ONUs stays empty, woken ONUs stay woken,
+  and `gd_est` never receives a history trim. The burst builder also reads the awake
+  bits of a frame without waiting for `pwr_frame_ready`, so its calendar mask may lag
+  the settled states by one frame. No top-level test puts an ONU to sleep yet, and
+  DR-4, DR-6, R2-5, R2-6 and the wake side of DR-1 wait for that test.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
