@@ -140,10 +140,6 @@ void Env::step() {
   hint_->sample(hint_ready, cycle_, in_reset_);
   wake_->sample(dut.wake_tready_o, cycle_, in_reset_);
   check_init_quiet();
-  if (!side_error_ && !in_reset_ && dut.wake_tready_o) {
-    side_error_ = true;
-    rep().error("wake_tready_o high while the power state unit is absent");
-  }
   if (cycle_ == hint_closed_cycle_ && dut.hint_tready_o) {
     rep().error("hint_tready_o high in the cycle after a boundary that applied a commit");
   }

@@ -192,7 +192,6 @@ class Env {
   uint64_t reset_cycles_ = 0;
   uint64_t release_cycle_ = 0;
   bool init_error_ = false;
-  bool side_error_ = false;
   bool check_responses_ = true;
   uint64_t response_mismatches_ = 0;
   FrameHook frame_hook_;

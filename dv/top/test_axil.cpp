@@ -449,10 +449,15 @@ void reset_mid_traffic(Env& env) {
   }
   expect_resp("first write after reset", write->resp, kRespOkay);
   env.wait_until([&] { return env.rpt(0).pending() == 0; }, 5000, "records after reset");
-  if (env.wake().accepted()) rep().error("a wake beat was accepted while the power state unit is absent");
 
   // A hint taken after the sweep counts as unknown, since every port is off
   if (env.hint().accepted()) env.write(kRegHintUnknown, 0);
+
+  // A wake taken after the sweep is dropped and counted, since every port is off
+  if (env.wake().accepted()) {
+    env.write(kRegWakeDrop, 0);
+    env.write(kRegIrqGlb, 0x40);
+  }
   env.hint().clear();
   env.wake().clear();
   env.axil().set_timing(AxilTiming());
