@@ -5,55 +5,55 @@ module tb_pwr_top
 #(
   parameter int unsigned NUM_ONUS = 64
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Port settings and frame events
-  input  logic [1:0]          rate_i,
-  input  logic [1:0]          cycle_len_i,
-  input  logic [7:0]          report_words_i,
-  input  logic [2:0]          fec_i,
-  input  logic [23:0]         guard_i,
-  input  logic [23:0]         preamble_i,
-  input  logic                snapshot_i,
-  input  logic                boundary_i,
-  input  logic [15:0]         epoch_i,
+  input logic [ 1:0] rate_i,
+  input logic [ 1:0] cycle_len_i,
+  input logic [ 7:0] report_words_i,
+  input logic [ 2:0] fec_i,
+  input logic [23:0] guard_i,
+  input logic [23:0] preamble_i,
+  input logic        snapshot_i,
+  input logic        boundary_i,
+  input logic [15:0] epoch_i,
 
   // Commit copy
-  input  logic                copy_valid_i,
-  input  logic [7:0]          copy_onu_i,
-  input  logic                copy_prov_i,
-  input  logic [1:0]          copy_profile_i,
-  input  logic [9:0]          copy_alloc_i,
-  input  logic [15:0]         copy_doze_i,
-  input  logic [15:0]         copy_sleep_i,
-  input  logic [15:0]         copy_aware_i,
-  input  logic                copy_done_i,
+  input logic        copy_valid_i,
+  input logic [ 7:0] copy_onu_i,
+  input logic        copy_prov_i,
+  input logic [ 1:0] copy_profile_i,
+  input logic [ 9:0] copy_alloc_i,
+  input logic [15:0] copy_doze_i,
+  input logic [15:0] copy_sleep_i,
+  input logic [15:0] copy_aware_i,
+  input logic        copy_done_i,
 
   // Registers
-  input  logic                cmd_valid_i,
-  input  logic [7:0]          cmd_onu_i,
-  input  logic [1:0]          cmd_state_i,
-  input  logic [7:0]          sel_i,
-  output logic [1:0]          status_state_o,
-  output logic                status_aware_o,
-  output logic                status_woken_o,
-  output logic                status_pending_o,
-  output logic [15:0]         status_left_o,
+  input  logic        cmd_valid_i,
+  input  logic [ 7:0] cmd_onu_i,
+  input  logic [ 1:0] cmd_state_i,
+  input  logic [ 7:0] sel_i,
+  output logic [ 1:0] status_state_o,
+  output logic        status_aware_o,
+  output logic        status_woken_o,
+  output logic        status_pending_o,
+  output logic [15:0] status_left_o,
 
   // Wake stream of a two-port block, port 0 served
-  input  logic [63:0]         wake_tdata_i,
-  input  logic                wake_tvalid_i,
-  output logic                wake_tready_o,
-  input  logic                init_done_i,
-  output logic                wake_port1_o,
-  output logic [1:0]          wake_evt_o,
+  input  logic [63:0] wake_tdata_i,
+  input  logic        wake_tvalid_i,
+  output logic        wake_tready_o,
+  input  logic        init_done_i,
+  output logic        wake_port1_o,
+  output logic [ 1:0] wake_evt_o,
 
   // Regions
-  input  logic [15:0]         cal_start_i,
-  input  logic                cal_ready_i,
-  output logic [63:0]         dyn_start_o,
-  output logic                dyn_ready_o,
+  input  logic [15:0] cal_start_i,
+  input  logic        cal_ready_i,
+  output logic [63:0] dyn_start_o,
+  output logic        dyn_ready_o,
 
   // Settled frame and report list
   output logic [NUM_ONUS-1:0] onu_awake_o,
@@ -65,31 +65,31 @@ module tb_pwr_top
   input  logic                rep_ready_i,
   output logic                rep_last_o,
   output logic                rep_planned_o,
-  output logic [1:0]          rep_profile_o,
-  output logic [3:0]          rep_gen_o,
-  output logic [9:0]          rep_alloc_o,
-  output logic [7:0]          rep_onu_o,
-  output logic [15:0]         rep_start_o,
+  output logic [         1:0] rep_profile_o,
+  output logic [         3:0] rep_gen_o,
+  output logic [         9:0] rep_alloc_o,
+  output logic [         7:0] rep_onu_o,
+  output logic [        15:0] rep_start_o,
 
   // Generation reads
-  output logic                gen_req_valid_o,
-  output logic [9:0]          gen_req_index_o,
-  input  logic                gen_req_ready_i,
-  input  logic [3:0]          gen_rsp_gen_i,
-  input  logic                gen_rsp_valid_i
+  output logic       gen_req_valid_o,
+  output logic [9:0] gen_req_index_o,
+  input  logic       gen_req_ready_i,
+  input  logic [3:0] gen_rsp_gen_i,
+  input  logic       gen_rsp_valid_i
 );
 
-  port_cfg_t               port_cfg;
-  frame_evt_t [1:0]        frame_evt;
-  onu_copy_t               onu_copy;
-  pwr_cmd_t                pwr_cmd;
-  pwr_status_t             pwr_status;
-  wake_req_t               wake_req;
-  logic       [1:0]        wake_req_valid;
-  logic                    wake_drop;
-  dyn_starts_t             cal_start;
-  dyn_starts_t             dyn_start;
-  rep_grant_t              rep_grant;
+  port_cfg_t         port_cfg;
+  frame_evt_t  [1:0] frame_evt;
+  onu_copy_t         onu_copy;
+  pwr_cmd_t          pwr_cmd;
+  pwr_status_t       pwr_status;
+  wake_req_t         wake_req;
+  logic        [1:0] wake_req_valid;
+  logic              wake_drop;
+  dyn_starts_t       cal_start;
+  dyn_starts_t       dyn_start;
+  rep_grant_t        rep_grant;
 
   always_comb begin
     port_cfg              = '0;

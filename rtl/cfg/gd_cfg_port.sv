@@ -162,29 +162,29 @@ module gd_cfg_port
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
 
-  port_cfg_t                    shadow_q;
-  port_cfg_t                    active_q;
-  data_t                        discovery_q;
-  onu_t                         pwr_select_q;
+  port_cfg_t shadow_q;
+  port_cfg_t active_q;
+  data_t     discovery_q;
+  onu_t      pwr_select_q;
 
   // Commit state
-  logic                         request_q;
-  logic                         pending_q;
-  logic                         refused_q;
-  reason_t                      reason_q;
-  count_t                       applied_q;
-  logic                         done_evt_q;
-  logic                         refused_evt_q;
-  logic                         copy_start_q;
-  logic                         copy_apply_q;
+  logic      request_q;
+  logic      pending_q;
+  logic      refused_q;
+  reason_t   reason_q;
+  count_t    applied_q;
+  logic      done_evt_q;
+  logic      refused_evt_q;
+  logic      copy_start_q;
+  logic      copy_apply_q;
 
-  logic                         take;
-  logic                         hold;
-  logic                         fit_fail;
-  logic                         jitter_fail;
-  logic                         apply;
-  logic                         refuse;
-  region_t                      frame_region;
+  logic      take;
+  logic      hold;
+  logic      fit_fail;
+  logic      jitter_fail;
+  logic      apply;
+  logic      refuse;
+  region_t   frame_region;
 
   // Check the regions at the boundary and decide the commit. A commit stays pending for the next
   // boundary while the previous copy still runs or while the region check of the port has not
@@ -252,9 +252,9 @@ module gd_cfg_port
   assign pwr_sel_o        = pwr_select_q;
 
   // Pass a power command on in the cycle before its write response
-  assign pwr_cmd_o.onu       = onu_t'(cmd_onu);
-  assign pwr_cmd_o.state     = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
-  assign pwr_cmd_valid_o     = write_pwr_cmd;
+  assign pwr_cmd_o.onu    = onu_t'(cmd_onu);
+  assign pwr_cmd_o.state  = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
+  assign pwr_cmd_valid_o  = write_pwr_cmd;
   assign shadow_profile_o = shadow_q.profile;
 
   // Make a request pending from the cycle after its response is first valid

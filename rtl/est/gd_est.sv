@@ -10,46 +10,46 @@ module gd_est
   parameter int unsigned NUM_ALLOCS = 1024,
   parameter int unsigned EPOCH_BITS = EpochW
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  output logic               init_done_o,
-  input  port_cfg_t          port_cfg_i,
-  input  frame_evt_t         frame_evt_i,
-  input  est_rec_t           est_rec_i,
-  input  logic               est_rec_valid_i,
-  output logic               est_rec_ready_o,
-  input  sla_copy_t          sla_copy_i,
-  input  logic               sla_copy_valid_i,
-  output logic               sla_copy_ready_o,
-  input  onu_copy_t          onu_copy_i,
-  input  logic               onu_copy_valid_i,
-  output logic               onu_copy_ready_o,
-  input  logic               copy_done_i,
-  input  logic               job_open_i,
-  output logic               gather_ready_o,
-  input  logic               gather_start_i,
-  output gather_item_t [1:0] gather_item_o,
-  output logic         [1:0] gather_item_valid_o,
-  input  logic         [1:0] gather_item_ready_i,
-  output logic         [1:0] gather_done_o,
-  input  alloc_idx_t         gen_req_index_i,
-  input  logic               gen_req_valid_i,
-  output logic               gen_req_ready_o,
-  output gen_t               gen_rsp_gen_o,
-  output logic               gen_rsp_valid_o,
-  input  alloc_idx_t         pwr_gen_req_index_i,
-  input  logic               pwr_gen_req_valid_i,
-  output logic               pwr_gen_req_ready_o,
-  output gen_t               pwr_gen_rsp_gen_o,
-  output logic               pwr_gen_rsp_valid_o,
-  input  logic [NUM_ONUS-1:0] onu_gather_i,
-  input  hist_trim_t         hist_trim_i,
-  input  logic               hist_trim_valid_i,
-  output logic               hist_trim_ready_o,
-  input  hist_wb_t           hist_wb_i,
-  input  logic               hist_wb_valid_i,
-  output logic               hist_wb_ready_o,
-  output port_evt_t          port_evt_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  output logic                        init_done_o,
+  input  port_cfg_t                   port_cfg_i,
+  input  frame_evt_t                  frame_evt_i,
+  input  est_rec_t                    est_rec_i,
+  input  logic                        est_rec_valid_i,
+  output logic                        est_rec_ready_o,
+  input  sla_copy_t                   sla_copy_i,
+  input  logic                        sla_copy_valid_i,
+  output logic                        sla_copy_ready_o,
+  input  onu_copy_t                   onu_copy_i,
+  input  logic                        onu_copy_valid_i,
+  output logic                        onu_copy_ready_o,
+  input  logic                        copy_done_i,
+  input  logic                        job_open_i,
+  output logic                        gather_ready_o,
+  input  logic                        gather_start_i,
+  output gather_item_t [         1:0] gather_item_o,
+  output logic         [         1:0] gather_item_valid_o,
+  input  logic         [         1:0] gather_item_ready_i,
+  output logic         [         1:0] gather_done_o,
+  input  alloc_idx_t                  gen_req_index_i,
+  input  logic                        gen_req_valid_i,
+  output logic                        gen_req_ready_o,
+  output gen_t                        gen_rsp_gen_o,
+  output logic                        gen_rsp_valid_o,
+  input  alloc_idx_t                  pwr_gen_req_index_i,
+  input  logic                        pwr_gen_req_valid_i,
+  output logic                        pwr_gen_req_ready_o,
+  output gen_t                        pwr_gen_rsp_gen_o,
+  output logic                        pwr_gen_rsp_valid_o,
+  input  logic         [NUM_ONUS-1:0] onu_gather_i,
+  input  hist_trim_t                  hist_trim_i,
+  input  logic                        hist_trim_valid_i,
+  output logic                        hist_trim_ready_o,
+  input  hist_wb_t                    hist_wb_i,
+  input  logic                        hist_wb_valid_i,
+  output logic                        hist_wb_ready_o,
+  output port_evt_t                   port_evt_o
 );
 
   localparam int unsigned Half = NUM_ALLOCS / 2;
@@ -274,11 +274,11 @@ module gd_est
     end
   end
 
-  assign op_valid         = sel_rec || sel_copy || sel_sweep || sel_wb || sel_trim;
-  assign est_rec_ready_o  = marker_take || (sel_rec && op_ready);
-  assign sla_copy_ready_o = sel_copy && op_ready;
-  assign onu_copy_ready_o = (state_q == EstCopy);
-  assign hist_wb_ready_o  = sel_wb && op_ready;
+  assign op_valid          = sel_rec || sel_copy || sel_sweep || sel_wb || sel_trim;
+  assign est_rec_ready_o   = marker_take || (sel_rec && op_ready);
+  assign sla_copy_ready_o  = sel_copy && op_ready;
+  assign onu_copy_ready_o  = (state_q == EstCopy);
+  assign hist_wb_ready_o   = sel_wb && op_ready;
   assign hist_trim_ready_o = sel_trim && op_ready;
 
   // Sequence the snapshot steps
@@ -486,8 +486,9 @@ module gd_est
     if (gen_req_valid_i && gen_open_q && gen_wait_q == GenWaitLimit[$bits(gen_wait_q)-1:0]) begin
       gen_block[gen_half] = 1'b1;
     end
-    if (pwr_gen_req_valid_i && gen_open_q &&
-        pwr_wait_q == GenWaitLimit[$bits(pwr_wait_q)-1:0]) begin
+    if (pwr_gen_req_valid_i && gen_open_q && pwr_wait_q == GenWaitLimit[$bits(
+        pwr_wait_q
+      )-1:0]) begin
       gen_block[pwr_half] = 1'b1;
     end
   end
@@ -652,11 +653,14 @@ module gd_est
     end
 
     // Port checks
-    `GD_ASSERT_ONEHOT0(
-      a_ram_one_user, {
-      init_write, apply_read[h], apply_write[h], lane_read[h], gen_take && (gen_half == h[0]),
-      pwr_take && (pwr_half == h[0])},
-      clk_i, rst_ni)
+    `GD_ASSERT_ONEHOT0(a_ram_one_user, {
+                       init_write,
+                       apply_read[h],
+                       apply_write[h],
+                       lane_read[h],
+                       gen_take && (gen_half == h[0]),
+                       pwr_take && (pwr_half == h[0])
+                       }, clk_i, rst_ni)
     `GD_ASSERT(a_lane_read_alone, lane_read[h] |-> !apply_inflight[h], clk_i, rst_ni)
   end
 
@@ -716,14 +720,13 @@ module gd_est
              clk_i, rst_ni)
   `GD_ASSERT(a_no_ops_in_init, state_q == EstInit |-> !op_valid, clk_i, rst_ni)
   `GD_ASSERT(a_gen_range, gen_req_valid_i |-> 32'(gen_req_index_i) < NUM_ALLOCS, clk_i, rst_ni)
-  `GD_ASSERT(a_pwr_gen_range, pwr_gen_req_valid_i |-> 32'(pwr_gen_req_index_i) < NUM_ALLOCS,
-             clk_i, rst_ni)
+  `GD_ASSERT(a_pwr_gen_range, pwr_gen_req_valid_i |-> 32'(pwr_gen_req_index_i) < NUM_ALLOCS, clk_i,
+             rst_ni)
   `GD_ASSERT_STABLE_HS(a_pwr_gen_stable, pwr_gen_req_valid_i, pwr_gen_req_ready_o,
                        pwr_gen_req_index_i, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_trim_stable, hist_trim_valid_i, hist_trim_ready_o, hist_trim_i, clk_i,
                        rst_ni)
-  `GD_ASSERT(a_trim_range, hist_trim_valid_i |-> 32'(hist_trim_i.index) < NUM_ALLOCS, clk_i,
-             rst_ni)
+  `GD_ASSERT(a_trim_range, hist_trim_valid_i |-> 32'(hist_trim_i.index) < NUM_ALLOCS, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_gen_stable, gen_req_valid_i, gen_req_ready_o, gen_req_index_i, clk_i,
                        rst_ni)
   `GD_ASSERT(a_lanes_together, gather_done_o != '0 |-> gather_ready_q == 1'b0, clk_i, rst_ni)

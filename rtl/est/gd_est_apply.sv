@@ -278,7 +278,7 @@ module gd_est_apply
 
       OpTrim: begin
         // Take the trimmed words off the frame's slot while the slot still holds that frame
-        hist_age = entry.hist_last - trim.frame;
+        hist_age  = entry.hist_last - trim.frame;
         in_window = (hist_age < rec_frame_t'(HistSlots));
         granted   = entry.hist[trim.frame[2:0]];
         if (in_window) begin

@@ -8,15 +8,15 @@ module gd_pwr
   parameter int unsigned NUM_ONUS   = 256,
   parameter int unsigned NUM_ALLOCS = 1024
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  port_cfg_t   port_cfg_i,
-  input  frame_evt_t  frame_evt_i,
+  input logic       clk_i,
+  input logic       rst_ni,
+  input port_cfg_t  port_cfg_i,
+  input frame_evt_t frame_evt_i,
 
   // Commit copy of the ONU entries, one taken beat per pulse
-  input  onu_copy_t   onu_copy_i,
-  input  logic        onu_copy_valid_i,
-  input  logic        copy_done_i,
+  input onu_copy_t onu_copy_i,
+  input logic      onu_copy_valid_i,
+  input logic      copy_done_i,
 
   // Registers
   input  pwr_cmd_t    pwr_cmd_i,
@@ -25,9 +25,9 @@ module gd_pwr
   output pwr_status_t pwr_status_o,
 
   // Wake intake
-  input  wake_req_t   wake_req_i,
-  input  logic        wake_req_valid_i,
-  output logic        wake_drop_o,
+  input  wake_req_t wake_req_i,
+  input  logic      wake_req_valid_i,
+  output logic      wake_drop_o,
 
   // Region starts
   input  dyn_starts_t cal_start_i,
@@ -41,11 +41,11 @@ module gd_pwr
   output logic                pwr_frame_ready_o,
 
   // Report list of each map
-  input  logic [NUM_ONUS-1:0] onu_burst_i,
-  input  logic                onu_burst_valid_i,
-  output rep_grant_t          rep_grant_o,
-  output logic                rep_grant_valid_o,
-  input  logic                rep_grant_ready_i,
+  input  logic       [NUM_ONUS-1:0] onu_burst_i,
+  input  logic                      onu_burst_valid_i,
+  output rep_grant_t                rep_grant_o,
+  output logic                      rep_grant_valid_o,
+  input  logic                      rep_grant_ready_i,
 
   // Generation reads of the report allocs
   output alloc_idx_t gen_req_index_o,
@@ -70,44 +70,44 @@ module gd_pwr
 
   // Settle sequence
   typedef enum logic [1:0] {
-    SettleIdle = 2'd0,
-    SettleWait = 2'd1,
-    SettleWalk = 2'd2,
+    SettleIdle  = 2'd0,
+    SettleWait  = 2'd1,
+    SettleWalk  = 2'd2,
     SettleDrain = 2'd3
   } settle_e;
 
   // Per-ONU bitmaps
-  logic [NUM_ONUS-1:0] prov_q;
-  logic [NUM_ONUS-1:0] sleeping_q;
-  logic [NUM_ONUS-1:0] woken_q;
-  logic [NUM_ONUS-1:0] aware_q;
-  logic [NUM_ONUS-1:0] gather_q;
+  logic        [      NUM_ONUS-1:0]               prov_q;
+  logic        [      NUM_ONUS-1:0]               sleeping_q;
+  logic        [      NUM_ONUS-1:0]               woken_q;
+  logic        [      NUM_ONUS-1:0]               aware_q;
+  logic        [      NUM_ONUS-1:0]               gather_q;
 
   // Pending commands and wakes, live and as captured at the snapshot
-  logic [NUM_ONUS-1:0] cmd_live_q;
-  logic [NUM_ONUS-1:0][1:0] cmd_state_q;
-  logic [NUM_ONUS-1:0] cmd_new_q;
-  logic [NUM_ONUS-1:0] cmd_cap_q;
-  logic [NUM_ONUS-1:0][1:0] cmd_cap_state_q;
-  logic [NUM_ONUS-1:0] wake_live_q;
-  logic [NUM_ONUS-1:0] wake_cap_q;
+  logic        [      NUM_ONUS-1:0]               cmd_live_q;
+  logic        [      NUM_ONUS-1:0][         1:0] cmd_state_q;
+  logic        [      NUM_ONUS-1:0]               cmd_new_q;
+  logic        [      NUM_ONUS-1:0]               cmd_cap_q;
+  logic        [      NUM_ONUS-1:0][         1:0] cmd_cap_state_q;
+  logic        [      NUM_ONUS-1:0]               wake_live_q;
+  logic        [      NUM_ONUS-1:0]               wake_cap_q;
 
   // Planned report slots of each frame of the cycle
-  logic [MaxCycleFrames-1:0][NUM_ONUS-1:0] plan_q;
-  dyn_starts_t                             plan_end_q;
-  dyn_starts_t                             cal_start_q;
+  logic        [MaxCycleFrames-1:0][NUM_ONUS-1:0] plan_q;
+  dyn_starts_t                                    plan_end_q;
+  dyn_starts_t                                    cal_start_q;
 
   // Snapshot state
-  settle_e                   settle_q;
-  logic                      boundary_q;
-  logic                      copy_seen_q;
-  logic [1:0]                delay_q;
-  logic                      frame_ready_q;
-  logic                      dyn_ready_q;
-  logic [1:0]                frame_index_q;
-  logic [2:0]                cycle_n_q;
-  logic                      rate_on;
-  logic                      snapshot;
+  settle_e                                        settle_q;
+  logic                                           boundary_q;
+  logic                                           copy_seen_q;
+  logic        [               1:0]               delay_q;
+  logic                                           frame_ready_q;
+  logic                                           dyn_ready_q;
+  logic        [               1:0]               frame_index_q;
+  logic        [               2:0]               cycle_n_q;
+  logic                                           rate_on;
+  logic                                           snapshot;
 
   assign snapshot = frame_evt_i.snapshot;
   assign rate_on  = (port_cfg_i.rate != RateOff);
@@ -140,30 +140,30 @@ module gd_pwr
   assign cmd_onu  = onu_idx_t'(cmd_in_q.onu);
 
   // Walk pipeline
-  logic              pick_valid;
-  onu_idx_t          pick_onu;
-  logic              pick_take;
-  logic              pick_load;
-  logic [NUM_ONUS-1:0] visit;
-  logic              walk_valid_q;
-  onu_idx_t          walk_onu_q;
-  timer_t            timer_rdata;
-  onu_entry_t        entry_rdata;
-  logic              timer_write;
-  timer_t            timer_wdata;
-  logic              walk_start;
-  logic              walk_off;
-  logic              walk_end;
-  logic              plan_valid_q;
+  logic                      pick_valid;
+  onu_idx_t                  pick_onu;
+  logic                      pick_take;
+  logic                      pick_load;
+  logic       [NUM_ONUS-1:0] visit;
+  logic                      walk_valid_q;
+  onu_idx_t                  walk_onu_q;
+  timer_t                    timer_rdata;
+  onu_entry_t                entry_rdata;
+  logic                      timer_write;
+  timer_t                    timer_wdata;
+  logic                      walk_start;
+  logic                      walk_off;
+  logic                      walk_end;
+  logic                      plan_valid_q;
 
   // Start the walk a few cycles after the snapshot, so that wakes stamped before it have
   // landed, and at a boundary once the copy is in and the calendar region is known
   assign walk_start = (settle_q == SettleWait) && (delay_q == '0) &&
                       (!boundary_q || (copy_seen_q && cal_ready_i));
-  assign walk_off   = walk_start && !rate_on;
-  assign pick_load  = walk_start;
-  assign pick_take  = (settle_q == SettleWalk) && pick_valid;
-  assign walk_end   = (settle_q == SettleDrain) && !walk_valid_q && !plan_valid_q;
+  assign walk_off = walk_start && !rate_on;
+  assign pick_load = walk_start;
+  assign pick_take = (settle_q == SettleWalk) && pick_valid;
+  assign walk_end = (settle_q == SettleDrain) && !walk_valid_q && !plan_valid_q;
 
   always_comb begin
     visit = sleeping_q | wake_cap_q;
@@ -226,8 +226,11 @@ module gd_pwr
 
   lengths_t lengths;
 
-  assign lengths = '{doze: entry_rdata.doze_frames, sleep: entry_rdata.sleep_frames,
-                     aware: entry_rdata.aware_frames};
+  assign lengths = '{
+      doze: entry_rdata.doze_frames,
+      sleep: entry_rdata.sleep_frames,
+      aware: entry_rdata.aware_frames
+    };
 
   function automatic words_t phase_len(lengths_t entry, pwr_state_e state, logic aware);
     words_t len;
@@ -240,11 +243,10 @@ module gd_pwr
   endfunction
 
   assign w_cmd_state = pwr_state_e'(cmd_cap_state_q[walk_onu_q]);
-  assign w_prov      = prov_q[walk_onu_q];
-  assign w_sleeping  = sleeping_q[walk_onu_q];
-  assign w_woken     = woken_q[walk_onu_q];
-  assign w_wake      = wake_cap_q[walk_onu_q] ||
-                       (cmd_cap_q[walk_onu_q] && (w_cmd_state == PwrAwake));
+  assign w_prov = prov_q[walk_onu_q];
+  assign w_sleeping = sleeping_q[walk_onu_q];
+  assign w_woken = woken_q[walk_onu_q];
+  assign w_wake = wake_cap_q[walk_onu_q] || (cmd_cap_q[walk_onu_q] && (w_cmd_state == PwrAwake));
   assign w_sleep_cmd = boundary_q && cmd_cap_q[walk_onu_q] && (w_cmd_state != PwrAwake);
 
   always_comb begin
@@ -293,9 +295,9 @@ module gd_pwr
   endfunction
 
   logic [MaxCycleFrames-1:0] w_aware_in;
-  logic [SpanW-1:0]          span_first;
-  logic [SpanW-1:0]          span_second;
-  logic [SpanW-1:0]          span_third;
+  logic [         SpanW-1:0] span_first;
+  logic [         SpanW-1:0] span_second;
+  logic [         SpanW-1:0] span_third;
 
   assign span_first  = cap4(n_timer.left);
   assign span_second = span_first + cap4(phase_len(lengths, n_timer.state, !n_timer.aware));
@@ -316,11 +318,11 @@ module gd_pwr
   end
 
   // Plan stage: the ONU's candidate frames with its slot size
-  onu_idx_t                  plan_onu_q;
-  logic [MaxCycleFrames-1:0] plan_want_q;
-  logic [WordW:0]            plan_slot_q;
-  logic [WordW:0]            slot_words [NumProfiles];
-  logic [WordW:0]            frame_len;
+  onu_idx_t                      plan_onu_q;
+  logic     [MaxCycleFrames-1:0] plan_want_q;
+  logic     [           WordW:0] plan_slot_q;
+  logic     [           WordW:0] slot_words  [NumProfiles];
+  logic     [           WordW:0] frame_len;
 
   assign frame_len = (WordW + 1)'(frame_words(port_cfg_i.rate));
 
@@ -489,7 +491,7 @@ module gd_pwr
 
   // Plan the report slots in ascending ONU order
   logic [MaxCycleFrames-1:0] plan_take;
-  logic [WordW:0]            plan_next [MaxCycleFrames];
+  logic [           WordW:0] plan_next [MaxCycleFrames];
 
   always_comb begin
     for (int k = 0; k < MaxCycleFrames; k++) begin
@@ -637,8 +639,9 @@ module gd_pwr
   // Sequence checks
   `GD_ASSERT(a_walk_in_frame, (settle_q inside {SettleWalk, SettleDrain}) |-> !snapshot, clk_i,
              rst_ni)
-  `GD_ASSERT(a_copy_before_walk, onu_copy_valid_i |-> (settle_q != SettleWalk) &&
-             (settle_q != SettleDrain), clk_i, rst_ni)
+  `GD_ASSERT(a_copy_before_walk,
+             onu_copy_valid_i |-> (settle_q != SettleWalk) && (settle_q != SettleDrain), clk_i,
+             rst_ni)
   `GD_ASSERT(a_wake_lands_first, wake_old |-> snapshot || (settle_q == SettleWait), clk_i, rst_ni)
   `GD_ASSERT(a_burst_after_settle, onu_burst_valid_i |-> frame_ready_q, clk_i, rst_ni)
   `GD_ASSERT(a_rep_not_in_walk, rep_read |-> !pick_take, clk_i, rst_ni)
@@ -653,8 +656,10 @@ module gd_pwr
   `GD_ASSERT(a_sleeping_provisioned, (sleeping_q & ~prov_q) == '0, clk_i, rst_ni)
   `GD_ASSERT(a_woken_awake, (sleeping_q & woken_q) == '0, clk_i, rst_ni)
   `GD_ASSERT(a_aware_sleeping, (aware_q & ~sleeping_q) == '0, clk_i, rst_ni)
-  `GD_ASSERT(a_timer_running, walk_valid_q && w_sleeping && !w_wake && !w_sleep_cmd |->
-             (timer_rdata.left != '0) && (timer_rdata.state != PwrAwake), clk_i, rst_ni)
+  `GD_ASSERT(
+    a_timer_running,
+    walk_valid_q && w_sleeping && !w_wake && !w_sleep_cmd |-> (timer_rdata.left != '0) && (timer_rdata.state != PwrAwake),
+    clk_i, rst_ni)
   `GD_ASSERT(a_regions_fit, dyn_ready_o && rate_on |-> (32'(plan_end_q[0]) <= 32'(frame_len)),
              clk_i, rst_ni)
 

@@ -7,12 +7,12 @@ module gd_pwr_pick
 #(
   parameter int unsigned NUM_ONUS = 256
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                load_i,
-  input  logic [NUM_ONUS-1:0] bits_i,
-  input  logic                take_i,
-  output logic                valid_o,
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        load_i,
+  input  logic [        NUM_ONUS-1:0] bits_i,
+  input  logic                        take_i,
+  output logic                        valid_o,
   output logic [$clog2(NUM_ONUS)-1:0] onu_o
 );
 
@@ -21,11 +21,11 @@ module gd_pwr_pick
   localparam int unsigned BitW = $clog2(GroupW);
   localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1;
 
-  logic [NUM_ONUS-1:0] bits_q;
+  logic [NUM_ONUS-1:0]             bits_q;
 
   // Summarize each group
-  logic [Groups-1:0][GroupW-1:0] group_bits;
-  logic [Groups-1:0]             group_any;
+  logic [  Groups-1:0][GroupW-1:0] group_bits;
+  logic [  Groups-1:0]             group_any;
 
   assign group_bits = bits_q;
 
@@ -35,8 +35,8 @@ module gd_pwr_pick
 
   // Find the lowest group, then the lowest bit in it
   logic [GroupIdxW-1:0] group;
-  logic [GroupW-1:0]    lane_bits;
-  logic [BitW-1:0]      lane;
+  logic [   GroupW-1:0] lane_bits;
+  logic [     BitW-1:0] lane;
 
   always_comb begin
     group = '0;

@@ -8,21 +8,21 @@ module gd_pwr_rep
   parameter int unsigned NUM_ONUS   = 256,
   parameter int unsigned NUM_ALLOCS = 1024
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  port_cfg_t           port_cfg_i,
-  input  logic                start_i,
-  input  logic [NUM_ONUS-1:0] plan_i,
-  input  words_t              region_start_i,
-  input  logic [NUM_ONUS-1:0] aware_i,
-  input  logic [NUM_ONUS-1:0] woken_i,
-  input  logic [NUM_ONUS-1:0] onu_burst_i,
-  input  logic [WordW:0]      slot_words_i[NumProfiles],
+  input logic                     clk_i,
+  input logic                     rst_ni,
+  input port_cfg_t                port_cfg_i,
+  input logic                     start_i,
+  input logic      [NUM_ONUS-1:0] plan_i,
+  input words_t                   region_start_i,
+  input logic      [NUM_ONUS-1:0] aware_i,
+  input logic      [NUM_ONUS-1:0] woken_i,
+  input logic      [NUM_ONUS-1:0] onu_burst_i,
+  input logic      [     WordW:0] slot_words_i  [NumProfiles],
 
   // Entry RAM reads
-  output logic       entry_read_o,
-  output logic [$clog2(NUM_ONUS)-1:0] entry_raddr_o,
-  input  onu_entry_t entry_rdata_i,
+  output logic                              entry_read_o,
+  output logic       [$clog2(NUM_ONUS)-1:0] entry_raddr_o,
+  input  onu_entry_t                        entry_rdata_i,
 
   // Report grants
   output rep_grant_t rep_grant_o,
@@ -51,26 +51,26 @@ module gd_pwr_rep
   } rep_item_t;
 
   // List state
-  logic                busy_q;
-  logic                last_sent_q;
-  logic [NUM_ONUS-1:0] need_q;
-  logic [NUM_ONUS-1:0] plan_q;
-  words_t              pos_q;
+  logic                       busy_q;
+  logic                       last_sent_q;
+  logic      [  NUM_ONUS-1:0] need_q;
+  logic      [  NUM_ONUS-1:0] plan_q;
+  words_t                     pos_q;
 
   // Walk the planned and the needed ONUs in ascending order
-  logic               pick_valid;
-  logic [OnuIdxW-1:0] pick_onu;
-  logic              pick_take;
-  logic              look_valid_q;
-  logic [OnuIdxW-1:0] look_onu_q;
-  logic [FifoCountW-1:0] item_count;
-  logic              item_push;
-  logic              item_ready;
-  logic              out_ready;
-  logic              item_valid;
-  logic              item_pop;
-  rep_item_t         item_in;
-  rep_item_t         item;
+  logic                       pick_valid;
+  logic      [   OnuIdxW-1:0] pick_onu;
+  logic                       pick_take;
+  logic                       look_valid_q;
+  logic      [   OnuIdxW-1:0] look_onu_q;
+  logic      [FifoCountW-1:0] item_count;
+  logic                       item_push;
+  logic                       item_ready;
+  logic                       out_ready;
+  logic                       item_valid;
+  logic                       item_pop;
+  rep_item_t                  item_in;
+  rep_item_t                  item;
 
   gd_pwr_pick #(
     .NUM_ONUS(NUM_ONUS)
@@ -78,8 +78,7 @@ module gd_pwr_rep
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .load_i (start_i),
-    .bits_i ((port_cfg_i.report_words != '0) ?
-             (plan_i | aware_i | (woken_i & ~onu_burst_i)) : '0),
+    .bits_i ((port_cfg_i.report_words != '0) ? (plan_i | aware_i | (woken_i & ~onu_burst_i)) : '0),
     .take_i (pick_take),
     .valid_o(pick_valid),
     .onu_o  (pick_onu)
@@ -107,7 +106,7 @@ module gd_pwr_rep
   logic           look_plan;
   logic           look_need;
 
-  assign slot      = slot_words_i[entry_rdata_i.profile];
+  assign slot = slot_words_i[entry_rdata_i.profile];
   assign overhead  = (WordW + 1)'(port_cfg_i.profile[entry_rdata_i.profile].guard) +
                      (WordW + 1)'(port_cfg_i.profile[entry_rdata_i.profile].preamble);
   assign look_plan = plan_q[look_onu_q];
@@ -159,12 +158,12 @@ module gd_pwr_rep
   );
 
   // Read the generation of each report alloc, one read in flight
-  logic              wait_q;
-  rep_item_t         wait_item_q;
-  logic [FifoCountW-1:0] out_count;
-  logic              out_push;
-  rep_grant_t        out_in;
-  logic              list_empty;
+  logic                        wait_q;
+  rep_item_t                   wait_item_q;
+  logic       [FifoCountW-1:0] out_count;
+  logic                        out_push;
+  rep_grant_t                  out_in;
+  logic                        list_empty;
 
   assign gen_req_valid_o = item_valid && (32'(out_count) + 32'(wait_q) < Depth);
   assign gen_req_index_o = item.alloc;

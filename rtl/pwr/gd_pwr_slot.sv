@@ -3,15 +3,15 @@
 module gd_pwr_slot
   import gd_pkg::*;
 (
-  input  port_cfg_t      port_cfg_i,
-  output logic [WordW:0] slot_words_o[NumProfiles]
+  input  port_cfg_t           port_cfg_i,
+  output logic      [WordW:0] slot_words_o[NumProfiles]
 );
 
   localparam int unsigned ReportW = 8;
 
   // Count the FEC codewords of the report payload, ceil(words / 54) for up to 255 words
   logic [ReportW-1:0] report;
-  logic [2:0]         codewords;
+  logic [        2:0] codewords;
 
   assign report = port_cfg_i.report_words;
 

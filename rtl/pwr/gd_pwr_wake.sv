@@ -8,18 +8,18 @@ module gd_pwr_wake
   parameter int unsigned NUM_PORTS = 4,
   parameter int unsigned NUM_ONUS  = 256
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        init_done_i,
-  input  logic       [          63:0] wake_tdata_i,
-  input  logic                        wake_tvalid_i,
-  output logic                        wake_tready_o,
-  input  frame_evt_t [NUM_PORTS-1:0]  frame_evt_i,
-  input  logic       [NUM_PORTS-1:0]  port_on_i,
-  output wake_req_t                   wake_req_o,
-  output logic       [NUM_PORTS-1:0]  wake_req_valid_o,
-  input  logic       [NUM_PORTS-1:0]  port_drop_i,
-  output logic       [           1:0] wake_evt_o
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic                       init_done_i,
+  input  logic       [         63:0] wake_tdata_i,
+  input  logic                       wake_tvalid_i,
+  output logic                       wake_tready_o,
+  input  frame_evt_t [NUM_PORTS-1:0] frame_evt_i,
+  input  logic       [NUM_PORTS-1:0] port_on_i,
+  output wake_req_t                  wake_req_o,
+  output logic       [NUM_PORTS-1:0] wake_req_valid_o,
+  input  logic       [NUM_PORTS-1:0] port_drop_i,
+  output logic       [          1:0] wake_evt_o
 );
 
   localparam int unsigned DropW = 12;
