@@ -662,6 +662,12 @@ module gd_pwr
     clk_i, rst_ni)
   `GD_ASSERT(a_regions_fit, dyn_ready_o && rate_on |-> (32'(plan_end_q[0]) <= 32'(frame_len)),
              clk_i, rst_ni)
+  `GD_ASSERT(a_regions_stable, dyn_ready_o && $past(dyn_ready_o) |-> $stable(dyn_start_o), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_gather_stable, dyn_ready_o && $past(dyn_ready_o) |-> $stable(gather_q), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_awake_stable, frame_ready_q && $past(frame_ready_q) |-> $stable(sleeping_q), clk_i,
+             rst_ni)
 
   // Outcomes
   `GD_COVER(c_wake_sleeper, walk_valid_q && w_wake && w_sleeping && w_prov, clk_i, rst_ni)
