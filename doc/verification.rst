@@ -148,6 +148,21 @@ calendar copies, reset in the middle of a stream, hints at S-1, S and S+1 of a s
 a hint in the boundary cycle against a copy that changes the view and the rate in the
 next cycle, and 20,000 random hints against views that change every cycle.
 
+``test-pwr`` drives ``gd_pwr`` with 64 ONUs behind the wake intake of a two-port block,
+through a small wrapper that flattens the package types. It plays the frame timing with
+short frames of 700 cycles, the commit copies with new port settings and ONU entries,
+the calendar region, the register writes, the generation reads and the burst builder's
+side of the report list, with random backpressure. A reference model in the bench
+settles every frame from the rules of *Power states* and plans the report regions by
+stepping each timer forward frame by frame. After each settled frame the bench compares
+the awake and gather bits, the region starts of a boundary, ``PWR_STATE`` of twelve
+random ONUs and the whole report list, and at the end the wake drop, type and routing
+counts. It runs 1,200 frames and fails unless it has seen every command in every state,
+both phase changes and a wake out of each sleep state, wakes at S-1, S and S+1,
+commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep command
+at one boundary, every drop reason, planned slots in each frame of a cycle and one that
+does not fit, and both planned and extra report grants.
+
 Mutants
 -------
 

@@ -63,7 +63,7 @@ make lint test elab
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar and the hint intake, the reference model's self-test and the top-level tests |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against its test or proved equivalent with eqy, eight rows at a time (not run in CI) |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
