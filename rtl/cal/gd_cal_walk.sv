@@ -387,7 +387,7 @@ module gd_cal_walk
                            frame_evt_i.epoch, frame_evt_i.cycle_count, request_count,
                            port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
                            port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
-                           port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
+                           port_cfg_i.stale_limit, port_cfg_i.report_words, port_cfg_i.sync_tolerance,
                            port_cfg_i.nominal_period, entry.index, profile.guard,
                            profile.preamble, wire_words[WireW-1:WordW+1]};
 

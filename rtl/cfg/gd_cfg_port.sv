@@ -143,6 +143,7 @@ module gd_cfg_port
     poll_interval_log2: 4'(ResetPoll >> PollIntervalLsb),
     poll_size: 8'(ResetPoll >> PollSizeLsb),
     stale_limit: 4'(ResetStale >> StaleLimitLsb),
+    report_words: '0,
     sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
