@@ -401,6 +401,7 @@ package gd_pkg;
     profile_idx_t profile;
     wire_words_t  payload;
     wire_words_t  fill;
+    elig_e        elig;
     credit_t      credit;
     logic         credit_write;
   } grant_rec_t;

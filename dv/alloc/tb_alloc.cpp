@@ -38,10 +38,10 @@ constexpr int kAllocs = TB_NUM_ALLOCS;
 // Packed struct widths from the package
 constexpr unsigned kCreditW = TB_CREDIT_W;
 constexpr unsigned kItemW = 126 + kCreditW;
-constexpr unsigned kRecW = 44 + kCreditW;
+constexpr unsigned kRecW = 65 + kCreditW;
 constexpr unsigned kSummaryW = 41;
 constexpr unsigned kEvtW = 52;
-constexpr unsigned kCfgW = 108;
+constexpr unsigned kCfgW = 116;
 constexpr unsigned kPortEvtW = 10;
 constexpr unsigned kPortEvtOvercommit = 3;
 
@@ -108,7 +108,7 @@ void put_item(Vgd_alloc& top, int port, int lane, const GatherItem& item) {
 GrantRec get_rec(const Vgd_alloc& top, int port, int lane) {
   const unsigned base = unsigned(port * 2 + lane) * kRecW;
   GrantRec rec;
-  const unsigned upper = base + 1 + kCreditW;
+  const unsigned upper = base + 1 + kCreditW + 21;
   rec.credit_write = get_bits(top.grant_rec_o, base + 0, 1);
   rec.credit = uint16_t(get_bits(top.grant_rec_o, base + 1, kCreditW));
   rec.payload = uint32_t(get_bits(top.grant_rec_o, upper + 0, 19));
@@ -117,6 +117,20 @@ GrantRec get_rec(const Vgd_alloc& top, int port, int lane) {
   rec.gen = uint8_t(get_bits(top.grant_rec_o, upper + 29, 4));
   rec.index = uint16_t(get_bits(top.grant_rec_o, upper + 33, 10));
   return rec;
+}
+
+// Fill words and class of a grant record, fields the model's record leaves out
+struct RecFill {
+  uint32_t fill = 0;
+  uint8_t elig = 0;
+};
+
+RecFill get_rec_fill(const Vgd_alloc& top, int port, int lane) {
+  const unsigned base = unsigned(port * 2 + lane) * kRecW + 1 + kCreditW;
+  RecFill out;
+  out.elig = uint8_t(get_bits(top.grant_rec_o, base + 0, 2));
+  out.fill = uint32_t(get_bits(top.grant_rec_o, base + 2, 19));
+  return out;
 }
 
 JobSummary get_summary(const Vgd_alloc& top, int port) {
@@ -153,18 +167,19 @@ void put_cfg(Vgd_alloc& top, int port, const PortCfg& cfg) {
   const unsigned base = unsigned(port) * kCfgW;
   set_bits(top.port_cfg_i, base + 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, base + 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, base + 21, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, base + 25, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, base + 33, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, base + 37, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, base + 21, 8, 0);
+  set_bits(top.port_cfg_i, base + 29, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, base + 33, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, base + 41, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, base + 45, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned pb = base + 53 + 17 * unsigned(r);
+    const unsigned pb = base + 61 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, pb + 0, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, pb + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, pb + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, base + 104, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, base + 106, 2, cfg.rate);
+  set_bits(top.port_cfg_i, base + 112, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, base + 114, 2, cfg.rate);
 }
 
 void put_dyn(Vgd_alloc& top, int port, const std::array<uint16_t, kMaxCycleFrames>& dyn) {
@@ -241,6 +256,7 @@ class Bench {
 
   int errors() const { return errors_; }
   uint64_t cycle() const { return cycle_; }
+  uint64_t fills_checked() const { return fills_checked_; }
 
   // Longest job from its boundary to its last beat since the last call
   uint64_t take_longest_job() {
@@ -412,8 +428,8 @@ class Bench {
   }
 
   // Check a received grant beat against the expected records
-  void take_beat(int p, uint32_t lanes, const GrantRec rec[2], bool last, const JobSummary& summary,
-                 const JobSink& sink) {
+  void take_beat(int p, uint32_t lanes, const GrantRec rec[2], const RecFill fills[2], bool last,
+                 const JobSummary& summary, const JobSink& sink) {
     PortBench& pb = ports_[p];
     if (!pb.job || pb.job_done) {
       error("port " + std::to_string(p) + " grant beat without a job");
@@ -444,6 +460,7 @@ class Bench {
         error("port " + std::to_string(p) + " beat carries records of two steps");
       }
       step_seen = exp.step[at];
+      check_fill(job, exp.records[at], fills[l]);
     }
     if (last) {
       if (pb.received != exp.records.size()) {
@@ -460,6 +477,31 @@ class Bench {
       if (pb.phase != Phase::Idle) error("port " + std::to_string(p) + " job ended before its gather finished");
       pb.next_fire = cycle_ + 1 + rng_.below(timing_.job_gap + 1);
       sink(job);
+    }
+  }
+
+  // Check the fill words P(g) and the class of a record: the payload above fixed, assured
+  // and poll words, and the alloc's elig when the record has fill words
+  void check_fill(const Job& job, const GrantRec& expected, const RecFill& seen) {
+    std::vector<GatherItem> items = job.lane[0];
+    items.insert(items.end(), job.lane[1].begin(), job.lane[1].end());
+    for (const GatherItem& item : items) {
+      if (item.index != expected.index) continue;
+      SlaEntry sla;
+      sla.fixed = item.fixed;
+      sla.assured = item.assured;
+      sla.maximum = item.maximum;
+      sla.elig = item.elig;
+      const ItemParts parts = item_parts(item.demand, sla, item.poll_pending, job.cfg.poll_size);
+      const uint32_t base = parts.fixed + parts.assured + parts.poll;
+      const uint32_t fill = expected.payload > base ? expected.payload - base : 0;
+      fills_checked_++;
+      if (seen.fill != fill || (fill != 0 && seen.elig != item.elig)) {
+        error("job " + std::to_string(job.id) + " record of alloc " + std::to_string(item.index) + " fill " +
+              std::to_string(seen.fill) + " elig " + std::to_string(seen.elig) + " expected fill " +
+              std::to_string(fill) + " elig " + std::to_string(item.elig));
+      }
+      return;
     }
   }
 
@@ -584,7 +626,8 @@ class Bench {
       pb.held_rec[1] = rec[1];
       pb.held_last = is_last;
       pb.held_summary = summary;
-      if (moves) take_beat(p, lanes, rec, is_last, summary, sink);
+      const RecFill fills[2] = {get_rec_fill(top, p, 0), get_rec_fill(top, p, 1)};
+      if (moves) take_beat(p, lanes, rec, fills, is_last, summary, sink);
 
       // Finish the gather once both lanes are done
       if (pb.phase == Phase::Stream && pb.done_sent[0] && pb.done_sent[1]) pb.phase = Phase::Idle;
@@ -617,6 +660,7 @@ class Bench {
   std::deque<int> start_queue_;
   uint64_t cycle_ = 0;
   uint64_t longest_job_ = 0;
+  uint64_t fills_checked_ = 0;
   int errors_ = 0;
 };
 
@@ -987,6 +1031,8 @@ int main(int argc, char** argv) {
   }
 
   if (listing) return 0;
+  printf("gd_alloc bench: fill words and class checked on %llu records\n",
+         (unsigned long long)bench.fills_checked());
   printf("gd_alloc bench: %d tests failed, %d errors\n", test_failures, bench.errors());
   for (const std::string& name : failed_tests) printf("  failed: %s\n", name.c_str());
   return test_failures ? 1 : 0;

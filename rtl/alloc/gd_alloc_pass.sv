@@ -246,6 +246,8 @@ module gd_alloc_pass
     final_side_d.rec.onu     = share_entry.onu;
     final_side_d.rec.profile = share_entry.profile;
     final_side_d.rec.credit  = share_entry.credit;
+    final_side_d.rec.elig    = (share_entry.fill == FillBestEffort) ? EligBestEffort :
+                               (share_entry.fill == FillNonAssured) ? EligNonAssured : EligNone;
     final_side_d.base        = share_entry.base;
     final_side_d.last        = share_step.last;
     if (share_member) begin
@@ -287,6 +289,7 @@ module gd_alloc_pass
     if (payload_valid) begin
       rec_q         <= payload_side.rec;
       rec_q.payload <= WireW'(payload_side.base) + payload_words;
+      rec_q.fill    <= payload_words;
       rec_last_q    <= payload_side.last;
     end
   end
