@@ -13,9 +13,9 @@ module gd_burst
   input logic clk_i,
   input logic rst_ni,
 
-  input port_cfg_t                       port_cfg_i,
-  input frame_evt_t                      frame_evt_i,
-  input words_t     [MaxCycleFrames-1:0] dyn_start_i,
+  input port_cfg_t   port_cfg_i,
+  input frame_evt_t  frame_evt_i,
+  input dyn_starts_t dyn_start_i,
 
   // Grant records of the port's jobs
   input  grant_rec_t   [1:0] grant_rec_i,
@@ -38,6 +38,19 @@ module gd_burst
   input  logic                      cal_grant_valid_i,
   output logic                      cal_grant_ready_o,
   input  logic       [NUM_ONUS-1:0] onu_awake_i,
+  input  logic                      pwr_frame_ready_i,
+
+  // ONUs with a burst in each map, and the report grants that answer
+  output logic       [NUM_ONUS-1:0] onu_burst_o,
+  output logic                      onu_burst_valid_o,
+  input  rep_grant_t                rep_grant_i,
+  input  logic                      rep_grant_valid_i,
+  output logic                      rep_grant_ready_o,
+
+  // History trims of the dynamic grants cut for extra report slots
+  output hist_trim_t hist_trim_o,
+  output logic       hist_trim_valid_o,
+  input  logic       hist_trim_ready_i,
 
   // Maps to the output unit
   output logic [63:0] map_tdata_o,
@@ -62,6 +75,7 @@ module gd_burst
     logic                                       received;
     logic                                       placed;
     logic [MaxCycleFrames-1:0][PieceCountW-1:0] count;
+    dyn_starts_t                                dyn_start;
   } ctx_t;
 
   ctx_t                                             ctx_q          [CtxDepth];
@@ -88,7 +102,6 @@ module gd_burst
   logic                                             job_open;
   logic                                             job_drop;
   logic                                             job_received;
-  words_t     [MaxCycleFrames-1:0]                  dyn_start_q;
 
   // Walk and placement
   logic                                             item_valid;
@@ -104,6 +117,8 @@ module gd_burst
 
   // Assembly
   logic                                             retire;
+  logic                                             map_rewind;
+  logic                                             map_scan;
   logic                                             map_read;
   logic                                             map_read_grant;
   logic                                             map_read_valid;
@@ -170,7 +185,6 @@ module gd_burst
       tail_q      <= '0;
       cfg_load_q  <= 1'b0;
       cfg_idx_q   <= '0;
-      dyn_start_q <= '0;
     end else begin
       if (open_cycle) begin
         ctx_q[tail_idx]              <= '0;
@@ -196,8 +210,8 @@ module gd_burst
       end
 
       if (job_received) begin
-        ctx_q[job_idx].received <= 1'b1;
-        dyn_start_q             <= dyn_start_i;
+        ctx_q[job_idx].received  <= 1'b1;
+        ctx_q[job_idx].dyn_start <= dyn_start_i;
       end
       if (placed) begin
         ctx_q[job_idx].placed <= 1'b1;
@@ -241,7 +255,7 @@ module gd_burst
     .rate_i         (job_ctx.cfg.rate),
     .cycle_len_i    (job_ctx.cfg.cycle_len),
     .profiles_i     (job_ctx.cfg.profile),
-    .dyn_start_i    (dyn_start_q),
+    .dyn_start_i    (job_ctx.dyn_start),
     .first_frame_i  (job_ctx.frame_num[0]),
     .item_valid_i   (item_valid),
     .item_ready_o   (item_ready),
@@ -267,6 +281,8 @@ module gd_burst
     .write_i     (map_write),
     .entry_i     (map_entry),
     .room_o      (map_room),
+    .rewind_i    (map_rewind),
+    .scan_i      (map_scan),
     .read_i      (map_read),
     .read_grant_o(map_read_grant),
     .read_valid_o(map_read_valid),
@@ -291,8 +307,14 @@ module gd_burst
     .head_placed_i    (head_ctx.placed),
     .head_count_i     (head_ctx.count),
     .head_job_done_i  (job_q != head_q),
-    .head_newer_i     (live > PtrW'(1)),
+    .head_newer_i       (live > PtrW'(1)),
+    .head_profiles_i    (head_ctx.cfg.profile),
+    .head_frame_len_i   (frame_words(head_ctx.cfg.rate)),
+    .head_report_words_i(head_ctx.cfg.report_words),
+    .head_dyn_start_i   (head_ctx.dyn_start),
     .retire_o         (retire),
+    .map_rewind_o     (map_rewind),
+    .map_scan_o       (map_scan),
     .map_read_o       (map_read),
     .map_read_grant_i (map_read_grant),
     .map_read_valid_i (map_read_valid),
@@ -303,6 +325,15 @@ module gd_burst
     .cal_grant_valid_i(cal_grant_valid_i),
     .cal_grant_ready_o(cal_grant_ready_o),
     .onu_awake_i      (onu_awake_i),
+    .pwr_frame_ready_i(pwr_frame_ready_i),
+    .onu_burst_o      (onu_burst_o),
+    .onu_burst_valid_o(onu_burst_valid_o),
+    .rep_grant_i      (rep_grant_i),
+    .rep_grant_valid_i(rep_grant_valid_i),
+    .rep_grant_ready_o(rep_grant_ready_o),
+    .hist_trim_o      (hist_trim_o),
+    .hist_trim_valid_o(hist_trim_valid_o),
+    .hist_trim_ready_i(hist_trim_ready_i),
     .map_tdata_o      (map_tdata_o),
     .map_tvalid_o     (map_tvalid_o),
     .map_tready_i     (map_tready_i),
@@ -323,7 +354,8 @@ module gd_burst
   // Context fields that one side does not read
   logic unused_ctx;
   assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.seen, job_ctx.placed,
-                        job_ctx.count, head_ctx.rotation, head_ctx.received};
+                        job_ctx.count, job_ctx.cfg.report_words, head_ctx.rotation,
+                        head_ctx.received};
 
   // Parameter checks
   `GD_ASSERT_PARAM(a_port_param, PORT < MaxPorts)

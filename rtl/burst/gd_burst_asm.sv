@@ -24,9 +24,15 @@ module gd_burst_asm
   input  logic   [MaxCycleFrames-1:0][PieceCountW-1:0] head_count_i,
   input  logic                                         head_job_done_i,
   input  logic                                         head_newer_i,
+  input  profile_t [   NumProfiles-1:0]                  head_profiles_i,
+  input  words_t                                       head_frame_len_i,
+  input  logic     [               7:0]                  head_report_words_i,
+  input  dyn_starts_t                                  head_dyn_start_i,
   output logic                                         retire_o,
 
   // Map RAM
+  output logic                         map_rewind_o,
+  output logic                         map_scan_o,
   output logic                         map_read_o,
   input  logic                         map_read_grant_i,
   input  logic                         map_read_valid_i,
@@ -39,6 +45,19 @@ module gd_burst_asm
   input  logic                      cal_grant_valid_i,
   output logic                      cal_grant_ready_o,
   input  logic       [NUM_ONUS-1:0] onu_awake_i,
+  input  logic                      pwr_frame_ready_i,
+
+  // ONUs with a burst in the map, and the report grants that answer
+  output logic       [NUM_ONUS-1:0] onu_burst_o,
+  output logic                      onu_burst_valid_o,
+  input  rep_grant_t                rep_grant_i,
+  input  logic                      rep_grant_valid_i,
+  output logic                      rep_grant_ready_o,
+
+  // History trims
+  output hist_trim_t hist_trim_o,
+  output logic       hist_trim_valid_o,
+  input  logic       hist_trim_ready_i,
 
   // Map stream
   output logic [63:0] map_tdata_o,
@@ -57,11 +76,16 @@ module gd_burst_asm
     logic [63:0] data;
   } beat_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StNext,
+    StWait,
     StCal,
+    StScan,
+    StBurst,
+    StList,
     StHeader,
     StCalOut,
+    StRepOut,
     StGrants
   } asm_state_e;
 
@@ -69,32 +93,36 @@ module gd_burst_asm
   asm_state_e                    state_d;
   logic        [            2:0] map_q;
   logic        [            2:0] map_d;
-  logic        [PieceCountW-1:0] left_q;
-  logic        [PieceCountW-1:0] left_d;
-  logic                          last_read_q;
-  logic                          last_read_d;
   logic        [  OutCountW-1:0] held_q;
   logic        [  CalCountW-1:0] cal_count_q;
   logic        [  CalCountW-1:0] cal_count_d;
+  logic        [   NUM_ONUS-1:0] onu_cal_q;
+  logic        [    OnuIdxW:0]   rep_issue_q;
+  logic        [    OnuIdxW:0]   rep_issue_d;
+  logic        [    OnuIdxW:0]   rep_push_q;
+  logic        [    OnuIdxW:0]   rep_push_d;
 
   logic        [            1:0] map_idx;
   logic                          room;
   logic                          push;
   beat_t                         push_beat;
+  logic                          reserve;
   logic                          pop;
   logic                          out_valid;
   beat_t                         out_beat;
   map_header_t                   header;
-  grant_desc_t                   grant;
   logic                          snapped;
   logic                          all_sent;
   logic                          out_ready;
   logic        [  OutCountW-1:0] out_count;
+  logic        [PieceCountW-1:0] dyn_count;
+  logic                          map_start;
 
-  assign map_idx  = map_q[1:0];
-  assign room     = (held_q != OutCountW'(OutDepth));
-  assign snapped  = (head_seen_i > map_q);
-  assign all_sent = (map_q >= head_frames_i);
+  assign map_idx   = map_q[1:0];
+  assign room      = (held_q != OutCountW'(OutDepth));
+  assign snapped   = (head_seen_i > map_q);
+  assign all_sent  = (map_q >= head_frames_i);
+  assign dyn_count = head_count_i[map_idx];
 
   // Keep the calendar grants of awake ONUs until the header is out
   logic                       cal_take;
@@ -111,7 +139,6 @@ module gd_burst_asm
   assign cal_take          = cal_grant_valid_i && cal_grant_ready_o;
   assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]];
   assign cal_push          = cal_take && !cal_grant_i.last && cal_keep;
-  assign total_count       = 16'(cal_count_q) + 16'(head_count_i[map_idx]);
 
   gd_fifo #(
     .WIDTH($bits(cal_grant_t)),
@@ -128,7 +155,109 @@ module gd_burst_asm
     .count_o    (cal_held)
   );
 
+  // Scan and emit the map's dynamic grants
+  logic                       scan_done;
+  wire_calc_t                 dyn_end;
+  wire_calc_t                 trim_be;
+  wire_calc_t                 trim_na;
+  logic       [NUM_ONUS-1:0]  onu_dyn;
+  logic                       emit_start;
+  wire_calc_t                 extra_words;
+  grant_desc_t                dyn_grant;
+  logic                       dyn_valid;
+  logic                       dyn_last;
+  logic                       dyn_ready;
+  logic                       dyn_push;
+
+  gd_burst_dyn #(
+    .NUM_ONUS  (NUM_ONUS),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_dyn (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .profiles_i       (head_profiles_i),
+    .frame_len_i      (head_frame_len_i),
+    .dyn_start_i      (head_dyn_start_i[map_idx]),
+    .frame_idx_i      (map_idx),
+    .hist_frame_i     (head_frame_num_i[0] + frame_t'(map_idx)),
+    .count_i          (dyn_count),
+    .scan_start_i     (map_start),
+    .scan_done_o      (scan_done),
+    .end_o            (dyn_end),
+    .trim_be_o        (trim_be),
+    .trim_na_o        (trim_na),
+    .onu_dyn_o        (onu_dyn),
+    .emit_start_i     (emit_start),
+    .extra_words_i    (extra_words),
+    .grant_o          (dyn_grant),
+    .grant_valid_o    (dyn_valid),
+    .grant_last_o     (dyn_last),
+    .grant_ready_i    (dyn_ready),
+    .hist_trim_o      (hist_trim_o),
+    .hist_trim_valid_o(hist_trim_valid_o),
+    .hist_trim_ready_i(hist_trim_ready_i),
+    .map_rewind_o     (map_rewind_o),
+    .map_scan_o       (map_scan_o),
+    .map_read_o       (map_read_o),
+    .map_read_grant_i (map_read_grant_i),
+    .map_read_valid_i (map_read_valid_i),
+    .map_entry_i      (map_entry_i)
+  );
+
+  assign dyn_ready = (state_q == StGrants) && room;
+  assign dyn_push  = dyn_valid && dyn_ready;
+
+  // Take the report list and place the extra slots in the room that trimming can free
+  logic                       rep_ready;
+  logic                       rep_done;
+  logic       [  OnuIdxW:0]   rep_count;
+  logic                       rep_read;
+  logic                       rep_read_valid;
+  grant_desc_t                rep_grant;
+  wire_calc_t                 limit;
+
+  assign limit = wire_calc_t'(head_frame_len_i) - dyn_end + trim_be + trim_na;
+
+  gd_burst_rep #(
+    .NUM_ONUS(NUM_ONUS)
+  ) u_rep (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .profiles_i       (head_profiles_i),
+    .report_words_i   (head_report_words_i),
+    .dyn_start_i      (head_dyn_start_i[map_idx]),
+    .start_i          (map_start),
+    .ready_o          (rep_ready),
+    .open_i           (state_q == StList),
+    .limit_i          (limit),
+    .rep_grant_i      (rep_grant_i),
+    .rep_grant_valid_i(rep_grant_valid_i),
+    .rep_grant_ready_o(rep_grant_ready_o),
+    .done_o           (rep_done),
+    .count_o          (rep_count),
+    .extra_words_o    (extra_words),
+    .read_i           (rep_read),
+    .read_valid_o     (rep_read_valid),
+    .grant_o          (rep_grant)
+  );
+
+  // ONUs with a kept calendar grant or a dynamic grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      onu_cal_q <= '0;
+    end else if (map_start) begin
+      onu_cal_q <= '0;
+    end else if (cal_push) begin
+      onu_cal_q[cal_grant_i.onu[OnuIdxW-1:0]] <= 1'b1;
+    end
+  end
+
+  assign onu_burst_o       = onu_cal_q | onu_dyn;
+  assign onu_burst_valid_o = (state_q == StBurst);
+
   // Header of the next map
+  assign total_count = 16'(cal_count_q) + 16'(rep_count) + 16'(dyn_count);
+
   always_comb begin
     header             = '0;
     header.dtype       = DescMapHeader;
@@ -136,24 +265,6 @@ module gd_burst_asm
     header.frame       = head_frame_num_i[map_idx];
     header.grant_count = count_t'(total_count);
   end
-
-  // Grant descriptor, asking for a report in dynamic grants only
-  function automatic grant_desc_t grant_of(grant_kind_e kind, profile_idx_t profile,
-                                           logic burst_first, tag_t tag, onu_t onu, words_t start,
-                                           words_t size);
-    grant_desc_t desc;
-    desc                = '0;
-    desc.dtype          = DescGrant;
-    desc.kind           = kind;
-    desc.profile        = profile;
-    desc.burst_first    = burst_first;
-    desc.report_request = (kind == GrantDynamic);
-    desc.tag            = tag;
-    desc.onu            = onu;
-    desc.start          = start;
-    desc.size           = size;
-    return desc;
-  endfunction
 
   grant_desc_t cal_desc;
 
@@ -166,29 +277,23 @@ module gd_burst_asm
     cal_head.start,
     cal_head.size
   );
-  assign grant = grant_of(
-    GrantDynamic,
-    map_entry_i.profile,
-    map_entry_i.burst_first,
-    map_entry_i.tag,
-    map_entry_i.onu,
-    map_entry_i.start,
-    map_entry_i.size
-  );
 
   // Send the maps of the oldest cycle in frame order
   always_comb begin
     state_d          = state_q;
     map_d            = map_q;
-    left_d           = left_q;
-    last_read_d      = last_read_q;
     cal_count_d      = cal_count_q;
+    rep_issue_d      = rep_issue_q;
+    rep_push_d       = rep_push_q;
     cal_pop          = 1'b0;
     retire_o         = 1'b0;
-    map_read_o       = 1'b0;
+    map_start        = 1'b0;
+    emit_start       = 1'b0;
+    rep_read         = 1'b0;
     map_skip_o       = 1'b0;
-    map_skip_count_o = head_count_i[map_idx];
+    map_skip_count_o = dyn_count;
     push             = 1'b0;
+    reserve          = 1'b0;
     push_beat        = '0;
 
     unique case (state_q)
@@ -201,13 +306,21 @@ module gd_burst_asm
               map_d    = '0;
             end
           end else if (head_placed_i && snapped) begin
+            map_start   = 1'b1;
             cal_count_d = '0;
-            state_d     = StCal;
+            state_d     = StWait;
           end else if (head_placed_i && head_newer_i) begin
             // Drop a map whose snapshot can no longer come
             map_skip_o = 1'b1;
             map_d      = map_q + 1'b1;
           end
+        end
+      end
+
+      // Wait for the power states of the frame
+      StWait: begin
+        if (pwr_frame_ready_i) begin
+          state_d = StCal;
         end
       end
 
@@ -217,22 +330,43 @@ module gd_burst_asm
           cal_count_d = cal_count_q + 1'b1;
         end
         if (cal_take && cal_grant_i.last) begin
-          state_d = StHeader;
+          state_d = StScan;
+        end
+      end
+
+      StScan: begin
+        if (scan_done && rep_ready) begin
+          state_d = StBurst;
+        end
+      end
+
+      StBurst: begin
+        state_d = StList;
+      end
+
+      StList: begin
+        if (rep_done) begin
+          emit_start = 1'b1;
+          state_d    = StHeader;
         end
       end
 
       StHeader: begin
         if (room) begin
           push           = 1'b1;
+          reserve        = 1'b1;
           push_beat.data = header;
           push_beat.last = (total_count == '0);
+          rep_issue_d    = rep_count;
+          rep_push_d     = rep_count;
           if (total_count == '0) begin
             map_d   = map_q + 1'b1;
             state_d = StNext;
           end else if (cal_count_q != '0) begin
             state_d = StCalOut;
+          end else if (rep_count != '0) begin
+            state_d = StRepOut;
           end else begin
-            left_d  = head_count_i[map_idx];
             state_d = StGrants;
           end
         end
@@ -242,36 +376,54 @@ module gd_burst_asm
         if (room) begin
           cal_pop        = 1'b1;
           push           = 1'b1;
+          reserve        = 1'b1;
           push_beat.data = cal_desc;
-          push_beat.last = (cal_held == CalCountW'(1)) && (head_count_i[map_idx] == '0);
+          push_beat.last = (cal_held == CalCountW'(1)) && (rep_count == '0) && (dyn_count == '0);
           if (cal_held == CalCountW'(1)) begin
-            if (head_count_i[map_idx] == '0) begin
+            if (rep_count != '0) begin
+              state_d = StRepOut;
+            end else if (dyn_count != '0) begin
+              state_d = StGrants;
+            end else begin
               map_d   = map_q + 1'b1;
               state_d = StNext;
-            end else begin
-              left_d  = head_count_i[map_idx];
+            end
+          end
+        end
+      end
+
+      // Read the report grants with a slot held for each read
+      StRepOut: begin
+        if (rep_issue_q != '0 && room) begin
+          rep_read    = 1'b1;
+          reserve     = 1'b1;
+          rep_issue_d = rep_issue_q - 1'b1;
+        end
+        if (rep_read_valid) begin
+          push           = 1'b1;
+          push_beat.data = rep_grant;
+          push_beat.last = (rep_push_q == (OnuIdxW + 1)'(1)) && (dyn_count == '0);
+          rep_push_d     = rep_push_q - 1'b1;
+          if (rep_push_q == (OnuIdxW + 1)'(1)) begin
+            if (dyn_count != '0) begin
               state_d = StGrants;
+            end else begin
+              map_d   = map_q + 1'b1;
+              state_d = StNext;
             end
           end
         end
       end
 
       StGrants: begin
-        if (left_q != '0 && room) begin
-          map_read_o = 1'b1;
-          if (map_read_grant_i) begin
-            left_d      = left_q - 1'b1;
-            last_read_d = (left_q == PieceCountW'(1));
-          end
-        end
-        if (map_read_valid_i) begin
+        if (dyn_push) begin
           push           = 1'b1;
-          push_beat.data = grant;
-          push_beat.last = last_read_q;
-          if (last_read_q) begin
-            last_read_d = 1'b0;
-            map_d       = map_q + 1'b1;
-            state_d     = StNext;
+          reserve        = 1'b1;
+          push_beat.data = dyn_grant;
+          push_beat.last = dyn_last;
+          if (dyn_last) begin
+            map_d   = map_q + 1'b1;
+            state_d = StNext;
           end
         end
       end
@@ -286,18 +438,17 @@ module gd_burst_asm
     if (!rst_ni) begin
       state_q     <= StNext;
       map_q       <= '0;
-      left_q      <= '0;
-      last_read_q <= 1'b0;
       held_q      <= '0;
       cal_count_q <= '0;
+      rep_issue_q <= '0;
+      rep_push_q  <= '0;
     end else begin
+      state_q     <= state_d;
+      map_q       <= map_d;
       cal_count_q <= cal_count_d;
-      state_q <= state_d;
-      map_q <= map_d;
-      left_q <= left_d;
-      last_read_q <= last_read_d;
-      held_q      <= held_q + OutCountW'((state_q != StGrants) && push)
-                     + OutCountW'(map_read_o && map_read_grant_i) - OutCountW'(pop);
+      rep_issue_q <= rep_issue_d;
+      rep_push_q  <= rep_push_d;
+      held_q      <= held_q + OutCountW'(reserve) - OutCountW'(pop);
     end
   end
 
@@ -332,19 +483,23 @@ module gd_burst_asm
                        rst_ni)
   `GD_ASSERT(a_out_bound, (32'(held_q) <= OutDepth) && (held_q >= out_count), clk_i, rst_ni)
   `GD_ASSERT(a_out_room, push |-> out_ready, clk_i, rst_ni)
-  `GD_ASSERT(a_entry_frame,
-             (state_q == StGrants && map_read_valid_i) |-> (map_entry_i.frame == map_idx), clk_i,
-             rst_ni)
   `GD_ASSERT(a_after_snapshot, (push && state_q == StHeader) |-> (head_seen_i > map_q), clk_i,
              rst_ni)
   `GD_ASSERT(a_cal_room, cal_take |-> cal_in_ready, clk_i, rst_ni)
   `GD_ASSERT(a_cal_list_bound, cal_push |-> (32'(cal_count_q) < CalEntries), clk_i, rst_ni)
   `GD_ASSERT(a_cal_held, (state_q == StCalOut) |-> cal_valid, clk_i, rst_ni)
   `GD_ASSERT(a_cal_empty_at_start, (state_q == StCal) |-> (cal_held == cal_count_q), clk_i, rst_ni)
-  `GD_ASSERT(a_cal_before_dynamic, (state_q == StGrants) |-> (cal_held == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_cal_before_dynamic, (state_q inside {StRepOut, StGrants}) |-> (cal_held == '0),
+             clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_cal_stable, cal_grant_valid_i, cal_grant_ready_o, cal_grant_i, clk_i,
                        rst_ni)
-  `GD_ASSERT(a_read_when_needed, map_read_o |-> (state_q == StGrants), clk_i, rst_ni)
-  `GD_ASSERT(a_no_stray_data, map_read_valid_i |-> (state_q == StGrants), clk_i, rst_ni)
+
+  // Power checks
+  `GD_ASSERT(a_awake_settled, (state_q == StCal) |-> pwr_frame_ready_i, clk_i, rst_ni)
+  `GD_ASSERT(a_burst_pulse, onu_burst_valid_o |=> !onu_burst_valid_o, clk_i, rst_ni)
+  `GD_ASSERT(a_rep_after_burst, rep_grant_ready_o |-> (state_q == StList), clk_i, rst_ni)
+  `GD_ASSERT(a_rep_read_alone, rep_read_valid |-> (state_q == StRepOut), clk_i, rst_ni)
+  `GD_ASSERT(a_dyn_in_order, dyn_push |-> (rep_push_q == '0) && (cal_held == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_count_fits, (state_q == StHeader) |-> (total_count < 16'hFFFF), clk_i, rst_ni)
 
 endmodule

@@ -144,6 +144,8 @@ module gd_burst_link
       add_rec[b].tag          = '{gen: grant_rec_i[b].gen, index: grant_rec_i[b].index};
       add_rec[b].profile      = grant_rec_i[b].profile;
       add_rec[b].payload      = grant_rec_i[b].payload;
+      add_rec[b].fill         = grant_rec_i[b].fill;
+      add_rec[b].elig         = grant_rec_i[b].elig;
       add_rec[b].credit       = grant_rec_i[b].credit;
       add_rec[b].credit_write = grant_rec_i[b].credit_write;
     end
@@ -281,6 +283,8 @@ module gd_burst_link
         item_o.tag          = pick_rec.tag;
         item_o.profile      = pick_rec.profile;
         item_o.payload      = pick_rec.payload;
+        item_o.fill         = pick_rec.fill;
+        item_o.elig         = pick_rec.elig;
         item_o.credit       = pick_rec.credit;
         item_o.credit_write = pick_rec.credit_write;
         // Read the ends of the next ONU's lists while this one drains

@@ -133,6 +133,14 @@ module gd_burst_pack
   logic                                              placed_q;
   logic                                              job_done_q;
 
+  // Fill words of the placed piece
+  wire_words_t                                       piece_size;
+  wire_words_t                                       piece_offset;
+  wire_words_t                                       piece_end;
+  wire_words_t                                       fill_start;
+  wire_words_t                                       fill_words;
+  words_t                                            trim;
+
   // Admit walk items while the buffer has room for everything in flight
   assign item_ready_o = (held_q != ItemCountW'(ItemDepth));
   assign accept       = item_valid_i & item_ready_o;
@@ -224,6 +232,15 @@ module gd_burst_pack
 
   assign go         = head_valid & wb_fifo_ready & map_room_i;
 
+  // Count the piece's payload words that come from the record's fill, and keep one word
+  assign piece_size   = (state_q == StPiece) ? wire_words_t'(piece) : want;
+  assign piece_offset = rest_q ? (head.item.payload - rem_q) : '0;
+  assign piece_end    = piece_offset + piece_size;
+  assign fill_start   = head.item.payload - head.item.fill;
+  assign fill_words   = (piece_end <= fill_start) ? '0 :
+                        (piece_end - fill_start < piece_size) ? (piece_end - fill_start) : piece_size;
+  assign trim         = words_t'((fill_words < piece_size) ? fill_words : (piece_size - 1'b1));
+
   // Add a placed piece to the record's frame total
   always_comb begin
     packed_add            = packed_q;
@@ -279,6 +296,8 @@ module gd_burst_pack
     map_entry_o.burst_first = first_now;
     map_entry_o.start       = cur_now;
     map_entry_o.size        = words_t'(want);
+    map_entry_o.trim        = trim;
+    map_entry_o.elig        = head.item.elig;
 
     unique case (state_q)
       StRun: begin
@@ -470,6 +489,12 @@ module gd_burst_pack
   `GD_ASSERT(a_rest_left, (calc_done && state_q == StPiece) |-> (32'(piece) < 32'(want)), clk_i,
              rst_ni)
   `GD_ASSERT(a_map_room, map_write_o |-> map_room_i, clk_i, rst_ni)
+  `GD_ASSERT(a_fill_inside, head_valid |-> (head.item.fill <= head.item.payload), clk_i, rst_ni)
+  `GD_ASSERT(a_trim_below_size, map_write_o |-> (map_entry_o.trim < map_entry_o.size), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_trim_class,
+             (map_write_o && map_entry_o.trim != '0) |-> (map_entry_o.elig inside {EligNonAssured, EligBestEffort}),
+             clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Track the last placed words of the frame for the overlap check

@@ -19,6 +19,8 @@ package gd_burst_pkg;
     tag_t         tag;
     profile_idx_t profile;
     wire_words_t  payload;
+    wire_words_t  fill;
+    elig_e        elig;
     credit_t      credit;
     logic         credit_write;
   } lane_rec_t;
@@ -38,6 +40,8 @@ package gd_burst_pkg;
     tag_t         tag;
     profile_idx_t profile;
     wire_words_t  payload;
+    wire_words_t  fill;
+    elig_e        elig;
     credit_t      credit;
     logic         credit_write;
   } walk_item_t;
@@ -59,6 +63,8 @@ package gd_burst_pkg;
     logic         burst_first;
     words_t       start;
     words_t       size;
+    words_t       trim;
+    elig_e        elig;
   } map_entry_t;
 
   // Burst profile of an index, none for the reserved index
@@ -69,6 +75,24 @@ package gd_burst_pkg;
       2'd2: return profiles[2];
       default: return '0;
     endcase
+  endfunction
+
+  // Grant descriptor, asking for a report in dynamic and report grants
+  function automatic grant_desc_t grant_of(grant_kind_e kind, profile_idx_t profile,
+                                           logic burst_first, tag_t tag, onu_t onu, words_t start,
+                                           words_t size);
+    grant_desc_t desc;
+    desc                = '0;
+    desc.dtype          = DescGrant;
+    desc.kind           = kind;
+    desc.profile        = profile;
+    desc.burst_first    = burst_first;
+    desc.report_request = (kind == GrantDynamic) || (kind == GrantReport);
+    desc.tag            = tag;
+    desc.onu            = onu;
+    desc.start          = start;
+    desc.size           = size;
+    return desc;
   endfunction
 
 endpackage

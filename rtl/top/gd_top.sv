@@ -406,6 +406,33 @@ module gd_top
       .port_evt_o         (evt_est[p])
     );
 
+    // Answer each map's burst set with an empty report list until the power unit is in
+    logic                onu_burst_valid;
+    logic [NUM_ONUS-1:0] onu_burst;
+    logic                rep_due_q;
+    logic                rep_ready;
+    rep_grant_t          rep_last;
+    hist_trim_t          hist_trim;
+    logic                hist_trim_valid;
+
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        rep_due_q <= 1'b0;
+      end else if (onu_burst_valid) begin
+        rep_due_q <= 1'b1;
+      end else if (rep_ready) begin
+        rep_due_q <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      rep_last      = '0;
+      rep_last.last = 1'b1;
+    end
+
+    logic unused_power;
+    assign unused_power = ^{onu_burst, hist_trim, hist_trim_valid};
+
     // Grouping, packing and frame assembly
     gd_burst #(
       .PORT      (p),
@@ -431,6 +458,15 @@ module gd_top
       .cal_grant_valid_i(cal_grant_valid[p]),
       .cal_grant_ready_o(cal_grant_ready[p]),
       .onu_awake_i      (onu_awake),
+      .pwr_frame_ready_i(1'b1),
+      .onu_burst_o      (onu_burst),
+      .onu_burst_valid_o(onu_burst_valid),
+      .rep_grant_i      (rep_last),
+      .rep_grant_valid_i(rep_due_q),
+      .rep_grant_ready_o(rep_ready),
+      .hist_trim_o      (hist_trim),
+      .hist_trim_valid_o(hist_trim_valid),
+      .hist_trim_ready_i(1'b1),
       .map_tdata_o      (map_tdata[p]),
       .map_tvalid_o     (map_tvalid[p]),
       .map_tready_i     (map_tready[p]),
