@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -49,6 +50,38 @@ class Rng {
   uint64_t state_;
 };
 
+// Fill words and class of a grant record
+struct RecFill {
+  uint32_t fill = 0;
+  uint8_t elig = 0;
+};
+
+// Calendar grant on the calendar list of a map
+struct CalBeat {
+  uint8_t profile = 0;
+  bool burst_first = true;
+  uint16_t tag = 0;
+  uint8_t onu = 0;
+  uint16_t start = 0;
+  uint16_t size = 0;
+};
+
+// Report list entry of a map, tag as gen << 10 | index
+struct RepEntry {
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  uint16_t tag = 0;
+  bool planned = false;
+  uint16_t start = 0;
+};
+
+// Power view of one frame: due calendar grants, sleeping ONUs and the report list
+struct FramePower {
+  std::vector<CalBeat> cal;
+  std::vector<uint8_t> asleep;
+  std::vector<RepEntry> reports;
+};
+
 // One DBA cycle as a test plans it
 struct CyclePlan {
   gd::PortCfg cfg;
@@ -63,6 +96,10 @@ struct CyclePlan {
   // Renumber the frame closed at this frame index of the cycle, -1 for none
   int frame_load_at = -1;
   uint16_t frame_load_value = 0;
+  // Report words, fill words of each record by alloc index, and each frame's power view
+  uint8_t report_words = 0;
+  std::map<uint16_t, RecFill> fills;
+  std::array<FramePower, gd::kMaxCycleFrames> power;
 };
 
 // Bench timing and handshake pressure
@@ -83,6 +120,26 @@ struct Timing {
   // Hold the map stream for whole frames, counted from the first frame start
   uint32_t hold_from_frame = 0;
   uint32_t hold_frames = 0;
+  // Power side: settle delay after a snapshot, report list and trim handshakes, and the
+  // reference cases that the test must reach (Cover bits)
+  uint32_t require = 0;
+  uint32_t pwr_delay_max = 40;
+  double rep_valid = 0.7;
+  double trim_ready = 0.7;
+};
+
+// Reference cases of the report region that a test can require
+enum Cover : uint32_t {
+  kCoverPlanned = 1u << 0,
+  kCoverExtra = 1u << 1,
+  kCoverExtraDropped = 1u << 2,
+  kCoverMasked = 1u << 3,
+  kCoverTrimBestEffort = 1u << 4,
+  kCoverTrimNonAssured = 1u << 5,
+  kCoverTrimPart = 1u << 6,
+  kCoverTrimFec = 1u << 7,
+  kCoverEveryFill = 1u << 8,
+  kCoverNoTrim = 1u << 9,
 };
 
 // Returns false when the test has no more cycles

@@ -535,6 +535,246 @@ int test_big_overhead(Bench& bench) {
   return bench.run("big_overhead", quick_timing(152), play(plans));
 }
 
+// ONUs outside a population, free for calendar and report grants
+std::vector<uint8_t> free_onus(const Population& pop) {
+  std::set<unsigned> used;
+  for (const Alloc& alloc : pop.allocs) used.insert(alloc.onu);
+  std::vector<uint8_t> free;
+  for (int o = 0; o < kOnus; o++) {
+    if (!used.count(unsigned(o))) free.push_back(uint8_t(o));
+  }
+  return free;
+}
+
+// Report alloc tag of an ONU, outside the record indices of the tests' populations
+uint16_t report_tag(uint8_t onu) { return uint16_t((onu % 16) << 10 | ((kAllocs - 1 - onu) & 0x3FF)); }
+
+// Slot of one report on the wire with its overhead
+uint32_t report_slot(const PortCfg& cfg, uint8_t profile, uint8_t words) {
+  return cfg.overhead(profile) + wire_of(words, cfg.profile[profile].fec);
+}
+
+// Calendar grants, planned report slots and extra report slots of every frame of a cycle. The
+// first cal_onus free ONUs are calendar ONUs and sleep with the given chance. The other free
+// ONUs and the sleeping calendar ONUs get planned slots or extra slots with the given chances,
+// and a planned ONU gets its report with chance 0.8. The dynamic region starts after the
+// planned slots.
+void power_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_onus, double sleep, double planned,
+                  double extra, CyclePlan& plan) {
+  const PortCfg& cfg = plan.cfg;
+  for (int k = 0; k < cfg.frames(); k++) {
+    FramePower& pw = plan.power[size_t(k)];
+    uint32_t pos = 0;
+    std::set<uint8_t> busy;
+    for (size_t c = 0; c < std::min(cal_onus, free.size()); c++) {
+      const uint8_t onu = free[c];
+      CalBeat cal;
+      cal.profile = uint8_t(rng.below(kNumProfiles));
+      cal.tag = uint16_t(rng.below(16) << 10 | onu);
+      cal.onu = onu;
+      cal.size = uint16_t(rng.range(1, 120));
+      cal.start = uint16_t(pos + cfg.overhead(cal.profile));
+      pos = cal.start + wire_of(cal.size, cfg.profile[cal.profile].fec);
+      pw.cal.push_back(cal);
+      if (rng.chance(sleep)) {
+        pw.asleep.push_back(onu);
+      } else {
+        busy.insert(onu);
+      }
+    }
+    for (uint8_t onu : free) {
+      if (busy.count(onu)) continue;
+      RepEntry rep;
+      rep.onu = onu;
+      rep.profile = uint8_t(rng.below(kNumProfiles));
+      rep.tag = report_tag(onu);
+      const bool room = pos + report_slot(cfg, rep.profile, plan.report_words) <= cfg.frame_words() / 2;
+      if (room && rng.chance(planned)) {
+        rep.planned = true;
+        rep.start = uint16_t(pos + cfg.overhead(rep.profile));
+        pos += report_slot(cfg, rep.profile, plan.report_words);
+        if (rng.chance(0.8)) pw.reports.push_back(rep);
+      } else if (rng.chance(extra)) {
+        pw.reports.push_back(rep);
+      }
+    }
+    plan.dyn_start[size_t(k)] = uint16_t(pos);
+  }
+}
+
+// Fill words of each record, of a best-effort or non-assured alloc
+void add_fills(Rng& rng, double share, CyclePlan& plan) {
+  for (const GrantRec& rec : plan.records) {
+    RecFill fill;
+    if (rec.payload != 0 && rng.chance(share)) {
+      fill.fill = rng.chance(0.3) ? rec.payload : rng.range(1, rec.payload);
+      fill.elig = uint8_t(rng.range(1, 2));
+    }
+    plan.fills[rec.index] = fill;
+  }
+}
+
+// Records that fill the dynamic regions of the cycle to the given load
+void load_records(Rng& rng, const Population& pop, double load, CyclePlan& plan) {
+  int64_t room = 0;
+  for (int k = 0; k < plan.cfg.frames(); k++) room += int64_t(plan.cfg.frame_words()) - plan.dyn_start[size_t(k)];
+  const uint32_t mean = uint32_t(std::max<int64_t>(2, int64_t(load * double(room) / double(pop.allocs.size()))));
+  random_records(rng, pop, 1.0, 1, 2 * mean, plan);
+  plan.fits = fits_capacity(plan);
+}
+
+// Planned and extra report slots in frames with room behind the last grant, and planned
+// slots left empty
+int test_report_slots(Bench& bench) {
+  Rng rng(201);
+  const Population pop = make_population(rng, std::min(24, kOnus / 2), 3);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 8; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(j % 4 == 3 ? 1 : 2, uint8_t(j % 3));
+    plan.report_words = uint8_t(j % 2 ? 4 : rng.range(1, 60));
+    power_frames(rng, free, 0, 0.0, 0.4, 0.5, plan);
+    load_records(rng, pop, 0.5, plan);
+    add_fills(rng, 0.5, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(202);
+  timing.require = kCoverPlanned | kCoverExtra | kCoverNoTrim;
+  return bench.run("report_slots", timing, play(plans));
+}
+
+// Full frames whose extra slots take best-effort words, then non-assured words, with and
+// without FEC
+int test_report_trims(Bench& bench) {
+  Rng rng(211);
+  const Population pop = make_population(rng, std::min(20, kOnus / 2), 3);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 16; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(j % 5 == 4 ? 1 : 2, uint8_t(j % 3));
+    plan.cfg.profile[0].fec = j % 2;
+    plan.report_words = uint8_t(rng.range(1, 200));
+    power_frames(rng, free, 0, 0.0, 0.1, 0.3 + 0.05 * (j % 8), plan);
+    load_records(rng, pop, 1.05, plan);
+    add_fills(rng, j % 4 == 0 ? 0.2 : 0.8, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(212);
+  timing.require = kCoverTrimBestEffort | kCoverTrimNonAssured | kCoverTrimPart | kCoverTrimFec | kCoverExtra;
+  return bench.run("report_trims", timing, play(plans));
+}
+
+// One ONU with a best-effort and a non-assured record, and ten extra slots that need every
+// fill word of the frame, then an eleventh that does not fit
+int test_trim_every_fill(Bench& bench) {
+  const uint8_t onu = 0;
+  const Alloc be{1, 3, onu};
+  const Alloc na{2, 4, onu};
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 2; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(2, 0);
+    plan.report_words = 200;
+    // Slot of 220 words, ten slots in 900 free words and 800 + 500 fill words
+    const uint32_t fill_be = j ? 801 : 800;
+    const uint32_t fill_na = 500;
+    plan.records.push_back(make_rec(be, 0, 20000));
+    plan.records.push_back(make_rec(na, 0, 17960));
+    plan.fills[be.index] = RecFill{fill_be, 2};
+    plan.fills[na.index] = RecFill{fill_na, 1};
+    for (int e = 1; e <= 11 && e < kOnus; e++) {
+      RepEntry rep;
+      rep.onu = uint8_t(e);
+      rep.tag = report_tag(rep.onu);
+      plan.power[0].reports.push_back(rep);
+    }
+    plan.fits = fits_capacity(plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(222);
+  timing.require = kCoverEveryFill | kCoverTrimBestEffort | kCoverTrimNonAssured | kCoverExtraDropped;
+  return bench.run("trim_every_fill", timing, play(plans));
+}
+
+// Extra slots that do not fit: the first that does not fit ends the extras, even when a later
+// smaller one would fit
+int test_extras_no_fit(Bench& bench) {
+  const Alloc alloc{5, 1, 0};
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 3; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(2, 0);
+    plan.report_words = 10;
+    // 100 words behind the burst, slots of 30 words with profile 0 and 82 with profile 2
+    plan.records.push_back(make_rec(alloc, 0, 38880 - 20 - 100));
+    plan.fills[alloc.index] = RecFill{j == 2 ? 20u : 0u, 2};
+    const uint8_t profiles[4] = {0, 2, 0, 0};
+    for (int e = 0; e < 4 && e + 1 < kOnus; e++) {
+      RepEntry rep;
+      rep.onu = uint8_t(e + 1);
+      rep.profile = profiles[e];
+      rep.tag = report_tag(rep.onu);
+      if (j == 1 && e == 0) {
+        // A planned slot before the dynamic region
+        rep.planned = true;
+        rep.start = uint16_t(plan.cfg.overhead(0));
+        plan.dyn_start[0] = uint16_t(report_slot(plan.cfg, 0, plan.report_words));
+      }
+      plan.power[0].reports.push_back(rep);
+    }
+    if (j == 1) plan.records[0].payload -= plan.dyn_start[0];
+    plan.fits = fits_capacity(plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(232);
+  timing.require = kCoverExtraDropped | kCoverExtra | kCoverPlanned;
+  return bench.run("extras_no_fit", timing, play(plans));
+}
+
+// Calendar grants of sleeping ONUs are left out, and every other grant keeps its place
+int test_calendar_asleep(Bench& bench) {
+  Rng rng(241);
+  const Population pop = make_population(rng, std::min(12, kOnus / 2), 2);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 6; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(2, uint8_t(j % 3));
+    plan.report_words = uint8_t(rng.range(1, 30));
+    power_frames(rng, free, std::min<size_t>(free.size() / 2, 12), 0.5, 0.5, 0.0, plan);
+    load_records(rng, pop, 0.6, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(242);
+  timing.require = kCoverMasked | kCoverPlanned;
+  return bench.run("calendar_asleep", timing, play(plans));
+}
+
+// Random cycles with calendar grants, sleeping ONUs, report slots and trims
+int test_power_random(Bench& bench, uint64_t seed) {
+  Rng rng(300 + seed);
+  const Population pop = make_population(rng, std::min(40, kOnus / 2), 4);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 14; j++) {
+    CyclePlan plan;
+    plan.cfg = random_cfg(rng);
+    plan.report_words = uint8_t(rng.range(1, 255));
+    power_frames(rng, free, rng.below(uint32_t(std::min<size_t>(free.size() / 3, 16)) + 1), rng.chance(0.5) ? 0.5 : 0.0,
+                 0.05 * rng.below(5), 0.05 * rng.below(8), plan);
+    load_records(rng, pop, rng.chance(0.7) ? 1.05 : 0.6, plan);
+    add_fills(rng, 0.7, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(310 + seed);
+  timing.pwr_delay_max = 400;
+  timing.rep_valid = 0.4;
+  timing.trim_ready = 0.3;
+  return bench.run("power_random_" + std::to_string(seed), timing, play(plans));
+}
+
 struct TestEntry {
   const char* name;
   std::function<int(Bench&)> run;
@@ -567,6 +807,13 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"backpressure", test_backpressure},
       {"held_output", test_held_output},
       {"big_overhead", test_big_overhead},
+      {"report_slots", test_report_slots},
+      {"report_trims", test_report_trims},
+      {"trim_every_fill", test_trim_every_fill},
+      {"extras_no_fit", test_extras_no_fit},
+      {"calendar_asleep", test_calendar_asleep},
+      {"power_random_1", [](Bench& b) { return test_power_random(b, 1); }},
+      {"power_random_2", [](Bench& b) { return test_power_random(b, 2); }},
   };
 
   // Names on the command line select tests, and +soak=N adds N more seeds of the random tests

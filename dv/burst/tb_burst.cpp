@@ -20,7 +20,7 @@ namespace {
 
 // Packed struct widths and fields from the package
 constexpr unsigned kCreditW = TB_CREDIT_W;
-constexpr unsigned kRecW = 44 + kCreditW;
+constexpr unsigned kRecW = 65 + kCreditW;
 constexpr unsigned kWordsLsb = 1 + kCreditW;
 constexpr unsigned kPortEvtShortened = 2;
 constexpr unsigned kPortEvtW = 10;
@@ -62,32 +62,68 @@ void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
   }
 }
 
-void put_cfg(Vgd_burst& top, const PortCfg& cfg) {
+void put_cfg(Vgd_burst& top, const PortCfg& cfg, uint8_t report_words) {
   set_bits(top.port_cfg_i, 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, 21, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, 25, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, 33, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, 37, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, 21, 8, report_words);
+  set_bits(top.port_cfg_i, 29, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, 33, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, 41, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, 45, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned base = 53 + 17 * unsigned(r);
+    const unsigned base = 61 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, base, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, base + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, base + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, 104, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, 106, 2, cfg.rate);
+  set_bits(top.port_cfg_i, 112, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, 114, 2, cfg.rate);
 }
 
-void put_rec(Vgd_burst& top, int lane, const GrantRec& rec) {
+void put_rec(Vgd_burst& top, int lane, const GrantRec& rec, const RecFill& fill) {
   const unsigned base = unsigned(lane) * kRecW;
   set_bits(top.grant_rec_i, base + 0, 1, rec.credit_write);
   set_bits(top.grant_rec_i, base + 1, kCreditW, rec.credit);
-  set_bits(top.grant_rec_i, base + kWordsLsb, 19, rec.payload);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 19, 2, rec.profile);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 21, 8, rec.onu);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 29, 4, rec.gen);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 33, 10, rec.index);
+  set_bits(top.grant_rec_i, base + kWordsLsb, 2, fill.elig);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 2, 19, fill.fill);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 21, 19, rec.payload);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 40, 2, rec.profile);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 42, 8, rec.onu);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 50, 4, rec.gen);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 54, 10, rec.index);
+}
+
+// cal_grant_t, rep_grant_t and hist_trim_t as the package packs them
+uint64_t cal_beat(const CalBeat& c) {
+  return uint64_t(c.size) | uint64_t(c.start) << 16 | uint64_t(c.onu) << 32 | uint64_t(c.tag & 0x3FFF) << 40 |
+         uint64_t(c.burst_first) << 54 | uint64_t(c.profile & 3) << 55;
+}
+
+constexpr uint64_t kCalLast = 1ull << kCalGrantLastBit;
+constexpr uint64_t kRepLast = 1ull << 41;
+
+uint64_t rep_beat(const RepEntry& r) {
+  return uint64_t(r.start) | uint64_t(r.onu) << 16 | uint64_t(r.tag & 0x3FFF) << 24 | uint64_t(r.profile & 3) << 38 |
+         uint64_t(r.planned) << 40;
+}
+
+// History trim of one dynamic grant
+struct Trim {
+  uint16_t index = 0;
+  uint16_t frame = 0;
+  uint16_t words = 0;
+  bool operator==(const Trim& o) const { return index == o.index && frame == o.frame && words == o.words; }
+  std::string str() const {
+    return "index=" + std::to_string(index) + " frame=" + std::to_string(frame) + " words=" + std::to_string(words);
+  }
+};
+
+Trim get_trim(const Vgd_burst& top) {
+  Trim t;
+  t.words = uint16_t(get_bits(top.hist_trim_o, 0, 16));
+  t.frame = uint16_t(get_bits(top.hist_trim_o, 16, 16));
+  t.index = uint16_t(get_bits(top.hist_trim_o, 32, 10));
+  return t;
 }
 
 void put_summary(Vgd_burst& top, const JobSummary& sum) {
@@ -161,6 +197,13 @@ struct ExpMap {
   uint64_t deadline_cycle = 0;
   bool late_reported = false;
   std::vector<uint64_t> beats;
+  // Power side of the map
+  std::vector<uint64_t> cal_list;
+  std::vector<uint8_t> asleep;
+  std::set<unsigned> burst_onus;
+  std::vector<uint64_t> rep_list;
+  std::vector<Trim> trims;
+  std::vector<uint32_t> dyn_cut;
 };
 
 // One job from its boundary to its last map and write-back
@@ -180,6 +223,8 @@ struct Job {
   std::map<uint16_t, size_t> by_tag;
   // Payload words seen per record and frame in the received maps
   std::vector<std::array<uint32_t, kMaxCycleFrames>> seen_words;
+  // Payload offset of each placed piece in its record, per frame
+  std::array<std::vector<uint32_t>, kMaxCycleFrames> offsets;
   int maps_seen = 0;
   int shortened_seen = 0;
   bool late_reported = false;
@@ -217,6 +262,31 @@ struct Bench::Impl {
   uint64_t cycles_skipped = 0;
   uint64_t release_cycle = 0;
 
+  // Power side
+  std::deque<std::vector<uint64_t>> cal_lists;
+  size_t cal_pos = 0;
+  uint64_t pwr_ready_at = 0;
+  std::vector<uint8_t> asleep_next;
+  size_t maps_pulsed = 0;
+  size_t maps_done = 0;
+  std::deque<uint64_t> rep_beats;
+  bool rep_offering = false;
+  std::deque<Trim> trims_due;
+  bool trim_held = false;
+  Trim trim_held_value;
+  uint64_t pulses_checked = 0;
+  uint64_t trims_checked = 0;
+  uint64_t reports_sent = 0;
+  uint64_t cal_masked = 0;
+  uint32_t covered = 0;
+
+  void set_awake(const std::vector<uint8_t>& asleep) {
+    for (int o = 0; o < kOnus; o++) set_bits(top->onu_awake_i, unsigned(o), 1, 1);
+    for (uint8_t o : asleep) {
+      if (o < kOnus) set_bits(top->onu_awake_i, o, 1, 0);
+    }
+  }
+
   void error(const std::string& text) {
     errors++;
     printed++;
@@ -245,7 +315,10 @@ struct Bench::Impl {
       junk.payload = rng.below(1u << 19);
       junk.credit = uint16_t(rng.below(1u << kCreditW));
       junk.credit_write = rng.chance(0.5);
-      put_rec(*top, l, junk);
+      RecFill junk_fill;
+      junk_fill.fill = rng.below(1u << 19);
+      junk_fill.elig = uint8_t(rng.below(4));
+      put_rec(*top, l, junk, junk_fill);
     }
     JobSummary junk_sum;
     junk_sum.capacity = rng.below(1u << 20);
@@ -264,17 +337,21 @@ struct Bench::Impl {
     top->clk_i = 0;
     top->rst_ni = 0;
     top->frame_evt_i = 0;
-    put_cfg(*top, cfg);
-    top->dyn_start_i = 0;
+    put_cfg(*top, cfg, 0);
+    for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, 0);
     top->grant_rec_valid_i = 0;
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;
     top->map_tready_i = 0;
 
-    // No calendar: every map takes an empty calendar list, and every ONU is awake
-    top->cal_grant_i = 1ull << kCalGrantLastBit;
-    top->cal_grant_valid_i = 1;
-    for (int o = 0; o < kOnus; o++) set_bits(top->onu_awake_i, unsigned(o), 1, 1);
+    // Calendar lists, power states and report lists follow the maps
+    top->cal_grant_i = kCalLast;
+    top->cal_grant_valid_i = 0;
+    set_awake({});
+    top->pwr_frame_ready_i = 0;
+    top->rep_grant_i = kRepLast;
+    top->rep_grant_valid_i = 0;
+    top->hist_trim_ready_i = 0;
     scramble_inputs();
     top->eval();
     for (int i = 0; i < 5; i++) tick();
@@ -343,6 +420,17 @@ struct Bench::Impl {
       job.by_tag[uint16_t((job.records[i].gen & 0xF) << 10 | job.records[i].index)] = i;
     }
     job.seen_words.assign(job.records.size(), std::array<uint32_t, kMaxCycleFrames>{});
+
+    // Offset of each placed piece in its record's payload
+    std::vector<uint32_t> consumed(job.records.size(), 0);
+    for (int f = 0; f < kMaxCycleFrames; f++) {
+      for (const GrantDesc& g : job.expect.frame_grants[f]) {
+        auto found = job.by_tag.find(g.tag);
+        const size_t at = found == job.by_tag.end() ? 0 : found->second;
+        job.offsets[f].push_back(consumed[at]);
+        consumed[at] += g.size;
+      }
+    }
     job.start_cycle = cycle + 1 + rng.range(timing.record_delay_min, timing.record_delay_max);
     uint32_t grants = 0;
     for (int f = 0; f < job.frames; f++) grants += uint32_t(job.expect.frame_grants[f].size());
@@ -350,6 +438,139 @@ struct Bench::Impl {
                 test.c_str(), id, k, first_frame, job.frames, plan.cfg.rate, job.records.size(), job.steps.size(),
                 grants, job.expect.writebacks.size(), job.expect.shortened.size());
     jobs.push_back(std::move(job));
+  }
+
+  // Reference map of one frame with the power view of its plan: calendar grants of sleeping
+  // ONUs left out, planned and extra report slots, and dynamic grants trimmed and shifted
+  void plan_map(Job& job, int k, uint16_t frame, ExpMap& exp) {
+    const CyclePlan& plan = job.plan;
+    const PortCfg& cfg = plan.cfg;
+    const FramePower& pw = plan.power[size_t(k)];
+    const int64_t frame_len = cfg.frame_words();
+    const int64_t region = plan.dyn_start[size_t(k)];
+    const std::set<unsigned> asleep(pw.asleep.begin(), pw.asleep.end());
+    exp.asleep = pw.asleep;
+
+    // Calendar list and the grants kept
+    std::vector<GrantDesc> cal;
+    for (const CalBeat& c : pw.cal) {
+      exp.cal_list.push_back(cal_beat(c));
+      if (asleep.count(c.onu)) {
+        cal_masked++;
+        covered |= kCoverMasked;
+        continue;
+      }
+      GrantDesc g;
+      g.kind = 1;
+      g.profile = c.profile;
+      g.burst_first = c.burst_first;
+      g.tag = c.tag;
+      g.onu = c.onu;
+      g.start = c.start;
+      g.size = c.size;
+      cal.push_back(g);
+      exp.burst_onus.insert(c.onu);
+    }
+    exp.cal_list.push_back(kCalLast);
+
+    // Trimmable words of each dynamic grant, from the fill words of its record
+    const std::vector<GrantDesc>& dyn = job.expect.frame_grants[size_t(k)];
+    std::vector<int64_t> trim(dyn.size(), 0);
+    std::vector<int> elig(dyn.size(), 0);
+    std::vector<uint16_t> index(dyn.size(), 0);
+    int64_t end = region;
+    int64_t trim_be = 0;
+    int64_t trim_na = 0;
+    for (size_t i = 0; i < dyn.size(); i++) {
+      const GrantDesc& g = dyn[i];
+      const GrantRec& rec = job.records[job.by_tag.at(g.tag)];
+      auto f = plan.fills.find(rec.index);
+      const int64_t fill = f == plan.fills.end() ? 0 : f->second.fill;
+      elig[i] = f == plan.fills.end() ? 0 : f->second.elig;
+      index[i] = rec.index;
+      const int64_t size = g.size;
+      const int64_t offset = job.offsets[size_t(k)][i];
+      const int64_t from_fill = std::max<int64_t>(0, std::min<int64_t>(size, offset + size - (int64_t(rec.payload) - fill)));
+      trim[i] = std::min<int64_t>(size - 1, from_fill);
+      const bool fec = cfg.profile[g.profile].fec;
+      const int64_t words = int64_t(wire_of(uint32_t(size), fec)) - int64_t(wire_of(uint32_t(size - trim[i]), fec));
+      if (elig[i] == 2) trim_be += words;
+      if (elig[i] == 1) trim_na += words;
+      end = int64_t(g.start) + wire_of(g.size, fec);
+      exp.burst_onus.insert(g.onu);
+    }
+
+    // Planned slots, then extra slots while they fit the room behind the last grant and the trims
+    std::vector<GrantDesc> planned;
+    std::vector<GrantDesc> extra;
+    int64_t extra_words = 0;
+    bool fit = true;
+    for (const RepEntry& r : pw.reports) {
+      exp.rep_list.push_back(rep_beat(r));
+      GrantDesc g;
+      g.kind = 2;
+      g.profile = r.profile;
+      g.burst_first = true;
+      g.report_request = true;
+      g.tag = r.tag;
+      g.onu = r.onu;
+      g.size = plan.report_words;
+      if (r.planned) {
+        g.start = r.start;
+        planned.push_back(g);
+        continue;
+      }
+      const int64_t slot = cfg.overhead(r.profile) + wire_of(plan.report_words, cfg.profile[r.profile].fec);
+      if (fit && extra_words + slot <= (frame_len - end) + trim_be + trim_na) {
+        g.start = uint16_t(region + extra_words + cfg.overhead(r.profile));
+        extra.push_back(g);
+        extra_words += slot;
+      } else {
+        fit = false;
+        covered |= kCoverExtraDropped;
+      }
+    }
+    exp.rep_list.push_back(kRepLast);
+    if (!planned.empty()) covered |= kCoverPlanned;
+    if (!extra.empty()) covered |= kCoverExtra;
+
+    // Trim best-effort, then non-assured grants, and shift every grant behind the extra slots
+    const int64_t need = std::max<int64_t>(0, extra_words - (frame_len - end));
+    if (!extra.empty() && need == 0) covered |= kCoverNoTrim;
+    if (need > 0 && need == trim_be + trim_na) covered |= kCoverEveryFill;
+    int64_t need_class[3] = {0, std::max<int64_t>(0, need - trim_be), need};
+    int64_t freed_before = 0;
+    std::vector<GrantDesc> shifted;
+    for (size_t i = 0; i < dyn.size(); i++) {
+      GrantDesc g = dyn[i];
+      const bool fec = cfg.profile[g.profile].fec;
+      int64_t cut = 0;
+      int64_t freed = 0;
+      if (elig[i] == 1 || elig[i] == 2) {
+        int64_t& left = need_class[elig[i]];
+        cut = std::min<int64_t>(trim[i], left);
+        freed = int64_t(wire_of(g.size, fec)) - int64_t(wire_of(uint32_t(g.size - cut), fec));
+        left = std::max<int64_t>(0, left - freed);
+      }
+      g.start = uint16_t(int64_t(g.start) + extra_words - freed_before);
+      g.size = uint16_t(g.size - cut);
+      freed_before += freed;
+      shifted.push_back(g);
+      exp.dyn_cut.push_back(uint32_t(cut));
+      if (cut) {
+        exp.trims.push_back(Trim{index[i], uint16_t(job.first_frame + k), uint16_t(cut)});
+        covered |= elig[i] == 2 ? kCoverTrimBestEffort : kCoverTrimNonAssured;
+        if (cut < trim[i]) covered |= kCoverTrimPart;
+        if (fec) covered |= kCoverTrimFec;
+      }
+    }
+
+    const size_t count = cal.size() + planned.size() + extra.size() + shifted.size();
+    exp.beats.push_back(encode_map_header(kPort, frame, uint16_t(count)));
+    for (const auto* list : {&cal, &planned, &extra, &shifted}) {
+      for (const GrantDesc& g : *list) exp.beats.push_back(g.encode());
+    }
+    reports_sent += planned.size() + extra.size();
   }
 
   Job* job_by_id(int id) {
@@ -360,7 +581,7 @@ struct Bench::Impl {
   }
 
   // Check that the grants of one received map are laid out as bursts
-  void check_layout(Job& job, int frame_index, const std::vector<uint64_t>& beats) {
+  void check_layout(Job& job, int frame_index, const std::vector<uint64_t>& beats, const ExpMap& exp) {
     const PortCfg& cfg = job.plan.cfg;
     const int64_t frame_len = cfg.frame_words();
     const int64_t region = job.plan.dyn_start[frame_index];
@@ -368,6 +589,7 @@ struct Bench::Impl {
     bool have_prev = false;
     GrantDesc prev;
     std::set<unsigned> onus;
+    size_t dyn_seen = 0;
     const std::string where = "frame index " + std::to_string(frame_index) + " of job " + std::to_string(job.id);
     for (size_t i = 1; i < beats.size(); i++) {
       if ((beats[i] >> 60) != kDescGrant) {
@@ -377,6 +599,31 @@ struct Bench::Impl {
       const GrantDesc g = GrantDesc::decode(beats[i]);
       grants_checked++;
       const std::string id = where + ", grant " + std::to_string(i - 1) + " " + g.str();
+
+      // Calendar grants keep their slots, and report grants form bursts of their own
+      if (g.kind == 1) {
+        if (std::find(exp.asleep.begin(), exp.asleep.end(), g.onu) != exp.asleep.end()) {
+          error("calendar grant of a sleeping ONU in " + id);
+        }
+        if (!onus.insert(g.onu).second) error("second burst of one ONU in one frame in " + id);
+        continue;
+      }
+      if (g.kind == 2) {
+        if (!g.report_request || !g.burst_first || g.size != job.plan.report_words) {
+          error("report grant fields out of place in " + id);
+        }
+        if (!onus.insert(g.onu).second) error("second burst of one ONU in one frame in " + id);
+        if (g.start >= region) {
+          const int64_t open = int64_t(g.start) - cfg.overhead(g.profile);
+          if (open < prev_end) error("extra report slot overlaps the one before it in " + id);
+          prev_end = int64_t(g.start) + wire_of(g.size, cfg.profile[g.profile].fec);
+        } else if (int64_t(g.start) + wire_of(g.size, cfg.profile[g.profile].fec) > region) {
+          error("planned report slot runs into the dynamic region in " + id);
+        }
+        continue;
+      }
+      const uint32_t cut = dyn_seen < exp.dyn_cut.size() ? exp.dyn_cut[dyn_seen] : 0;
+      dyn_seen++;
       if (g.kind != 0 || !g.report_request || g.size == 0 || g.profile >= kNumProfiles) {
         error("grant fields out of place in " + id);
       }
@@ -387,7 +634,7 @@ struct Bench::Impl {
       }
       const GrantRec& rec = job.records[found->second];
       if (rec.onu != g.onu || rec.profile != g.profile) error("grant ONU or profile differs from its record in " + id);
-      job.seen_words[found->second][frame_index] += g.size;
+      job.seen_words[found->second][frame_index] += g.size + cut;
       const bool fec = cfg.profile[g.profile].fec;
       const int64_t end = int64_t(g.start) + wire_of(g.size, fec);
       if (g.burst_first) {
@@ -412,6 +659,7 @@ struct Bench::Impl {
     }
     ExpMap exp = maps.front();
     maps.pop_front();
+    maps_done++;
     maps_checked++;
     const std::string where = "map of frame " + std::to_string(exp.frame) + " (job " + std::to_string(exp.job) +
                               ", frame index " + std::to_string(exp.frame_index) + ")";
@@ -429,7 +677,7 @@ struct Bench::Impl {
     }
     Job* job = job_by_id(exp.job);
     if (job) {
-      check_layout(*job, exp.frame_index, beats);
+      check_layout(*job, exp.frame_index, beats, exp);
       job->maps_seen++;
     }
 
@@ -553,6 +801,17 @@ struct Bench::Impl {
     map_held = wb_held = false;
     maps_checked = wbs_checked = grants_checked = pulses_seen = credit_width_errors = cycles_skipped = 0;
     release_cycle = 0;
+    cal_lists.clear();
+    cal_pos = 0;
+    pwr_ready_at = ~0ull;
+    asleep_next.clear();
+    maps_pulsed = maps_done = 0;
+    rep_beats.clear();
+    rep_offering = false;
+    trims_due.clear();
+    trim_held = false;
+    pulses_checked = trims_checked = reports_sent = cal_masked = 0;
+    covered = 0;
 
     // Reset with a configuration that no cycle uses
     PortCfg idle;
@@ -657,10 +916,19 @@ struct Bench::Impl {
           exp.frame = next_map_frame;
           exp.snapshot_cycle = cycle;
           exp.deadline_cycle = cycle + (period - timing.deadline_lead - timing.snapshot_offset);
-          const std::vector<GrantDesc>& grants = job.expect.frame_grants[size_t(frame_index)];
-          exp.beats.push_back(encode_map_header(kPort, next_map_frame, uint16_t(grants.size())));
-          for (const GrantDesc& g : grants) exp.beats.push_back(g.encode());
+          plan_map(job, frame_index, next_map_frame, exp);
+          cal_lists.push_back(exp.cal_list);
+          trims_due.insert(trims_due.end(), exp.trims.begin(), exp.trims.end());
+          asleep_next = exp.asleep;
           maps.push_back(exp);
+        } else {
+          asleep_next.clear();
+        }
+
+        // The power states of the frame settle a little after its snapshot
+        if (issuing) {
+          top->pwr_frame_ready_i = 0;
+          pwr_ready_at = cycle + 1 + rng.below(timing.pwr_delay_max + 1);
         }
         if (issuing) {
           set_bits(top->frame_evt_i, 32, 16, next_map_frame);
@@ -689,7 +957,7 @@ struct Bench::Impl {
 
       // Committed settings of the new cycle
       if (cycle == apply_at) {
-        put_cfg(*top, apply_plan.cfg);
+        put_cfg(*top, apply_plan.cfg, apply_plan.report_words);
         for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, apply_plan.dyn_start[k]);
       }
 
@@ -708,7 +976,9 @@ struct Bench::Impl {
         if (feeding && cycle >= feeding->start_cycle && !rng.chance(timing.record_gap)) {
           const Step& step = feeding->steps[feeding->next_step];
           for (int l = 0; l < 2; l++) {
-            if (step.valid[l]) put_rec(*top, l, step.rec[l]);
+            if (!step.valid[l]) continue;
+            auto fill = feeding->plan.fills.find(step.rec[l].index);
+            put_rec(*top, l, step.rec[l], fill == feeding->plan.fills.end() ? RecFill() : fill->second);
           }
           top->grant_rec_valid_i = uint8_t((step.valid[0] ? 1 : 0) | (step.valid[1] ? 2 : 0));
           top->grant_job_last_i = step.last;
@@ -716,6 +986,20 @@ struct Bench::Impl {
           offering = true;
         }
       }
+
+      // Power states, calendar lists, report lists and trims
+      if (cycle == pwr_ready_at) {
+        set_awake(asleep_next);
+        top->pwr_frame_ready_i = 1;
+      }
+      top->cal_grant_valid_i = !cal_lists.empty();
+      top->cal_grant_i = cal_lists.empty() ? kCalLast : cal_lists.front()[cal_pos];
+      if (!rep_offering && !rep_beats.empty() && rng.chance(timing.rep_valid)) {
+        top->rep_grant_i = rep_beats.front();
+        rep_offering = true;
+      }
+      top->rep_grant_valid_i = rep_offering;
+      top->hist_trim_ready_i = rng.chance(timing.trim_ready);
 
       // Output pressure, with rare long stalls and the held frames of the test
       if (frame_start) frames_started++;
@@ -748,6 +1032,51 @@ struct Bench::Impl {
       }
       wb_held = wb_valid && !top->hist_wb_ready_i;
       wb_held_value = wb;
+
+      // Burst set of each map against the reference, answered with the map's report list
+      if (top->onu_burst_valid_o) {
+        const size_t at = maps_pulsed - maps_done;
+        maps_pulsed++;
+        if (at >= maps.size()) {
+          error("onu_burst pulse with no map due");
+        } else {
+          const ExpMap& exp = maps[at];
+          pulses_checked++;
+          for (int o = 0; o < kOnus; o++) {
+            const bool seen = get_bits(top->onu_burst_o, unsigned(o), 1);
+            if (seen != bool(exp.burst_onus.count(unsigned(o)))) {
+              error("onu_burst bit of ONU " + std::to_string(o) + " is " + std::to_string(seen) + " for the map of frame " +
+                    std::to_string(exp.frame));
+              break;
+            }
+          }
+          rep_beats.insert(rep_beats.end(), exp.rep_list.begin(), exp.rep_list.end());
+        }
+      }
+      if (rep_offering && top->rep_grant_ready_o) {
+        rep_beats.pop_front();
+        rep_offering = false;
+      }
+      if (top->cal_grant_valid_i && top->cal_grant_ready_o) {
+        if (++cal_pos == cal_lists.front().size()) {
+          cal_lists.pop_front();
+          cal_pos = 0;
+        }
+      }
+      const bool trim_valid = top->hist_trim_valid_o;
+      const Trim trim = get_trim(*top);
+      if (trim_held && (!trim_valid || !(trim == trim_held_value))) error("history trim changed or dropped while not ready");
+      trim_held = trim_valid && !top->hist_trim_ready_i;
+      trim_held_value = trim;
+      if (trim_valid && top->hist_trim_ready_i) {
+        trims_checked++;
+        if (trims_due.empty()) {
+          error("history trim with none due: " + trim.str());
+        } else {
+          if (!(trim == trims_due.front())) error("history trim " + trim.str() + " expected " + trims_due.front().str());
+          trims_due.pop_front();
+        }
+      }
 
       // Moves
       if (map_valid && top->map_tready_i) {
@@ -791,7 +1120,7 @@ struct Bench::Impl {
 
       // End of test
       if (!issuing) {
-        bool all = maps.empty() && rx_beats.empty();
+        bool all = maps.empty() && rx_beats.empty() && trims_due.empty();
         for (const Job& job : jobs) all = all && job.closed;
         if (all && quiet_until == 0) quiet_until = cycle + 3000;
         if (quiet_until && cycle >= quiet_until) break;
@@ -821,6 +1150,17 @@ struct Bench::Impl {
       std::printf("burst: %s: %" PRIu64 " write-backs carry a credit above the credit_t field\n", name.c_str(),
                   credit_width_errors);
     }
+    if (!trims_due.empty()) error(std::to_string(trims_due.size()) + " history trims never came");
+    static const char* const kCoverNames[] = {"planned slot", "extra slot", "extra slot dropped", "calendar grant masked",
+                                              "best-effort trim", "non-assured trim", "partial trim", "trim with FEC",
+                                              "trim of every fill word", "extra slot without trim"};
+    for (unsigned b = 0; b < 10; b++) {
+      if ((timing.require >> b & 1) && !(covered >> b & 1)) error(std::string("reference case not reached: ") + kCoverNames[b]);
+    }
+    if (!rep_beats.empty()) error(std::to_string(rep_beats.size()) + " report list beats were never taken");
+    std::printf("burst: %s: %" PRIu64 " burst sets checked, %" PRIu64 " report grants, %" PRIu64
+                " calendar grants masked, %" PRIu64 " history trims\n",
+                name.c_str(), pulses_checked, reports_sent, cal_masked, trims_checked);
     if (timing.hold_frames != 0 && cycles_skipped == 0) {
       error("the map stream was held but no cycle was skipped");
     }
