@@ -222,6 +222,9 @@ struct PortBench {
   Phase phase = Phase::Idle;
   std::unique_ptr<Job> job;
   uint64_t ready_at = 0;
+  // The dynamic region starts hold other values until dyn_ready rises
+  uint64_t dyn_at = 0;
+  bool dyn_ready = false;
   uint64_t next_fire = 0;
   bool gather_ready = false;
   bool drop_ready = false;
@@ -284,6 +287,7 @@ class Bench {
       put_item(top, p, 1, GatherItem());
     }
     top.gather_ready_i = 0;
+    top.dyn_ready_i = 0;
     top.gather_item_valid_i = 0;
     top.gather_done_i = 0;
     top.grant_rec_ready_i = 0;
@@ -376,6 +380,8 @@ class Bench {
     pb.job_done = false;
     pb.received = 0;
     pb.ready_at = cycle_ + 2 + rng_.below(timing_.ready_delay + 1);
+    pb.dyn_at = cycle_ + 1 + rng_.below(2 * timing_.ready_delay + 1);
+    pb.dyn_ready = false;
     pb.pos[0] = pb.pos[1] = 0;
     pb.valid[0] = pb.valid[1] = false;
     pb.lane_sent[0] = pb.lane_sent[1] = false;
@@ -386,16 +392,24 @@ class Bench {
   // Drive the inputs of one cycle
   void drive() {
     Vgd_alloc& top = *top_;
-    uint32_t ready = 0, item_valid = 0, done = 0, grant_ready = 0;
+    uint32_t ready = 0, item_valid = 0, done = 0, grant_ready = 0, dyn_ready = 0;
     for (int p = 0; p < kPorts; p++) {
       PortBench& pb = ports_[p];
 
       // Apply the new configuration the cycle after the boundary
       if (pb.pending_cfg && !pb.evt.boundary) {
         put_cfg(top, p, pb.cfg);
-        put_dyn(top, p, pb.dyn);
         pb.pending_cfg = false;
       }
+      if (!pb.dyn_ready && pb.job && cycle_ >= pb.dyn_at) {
+        put_dyn(top, p, pb.dyn);
+        pb.dyn_ready = true;
+      } else if (!pb.dyn_ready) {
+        std::array<uint16_t, kMaxCycleFrames> junk{};
+        for (auto& start : junk) start = uint16_t(rng_.below(40000));
+        put_dyn(top, p, junk);
+      }
+      if (pb.dyn_ready) dyn_ready |= 1u << p;
       put_evt(top, p, pb.evt);
 
       if (pb.phase == Phase::Copy && cycle_ >= pb.ready_at) {
@@ -422,6 +436,7 @@ class Bench {
       if (rng_.chance(timing_.grant_ready)) grant_ready |= 1u << p;
     }
     top.gather_ready_i = ready;
+    top.dyn_ready_i = dyn_ready;
     top.gather_item_valid_i = item_valid;
     top.gather_done_i = done;
     top.grant_rec_ready_i = grant_ready;

@@ -14,7 +14,8 @@ module gd_alloc
   input  logic                                             rst_ni,
   input  frame_evt_t   [NUM_PORTS-1:0]                     frame_evt_i,
   input  port_cfg_t    [NUM_PORTS-1:0]                     port_cfg_i,
-  input  words_t       [NUM_PORTS-1:0][MaxCycleFrames-1:0] dyn_start_i,
+  input  dyn_starts_t  [NUM_PORTS-1:0]                     dyn_start_i,
+  input  logic         [NUM_PORTS-1:0]                     dyn_ready_i,
   input  logic         [NUM_PORTS-1:0]                     gather_ready_i,
   output logic         [NUM_PORTS-1:0]                     gather_start_o,
   input  gather_item_t [NUM_PORTS-1:0][               1:0] gather_item_i,
@@ -222,7 +223,8 @@ module gd_alloc
     assign port_select[p] = port_q == port_t'(p);
   end
 
-  assign port_ready = |(gather_ready_i & port_select);
+  // Start the gather once the commit copy is done and the port's report regions are planned
+  assign port_ready = |(gather_ready_i & dyn_ready_i & port_select);
 
   // Take the gather items of the job's port
   for (genvar h = 0; h < 2; h++) begin : g_item
