@@ -143,7 +143,7 @@ module gd_cfg_port
     poll_interval_log2: 4'(ResetPoll >> PollIntervalLsb),
     poll_size: 8'(ResetPoll >> PollSizeLsb),
     stale_limit: 4'(ResetStale >> StaleLimitLsb),
-    report_words: '0,
+    report_words: 8'(ResetReport),
     sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
@@ -215,7 +215,8 @@ module gd_cfg_port
         discovery_q <= wr_data_i;
       end
       if (write_report) begin
-        report_q <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
+        report_q              <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
+        shadow_q.report_words <= 8'(wr_data_i >> ReportWordsLsb);
       end
       if (write_pwr_state) begin
         pwr_select_q <= onu_t'(wr_data_i >> PwrStateOnuLsb);
