@@ -137,6 +137,13 @@ at least 4 words per job within 2% and only report the totals.
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing
 function. It also checks overlap, frame ends, contiguity and shortening on its own.
+Its power tests give each frame due calendar grants, sleeping ONUs and a report list,
+and answer every burst set of the unit with that list. The bench's own reference of
+the report region gives the expected calendar mask, report slots, trims, shifts and
+history trims. They cover planned and extra slots, best-effort and non-assured trims
+with and without FEC, a partial trim, a trim of every fill word, extra slots that do not
+fit, and sleeping calendar ONUs. Each power test fails when one of the cases it names is
+not reached.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every

@@ -130,7 +130,8 @@ module gd_burst
   logic                                             stage_enable;
 
   assign stage_enable = (|grant_rec_valid_i) | grant_job_last_i | item_valid | map_write |
-                        map_read | hist_wb_valid_o | map_tvalid_o;
+                        map_read | hist_wb_valid_o | map_tvalid_o | rep_grant_valid_i |
+                        hist_trim_valid_o;
 
   assign live       = tail_q - head_q;
   assign pending    = tail_q - job_q;

@@ -214,9 +214,16 @@ module gd_burst_asm
   logic                       rep_read;
   logic                       rep_read_valid;
   grant_desc_t                rep_grant;
-  wire_calc_t                 limit;
+  wire_calc_t                 limit_q;
 
-  assign limit = wire_calc_t'(head_frame_len_i) - dyn_end + trim_be + trim_na;
+  // Hold the room behind the last grant and the trimmable words once the scan is done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else if (state_q == StScan) begin
+      limit_q <= wire_calc_t'(head_frame_len_i) - dyn_end + trim_be + trim_na;
+    end
+  end
 
   gd_burst_rep #(
     .NUM_ONUS(NUM_ONUS)
@@ -229,7 +236,7 @@ module gd_burst_asm
     .start_i          (map_start),
     .ready_o          (rep_ready),
     .open_i           (state_q == StList),
-    .limit_i          (limit),
+    .limit_i          (limit_q),
     .rep_grant_i      (rep_grant_i),
     .rep_grant_valid_i(rep_grant_valid_i),
     .rep_grant_ready_o(rep_grant_ready_o),

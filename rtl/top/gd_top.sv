@@ -231,6 +231,7 @@ module gd_top
     .frame_evt_i        (job_evt),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
+    .dyn_ready_i        ('1),
     .gather_ready_i     (gather_ready),
     .gather_start_o     (gather_start),
     .gather_item_i      (gather_item),
