@@ -10,24 +10,24 @@ module gd_alloc
   parameter int unsigned NUM_ONUS   = 256,
   parameter int unsigned NUM_ALLOCS = 1024
 ) (
-  input  logic                                             clk_i,
-  input  logic                                             rst_ni,
-  input  frame_evt_t   [NUM_PORTS-1:0]                     frame_evt_i,
-  input  port_cfg_t    [NUM_PORTS-1:0]                     port_cfg_i,
-  input  dyn_starts_t  [NUM_PORTS-1:0]                     dyn_start_i,
-  input  logic         [NUM_PORTS-1:0]                     dyn_ready_i,
-  input  logic         [NUM_PORTS-1:0]                     gather_ready_i,
-  output logic         [NUM_PORTS-1:0]                     gather_start_o,
-  input  gather_item_t [NUM_PORTS-1:0][               1:0] gather_item_i,
-  input  logic         [NUM_PORTS-1:0][               1:0] gather_item_valid_i,
-  output logic         [NUM_PORTS-1:0][               1:0] gather_item_ready_o,
-  input  logic         [NUM_PORTS-1:0][               1:0] gather_done_i,
-  output grant_rec_t   [NUM_PORTS-1:0][               1:0] grant_rec_o,
-  output logic         [NUM_PORTS-1:0][               1:0] grant_rec_valid_o,
-  input  logic         [NUM_PORTS-1:0]                     grant_rec_ready_i,
-  output logic         [NUM_PORTS-1:0]                     grant_job_last_o,
-  output job_summary_t [NUM_PORTS-1:0]                     grant_summary_o,
-  output port_evt_t    [NUM_PORTS-1:0]                     port_evt_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  frame_evt_t   [NUM_PORTS-1:0]      frame_evt_i,
+  input  port_cfg_t    [NUM_PORTS-1:0]      port_cfg_i,
+  input  dyn_starts_t  [NUM_PORTS-1:0]      dyn_start_i,
+  input  logic         [NUM_PORTS-1:0]      dyn_ready_i,
+  input  logic         [NUM_PORTS-1:0]      gather_ready_i,
+  output logic         [NUM_PORTS-1:0]      gather_start_o,
+  input  gather_item_t [NUM_PORTS-1:0][1:0] gather_item_i,
+  input  logic         [NUM_PORTS-1:0][1:0] gather_item_valid_i,
+  output logic         [NUM_PORTS-1:0][1:0] gather_item_ready_o,
+  input  logic         [NUM_PORTS-1:0][1:0] gather_done_i,
+  output grant_rec_t   [NUM_PORTS-1:0][1:0] grant_rec_o,
+  output logic         [NUM_PORTS-1:0][1:0] grant_rec_valid_o,
+  input  logic         [NUM_PORTS-1:0]      grant_rec_ready_i,
+  output logic         [NUM_PORTS-1:0]      grant_job_last_o,
+  output job_summary_t [NUM_PORTS-1:0]      grant_summary_o,
+  output port_evt_t    [NUM_PORTS-1:0]      port_evt_o
 );
 
   localparam int unsigned ListDepth = NUM_ALLOCS / 2;

@@ -246,8 +246,7 @@ module gd_alloc_pass
     final_side_d.rec.onu     = share_entry.onu;
     final_side_d.rec.profile = share_entry.profile;
     final_side_d.rec.credit  = share_entry.credit;
-    final_side_d.rec.elig    = (share_entry.fill == FillBestEffort) ? EligBestEffort :
-                               (share_entry.fill == FillNonAssured) ? EligNonAssured : EligNone;
+    final_side_d.rec.elig    = elig_e'(share_entry.fill);
     final_side_d.base        = share_entry.base;
     final_side_d.last        = share_step.last;
     if (share_member) begin
@@ -299,6 +298,11 @@ module gd_alloc_pass
   assign rec_last_o = rec_last_q;
   assign busy_o      = read_i | read1_valid_q | read2_valid_q | share_busy | payload_busy |
                        payload_valid | rec_valid_q | hist_busy_o;
+
+  // The record takes the fill class as the elig code of its alloc
+  `GD_ASSERT_PARAM(
+    a_fill_codes,
+    int'(FillNonAssured) == int'(EligNonAssured) && int'(FillBestEffort) == int'(EligBestEffort))
 
   // Work list checks
   `GD_ASSERT(a_one_writer, !(gather_write_i && write_back), clk_i, rst_ni)

@@ -181,11 +181,11 @@ module gd_burst
       for (int c = 0; c < CtxDepth; c++) begin
         ctx_q[c] <= '0;
       end
-      head_q      <= '0;
-      job_q       <= '0;
-      tail_q      <= '0;
-      cfg_load_q  <= 1'b0;
-      cfg_idx_q   <= '0;
+      head_q     <= '0;
+      job_q      <= '0;
+      tail_q     <= '0;
+      cfg_load_q <= 1'b0;
+      cfg_idx_q  <= '0;
     end else begin
       if (open_cycle) begin
         ctx_q[tail_idx]              <= '0;
@@ -298,47 +298,47 @@ module gd_burst
     .NUM_ONUS  (NUM_ONUS),
     .NUM_ALLOCS(NUM_ALLOCS)
   ) u_asm (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .head_valid_i     ((live != '0) && head_ctx.cfg_valid),
-    .head_rate_on_i   (head_ctx.cfg.rate != RateOff),
-    .head_frames_i    (cycle_frames(head_ctx.cfg.cycle_len)),
-    .head_seen_i      (head_ctx.seen),
-    .head_frame_num_i (head_ctx.frame_num),
-    .head_placed_i    (head_ctx.placed),
-    .head_count_i     (head_ctx.count),
-    .head_job_done_i  (job_q != head_q),
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .head_valid_i       ((live != '0) && head_ctx.cfg_valid),
+    .head_rate_on_i     (head_ctx.cfg.rate != RateOff),
+    .head_frames_i      (cycle_frames(head_ctx.cfg.cycle_len)),
+    .head_seen_i        (head_ctx.seen),
+    .head_frame_num_i   (head_ctx.frame_num),
+    .head_placed_i      (head_ctx.placed),
+    .head_count_i       (head_ctx.count),
+    .head_job_done_i    (job_q != head_q),
     .head_newer_i       (live > PtrW'(1)),
     .head_profiles_i    (head_ctx.cfg.profile),
     .head_frame_len_i   (frame_words(head_ctx.cfg.rate)),
     .head_report_words_i(head_ctx.cfg.report_words),
     .head_dyn_start_i   (head_ctx.dyn_start),
-    .retire_o         (retire),
-    .map_rewind_o     (map_rewind),
-    .map_scan_o       (map_scan),
-    .map_read_o       (map_read),
-    .map_read_grant_i (map_read_grant),
-    .map_read_valid_i (map_read_valid),
-    .map_entry_i      (map_read_entry),
-    .map_skip_o       (map_skip),
-    .map_skip_count_o (map_skip_count),
-    .cal_grant_i      (cal_grant_i),
-    .cal_grant_valid_i(cal_grant_valid_i),
-    .cal_grant_ready_o(cal_grant_ready_o),
-    .onu_awake_i      (onu_awake_i),
-    .pwr_frame_ready_i(pwr_frame_ready_i),
-    .onu_burst_o      (onu_burst_o),
-    .onu_burst_valid_o(onu_burst_valid_o),
-    .rep_grant_i      (rep_grant_i),
-    .rep_grant_valid_i(rep_grant_valid_i),
-    .rep_grant_ready_o(rep_grant_ready_o),
-    .hist_trim_o      (hist_trim_o),
-    .hist_trim_valid_o(hist_trim_valid_o),
-    .hist_trim_ready_i(hist_trim_ready_i),
-    .map_tdata_o      (map_tdata_o),
-    .map_tvalid_o     (map_tvalid_o),
-    .map_tready_i     (map_tready_i),
-    .map_tlast_o      (map_tlast_o)
+    .retire_o           (retire),
+    .map_rewind_o       (map_rewind),
+    .map_scan_o         (map_scan),
+    .map_read_o         (map_read),
+    .map_read_grant_i   (map_read_grant),
+    .map_read_valid_i   (map_read_valid),
+    .map_entry_i        (map_read_entry),
+    .map_skip_o         (map_skip),
+    .map_skip_count_o   (map_skip_count),
+    .cal_grant_i        (cal_grant_i),
+    .cal_grant_valid_i  (cal_grant_valid_i),
+    .cal_grant_ready_o  (cal_grant_ready_o),
+    .onu_awake_i        (onu_awake_i),
+    .pwr_frame_ready_i  (pwr_frame_ready_i),
+    .onu_burst_o        (onu_burst_o),
+    .onu_burst_valid_o  (onu_burst_valid_o),
+    .rep_grant_i        (rep_grant_i),
+    .rep_grant_valid_i  (rep_grant_valid_i),
+    .rep_grant_ready_o  (rep_grant_ready_o),
+    .hist_trim_o        (hist_trim_o),
+    .hist_trim_valid_o  (hist_trim_valid_o),
+    .hist_trim_ready_i  (hist_trim_ready_i),
+    .map_tdata_o        (map_tdata_o),
+    .map_tvalid_o       (map_tvalid_o),
+    .map_tready_i       (map_tready_i),
+    .map_tlast_o        (map_tlast_o)
   );
 
   // Events

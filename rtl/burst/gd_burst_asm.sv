@@ -15,20 +15,20 @@ module gd_burst_asm
   input logic rst_ni,
 
   // Oldest cycle context
-  input  logic                                         head_valid_i,
-  input  logic                                         head_rate_on_i,
-  input  logic   [               2:0]                  head_frames_i,
-  input  logic   [               2:0]                  head_seen_i,
-  input  frame_t [MaxCycleFrames-1:0]                  head_frame_num_i,
-  input  logic                                         head_placed_i,
-  input  logic   [MaxCycleFrames-1:0][PieceCountW-1:0] head_count_i,
-  input  logic                                         head_job_done_i,
-  input  logic                                         head_newer_i,
-  input  profile_t [   NumProfiles-1:0]                  head_profiles_i,
-  input  words_t                                       head_frame_len_i,
-  input  logic     [               7:0]                  head_report_words_i,
-  input  dyn_starts_t                                  head_dyn_start_i,
-  output logic                                         retire_o,
+  input  logic                                              head_valid_i,
+  input  logic                                              head_rate_on_i,
+  input  logic        [               2:0]                  head_frames_i,
+  input  logic        [               2:0]                  head_seen_i,
+  input  frame_t      [MaxCycleFrames-1:0]                  head_frame_num_i,
+  input  logic                                              head_placed_i,
+  input  logic        [MaxCycleFrames-1:0][PieceCountW-1:0] head_count_i,
+  input  logic                                              head_job_done_i,
+  input  logic                                              head_newer_i,
+  input  profile_t    [   NumProfiles-1:0]                  head_profiles_i,
+  input  words_t                                            head_frame_len_i,
+  input  logic        [               7:0]                  head_report_words_i,
+  input  dyn_starts_t                                       head_dyn_start_i,
+  output logic                                              retire_o,
 
   // Map RAM
   output logic                         map_rewind_o,
@@ -97,10 +97,10 @@ module gd_burst_asm
   logic        [  CalCountW-1:0] cal_count_q;
   logic        [  CalCountW-1:0] cal_count_d;
   logic        [   NUM_ONUS-1:0] onu_cal_q;
-  logic        [    OnuIdxW:0]   rep_issue_q;
-  logic        [    OnuIdxW:0]   rep_issue_d;
-  logic        [    OnuIdxW:0]   rep_push_q;
-  logic        [    OnuIdxW:0]   rep_push_d;
+  logic        [      OnuIdxW:0] rep_issue_q;
+  logic        [      OnuIdxW:0] rep_issue_d;
+  logic        [      OnuIdxW:0] rep_push_q;
+  logic        [      OnuIdxW:0] rep_push_d;
 
   logic        [            1:0] map_idx;
   logic                          room;
@@ -160,7 +160,7 @@ module gd_burst_asm
   wire_calc_t                 dyn_end;
   wire_calc_t                 trim_be;
   wire_calc_t                 trim_na;
-  logic       [NUM_ONUS-1:0]  onu_dyn;
+  logic        [NUM_ONUS-1:0] onu_dyn;
   logic                       emit_start;
   wire_calc_t                 extra_words;
   grant_desc_t                dyn_grant;
@@ -208,13 +208,13 @@ module gd_burst_asm
   assign dyn_push  = dyn_valid && dyn_ready;
 
   // Take the report list and place the extra slots in the room that trimming can free
-  logic                       rep_ready;
-  logic                       rep_done;
-  logic       [  OnuIdxW:0]   rep_count;
-  logic                       rep_read;
-  logic                       rep_read_valid;
-  grant_desc_t                rep_grant;
-  wire_calc_t                 limit_q;
+  logic                    rep_ready;
+  logic                    rep_done;
+  logic        [OnuIdxW:0] rep_count;
+  logic                    rep_read;
+  logic                    rep_read_valid;
+  grant_desc_t             rep_grant;
+  wire_calc_t              limit_q;
 
   // Hold the room behind the last grant and the trimmable words once the scan is done
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,7 +263,7 @@ module gd_burst_asm
   assign onu_burst_valid_o = (state_q == StBurst);
 
   // Header of the next map
-  assign total_count = 16'(cal_count_q) + 16'(rep_count) + 16'(dyn_count);
+  assign total_count       = 16'(cal_count_q) + 16'(rep_count) + 16'(dyn_count);
 
   always_comb begin
     header             = '0;

@@ -22,12 +22,12 @@ module gd_burst_dyn
   input logic     [PieceCountW-1:0] count_i,
 
   // Scan pass over the map's entries
-  input  logic                scan_start_i,
-  output logic                scan_done_o,
-  output wire_calc_t          end_o,
-  output wire_calc_t          trim_be_o,
-  output wire_calc_t          trim_na_o,
-  output logic [NUM_ONUS-1:0] onu_dyn_o,
+  input  logic                      scan_start_i,
+  output logic                      scan_done_o,
+  output wire_calc_t                end_o,
+  output wire_calc_t                trim_be_o,
+  output wire_calc_t                trim_na_o,
+  output logic       [NUM_ONUS-1:0] onu_dyn_o,
 
   // Emit pass, trimmed and shifted after the extra report slots
   input  logic        emit_start_i,
@@ -71,75 +71,75 @@ module gd_burst_dyn
     wire_calc_t kept;
   } conv_t;
 
-  phase_e                           phase_q;
-  logic          [PieceCountW-1:0]  issue_left_q;
-  logic          [PieceCountW-1:0]  proc_left_q;
-  logic          [ ConvCountW-1:0]  credit_q;
-  wire_calc_t                       end_q;
-  wire_calc_t                       trim_be_q;
-  wire_calc_t                       trim_na_q;
-  logic          [   NUM_ONUS-1:0]  onu_dyn_q;
-  wire_calc_t                       need_be_q;
-  wire_calc_t                       need_na_q;
-  wire_calc_t                       freed_q;
-  wire_calc_t                       extra_q;
-  logic                             part_busy_q;
-  logic                             part_have_q;
-  wire_calc_t                       part_wire_q;
+  phase_e                       phase_q;
+  logic       [PieceCountW-1:0] issue_left_q;
+  logic       [PieceCountW-1:0] proc_left_q;
+  logic       [ ConvCountW-1:0] credit_q;
+  wire_calc_t                   end_q;
+  wire_calc_t                   trim_be_q;
+  wire_calc_t                   trim_na_q;
+  logic       [   NUM_ONUS-1:0] onu_dyn_q;
+  wire_calc_t                   need_be_q;
+  wire_calc_t                   need_na_q;
+  wire_calc_t                   freed_q;
+  wire_calc_t                   extra_q;
+  logic                         part_busy_q;
+  logic                         part_have_q;
+  wire_calc_t                   part_wire_q;
 
   // Reads and conversions
-  logic                             read_take;
-  logic                             fec_in;
-  logic                             whole_valid;
-  wire_calc_t                       whole_wire;
-  map_entry_t                       whole_entry;
-  logic                             kept_valid;
-  wire_calc_t                       kept_wire;
-  logic                             kept_tag;
-  conv_t                            conv_in;
-  logic                             conv_ready;
-  logic                             conv_valid;
-  conv_t                            conv;
-  logic                             conv_pop;
-  logic          [ ConvCountW-1:0]  conv_count;
+  logic                         read_take;
+  logic                         fec_in;
+  logic                         whole_valid;
+  wire_calc_t                   whole_wire;
+  map_entry_t                   whole_entry;
+  logic                         kept_valid;
+  wire_calc_t                   kept_wire;
+  logic                         kept_tag;
+  conv_t                        conv_in;
+  logic                         conv_ready;
+  logic                         conv_valid;
+  conv_t                        conv;
+  logic                         conv_pop;
+  logic       [ ConvCountW-1:0] conv_count;
 
   // Head entry of the emit pass
-  wire_calc_t                       trim_wire;
-  wire_calc_t                       need;
-  wire_calc_t                       trim;
-  logic                             trim_whole;
-  logic                             trim_part;
-  wire_calc_t                       cut;
-  wire_calc_t                       freed;
-  wire_calc_t                       need_left;
-  logic          [       SumW-1:0]  shifted;
-  logic          [       SumW-1:0]  new_end;
-  logic                             part_fire;
-  logic                             part_done;
-  wire_calc_t                       part_result;
-  logic                             part_tag;
-  logic                             emit_go;
-  logic                             trim_push;
-  logic                             trim_ready;
-  hist_trim_t                       trim_data;
-  logic          [ TrimCountW-1:0]  trim_count;
-  profile_t                         head_prof;
+  wire_calc_t                   trim_wire;
+  wire_calc_t                   need;
+  wire_calc_t                   trim;
+  logic                         trim_whole;
+  logic                         trim_part;
+  wire_calc_t                   cut;
+  wire_calc_t                   freed;
+  wire_calc_t                   need_left;
+  logic       [       SumW-1:0] shifted;
+  logic       [       SumW-1:0] new_end;
+  logic                         part_fire;
+  logic                         part_done;
+  wire_calc_t                   part_result;
+  logic                         part_tag;
+  logic                         emit_go;
+  logic                         trim_push;
+  logic                         trim_ready;
+  hist_trim_t                   trim_data;
+  logic       [ TrimCountW-1:0] trim_count;
+  profile_t                     head_prof;
 
   // Need of the map from the extra words and the room behind the last grant
-  wire_calc_t                       room_end;
-  wire_calc_t                       total_need;
-  wire_calc_t                       need_na_start;
+  wire_calc_t                   room_end;
+  wire_calc_t                   total_need;
+  wire_calc_t                   need_na_start;
 
-  assign room_end      = wire_calc_t'(frame_len_i) - end_q;
-  assign total_need    = (extra_words_i > room_end) ? (extra_words_i - room_end) : '0;
+  assign room_end = wire_calc_t'(frame_len_i) - end_q;
+  assign total_need = (extra_words_i > room_end) ? (extra_words_i - room_end) : '0;
   assign need_na_start = (total_need > trim_be_q) ? (total_need - trim_be_q) : '0;
 
   // Read one entry per cycle while the conversion buffer has room for it
   assign map_rewind_o = scan_start_i;
-  assign map_scan_o   = (phase_q == PhaseScan);
+  assign map_scan_o = (phase_q == PhaseScan);
   assign map_read_o   = (phase_q != PhaseIdle) && (issue_left_q != '0) &&
                         (credit_q != ConvCountW'(ConvDepth));
-  assign read_take    = map_read_o && map_read_grant_i;
+  assign read_take = map_read_o && map_read_grant_i;
 
   // Size each entry and its kept part on the wire
   assign fec_in = profile_of(profiles_i, map_entry_i.profile).fec;
@@ -194,18 +194,18 @@ module gd_burst_dyn
   );
 
   // Trim of the head entry, best-effort and non-assured needs apart
-  assign head_prof  = profile_of(profiles_i, conv.entry.profile);
-  assign trim_wire  = conv.whole - conv.kept;
+  assign head_prof = profile_of(profiles_i, conv.entry.profile);
+  assign trim_wire = conv.whole - conv.kept;
   assign need       = (conv.entry.elig == EligBestEffort) ? need_be_q :
                       (conv.entry.elig == EligNonAssured) ? need_na_q : '0;
-  assign trim       = wire_calc_t'(conv.entry.trim);
+  assign trim = wire_calc_t'(conv.entry.trim);
   assign trim_whole = (trim != '0) && (need != '0) && (trim <= need);
-  assign trim_part  = (trim != '0) && (need != '0) && (trim > need);
-  assign cut        = trim_whole ? trim : trim_part ? need : '0;
-  assign freed      = trim_whole ? trim_wire : trim_part ? (conv.whole - part_wire_q) : '0;
-  assign need_left  = (need > freed) ? (need - freed) : '0;
-  assign shifted    = SumW'(conv.entry.start) + SumW'(extra_q) - SumW'(freed_q);
-  assign new_end    = shifted + SumW'(conv.whole) - SumW'(freed);
+  assign trim_part = (trim != '0) && (need != '0) && (trim > need);
+  assign cut = trim_whole ? trim : trim_part ? need : '0;
+  assign freed = trim_whole ? trim_wire : trim_part ? (conv.whole - part_wire_q) : '0;
+  assign need_left = (need > freed) ? (need - freed) : '0;
+  assign shifted = SumW'(conv.entry.start) + SumW'(extra_q) - SumW'(freed_q);
+  assign new_end = shifted + SumW'(conv.whole) - SumW'(freed);
 
   // Size a partly trimmed entry on the wire once, and hold the pass meanwhile
   assign part_fire = (phase_q == PhaseEmit) && conv_valid && trim_part && !part_busy_q &&
@@ -229,9 +229,9 @@ module gd_burst_dyn
   // Emit the head entry when the output and the trim buffer take it
   assign grant_valid_o = (phase_q == PhaseEmit) && conv_valid && (!trim_part || part_have_q) &&
                          ((cut == '0) || trim_ready);
-  assign emit_go       = grant_valid_o && grant_ready_i;
-  assign grant_last_o  = (proc_left_q == PieceCountW'(1));
-  assign grant_o       = grant_of(
+  assign emit_go = grant_valid_o && grant_ready_i;
+  assign grant_last_o = (proc_left_q == PieceCountW'(1));
+  assign grant_o = grant_of(
     GrantDynamic,
     conv.entry.profile,
     conv.entry.burst_first,
@@ -240,13 +240,13 @@ module gd_burst_dyn
     words_t'(shifted),
     conv.entry.size - words_t'(cut)
   );
-  assign conv_pop      = ((phase_q == PhaseScan) && conv_valid) || emit_go;
+  assign conv_pop = ((phase_q == PhaseScan) && conv_valid) || emit_go;
 
   // Take the trimmed words off the alloc's history of the frame
-  assign trim_push           = emit_go && (cut != '0);
-  assign trim_data.index     = conv.entry.tag.index;
-  assign trim_data.frame     = hist_frame_i;
-  assign trim_data.words     = words_t'(cut);
+  assign trim_push = emit_go && (cut != '0);
+  assign trim_data.index = conv.entry.tag.index;
+  assign trim_data.frame = hist_frame_i;
+  assign trim_data.words = words_t'(cut);
 
   gd_fifo #(
     .WIDTH($bits(hist_trim_t)),
@@ -307,8 +307,8 @@ module gd_burst_dyn
 
       // Add up the ends, trimmable words and ONUs of the scan
       if (phase_q == PhaseScan && conv_valid) begin
-        proc_left_q                          <= proc_left_q - 1'b1;
-        end_q                                <= wire_calc_t'(conv.entry.start) + conv.whole;
+        proc_left_q                            <= proc_left_q - 1'b1;
+        end_q                                  <= wire_calc_t'(conv.entry.start) + conv.whole;
         onu_dyn_q[conv.entry.onu[OnuIdxW-1:0]] <= 1'b1;
         if (conv.entry.elig == EligBestEffort) begin
           trim_be_q <= trim_be_q + trim_wire;
@@ -367,12 +367,14 @@ module gd_burst_dyn
   `GD_ASSERT(a_part_reply, part_done |-> part_busy_q, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_trim_stable, hist_trim_valid_o, hist_trim_ready_i, hist_trim_o, clk_i,
                        rst_ni)
-  `GD_ASSERT_STABLE_HS(a_grant_stable, grant_valid_o, grant_ready_i, {grant_last_o, grant_o}, clk_i,
-                       rst_ni)
+  `GD_ASSERT_STABLE_HS(a_grant_stable, grant_valid_o, grant_ready_i, {grant_last_o, grant_o},
+                       clk_i, rst_ni)
 
   // Layout checks of the emit pass
-  `GD_ASSERT(a_end_inside, (phase_q == PhaseScan && conv_valid) |->
-             (32'(conv.entry.start) + 32'(conv.whole) <= 32'(frame_len_i)), clk_i, rst_ni)
+  `GD_ASSERT(
+    a_end_inside,
+    (phase_q == PhaseScan && conv_valid) |-> (32'(conv.entry.start) + 32'(conv.whole) <= 32'(frame_len_i)),
+    clk_i, rst_ni)
   `GD_ASSERT(a_kept_word, emit_go |-> (32'(cut) < 32'(conv.entry.size)), clk_i, rst_ni)
   `GD_ASSERT(a_freed_cut, emit_go |-> (freed >= cut), clk_i, rst_ni)
   `GD_ASSERT(a_shift_inside, emit_go |-> (32'(new_end) <= 32'(frame_len_i)), clk_i, rst_ni)

@@ -138,6 +138,7 @@ module gd_burst_pack
   wire_words_t                                       piece_offset;
   wire_words_t                                       piece_end;
   wire_words_t                                       fill_start;
+  wire_words_t                                       fill_over;
   wire_words_t                                       fill_words;
   words_t                                            trim;
 
@@ -232,20 +233,20 @@ module gd_burst_pack
 
   assign go         = head_valid & wb_fifo_ready & map_room_i;
 
-  // Count the piece's payload words that come from the record's fill, and keep one word
-  assign piece_size   = (state_q == StPiece) ? wire_words_t'(piece) : want;
-  assign piece_offset = rest_q ? (head.item.payload - rem_q) : '0;
-  assign piece_end    = piece_offset + piece_size;
-  assign fill_start   = head.item.payload - head.item.fill;
-  assign fill_words   = (piece_end <= fill_start) ? '0 :
-                        (piece_end - fill_start < piece_size) ? (piece_end - fill_start) : piece_size;
-  assign trim         = words_t'((fill_words < piece_size) ? fill_words : (piece_size - 1'b1));
-
   // Add a placed piece to the record's frame total
   always_comb begin
     packed_add            = packed_q;
     packed_add[frame_idx] = packed_q[frame_idx] + ((state_q == StPiece) ? piece : words_t'(want));
   end
+
+  // Count the piece's payload words that come from the record's fill, and keep one word
+  assign piece_size   = (state_q == StPiece) ? wire_words_t'(piece) : want;
+  assign piece_offset = rest_q ? (head.item.payload - rem_q) : '0;
+  assign piece_end    = piece_offset + piece_size;
+  assign fill_start   = head.item.payload - head.item.fill;
+  assign fill_over    = (piece_end > fill_start) ? (piece_end - fill_start) : '0;
+  assign fill_words   = (fill_over < piece_size) ? fill_over : piece_size;
+  assign trim         = words_t'((fill_words < piece_size) ? fill_words : (piece_size - 1'b1));
 
   // Write-back of the head record
   always_comb begin
@@ -492,9 +493,10 @@ module gd_burst_pack
   `GD_ASSERT(a_fill_inside, head_valid |-> (head.item.fill <= head.item.payload), clk_i, rst_ni)
   `GD_ASSERT(a_trim_below_size, map_write_o |-> (map_entry_o.trim < map_entry_o.size), clk_i,
              rst_ni)
-  `GD_ASSERT(a_trim_class,
-             (map_write_o && map_entry_o.trim != '0) |-> (map_entry_o.elig inside {EligNonAssured, EligBestEffort}),
-             clk_i, rst_ni)
+  `GD_ASSERT(
+    a_trim_class,
+    (map_write_o && map_entry_o.trim != '0) |-> (map_entry_o.elig inside {EligNonAssured, EligBestEffort}),
+    clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Track the last placed words of the frame for the overlap check

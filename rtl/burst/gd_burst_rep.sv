@@ -54,10 +54,10 @@ module gd_burst_rep
   wire_calc_t               report_wire_q;
   logic                     done_q;
   logic                     fit_q;
-  logic       [OnuIdxW:0]   planned_q;
-  logic       [OnuIdxW:0]   extra_q;
+  logic       [  OnuIdxW:0] planned_q;
+  logic       [  OnuIdxW:0] extra_q;
   wire_calc_t               words_q;
-  logic       [OnuIdxW:0]   read_idx_q;
+  logic       [  OnuIdxW:0] read_idx_q;
   logic                     read_valid_q;
   logic                     seen_q;
   onu_t                     last_onu_q;
@@ -95,22 +95,22 @@ module gd_burst_rep
   assign ready_o = wire_have_q;
 
   // Slot of the beat's ONU, overhead and report on the wire
-  assign take              = open_i && rep_grant_valid_i && !done_q;
+  assign take = open_i && rep_grant_valid_i && !done_q;
   assign rep_grant_ready_o = open_i && !done_q;
-  assign prof              = profile_of(profiles_i, rep_grant_i.profile);
+  assign prof = profile_of(profiles_i, rep_grant_i.profile);
   assign slot_words        = wire_calc_t'(prof.guard) + wire_calc_t'(prof.preamble) +
                              (prof.fec ? report_wire_q : wire_calc_t'(report_words_i));
-  assign slot_end          = SumW'(words_q) + SumW'(slot_words);
-  assign extra_fits        = fit_q && (slot_end <= SumW'(limit_i));
+  assign slot_end = SumW'(words_q) + SumW'(slot_words);
+  assign extra_fits = fit_q && (slot_end <= SumW'(limit_i));
 
   // Keep planned slots from the bottom of the RAM and extra slots from the top
   always_comb begin
-    write              = take && !rep_grant_i.last && (rep_grant_i.planned || extra_fits);
+    write = take && !rep_grant_i.last && (rep_grant_i.planned || extra_fits);
     write_addr         = rep_grant_i.planned ? planned_q[OnuIdxW-1:0] :
                          OnuIdxW'(NUM_ONUS - 1) - extra_q[OnuIdxW-1:0];
     write_slot.profile = rep_grant_i.profile;
-    write_slot.tag     = rep_grant_i.tag;
-    write_slot.onu     = rep_grant_i.onu;
+    write_slot.tag = rep_grant_i.tag;
+    write_slot.onu = rep_grant_i.onu;
     write_slot.start   = rep_grant_i.planned ? rep_grant_i.start :
                          dyn_start_i + words_t'(words_q) + words_t'(prof.guard) +
                          words_t'(prof.preamble);
@@ -191,11 +191,11 @@ module gd_burst_rep
     end
   end
 
-  assign done_o        = done_q;
-  assign count_o       = planned_q + extra_q;
+  assign done_o = done_q;
+  assign count_o = planned_q + extra_q;
   assign extra_words_o = words_q;
-  assign read_valid_o  = read_valid_q;
-  assign grant_o       = grant_of(
+  assign read_valid_o = read_valid_q;
+  assign grant_o = grant_of(
     GrantReport,
     read_slot.profile,
     1'b1,
@@ -215,13 +215,17 @@ module gd_burst_rep
   `GD_ASSERT(a_rep_ready, open_i |-> wire_have_q, clk_i, rst_ni)
   `GD_ASSERT(a_rep_onu_range, (take && !rep_grant_i.last) |-> (32'(rep_grant_i.onu) < NUM_ONUS),
              clk_i, rst_ni)
-  `GD_ASSERT(a_rep_ascending, (take && !rep_grant_i.last && seen_q) |->
-             (rep_grant_i.onu > last_onu_q), clk_i, rst_ni)
+  `GD_ASSERT(a_rep_ascending,
+             (take && !rep_grant_i.last && seen_q) |-> (rep_grant_i.onu > last_onu_q), clk_i,
+             rst_ni)
   `GD_ASSERT(a_rep_words, (take && !rep_grant_i.last) |-> (report_words_i != '0), clk_i, rst_ni)
-  `GD_ASSERT(a_rep_profile, (take && !rep_grant_i.last) |-> (32'(rep_grant_i.profile) < NumProfiles),
-             clk_i, rst_ni)
-  `GD_ASSERT(a_planned_inside, (take && !rep_grant_i.last && rep_grant_i.planned) |->
-             (rep_grant_i.start < dyn_start_i), clk_i, rst_ni)
+  `GD_ASSERT(a_rep_profile,
+             (take && !rep_grant_i.last) |-> (32'(rep_grant_i.profile) < NumProfiles), clk_i,
+             rst_ni)
+  `GD_ASSERT(
+    a_planned_inside,
+    (take && !rep_grant_i.last && rep_grant_i.planned) |-> (rep_grant_i.start < dyn_start_i),
+    clk_i, rst_ni)
   `GD_ASSERT(a_slot_bound, 32'(planned_q) + 32'(extra_q) <= NUM_ONUS, clk_i, rst_ni)
   `GD_ASSERT(a_read_bound, read_i |-> (read_idx_q < count_o), clk_i, rst_ni)
   `GD_ASSERT(a_wire_once, start_i |-> !wire_busy_q, clk_i, rst_ni)

@@ -231,7 +231,7 @@ module gd_top
     .frame_evt_i        (job_evt),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
-    .dyn_ready_i        ('1),
+    .dyn_ready_i        (dyn_ready),
     .gather_ready_i     (gather_ready),
     .gather_start_o     (gather_start),
     .gather_item_i      (gather_item),
