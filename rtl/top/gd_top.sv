@@ -261,6 +261,7 @@ module gd_top
     .frame_evt_i        (job_evt),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
+    .dyn_ready_i        (dyn_ready),
     .gather_ready_i     (gather_ready),
     .gather_start_o     (gather_start),
     .gather_item_i      (gather_item),
@@ -329,14 +330,6 @@ module gd_top
 
     // Start the allocation job once the report regions of the cycle are planned
     assign gather_ready[p] = gather_ready_est[p] & dyn_ready[p];
-
-    // The burst builder does not yet send its grant bits, take report grants or trim
-    // history, so no report list is asked for and no trim arrives
-    assign onu_burst[p]       = '0;
-    assign onu_burst_valid[p] = 1'b0;
-    assign rep_grant_ready[p] = 1'b1;
-    assign hist_trim[p]       = '0;
-    assign hist_trim_valid[p] = 1'b0;
 
     // Calendar and hint store
     gd_cal #(
@@ -528,6 +521,15 @@ module gd_top
       .cal_grant_valid_i(cal_grant_valid[p]),
       .cal_grant_ready_o(cal_grant_ready[p]),
       .onu_awake_i      (onu_awake[p]),
+      .pwr_frame_ready_i(pwr_frame_ready[p]),
+      .onu_burst_o      (onu_burst[p]),
+      .onu_burst_valid_o(onu_burst_valid[p]),
+      .rep_grant_i      (rep_grant[p]),
+      .rep_grant_valid_i(rep_grant_valid[p]),
+      .rep_grant_ready_o(rep_grant_ready[p]),
+      .hist_trim_o      (hist_trim[p]),
+      .hist_trim_valid_o(hist_trim_valid[p]),
+      .hist_trim_ready_i(hist_trim_ready[p]),
       .map_tdata_o      (map_tdata[p]),
       .map_tvalid_o     (map_tvalid[p]),
       .map_tready_i     (map_tready[p]),
@@ -537,8 +539,4 @@ module gd_top
   end
 
   // The burst builder does not take these yet
-  logic unused_pwr;
-
-  assign unused_pwr = ^{pwr_frame_ready, rep_grant, rep_grant_valid, hist_trim_ready};
-
 endmodule
