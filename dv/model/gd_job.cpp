@@ -563,8 +563,8 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
     rec.gen = item.gen;
     rec.onu = item.onu;
     rec.profile = item.profile;
-    rec.payload = parts[i].fixed + parts[i].assured + parts[i].poll +
-                  payload_words(result.fill_wire[i], profile_fec(cfg, item.profile));
+    rec.fill = payload_words(result.fill_wire[i], profile_fec(cfg, item.profile));
+    rec.payload = parts[i].fixed + parts[i].assured + parts[i].poll + rec.fill;
     rec.credit = member_of_fill[i] ? new_credit[i] : item.credit;
     rec.credit_write = member_of_fill[i];
     result.records.push_back(rec);
@@ -628,10 +628,16 @@ PackResult pack(const std::vector<GrantRec>& records, const PackParams& params) 
         desc.tag = uint16_t((rec.gen & 0xF) << 10 | (rec.index & 0x3FF));
         desc.onu = rec.onu;
         desc.start = uint16_t(cur);
+        GrantOrigin origin;
+        origin.index = rec.index;
+        origin.offset = rec.payload - left;
+        origin.payload = rec.payload;
+        origin.fill = rec.fill;
         if (cur + need <= frame_len) {
           desc.size = uint16_t(left);
           desc.burst_first = first;
           result.frame_grants[k].push_back(desc);
+          result.frame_origins[k].push_back(origin);
           placed[list[ri]][k] += left;
           cur += need;
           first = false;
@@ -643,6 +649,7 @@ PackResult pack(const std::vector<GrantRec>& records, const PackParams& params) 
             desc.size = uint16_t(piece);
             desc.burst_first = first;
             result.frame_grants[k].push_back(desc);
+            result.frame_origins[k].push_back(origin);
             placed[list[ri]][k] += piece;
             left -= piece;
           }

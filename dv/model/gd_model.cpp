@@ -9,7 +9,7 @@ namespace gd {
 
 namespace {
 
-enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2, kEventHint = 3 };
+enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2, kEventHint = 3, kEventWake = 4 };
 
 // Register offsets
 constexpr uint16_t kRegId = 0x00;
@@ -25,6 +25,7 @@ constexpr uint16_t kRegTblCmd = 0x24;
 constexpr uint16_t kRegTblData0 = 0x30;
 constexpr uint16_t kRegHintLate = 0x40;
 constexpr uint16_t kRegHintType = 0x54;
+constexpr uint16_t kRegWakeDrop = 0x58;
 constexpr uint16_t kRegWakeType = 0x5C;
 
 constexpr uint16_t kPortCtrl = 0x00;
@@ -43,6 +44,7 @@ constexpr uint16_t kPortMinMargin = 0x3C;
 constexpr uint16_t kPortCntBadTag = 0x40;
 constexpr uint16_t kPortCntRefused = 0x60;
 constexpr uint16_t kPortPwrCmd = 0x80;
+constexpr uint16_t kPortPwrState = 0x84;
 constexpr uint16_t kPortEqdFifo = 0x8C;
 
 // Port status bits
@@ -109,6 +111,7 @@ void Model::reset() {
     port.onu_mark.assign(num_onus_, false);
     port.est.assign(num_allocs_, EstEntry());
     port.onu.assign(num_onus_, OnuEntry());
+    port.pwr.assign(kMaxOnus, PwrOnu());
   }
   front_ = ports_;
   events_.clear();
@@ -142,6 +145,8 @@ int Model::check_write(const std::vector<PortState>& state, uint32_t sel, uint16
     if ((data & 0xF) < 3 || (data & 0xF) > 7) return kRespSlvErr;
   } else if (offset == kPortStale) {
     if ((data & 0xF) < 1 || (data & 0xF) > 8) return kRespSlvErr;
+  } else if (offset == kPortPwrCmd) {
+    if (int(data & 0xFF) >= num_onus_) return kRespSlvErr;
   }
   return kRespOkay;
 }
@@ -233,6 +238,10 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
       global_.irq_glb_en = data & 0xFF;
     } else if (back && addr >= kRegHintLate && addr <= kRegHintType) {
       global_.hint[hint_counter_of(addr)] = 0;
+    } else if (back && addr == kRegWakeDrop) {
+      global_.wake_drop = 0;
+    } else if (back && addr == kRegWakeType) {
+      global_.wake_type = 0;
     }
     return;
   }
@@ -266,6 +275,10 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     cfg.discovery_words = data >> 16;
   } else if (offset == kPortReport) {
     cfg.report_words = data & 0xFF;
+  } else if (offset == kPortPwrCmd) {
+    port.pwr[data & 0xFF].cmd = int((data >> 8) & 3);
+  } else if (offset == kPortPwrState) {
+    port.pwr_sel = data & 0xFF;
   } else if (back && offset == kPortStatus) {
     port.counters.status &= ~(data & 0x1FF);
   } else if (back && offset >= kPortCntBadTag && offset <= kPortCntRefused) {
@@ -323,6 +336,10 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
       data = uint32_t(global_.hint[hint_counter_of(addr)]);
       return true;
     }
+    if (addr == kRegWakeDrop || addr == kRegWakeType) {
+      data = uint32_t(addr == kRegWakeDrop ? global_.wake_drop : global_.wake_type);
+      return true;
+    }
     return false;
   }
   const int port = (addr >> 8) - 1;
@@ -346,6 +363,7 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case kPortStale: data = cfg.stale_limit; return true;
     case kPortDiscovery: data = cfg.discovery_period | (uint32_t(cfg.discovery_words) << 16); return true;
     case kPortReport: data = cfg.report_words; return true;
+    case kPortPwrState: data = pwr_state_word(state.pwr_sel, back.pwr[state.pwr_sel]); return true;
     case 0x40: data = uint32_t(back.counters.bad_tag); return true;
     case 0x44: data = uint32_t(back.counters.bad_type); return true;
     case 0x48: data = uint32_t(back.counters.ranging); return true;
@@ -373,6 +391,33 @@ void Model::rpt_accepted(int port, uint64_t beat, uint64_t cycle) {
 void Model::hint_accepted(uint64_t beat, uint64_t cycle) {
   Event event{cycle, seq_++, kEventHint, 0, 0, 0, beat};
   events_.push_back(event);
+}
+
+void Model::wake_accepted(uint64_t beat, uint64_t cycle) {
+  Event event{cycle, seq_++, kEventWake, 0, 0, 0, beat};
+  events_.push_back(event);
+}
+
+void Model::wake_event(int bit) {
+  uint64_t& counter = bit == kGlobalWakeDrop ? global_.wake_drop : global_.wake_type;
+  counter = saturate_add(counter);
+  global_.irq_glb |= 1u << bit;
+}
+
+// Check a wake request at acceptance and keep it pending for the next snapshot of its port
+void Model::apply_wake(uint64_t beat) {
+  const unsigned type = unsigned(beat >> 60) & 0xF;
+  const int port = int(beat >> 58) & 3;
+  if (type != kDescWake || port >= num_ports_) {
+    wake_event(kGlobalWakeType);
+    return;
+  }
+  PortState& state = ports_[port];
+  if (state.active.rate == 0) {
+    wake_event(kGlobalWakeDrop);
+    return;
+  }
+  state.pwr[(beat >> 48) & 0xFF].wake = true;
 }
 
 std::vector<HintOutcome> Model::take_hint_outcomes() {
@@ -471,6 +516,8 @@ void Model::apply_event(const Event& event) {
     apply_record(event.port, event.beat);
   } else if (event.kind == kEventHint) {
     apply_hint(event.beat, event.cycle);
+  } else if (event.kind == kEventWake) {
+    apply_wake(event.beat);
   } else {
     PortState& state = ports_[event.port];
     auto it = state.pending_wb.find(event.addr);
@@ -604,7 +651,15 @@ int Model::commit(int port, uint64_t cycle) {
   for (int i = 0; i < num_onus_; i++) {
     if (!state.onu_mark[i]) continue;
     state.onu_mark[i] = false;
+    const bool was_valid = state.onu[i].valid;
     state.onu[i] = state.onu_shadow[i];
+
+    // Wake an ONU that the copy takes out of service, keeping a wake request to be dropped
+    if (was_valid && !state.onu[i].valid) {
+      const bool wake = state.pwr[i].wake;
+      state.pwr[i] = PwrOnu();
+      state.pwr[i].wake = wake;
+    }
   }
   state.counters.commits++;
 
@@ -634,7 +689,8 @@ void Model::sweep(int port, uint16_t map_frame) {
     // Mark a due poll
     const uint16_t age = uint16_t(state.epoch - entry.last_grant_epoch);
     if (entry.sla.valid && entry.sla.timing == 0 && entry.sla.onu < num_onus_ &&
-        state.onu[entry.sla.onu].valid && (entry.poll_pending || age >= (1u << interval))) {
+        state.onu[entry.sla.onu].valid && !state.pwr[entry.sla.onu].sleeping() &&
+        (entry.poll_pending || age >= (1u << interval))) {
       entry.poll_pending = true;
     }
 
@@ -658,6 +714,7 @@ ItemParts Model::entry_parts(int port, int index, uint16_t first_frame, uint32_t
   demand = 0;
   if (!entry.sla.valid || entry.sla.timing != 0) return ItemParts();
   if (entry.sla.onu >= num_onus_ || !state.onu[entry.sla.onu].valid) return ItemParts();
+  if (state.pwr[entry.sla.onu].sleeping()) return ItemParts();
   const DemandState& copy = entry.snap_epoch == state.epoch ? entry.snap : entry.live;
   uint64_t d = 0;
   if (entry.sla.est_mode == 0) {
@@ -712,7 +769,8 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   // Allocate
   JobParams job;
   job.cfg = state.active;
-  job.dyn_start.fill(uint16_t(state.cal.region));
+  job.dyn_start = state.dyn_start;
+  trace.dyn_start = state.dyn_start;
   trace.alloc = alloc_job(trace.lane0, trace.lane1, job);
   if (trace.alloc.summary.overcommit) {
     state.counters.overcommit = saturate_add(state.counters.overcommit);
@@ -722,7 +780,7 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   // Pack and write back
   PackParams pk;
   pk.cfg = state.active;
-  pk.dyn_start.fill(uint16_t(state.cal.region));
+  pk.dyn_start = state.dyn_start;
   pk.first_frame = first_frame;
   pk.k = trace.k;
   pk.num_onus = num_onus_;
@@ -777,6 +835,13 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   info.job_number = state.boundaries - 1;
   info.frame_index = state.frame_index;
 
+  // Settle the power states, then plan the report regions of a new cycle
+  if (state.active.rate != 0) settle_power(port, info.boundary);
+  if (info.boundary) {
+    state.cycle_first = map_frame;
+    plan_reports(port);
+  }
+
   // Sweep, then run the job
   sweep(port, map_frame);
   if (info.boundary) {
@@ -785,17 +850,9 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
     info.job = state.cycle_has_job;
   }
 
-  // Assemble the map, calendar grants first
+  // Assemble the map
   if (state.cycle_has_job && state.frame_index < kMaxCycleFrames) {
-    const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
-    std::vector<GrantDesc> grants = calendar_grants(state.cal, state.active, map_frame, sizes);
-    const std::vector<GrantDesc>& dynamic = state.cycle_pack.frame_grants[state.frame_index];
-    grants.insert(grants.end(), dynamic.begin(), dynamic.end());
-    MapEntry entry;
-    entry.frame = map_frame;
-    entry.beats.push_back(encode_map_header(port, map_frame, uint16_t(grants.size())));
-    for (const GrantDesc& grant : grants) entry.beats.push_back(grant.encode());
-    state.maps.push_back(entry);
+    state.maps.push_back(assemble(port, map_frame, cycle));
     if (state.maps.size() > kMaxMaps) state.maps.pop_front();
     info.map = true;
   }
@@ -814,6 +871,177 @@ std::vector<uint64_t> Model::expected_map(int port, uint16_t frame) const {
     if (it->frame == frame) return it->beats;
   }
   return {};
+}
+
+MapInfo Model::map_info(int port, uint16_t frame) const {
+  const std::deque<MapEntry>& maps = ports_[port].maps;
+  for (auto it = maps.rbegin(); it != maps.rend(); ++it) {
+    if (it->frame == frame) return it->info;
+  }
+  return MapInfo();
+}
+
+uint64_t Model::woken_count(int port) const {
+  uint64_t count = 0;
+  for (const PwrOnu& pwr : ports_[port].pwr) count += pwr.woken;
+  return count;
+}
+
+uint64_t Model::sleeping_count(int port) const {
+  uint64_t count = 0;
+  for (const PwrOnu& pwr : ports_[port].pwr) count += pwr.sleeping();
+  return count;
+}
+
+// Settle the power state of every ONU at a snapshot: wakes, commands at a boundary, then timers
+void Model::settle_power(int port, bool boundary) {
+  PortState& state = ports_[port];
+  for (int i = 0; i < kMaxOnus; i++) {
+    PwrOnu& pwr = state.pwr[i];
+    const bool provisioned = i < num_onus_ && state.onu[i].valid;
+
+    // Wake
+    const bool wake = pwr.wake;
+    pwr.wake = false;
+    if (wake && !provisioned) wake_event(kGlobalWakeDrop);
+    if ((wake && provisioned) || pwr.cmd == kPwrAwake) {
+      if (pwr.sleeping()) pwr.woken = true;
+      pwr.state = kPwrAwake;
+      pwr.aware = false;
+      pwr.left = 0;
+      pwr.cmd = -1;
+    }
+    if (i >= num_onus_) continue;
+
+    // Commands
+    if (boundary && pwr.cmd > 0) {
+      if (provisioned) {
+        pwr.state = uint8_t(pwr.cmd);
+        pwr.aware = false;
+        pwr.left = phase_length(state.onu[i], pwr.state, false);
+        pwr.woken = false;
+        pwr.cmd = -1;
+        continue;
+      }
+      pwr.cmd = -1;
+    }
+
+    // Timers
+    step_timer(pwr, state.onu[i]);
+  }
+}
+
+// Plan the report region of every frame of the new cycle
+void Model::plan_reports(int port) {
+  PortState& state = ports_[port];
+  const PortCfg& cfg = state.active;
+  const int frames = cfg.frames();
+  const int64_t frame_len = cfg.frame_words();
+  std::vector<PwrOnu> ahead(state.pwr.begin(), state.pwr.begin() + num_onus_);
+  state.dyn_start.fill(uint16_t(state.cal.region));
+  for (int k = 0; k < kMaxCycleFrames; k++) state.plan[k].clear();
+  for (int k = 0; k < frames && cfg.report_words != 0 && cfg.rate != 0; k++) {
+    if (k > 0) {
+      for (int i = 0; i < num_onus_; i++) step_timer(ahead[i], state.onu[i]);
+    }
+    int64_t pos = state.cal.region;
+    for (int i = 0; i < num_onus_; i++) {
+      const OnuEntry& onu = state.onu[i];
+      if (!onu.valid || !(ahead[i].woken || (ahead[i].sleeping() && ahead[i].aware))) continue;
+      const Profile& prof = cfg.profile[onu.profile];
+      const int64_t slot = int64_t(prof.guard) + prof.preamble + wire_words(cfg.report_words, prof.fec);
+      if (pos + slot > frame_len) break;
+      state.plan[k].push_back({uint8_t(i), uint32_t(pos)});
+      pos += slot;
+    }
+    state.dyn_start[k] = uint16_t(pos);
+  }
+}
+
+// Take trimmed words off the history slot of a frame of the cycle, or off a write-back still to land
+void Model::trim_history(int port, uint16_t index, int frame_index, uint32_t words) {
+  PortState& state = ports_[port];
+  auto pending = state.pending_wb.find(index);
+  if (pending != state.pending_wb.end()) {
+    pending->second.packed_words[frame_index] = uint16_t(pending->second.packed_words[frame_index] - words);
+    return;
+  }
+  EstEntry& entry = state.est[index];
+  const uint8_t frame = uint8_t(state.cycle_first + frame_index);
+  if (uint8_t(entry.hist_last - frame) < 8) entry.hist[frame % 8] = uint16_t(entry.hist[frame % 8] - words);
+}
+
+// Calendar grants of awake ONUs, report grants, then the trimmed and shifted dynamic grants
+Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
+  PortState& state = ports_[port];
+  const PortCfg& cfg = state.active;
+  const int k = state.frame_index;
+  MapEntry entry;
+  entry.frame = map_frame;
+  MapInfo& info = entry.info;
+  info.frame = map_frame;
+  info.power.assign(num_onus_, kClassAwake);
+  for (int i = 0; i < num_onus_; i++) info.power[i] = state.pwr[i].power_class();
+  info.dyn_start = state.dyn_start[k];
+  info.cal_region = state.cal.region;
+
+  // Keep the calendar grants of awake ONUs
+  const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
+  std::vector<GrantDesc> grants;
+  std::vector<bool> burst(num_onus_, false);
+  for (const GrantDesc& grant : calendar_grants(state.cal, cfg, map_frame, sizes)) {
+    if (state.pwr[grant.onu].sleeping()) continue;
+    grants.push_back(grant);
+    burst[grant.onu] = true;
+  }
+  const std::vector<GrantDesc>& dynamic = state.cycle_pack.frame_grants[k];
+  const std::vector<GrantOrigin>& origins = state.cycle_pack.frame_origins[k];
+  std::vector<uint8_t> elig(dynamic.size());
+  for (size_t i = 0; i < dynamic.size(); i++) {
+    burst[dynamic[i].onu] = true;
+    elig[i] = state.est[origins[i].index].sla.elig;
+  }
+
+  // List the report grants that the frame wants
+  std::vector<ReportWant> wants;
+  size_t planned = 0;
+  for (int i = 0; i < num_onus_ && cfg.report_words != 0; i++) {
+    const PwrOnu& pwr = state.pwr[i];
+    const OnuEntry& onu = state.onu[i];
+    if (!onu.valid) continue;
+    if (!(pwr.power_class() == kClassAware || (pwr.woken && !burst[i]))) continue;
+    ReportWant want;
+    want.onu = uint8_t(i);
+    want.profile = onu.profile;
+    want.tag = uint16_t((uint32_t(state.est[onu.report_alloc].gen) << 10) | onu.report_alloc);
+    while (planned < state.plan[k].size() && state.plan[k][planned].first < i) planned++;
+    if (planned < state.plan[k].size() && state.plan[k][planned].first == i) {
+      want.planned_start = int64_t(state.plan[k][planned].second) + cfg.overhead(onu.profile);
+    }
+    wants.push_back(want);
+  }
+
+  // Place them, trim the dynamic grants and take the trims off the history
+  const FrameAssembly done = assemble_reports(cfg, state.dyn_start[k], wants, dynamic, origins, elig);
+  grants.insert(grants.end(), done.report.begin(), done.report.end());
+  grants.insert(grants.end(), done.dynamic.begin(), done.dynamic.end());
+  for (size_t i = 0; i < dynamic.size(); i++) {
+    if (done.trim[i] == 0) continue;
+    trim_history(port, origins[i].index, k, done.trim[i]);
+    info.trims[dynamic[i].tag] += done.trim[i];
+  }
+  info.report_grants = uint32_t(done.report.size());
+  info.extra_words = done.extra_words;
+  info.refused_reports = uint32_t(done.refused.size());
+
+  // End the woken state of ONUs with a calendar or dynamic grant
+  for (int i = 0; i < num_onus_; i++) {
+    if (burst[i]) state.pwr[i].woken = false;
+  }
+
+  entry.beats.push_back(encode_map_header(port, map_frame, uint16_t(grants.size())));
+  for (const GrantDesc& grant : grants) entry.beats.push_back(grant.encode());
+  return entry;
 }
 
 bool Model::has_map(int port, uint16_t frame) const {

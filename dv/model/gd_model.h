@@ -212,9 +212,15 @@ struct HintOutcome {
   HintFields hint;
 };
 
-// Global hint counters and interrupt bits
+// Global interrupt bits of the wake stream
+constexpr int kGlobalWakeDrop = 6;
+constexpr int kGlobalWakeType = 7;
+
+// Global hint and wake counters and interrupt bits
 struct GlobalCounters {
   std::array<uint64_t, 6> hint{};
+  uint64_t wake_drop = 0;
+  uint64_t wake_type = 0;
   uint32_t irq_glb = 0;
   uint32_t irq_glb_en = 0;
 };
@@ -270,6 +276,7 @@ struct GrantRec {
   uint32_t payload = 0;
   uint16_t credit = 0;
   bool credit_write = false;
+  uint32_t fill = 0;
 
   bool operator==(const GrantRec& other) const;
   std::string str() const;
@@ -410,8 +417,17 @@ struct PackParams {
   int num_onus = kMaxOnus;
 };
 
+// Origin of one dynamic grant: its record and the record's payload words that it holds
+struct GrantOrigin {
+  uint16_t index = 0;
+  uint32_t offset = 0;
+  uint32_t payload = 0;
+  uint32_t fill = 0;
+};
+
 struct PackResult {
   std::array<std::vector<GrantDesc>, kMaxCycleFrames> frame_grants;
+  std::array<std::vector<GrantOrigin>, kMaxCycleFrames> frame_origins;
   std::vector<HistWb> writebacks;
   std::vector<uint16_t> shortened;
 };
@@ -425,6 +441,69 @@ void apply_writeback(EstEntry& entry, const HistWb& wb, uint16_t epoch);
 // Weighted max-min water-filling in double precision
 std::vector<double> water_fill(const std::vector<double>& wants, const std::vector<double>& weights,
                                double capacity);
+
+// Power states of an ONU, the PWR_CMD and PWR_STATE codes
+enum PwrState : uint8_t { kPwrAwake = 0, kPwrDoze = 1, kPwrCyclic = 2, kPwrWatchful = 3 };
+
+// Power class of an ONU in one frame: awake, sleeping in its aware phase, or in its sleep phase
+enum PwrClass : uint8_t { kClassAwake = 0, kClassAware = 1, kClassAsleep = 2 };
+
+// Power state of one ONU as settled at the last snapshot, with its pending requests
+struct PwrOnu {
+  uint8_t state = kPwrAwake;
+  bool aware = false;
+  uint32_t left = 0;
+  bool woken = false;
+  int cmd = -1;
+  bool wake = false;
+
+  bool sleeping() const { return state != kPwrAwake; }
+  uint8_t power_class() const { return !sleeping() ? kClassAwake : aware ? kClassAware : kClassAsleep; }
+};
+
+// Frames of a phase, a length of 0 counting as 1
+uint32_t phase_length(const OnuEntry& onu, uint8_t state, bool aware);
+
+// Move a sleeping ONU's timer on by one frame
+void step_timer(PwrOnu& pwr, const OnuEntry& onu);
+
+// PWR_STATE read value of one ONU
+uint32_t pwr_state_word(int onu, const PwrOnu& pwr);
+
+// Report grant wanted in a frame: its ONU, and its payload start when it has a planned slot
+struct ReportWant {
+  uint8_t onu = 0;
+  uint8_t profile = 0;
+  uint16_t tag = 0;
+  int64_t planned_start = -1;
+};
+
+// Frame assembly of report grants and trimmed dynamic grants
+struct FrameAssembly {
+  std::vector<GrantDesc> report;
+  std::vector<GrantDesc> dynamic;
+  std::vector<uint32_t> trim;
+  std::vector<uint8_t> refused;
+  uint32_t extra_words = 0;
+};
+
+// Place the report grants of a frame and trim and shift its dynamic grants, dynamic grants in
+// ascending start order with the elig of each grant's alloc
+FrameAssembly assemble_reports(const PortCfg& cfg, uint32_t dyn_start, const std::vector<ReportWant>& wants,
+                               const std::vector<GrantDesc>& dynamic, const std::vector<GrantOrigin>& origins,
+                               const std::vector<uint8_t>& elig);
+
+// What the model expects of one map besides its beats
+struct MapInfo {
+  uint16_t frame = 0;
+  std::vector<uint8_t> power;
+  std::map<uint16_t, uint32_t> trims;
+  uint32_t report_grants = 0;
+  uint32_t extra_words = 0;
+  uint32_t refused_reports = 0;
+  uint32_t dyn_start = 0;
+  uint32_t cal_region = 0;
+};
 
 // Counters and sticky status of one port
 struct PortCounters {
@@ -462,6 +541,7 @@ struct JobTrace {
   std::vector<GatherItem> lane1;
   AllocResult alloc;
   PackResult pack;
+  std::array<uint16_t, kMaxCycleFrames> dyn_start{};
 };
 
 // Transaction-level model of the whole block
@@ -485,6 +565,9 @@ class Model {
   // Mirror one beat accepted on hint, only in the cycle in which the design took it
   void hint_accepted(uint64_t beat, uint64_t cycle);
 
+  // Mirror one beat accepted on wake
+  void wake_accepted(uint64_t beat, uint64_t cycle);
+
   // Close the inputs of map frame map_frame at the snapshot cycle of a port. The model keeps the
   // frames-left count and decides the boundary itself. A job and its packing are applied at the
   // boundary snapshot, before any later record. Its write-backs land as report_writebacks says.
@@ -493,6 +576,12 @@ class Model {
   // Header and grant beats of the map closed by the last snapshot of that frame, empty when none
   std::vector<uint64_t> expected_map(int port, uint16_t frame) const;
   bool has_map(int port, uint16_t frame) const;
+  MapInfo map_info(int port, uint16_t frame) const;
+
+  // Power state of one ONU as settled at the last snapshot
+  const PwrOnu& power(int port, int onu) const { return ports_[port].pwr[onu]; }
+  uint64_t woken_count(int port) const;
+  uint64_t sleeping_count(int port) const;
 
   // Apply every queued event before cycle
   void advance(uint64_t cycle);
@@ -542,6 +631,7 @@ class Model {
   struct MapEntry {
     uint16_t frame;
     std::vector<uint64_t> beats;
+    MapInfo info;
   };
 
   struct PortState {
@@ -583,6 +673,11 @@ class Model {
     std::map<std::pair<int, uint16_t>, std::pair<uint16_t, uint16_t>> hints;
     bool cycle_seen = false;
     uint8_t cycle_last = 0;
+    std::vector<PwrOnu> pwr;
+    uint8_t pwr_sel = 0;
+    uint16_t cycle_first = 0;
+    std::array<uint16_t, kMaxCycleFrames> dyn_start{};
+    std::array<std::vector<std::pair<uint8_t, uint32_t>>, kMaxCycleFrames> plan;
   };
 
   void apply_event(const Event& event);
@@ -600,6 +695,12 @@ class Model {
   void sweep(int port, uint16_t map_frame);
   void land_writebacks(int port);
   void run_job(int port, uint64_t cycle, uint16_t first_frame);
+  void apply_wake(uint64_t beat);
+  void settle_power(int port, bool boundary);
+  void plan_reports(int port);
+  MapEntry assemble(int port, uint16_t map_frame, uint64_t cycle);
+  void trim_history(int port, uint16_t index, int frame_index, uint32_t words);
+  void wake_event(int bit);
   void set_status(int port, int bit);
   uint32_t windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const;
 

@@ -927,6 +927,133 @@ void test_epoch_refresh() {
   printf("test epoch refresh: done\n");
 }
 
+
+// Report grants and trims of dynamic grants, computed by hand
+void test_report_trim() {
+  printf("test report trim: extra slots, trims of best-effort then non-assured grants, refusals\n");
+  const std::string name = "report trim";
+  PortCfg cfg;
+  cfg.rate = 1;
+  cfg.report_words = 4;
+  cfg.profile[0].guard = 4;
+  cfg.profile[0].preamble = 8;
+  std::vector<GrantDesc> dynamic(2);
+  dynamic[0].onu = 1;
+  dynamic[0].burst_first = true;
+  dynamic[0].start = 1012;
+  dynamic[0].size = 3000;
+  dynamic[1].onu = 2;
+  dynamic[1].burst_first = true;
+  dynamic[1].start = 4024;
+  dynamic[1].size = 5000;
+  std::vector<GrantOrigin> origins(2);
+  origins[0].payload = 3000;
+  origins[0].fill = 2000;
+  origins[1].payload = 5000;
+  origins[1].fill = 100;
+  const std::vector<uint8_t> elig = {2, 1};
+  auto wants_of = [](int extra) {
+    std::vector<ReportWant> wants;
+    ReportWant planned;
+    planned.planned_start = 500;
+    wants.push_back(planned);
+    for (int i = 0; i < extra; i++) {
+      ReportWant want;
+      want.onu = uint8_t(3 + i);
+      wants.push_back(want);
+    }
+    return wants;
+  };
+
+  // 50 extra slots of 16 words: 104 words trimmed off the best-effort grant
+  FrameAssembly small = assemble_reports(cfg, 1000, wants_of(50), dynamic, origins, elig);
+  printf("  50 extra: %zu report grants, extra %u words, trims %u %u, starts %u %u\n", small.report.size(),
+         small.extra_words, small.trim[0], small.trim[1], small.dynamic[0].start, small.dynamic[1].start);
+  if (small.report.size() != 51 || small.report[0].start != 500 || small.report[1].start != 1012 ||
+      small.extra_words != 800 || small.trim[0] != 104 || small.trim[1] != 0 || small.dynamic[0].start != 1812 ||
+      small.dynamic[0].size != 2896 || small.dynamic[1].start != 4720 || !small.refused.empty()) {
+    fail(name, "50 extra slots");
+  }
+
+  // 200 extra slots: 174 fit in 696 free words and 2,100 fill words, both classes trimmed
+  FrameAssembly big = assemble_reports(cfg, 1000, wants_of(200), dynamic, origins, elig);
+  printf("  200 extra: %zu report grants, %zu refused, trims %u %u, starts %u %u, sizes %u %u\n",
+         big.report.size(), big.refused.size(), big.trim[0], big.trim[1], big.dynamic[0].start,
+         big.dynamic[1].start, big.dynamic[0].size, big.dynamic[1].size);
+  if (big.report.size() != 175 || big.refused.size() != 26 || big.refused[0] != 177 || big.trim[0] != 2000 ||
+      big.trim[1] != 88 || big.dynamic[0].start != 3796 || big.dynamic[1].start != 4808 ||
+      big.dynamic[1].start + big.dynamic[1].size != 9720) {
+    fail(name, "200 extra slots");
+  }
+  printf("test report trim: done\n");
+}
+
+// Power states of one port: timers, a wake, report grants and PWR_STATE
+void test_power_block() {
+  printf("test power block: cyclic sleep timers, wake, report grants and PWR_STATE\n");
+  const std::string name = "power block";
+  Model model(4, 256, 1024);
+  uint64_t cycle = 100;
+  auto write = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(name, "write refused");
+  };
+  auto read = [&](uint16_t addr) {
+    uint32_t data = 0;
+    int resp = 0;
+    model.reg_read(addr, cycle, data, resp);
+    return data;
+  };
+  const uint16_t base = 0x100;
+  write(base + 0x00, 2);
+  write(base + 0x14, 4 | (8 << 8));
+  OnuEntry onu;
+  onu.valid = true;
+  onu.report_alloc = 7;
+  onu.sleep_frames = 2;
+  onu.aware_frames = 0;
+  uint32_t words[4];
+  onu.encode(words);
+  for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+  write(0x20, (5u << 16) | 1u);
+  write(0x24, 2);
+  write(base + 0x04, 1);
+  write(base + 0x80, 5 | (2u << 8));
+  write(base + 0x84, 5);
+
+  // Sleep phases of two frames and aware phases of one, the first frame a boundary
+  const char* expected = "SSASSASSA";
+  std::string seen;
+  uint32_t reports = 0;
+  for (uint16_t frame = 1; frame <= 9; frame++) {
+    cycle += 1000;
+    model.snapshot(0, cycle, frame);
+    cycle += 10;
+    const uint32_t state = read(base + 0x84);
+    seen += ((state >> 8) & 3) != 2 ? '?' : (state >> 10) & 1 ? 'A' : 'S';
+    for (uint64_t beat : model.expected_map(0, frame)) {
+      const GrantDesc grant = GrantDesc::decode(beat);
+      if ((beat >> 60) == kDescGrant && grant.kind == 2 && grant.onu == 5) reports++;
+    }
+  }
+  printf("  phases %s, %u report grants\n", seen.c_str(), reports);
+  if (seen != expected || reports != 3) fail(name, "cyclic sleep phases");
+
+  // A wake, then the woken ONU's report grant in the planned slot of the next frame
+  model.wake_accepted((uint64_t(kDescWake) << 60) | (uint64_t(5) << 48), cycle);
+  cycle += 1000;
+  model.snapshot(0, cycle, 10);
+  cycle += 10;
+  const uint32_t woken = read(base + 0x84);
+  const std::vector<uint64_t> map = model.expected_map(0, 10);
+  printf("  after the wake: PWR_STATE 0x%08x, map of %zu beats\n", woken, map.size());
+  if (woken != (5u | (1u << 11)) || map.size() != 2 || GrantDesc::decode(map[1]).kind != 2 ||
+      GrantDesc::decode(map[1]).start != 12 || model.map_info(0, 10).dyn_start != 16) {
+    fail(name, "woken ONU's report grant");
+  }
+  printf("test power block: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -958,6 +1085,8 @@ int main(int argc, char** argv) {
   test_calendar_block();
   test_history_window();
   test_epoch_refresh();
+  test_report_trim();
+  test_power_block();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
