@@ -55,6 +55,7 @@ enum GlobalReg : uint16_t {
   kRegHintSize = 0x004C,
   kRegHintStale = 0x0050,
   kRegHintType = 0x0054,
+  kRegWakeDrop = 0x0058,
   kRegWakeType = 0x005C,
 };
 

@@ -59,6 +59,10 @@ Env::Env(uint64_t seed) : rng_(seed) {
     model_->hint_accepted(beat, cycle);
     if (hint_hook_) hint_hook_(beat, cycle);
   });
+  wake_->set_listener([this](uint64_t beat, uint64_t cycle) {
+    model_->wake_accepted(beat, cycle);
+    if (wake_hook_) wake_hook_(beat, cycle);
+  });
 
   // Connect agents, references and the model
   axil_->set_response_listener([this](const AxilOp& op) {
@@ -140,10 +144,6 @@ void Env::step() {
   hint_->sample(hint_ready, cycle_, in_reset_);
   wake_->sample(dut.wake_tready_o, cycle_, in_reset_);
   check_init_quiet();
-  if (!side_error_ && !in_reset_ && dut.wake_tready_o) {
-    side_error_ = true;
-    rep().error("wake_tready_o high while the power state unit is absent");
-  }
   if (cycle_ == hint_closed_cycle_ && dut.hint_tready_o) {
     rep().error("hint_tready_o high in the cycle after a boundary that applied a commit");
   }
@@ -361,7 +361,8 @@ void Env::on_frame_event(const FrameEvent& event) {
         check.items.insert(check.items.end(), trace.lane1.begin(), trace.lane1.end());
 
         // Recompute the job from the document and hold the model to it
-        const int64_t calendar_words = static_cast<int64_t>(model_->calendar(p).region) * cfg.frames();
+        int64_t calendar_words = 0;
+        for (int k = 0; k < cfg.frames(); ++k) calendar_words += trace.dyn_start[k];
         const SpecJob spec = spec_job(trace.lane0, trace.lane1, cfg, cfg.poll_size, calendar_words);
         check.spec_payload = spec.payload;
         check_model_job(p, event.map_frame, trace, spec);
@@ -376,6 +377,7 @@ void Env::on_frame_event(const FrameEvent& event) {
       map.frame_index = info.frame_index;
       map.cycle_frames = cfg.frames();
       map.beats = model_->expected_map(p, event.map_frame);
+      map.info = model_->map_info(p, event.map_frame);
       map.cfg = cfg;
       if (map.beats.empty()) {
         rep().error("port %d: model has no map for frame %u after its snapshot", p,
@@ -474,7 +476,8 @@ void Env::provision_onu(int port, const OnuSpec& spec) {
   const uint32_t words[4] = {1u | (static_cast<uint32_t>(spec.profile) << 1) |
                                  (static_cast<uint32_t>(spec.calendar) << 3) |
                                  (static_cast<uint32_t>(spec.report_alloc) << 8),
-                             0, 0, 0};
+                             spec.doze_frames | (static_cast<uint32_t>(spec.sleep_frames) << 16),
+                             spec.aware_frames, 0};
   const uint8_t resp = table_write(1, port, spec.onu, words);
   if (resp != kRespOkay) rep().error("ONU %d of port %d refused with %u", spec.onu, port, resp);
   onus_[port]->set_eqd(spec.onu, spec.eqd);

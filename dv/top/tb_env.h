@@ -52,6 +52,9 @@ struct OnuSpec {
   uint16_t report_alloc = 0;
   uint64_t eqd = 0;
   bool calendar = false;
+  uint16_t doze_frames = 0;
+  uint16_t sleep_frames = 0;
+  uint16_t aware_frames = 0;
 };
 
 // Port registers written before a commit
@@ -151,6 +154,8 @@ class Env {
   void set_record_hook(RecordHook hook) { record_hook_ = std::move(hook); }
   using HintHook = std::function<void(uint64_t beat, uint64_t cycle)>;
   void set_hint_hook(HintHook hook) { hint_hook_ = std::move(hook); }
+  using WakeHook = std::function<void(uint64_t beat, uint64_t cycle)>;
+  void set_wake_hook(WakeHook hook) { wake_hook_ = std::move(hook); }
   using StepHook = std::function<void(uint64_t cycle)>;
   void set_step_hook(StepHook hook) { step_hook_ = std::move(hook); }
   using SnapHook = std::function<void(int port, const FrameEvent& event, const gd::SnapInfo& info)>;
@@ -192,13 +197,13 @@ class Env {
   uint64_t reset_cycles_ = 0;
   uint64_t release_cycle_ = 0;
   bool init_error_ = false;
-  bool side_error_ = false;
   bool check_responses_ = true;
   uint64_t response_mismatches_ = 0;
   FrameHook frame_hook_;
   RecordHook record_hook_;
   MapHook map_hook_;
   HintHook hint_hook_;
+  WakeHook wake_hook_;
   SnapHook snap_hook_;
   StepHook step_hook_;
   uint64_t hint_closed_cycle_ = ~0ULL;

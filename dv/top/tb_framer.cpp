@@ -312,22 +312,35 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
   int64_t previous_start = -1;
   int64_t burst_end = 0;
   int burst_onu = -1;
-  bool dynamic_seen = false;
+  uint32_t burst_kind = 0;
+  int region_rank = 0;
   std::set<uint32_t> onus;
+  const std::vector<uint8_t>& power = expected.info.power;
 
   for (size_t i = 1; i < beats.size(); ++i) {
     if (type_of(beats[i]) != kDescGrant) continue;
     const GrantDesc g = decode_grant(beats[i]);
-    if (g.kind > 1) {
-      rep().error("port %d frame %u: grant kind %u while only dynamic and calendar grants are built",
-                  port_, expected.frame, g.kind);
+    if (g.kind == 3) {
+      rep().error("port %d frame %u: window grant while quiet windows are not built", port_,
+                  expected.frame);
       continue;
     }
-    if (g.kind == 1 && dynamic_seen) {
-      rep().error("port %d frame %u: calendar grant of ONU %u after a dynamic grant", port_,
-                  expected.frame, g.onu);
+
+    // Calendar, report and dynamic grants come in that order
+    const int rank = g.kind == 1 ? 0 : g.kind == 2 ? 1 : 2;
+    if (rank < region_rank) {
+      rep().error("port %d frame %u: grant of kind %u for ONU %u after a grant of a later region", port_,
+                  expected.frame, g.kind, g.onu);
     }
-    dynamic_seen |= g.kind == 0;
+    region_rank = std::max(region_rank, rank);
+
+    // A sleeping ONU gets nothing in its sleep phase and only a report grant in its aware phase
+    if (g.onu < power.size() && power[g.onu] != gd::kClassAwake &&
+        (power[g.onu] == gd::kClassAsleep || g.kind != 2)) {
+      ++stats_.sleep_violations;
+      rep().error("port %d frame %u: grant of kind %u for ONU %u, which is in its %s phase", port_,
+                  expected.frame, g.kind, g.onu, power[g.onu] == gd::kClassAsleep ? "sleep" : "aware");
+    }
     if (g.profile > 2) {
       rep().error("port %d frame %u: grant profile %u", port_, expected.frame, g.profile);
       continue;
@@ -337,17 +350,19 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
       rep().error("port %d frame %u: grant for ONU %u with profile %u, ONU valid %d profile %u",
                   port_, expected.frame, g.onu, g.profile, onu.valid, onu.profile);
     }
-    if (onu.calendar != (g.kind == 1)) {
+    if (g.kind != 2 && onu.calendar != (g.kind == 1)) {
       rep().error("port %d frame %u: grant of kind %u for ONU %u whose calendar bit is %d", port_,
                   expected.frame, g.kind, g.onu, onu.calendar);
     }
     const gd::EstEntry& est = model_.est(port_, static_cast<int>(g.tag & 0x3FF));
-    if (est.sla.onu != g.onu) {
+    if (g.kind == 2) {
+      check_report(g, expected);
+    } else if (est.sla.onu != g.onu) {
       rep().error("port %d frame %u: tag %u.%u belongs to ONU %u, grant names ONU %u", port_,
                   expected.frame, g.tag >> 10, g.tag & 0x3FF, est.sla.onu, g.onu);
     }
     if (g.size == 0) rep().error("port %d frame %u: grant of size 0", port_, expected.frame);
-    if (g.report_request != (g.kind == 0)) {
+    if (g.report_request != (g.kind != 1)) {
       rep().error("port %d frame %u: grant of kind %u with report request %d", port_, expected.frame,
                   g.kind, g.report_request);
     }
@@ -372,7 +387,12 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
                     g.onu);
       }
       burst_onu = static_cast<int>(g.onu);
+      burst_kind = g.kind;
     } else {
+      if (burst_kind == 2 || g.kind == 2) {
+        rep().error("port %d frame %u: report grant of ONU %u shares a burst", port_, expected.frame,
+                    g.onu);
+      }
       if (burst_onu != static_cast<int>(g.onu)) {
         rep().error("port %d frame %u: grant of ONU %u continues a burst of ONU %d", port_,
                     expected.frame, g.onu, burst_onu);
@@ -391,6 +411,31 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
   }
 }
 
+// Report grant: the ONU's report alloc, REPORT words, a burst of its own after the calendar region
+void Framer::check_report(const GrantDesc& g, const ExpectedMap& expected) {
+  const gd::PortCfg& cfg = expected.cfg;
+  const gd::OnuEntry& onu = model_.active_onu(port_, static_cast<int>(g.onu));
+  const gd::EstEntry& est = model_.est(port_, onu.report_alloc);
+  const uint32_t tag = (static_cast<uint32_t>(est.gen) << 10) | onu.report_alloc;
+  const gd::Profile& prof = cfg.profile[g.profile & 3];
+  const int64_t slot_start = static_cast<int64_t>(g.start) - prof.guard - prof.preamble;
+  ++stats_.report_grants;
+  if (g.tag != tag || g.size != cfg.report_words || !g.burst_first || !g.report_request) {
+    rep().error("port %d frame %u: report grant of ONU %u has tag %u.%u size %u burst_first %d "
+                "report_request %d, expected tag %u.%u size %u and both bits", port_, expected.frame,
+                g.onu, g.tag >> 10, g.tag & 0x3FF, g.size, g.burst_first, g.report_request, tag >> 10,
+                tag & 0x3FF, cfg.report_words);
+  }
+  if (cfg.report_words == 0) {
+    rep().error("port %d frame %u: report grant for ONU %u with REPORT 0", port_, expected.frame, g.onu);
+  }
+  if (slot_start < static_cast<int64_t>(expected.info.cal_region)) {
+    rep().error("port %d frame %u: report slot of ONU %u starts at %lld inside the calendar region of "
+                "%u words", port_, expected.frame, g.onu, static_cast<long long>(slot_start),
+                expected.info.cal_region);
+  }
+}
+
 void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
                            bool truncated) {
   for (auto it = cycles_.begin(); it != cycles_.end(); ++it) {
@@ -399,6 +444,11 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
       if (type_of(beats[i]) != kDescGrant) continue;
       const GrantDesc g = decode_grant(beats[i]);
       if (g.kind == 0) it->seen[g.tag] += g.size;
+    }
+
+    // Trimmed words count as granted by the job
+    if (!beats.empty()) {
+      for (const auto& trim : expected.info.trims) it->seen[trim.first] += trim.second;
     }
     it->truncated |= truncated;
     ++it->maps_seen;

@@ -21,6 +21,7 @@ struct ExpectedMap {
   int cycle_frames = 1;
   std::vector<uint64_t> beats;
   gd::PortCfg cfg;
+  gd::MapInfo info;
 };
 
 // One allocation job as the checkers see it
@@ -55,6 +56,8 @@ struct FramerStats {
   uint64_t last_map_end = 0;
   uint64_t max_map_end = 0;
   uint64_t margins = 0;
+  uint64_t report_grants = 0;
+  uint64_t sleep_violations = 0;
 };
 
 class Framer {
@@ -101,6 +104,7 @@ class Framer {
   void note_frame(uint16_t frame, bool whole);
   void check_format(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool& truncated);
   void check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
+  void check_report(const GrantDesc& grant, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
   void evaluate_cycle(CycleCheck& check);
 

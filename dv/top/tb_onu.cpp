@@ -52,7 +52,7 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
   for (size_t b = 1; b < beats.size(); ++b) {
     if (bits(beats[b], 63, 60) != kDescGrant) continue;
     const GrantDesc grant = decode_grant(beats[b]);
-    if (grant.kind != 0) continue;
+    if (grant.kind != 0 && grant.kind != 2) continue;
     AllocSource& src = sources_[grant.tag & 0x3FF];
     const uint64_t used = std::min<uint64_t>(src.queue, grant.size);
     src.queue -= used;

@@ -94,6 +94,7 @@ void SideDriver::drive(uint64_t& data, uint8_t& valid, uint64_t cycle, bool in_r
 void SideDriver::sample(bool ready, uint64_t cycle, bool in_reset) {
   if (ready) ++ready_cycles_;
   if (in_reset) return;
+  if (valid_ && !ready) ++stall_cycles_;
   if (valid_ && ready) {
     valid_ = false;
     ++accepted_;

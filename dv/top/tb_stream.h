@@ -96,6 +96,7 @@ class SideDriver {
   }
   uint64_t accepted() const { return accepted_; }
   uint64_t ready_cycles() const { return ready_cycles_; }
+  uint64_t stall_cycles() const { return stall_cycles_; }
   bool valid() const { return valid_; }
 
   void drive(uint64_t& data, uint8_t& valid, uint64_t cycle, bool in_reset);
@@ -111,6 +112,7 @@ class SideDriver {
   uint64_t data_ = 0;
   uint64_t accepted_ = 0;
   uint64_t ready_cycles_ = 0;
+  uint64_t stall_cycles_ = 0;
 };
 
 }  // namespace tb
