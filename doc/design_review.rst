@@ -31,7 +31,7 @@ Findings
      - The snapshot is applied at acceptance by a marker in every input queue, and the
        gather waits for the marker.
      - ``dr1_snapshot_rule`` (top) for records, ``hint_snapshot_edges`` (top) for hints
-       at S-1, S and S+1. Wakes wait for the power states.
+       at S-1, S and S+1, ``dr1_wake_edges`` (top) for wakes at S-2, S-1, S and S+1.
    * - DR-2
      - Cycle boundaries from the frame number modulo N pack a frame twice when N changes
        from 1 to 4, and a counter load mid-cycle starts a new cycle over packed frames.
@@ -49,7 +49,7 @@ Findings
      - serious
      - Report grants every frame for woken ONUs until their first dynamic burst, with
        the report region sized per frame (see case 5 of the second reading).
-     - Power states are not built yet.
+     - ``dr4_wake_all`` and ``wake_latency`` (top)
    * - DR-5
      - A hint keyed by calendar entry is applied to the alloc that a later commit puts in
        that entry, and its grant overlaps the next slot.
@@ -61,7 +61,7 @@ Findings
      - serious
      - Frame assembly masks the due calendar grants of a sleeping ONU and keeps its
        slot reserved.
-     - Frame assembly has the mask input, held open until the power states are built.
+     - ``dr6_calendar_sleep`` (top)
    * - DR-7
      - The gather walked the live bitmap, so a queue that drains after the snapshot hid
        its alloc from a later port's job.
@@ -168,10 +168,10 @@ Second reading
      - not built yet
      - The report region is sized per frame for the report grants due in it. A wake that
        needs room in a packed frame trims best-effort and then non-assured grants.
-     - Power states are not built yet.
+     - ``r2_5_sleepers`` (top)
    * - R2-6
      - A woken calendar ONU gets a second burst in the report region in every frame,
        without end.
      - not built yet
      - Its report grant goes in its own slot and ends at its first calendar grant.
-     - Power states are not built yet.
+     - ``r2_6_calendar_wake`` (top)

@@ -31,6 +31,14 @@ refusal reasons, and the hint store. The harness tells it every ``hint`` beat in
 cycle in which the design accepted it, and the model judges the hint in that cycle as
 *Hints* states.
 
+The model also keeps the power state of every ONU. The harness tells it every ``wake``
+beat with the cycle of its acceptance, and the model settles the states at each
+snapshot, plans the report region of each frame of a new cycle, leaves sleeping ONUs out
+of the gather and the poll sweep, drops the calendar grants of sleeping ONUs, places the
+report grants and trims and shifts the dynamic grants for extra report slots, and takes
+the trimmed words off the history. Its self-test checks the trims of two frames worked
+out by hand and the phases of a cyclic sleep.
+
 Top-level harness
 -----------------
 
@@ -81,6 +89,33 @@ framer checks calendar grants for overlap with every other burst as it does dyna
 
 A new hazard test is listed for ``make test-top-hazard`` until it passes.
 
+Power state tests
+~~~~~~~~~~~~~~~~~
+
+The ONU models answer report grants as they answer dynamic grants, so a sleeping ONU
+sends records only for the grants it received. In every test the framer takes the power
+state of each ONU in each frame from the model. It flags any grant to an ONU in its sleep
+phase and any grant other than a report grant to a sleeping ONU in its aware phase. It
+checks that every report grant carries the ONU's report alloc with the generation of its
+est entry, ``REPORT`` words and both bits, lies after the calendar region, and forms a
+burst of its own, and that no ONU has two bursts in a frame. The wake tracker offers
+wake requests in chosen cycles, holds them while ``wake_tready_o`` is low, and measures
+the frames from the frame in which each request was accepted to the ONU's next grant
+(target at most 2).
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``power_states``            Every command in every state at N = 1 (10G) and N = 4 (2.5G), phase lengths of 0 to 4 frames, a sleep command and a wake before one snapshot, a command after it, commands and a wake around a commit that changes and removes ONUs, wakes of a bad type and for a port that is off, random commands and wakes, and ``PWR_STATE`` read back.
+``wake_latency``            Random wakes on all four ports under overload at N = 1, 2 and 4, some in the cycle before a snapshot and in the snapshot cycle, 64 ONUs a port.
+``dr4_wake_all``            All 256 ONUs of a port woken in one frame, at N = 1 and N = 4.
+``dr6_calendar_sleep``      A calendar ONU in cyclic sleep between two others. It gets no grant outside its aware phase, and every calendar burst starts at its slot anchor.
+``r2_5_sleepers``           200 of 256 ONUs asleep at 2.5G, N = 1 and N = 4. No job is overcommitted and the awake ONUs get their assured words.
+``r2_6_calendar_wake``      A woken calendar ONU gets report grants only until its first calendar grant, three times at N = 1 and N = 4.
+``reset_asleep``            Reset under traffic with ONUs asleep, a wake offered from the first cycle after reset, then sleep and wake again.
+``dr1_wake_edges``          Wakes accepted at S-2, S-1, S and S+1, every second round behind a queue of 36 other wakes.
+==========================  ==============================================================
+
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
@@ -111,7 +146,9 @@ at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
 double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
 words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
-enable activity and table reads per active alloc per frame), ``uc4_fronthaul`` and
+enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
+same with the 224 ONUs that carry no active alloc in cyclic sleep), ``uc4_fronthaul``,
+``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port) and
 ``epoch_wrap``.
 
 Unit testbenches

@@ -776,8 +776,9 @@ TB_TEST(test_dr12_short, "dr12_fec_packed", 521) { dr12(env, args, scaled(10, ar
 
 TB_TEST(test_dr12_long, "dr12_fec_packed_long", 522) { dr12(env, args, scaled(64, args)); }
 
-// Enable activity and table reads with 32 of 1,024 allocs active per port
-TB_TEST(test_activity, "activity", 531) {
+// Enable activity and table reads with 32 of 1,024 allocs active per port, and with the ONUs
+// that carry no active alloc asleep
+static void activity(Env& env, const TestArgs& args, bool sleepers) {
   const uint64_t frames = scaled(16, args);
   env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
   env.reset();
@@ -794,10 +795,30 @@ TB_TEST(test_activity, "activity", 531) {
       a.rate = active ? 300 : 0;
       if (!active) a.fixed = 0;
     }
+    for (OnuSpec& onu : plan.onus) {
+      if (!sleepers) break;
+      onu.sleep_frames = 100;
+      onu.aware_frames = 1;
+    }
     apply_plan(env, p, plan);
+
+    // Put every ONU without an active alloc in cyclic sleep
+    if (sleepers) {
+      fast_axil(env);
+      for (const OnuSpec& onu : plan.onus) {
+        if (onu.onu % 8 != 0) env.write(port_reg(p, kPortPwrCmd), static_cast<uint32_t>(onu.onu) | (2u << 8));
+      }
+      normal_axil(env);
+    }
   }
   for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
   run_frames(env, 8, "warm-up");
+  if (sleepers) {
+    for (int p = 0; p < kPorts; ++p) {
+      rep().info("port %d: %llu of 256 ONUs asleep", p,
+                 static_cast<unsigned long long>(env.model().sleeping_count(p)));
+    }
+  }
   env.probes().clear();
   env.enable_probes(probes);
   const uint64_t begin = env.cycle();
@@ -807,7 +828,9 @@ TB_TEST(test_activity, "activity", 531) {
   for (const ProbeValue& value : env.probes().values()) {
     if (value.kind == ProbeKind::kActiveCycles) {
       const double share = 100.0 * static_cast<double>(value.total) / cycles;
-      rep().info("probe %s: active in %.2f%% of cycles", value.label.c_str(), share);
+      const double per_alloc = static_cast<double>(value.total) / (32.0 * static_cast<double>(frames));
+      rep().info("probe %s: active in %.2f%% of cycles, %.1f enabled cycles per active alloc per frame",
+                 value.label.c_str(), share, per_alloc);
       if (share > 10.0) rep().error("%s active in %.2f%% of cycles, above 10%%", value.label.c_str(), share);
     }
   }
@@ -819,5 +842,9 @@ TB_TEST(test_activity, "activity", 531) {
   }
   final_checks(env, all_ports());
 }
+
+TB_TEST(test_activity, "activity", 531) { activity(env, args, false); }
+
+TB_TEST(test_activity_asleep, "activity_asleep", 532) { activity(env, args, true); }
 
 }  // namespace tb

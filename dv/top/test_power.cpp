@@ -1,0 +1,792 @@
+// Power state, wake and report grant tests
+
+#include <algorithm>
+#include <set>
+
+#include "tb_plan.h"
+#include "tb_power.h"
+#include "tb_report.h"
+#include "tb_tables.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kSleepStates = 4;
+const char* const kStateNames[kSleepStates] = {"awake", "doze", "cyclic sleep", "watchful sleep"};
+
+// Provision one port from a power plan and return the plan
+PortPlan start_power_port(Env& env, int port, const PowerShape& shape) {
+  const PortPlan plan = power_plan(env, shape);
+  apply_plan(env, port, plan);
+  rep().info("port %d: %zu ONUs, %zu allocs, rate %u, N %d, snapshot offset %u", port, plan.onus.size(),
+             plan.allocs.size(), shape.rate, cycle_frames_of(shape.cycle_code), shape.snapshot_offset);
+  return plan;
+}
+
+std::vector<int> onus_of(const PortPlan& plan) {
+  std::vector<int> onus;
+  for (const OnuSpec& onu : plan.onus) onus.push_back(onu.onu);
+  std::sort(onus.begin(), onus.end());
+  return onus;
+}
+
+// ONU and alloc indices that a plan leaves free
+std::vector<int> free_onus(const PortPlan& plan, int count) {
+  std::set<int> used;
+  for (const OnuSpec& onu : plan.onus) used.insert(onu.onu);
+  std::vector<int> result;
+  for (int i = kOnus - 1; i >= 0 && static_cast<int>(result.size()) < count; --i) {
+    if (!used.count(i)) result.push_back(i);
+  }
+  return result;
+}
+
+std::vector<int> free_allocs(const PortPlan& plan, int count) {
+  std::set<int> used;
+  for (const AllocSpec& alloc : plan.allocs) used.insert(alloc.index);
+  for (const OnuSpec& onu : plan.onus) used.insert(onu.report_alloc);
+  std::vector<int> result;
+  for (int i = kAllocs - 1; i >= 0 && static_cast<int>(result.size()) < count; --i) {
+    if (!used.count(i)) result.push_back(i);
+  }
+  return result;
+}
+
+// Read PWR_STATE of every listed ONU
+void read_states(Env& env, int port, const std::vector<int>& onus) {
+  wait_quiet(env, port);
+  for (int onu : onus) read_power_state(env, port, onu);
+}
+
+// Sleep states in use on a port
+std::string state_census(Env& env, int port) {
+  uint64_t count[kSleepStates] = {};
+  uint64_t aware = 0;
+  for (int onu = 0; onu < kOnus; ++onu) {
+    const gd::PwrOnu& pwr = env.model().power(port, onu);
+    ++count[pwr.state & 3];
+    aware += pwr.sleeping() && pwr.aware;
+  }
+  return strf("awake %llu doze %llu cyclic %llu watchful %llu, %llu aware, %llu woken",
+              static_cast<unsigned long long>(count[0]), static_cast<unsigned long long>(count[1]),
+              static_cast<unsigned long long>(count[2]), static_cast<unsigned long long>(count[3]),
+              static_cast<unsigned long long>(aware),
+              static_cast<unsigned long long>(env.model().woken_count(port)));
+}
+
+// Counters and interrupt bits of the wake stream
+void check_wake_registers(Env& env) {
+  env.read_checked(kRegWakeDrop);
+  env.read_checked(kRegWakeType);
+  env.read_checked(kRegIrqGlb);
+}
+
+uint64_t report_grants(Env& env, const std::vector<int>& ports) {
+  uint64_t total = 0;
+  for (int p : ports) total += env.framer(p).stats().report_grants;
+  return total;
+}
+
+// Put ONUs to sleep in one state, or in a random sleep state when state is 0
+void sleep_onus(Env& env, int port, const std::vector<int>& onus, int state) {
+  fast_axil(env);
+  for (int onu : onus) power_command(env, port, onu, state ? state : env.rng().range(1, 3));
+  normal_axil(env);
+}
+
+// Wakes at random cycles of the next frame for sleeping ONUs, some in the cycles around the snapshot
+void offer_wakes(Env& env, WakeTracker& tracker, int port, int count) {
+  const uint64_t snapshot = env.timer(port).next_snapshot_estimate();
+  std::vector<int> sleepers;
+  for (int onu = 0; onu < kOnus; ++onu) {
+    if (env.model().power(port, onu).sleeping() && !tracker.outstanding(port, onu)) sleepers.push_back(onu);
+  }
+  for (int i = 0; i < count && !sleepers.empty(); ++i) {
+    const size_t pick = env.rng().below(static_cast<uint32_t>(sleepers.size()));
+    const int onu = sleepers[pick];
+    sleepers.erase(sleepers.begin() + static_cast<long>(pick));
+    const uint32_t where = env.rng().below(4);
+    uint64_t cycle = env.cycle() + env.rng().below(kNominalPeriod);
+    if (where == 0) cycle = snapshot - 1;
+    if (where == 1) cycle = snapshot;
+    tracker.offer(port, onu, std::max(cycle, env.cycle()));
+  }
+}
+
+// Send ONUs that were woken and granted back to sleep
+void resleep(Env& env, WakeTracker& tracker, int port, double share) {
+  fast_axil(env);
+  for (int onu = 0; onu < kOnus; ++onu) {
+    const gd::PwrOnu& pwr = env.model().power(port, onu);
+    if (!env.model().active_onu(port, onu).valid || pwr.sleeping() || pwr.woken) continue;
+    if (tracker.outstanding(port, onu) || !env.rng().chance(share)) continue;
+    power_command(env, port, onu, env.rng().range(1, 3));
+  }
+  normal_axil(env);
+}
+
+}  // namespace
+
+// Every command in every state, the timers of every state, sleep and wake in one frame, commands
+// around a commit and PWR_STATE read back
+TB_TEST(test_power_states, "power_states", 701) {
+  const uint64_t random_frames = scaled(24, args);
+  env.set_watchdog((random_frames + 80) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  PowerShape shape;
+  shape.onus = 16;
+  shape.load = 1.2;
+  shape.sleep_min = 0;
+  shape.sleep_max = 4;
+  shape.aware_max = 3;
+  PortPlan plans[2];
+  plans[0] = start_power_port(env, 0, shape);
+  shape.rate = 1;
+  shape.cycle_code = 2;
+  shape.snapshot_offset = 5000;
+  plans[1] = start_power_port(env, 1, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 17011, kNominalPeriod);
+  run_frames(env, 3, "lock");
+
+  // Every command in every state: ONU 4s + c goes to state s, then gets command c
+  int covered[kSleepStates][kSleepStates] = {};
+  for (int p : ports) {
+    const std::vector<int> onus = onus_of(plans[p]);
+    for (int s = 1; s < kSleepStates; ++s) {
+      for (int c = 0; c < kSleepStates; ++c) power_command(env, p, onus[4 * s + c], s);
+    }
+  }
+  run_frames(env, 5, "enter the states");
+  for (int p : ports) {
+    const std::vector<int> onus = onus_of(plans[p]);
+    read_states(env, p, onus);
+    wait_quiet(env, p);
+    for (int s = 0; s < kSleepStates; ++s) {
+      for (int c = 0; c < kSleepStates; ++c) {
+        const int onu = onus[4 * s + c];
+        ++covered[env.model().power(p, onu).state][c];
+        power_command(env, p, onu, c);
+      }
+    }
+    read_states(env, p, onus);
+  }
+  run_frames(env, 5, "commands in every state");
+  for (int p : ports) {
+    read_states(env, p, onus_of(plans[p]));
+    rep().info("port %d: %s", p, state_census(env, p).c_str());
+  }
+  std::string matrix;
+  for (int s = 0; s < kSleepStates; ++s) {
+    for (int c = 0; c < kSleepStates; ++c) {
+      matrix += strf(" %d", covered[s][c]);
+      if (covered[s][c] == 0) rep().error("no command %s given in state %s", kStateNames[c], kStateNames[s]);
+    }
+    matrix += s + 1 < kSleepStates ? " |" : "";
+  }
+  rep().info("commands by state (rows awake, doze, cyclic, watchful; columns the same):%s", matrix.c_str());
+
+  // Sleep and wake in one frame: a command and a wake before one snapshot, and a command after it
+  for (int p : ports) {
+    const std::vector<int> onus = onus_of(plans[p]);
+    wait_quiet(env, p);
+    power_command(env, p, onus[0], 2);
+    env.wake().push(wake_beat(p, onus[0]));
+    power_command(env, p, onus[1], 0);
+    env.wake().push(wake_beat(p, onus[1]));
+    const uint64_t snapshot = env.timer(p).last_snapshot();
+    env.wait_until([&] { return env.timer(p).last_snapshot() != snapshot; }, 2 * kNominalPeriod, "a snapshot");
+    env.run(20);
+    power_command(env, p, onus[0], 1);
+    read_power_state(env, p, onus[0]);
+  }
+  run_frames(env, 5, "sleep and wake in one frame");
+  for (int p : ports) read_states(env, p, onus_of(plans[p]));
+
+  // Commands and a wake around a commit that changes and removes ONUs
+  for (int p : ports) {
+    const std::vector<int> onus = onus_of(plans[p]);
+    wait_quiet(env, p);
+    power_command(env, p, onus[5], 2);
+    power_command(env, p, onus[6], 3);
+    OnuSpec changed = plans[p].onus[0];
+    for (const OnuSpec& onu : plans[p].onus) {
+      if (onu.onu == onus[5]) changed = onu;
+    }
+    changed.sleep_frames = 7;
+    changed.aware_frames = 2;
+    env.provision_onu(p, changed);
+    const uint32_t removed[4] = {0, 0, 0, 0};
+    env.table_write(1, p, onus[6], removed);
+    env.commit(p);
+    env.wake().push(wake_beat(p, onus[6]));
+    power_command(env, p, onus[7], 1);
+  }
+  run_frames(env, 6, "commands around a commit");
+  for (int p : ports) {
+    read_states(env, p, onus_of(plans[p]));
+    for (const OnuSpec& onu : plans[p].onus) {
+      if (onu.onu == onus_of(plans[p])[6]) env.provision_onu(p, onu);
+    }
+    env.commit(p);
+  }
+  check_wake_registers(env);
+
+  // Bad wakes: another type, and a port that is off
+  env.wake().push(wake_beat(0, 1, kDescHint));
+  env.wake().push(wake_beat(2, 1));
+  env.run(200);
+  check_wake_registers(env);
+
+  // Random commands and wakes
+  for (uint64_t f = 0; f < random_frames; ++f) {
+    for (int p : ports) {
+      const std::vector<int> onus = onus_of(plans[p]);
+      const int writes = env.rng().range(0, 4);
+      for (int i = 0; i < writes; ++i) {
+        const int onu = onus[env.rng().below(static_cast<uint32_t>(onus.size()))];
+        if (env.rng().chance(0.4)) {
+          env.wake().push(wake_beat(p, onu));
+        } else {
+          power_command(env, p, onu, env.rng().range(0, 3));
+        }
+      }
+    }
+    env.run(kNominalPeriod);
+    if (f % 6 == 5) {
+      for (int p : ports) {
+        read_states(env, p, onus_of(plans[p]));
+        rep().info("random frame %llu port %d: %s", static_cast<unsigned long long>(f + 1), p,
+                   state_census(env, p).c_str());
+      }
+    }
+  }
+  check_wake_registers(env);
+  rep().info("report grants seen: %llu", static_cast<unsigned long long>(report_grants(env, ports)));
+  if (report_grants(env, ports) == 0) rep().error("no report grant was seen");
+  final_checks(env, ports);
+}
+
+// Random wakes on all four ports under overload, N = 1, 2 and 4
+static void wake_latency(Env& env, uint64_t frames, int onus, const char* what) {
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  struct Shape {
+    uint8_t rate;
+    uint8_t cycle_code;
+    uint16_t offset;
+    bool fec;
+  };
+  static const Shape kShapes[kPorts] = {{2, 0, 20000, false}, {2, 1, 15000, false}, {1, 2, 25000, false},
+                                         {2, 2, 5000, true}};
+  std::vector<int> ports;
+  PortPlan plans[kPorts];
+  for (int p = 0; p < kPorts; ++p) {
+    PowerShape shape;
+    shape.rate = kShapes[p].rate;
+    shape.cycle_code = kShapes[p].cycle_code;
+    shape.snapshot_offset = kShapes[p].offset;
+    shape.fec = kShapes[p].fec;
+    shape.onus = onus;
+    shape.load = 2.5;
+    shape.sleep_min = 4;
+    shape.sleep_max = 24;
+    shape.aware_max = 2;
+    plans[p] = start_power_port(env, p, shape);
+    ports.push_back(p);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 9001 * static_cast<uint64_t>(p), kNominalPeriod);
+  for (int p = 0; p < kPorts; ++p) {
+    std::vector<int> sleepers = onus_of(plans[p]);
+    sleepers.resize(sleepers.size() * 3 / 4);
+    sleep_onus(env, p, sleepers, 0);
+  }
+  run_frames(env, 6, "put three quarters of the ONUs to sleep");
+  for (int p = 0; p < kPorts; ++p) rep().info("port %d: %s", p, state_census(env, p).c_str());
+
+  WakeTracker tracker(env);
+  for (uint64_t f = 0; f < frames; ++f) {
+    for (int p = 0; p < kPorts; ++p) offer_wakes(env, tracker, p, env.rng().range(0, 6));
+    env.run(kNominalPeriod);
+    tracker.check_overdue(4);
+    if (f % 4 == 3) {
+      for (int p = 0; p < kPorts; ++p) resleep(env, tracker, p, 0.5);
+    }
+    if (f % 10 == 9) tracker.report(what);
+  }
+  env.run(3 * kNominalPeriod);
+  tracker.check_overdue(2);
+  tracker.report(what);
+  if (tracker.measured() == 0) rep().error("no wake was measured");
+  check_wake_registers(env);
+  final_checks(env, ports);
+}
+
+TB_TEST(test_wake_latency, "wake_latency", 702) { wake_latency(env, scaled(12, args), 64, "wake latency"); }
+
+TB_TEST(test_wake_latency_long, "wake_latency_long", 703) {
+  wake_latency(env, scaled(200, args), 256, "wake latency long");
+}
+
+// Every ONU of a port woken in one frame, N = 1 and N = 4
+TB_TEST(test_dr4_wake_all, "dr4_wake_all", 704) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  PortPlan plans[2];
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 20000 : 8000;
+    shape.onus = kOnus;
+    shape.allocs_per_onu = 1;
+    shape.load = 2.0;
+    shape.sleep_min = 200;
+    shape.sleep_max = 400;
+    shape.aware_max = 1;
+    plans[p] = start_power_port(env, p, shape);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 21011, kNominalPeriod);
+  for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
+  run_frames(env, 8, "every ONU asleep");
+  for (int p : ports) rep().info("port %d: %s", p, state_census(env, p).c_str());
+
+  // Offer all 512 wakes at once, the stream takes them as the queue allows
+  WakeTracker tracker(env);
+  for (int p : ports) {
+    for (int onu : onus_of(plans[p])) tracker.offer(p, onu, env.cycle());
+  }
+  const uint64_t offered = env.cycle();
+  env.wait_until([&] { return env.wake().pending() == 0 && tracker.accepted().size() == 2u * kOnus; },
+                 4 * kNominalPeriod, "every wake accepted");
+  rep().info("512 wakes accepted in %llu cycles", static_cast<unsigned long long>(env.cycle() - offered));
+  for (uint64_t f = 0; f < 6; ++f) {
+    env.run(kNominalPeriod);
+    for (int p : ports) {
+      rep().info("frame %llu port %d: %s, %llu report grants so far", static_cast<unsigned long long>(f + 1), p,
+                 state_census(env, p).c_str(),
+                 static_cast<unsigned long long>(env.framer(p).stats().report_grants));
+    }
+  }
+  tracker.check_overdue(2);
+  tracker.report("wake all");
+  if (tracker.measured() != 2u * kOnus) {
+    rep().error("%llu of %d woken ONUs were granted", static_cast<unsigned long long>(tracker.measured()), 2 * kOnus);
+  }
+  check_wake_registers(env);
+  final_checks(env, ports);
+}
+
+// A calendar ONU in cyclic sleep gets no grant outside its aware phase and keeps its slot
+TB_TEST(test_dr6_calendar_sleep, "dr6_calendar_sleep", 705) {
+  const uint64_t frames = scaled(24, args);
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  std::vector<int> cal_onus[2];
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 18000 : 6000;
+    shape.onus = 12;
+    const PortPlan plan = start_power_port(env, p, shape);
+    cal_onus[p] = free_onus(plan, 3);
+    std::sort(cal_onus[p].begin(), cal_onus[p].end());
+    const std::vector<int> allocs = free_allocs(plan, 9);
+
+    // Three calendar ONUs with constant and periodic entries
+    fast_axil(env);
+    for (int i = 0; i < 3; ++i) {
+      OnuSpec onu;
+      onu.onu = cal_onus[p][i];
+      onu.profile = static_cast<uint8_t>(i);
+      onu.calendar = true;
+      onu.report_alloc = static_cast<uint16_t>(allocs[6 + i]);
+      onu.eqd = kNominalPeriod;
+      onu.sleep_frames = 3;
+      onu.aware_frames = 2;
+      env.provision_onu(p, onu);
+      for (int e = 0; e < 2; ++e) {
+        const int index = allocs[2 * i + e];
+        AllocSpec a;
+        a.index = index;
+        a.onu = cal_onus[p][i];
+        a.alloc_id = static_cast<uint16_t>(0x3000 + 16 * p + 2 * i + e);
+        a.timing = 1;
+        a.maximum = 4000;
+        env.provision_alloc(p, a);
+        gd::CalEntry cal;
+        cal.alloc = static_cast<uint16_t>(index);
+        cal.valid = true;
+        cal.interval = static_cast<uint8_t>(e == 0 ? 0 : 1 + i);
+        cal.phase = 0;
+        cal.fixed_size = static_cast<uint16_t>(60 + 40 * i + 10 * e);
+        env.calendar_write(p, 2 * i + e, cal);
+      }
+    }
+    env.commit(p);
+    normal_axil(env);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 13007, kNominalPeriod);
+  run_frames(env, 4, "calendar running");
+
+  // Check every calendar burst against the slot anchors of the active calendar
+  uint64_t kept = 0;
+  uint64_t sleeping_frames = 0;
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port > 1 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    const gd::Calendar& cal = env.model().calendar(port);
+    const gd::PortCfg& cfg = env.model().active_cfg(port);
+    bool sleeper_granted = false;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.onu == static_cast<uint32_t>(cal_onus[port][1]) && g.kind != 2) sleeper_granted = true;
+      if (g.kind != 1 || !g.burst_first) continue;
+      for (const gd::CalSlot& slot : cal.slots) {
+        if (slot.onu != g.onu) continue;
+        if (g.start != slot.anchor + cfg.overhead(slot.profile)) {
+          rep().error("port %d: calendar burst of ONU %u starts at %u, its slot anchor %u plus overhead "
+                      "gives %u", port, g.onu, g.start, slot.anchor, slot.anchor + cfg.overhead(slot.profile));
+        }
+        ++kept;
+      }
+    }
+    if (!sleeper_granted) ++sleeping_frames;
+  });
+  for (int p : ports) power_command(env, p, cal_onus[p][1], 2);
+  run_frames(env, frames, "middle calendar ONU in cyclic sleep");
+  for (int p : ports) rep().info("port %d: %s", p, state_census(env, p).c_str());
+
+  // Wake it and let its calendar grants return
+  for (int p : ports) env.wake().push(wake_beat(p, cal_onus[p][1]));
+  run_frames(env, 6, "calendar ONU woken");
+  env.set_map_hook(nullptr);
+  rep().info("%llu calendar bursts checked against their anchors, %llu maps without a calendar or dynamic "
+             "grant for the sleeping ONU, %llu report grants",
+             static_cast<unsigned long long>(kept), static_cast<unsigned long long>(sleeping_frames),
+             static_cast<unsigned long long>(report_grants(env, ports)));
+  if (sleeping_frames < frames) rep().error("the calendar ONU was granted in its sleep");
+  final_checks(env, ports);
+}
+
+// 200 of 256 ONUs asleep at 2.5G, the awake ONUs keep their assured words
+TB_TEST(test_r2_5_sleepers, "r2_5_sleepers", 706) {
+  const uint64_t frames = scaled(16, args);
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  for (int p : ports) {
+    PortPlan plan;
+    plan.setup.rate = 1;
+    plan.setup.cycle_code = p == 0 ? 0 : 2;
+    plan.setup.snapshot_offset = static_cast<uint16_t>(p == 0 ? 20000 : 7000);
+    plan.setup.poll_log2 = 4;
+    for (int i = 0; i < 3; ++i) {
+      plan.setup.profile[i].guard = static_cast<uint8_t>(4 + 2 * i);
+      plan.setup.profile[i].preamble = static_cast<uint8_t>(8 + 3 * i);
+      plan.setup.profile[i].fec = i == 2;
+    }
+    for (int i = 0; i < kOnus; ++i) {
+      OnuSpec onu;
+      onu.onu = i;
+      onu.profile = static_cast<uint8_t>(i % 3);
+      onu.report_alloc = static_cast<uint16_t>(2 * i);
+      onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
+      onu.sleep_frames = static_cast<uint16_t>(env.rng().range(3, 12));
+      onu.doze_frames = static_cast<uint16_t>(env.rng().range(3, 12));
+      onu.aware_frames = static_cast<uint16_t>(env.rng().range(1, 2));
+      plan.onus.push_back(onu);
+    }
+    for (int i = 0; i < 2 * kOnus; ++i) {
+      AllocSpec a;
+      a.index = i;
+      a.onu = i / 2;
+      a.alloc_id = static_cast<uint16_t>(2048 * p + i);
+      a.elig = static_cast<uint8_t>(1 + (i & 1));
+      a.weight = static_cast<uint8_t>(env.rng().range(1, 255));
+      a.assured = 12;
+      a.maximum = 400;
+      a.rate = 120;
+      plan.allocs.push_back(a);
+    }
+    apply_plan(env, p, plan);
+    std::vector<int> sleepers;
+    for (int i = 0; i < 200; ++i) sleepers.push_back(i);
+    sleep_onus(env, p, sleepers, 0);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 19009, kNominalPeriod);
+  uint64_t largest_region = 0;
+  uint64_t overcommitted = 0;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    (void)event;
+    if (!info.boundary || !info.job) return;
+    const gd::JobTrace& trace = env.model().last_job(port);
+    for (int k = 0; k < env.model().active_cfg(port).frames(); ++k) {
+      largest_region = std::max<uint64_t>(largest_region, trace.dyn_start[k] - env.model().calendar(port).region);
+    }
+    overcommitted += trace.alloc.summary.overcommit;
+  });
+  run_frames(env, 4, "settle");
+  for (int p : ports) rep().info("port %d: %s", p, state_census(env, p).c_str());
+  const uint64_t cycles_before = env.framer(0).stats().checked_cycles + env.framer(1).stats().checked_cycles;
+  run_frames(env, frames, "200 sleepers at 2.5G");
+  env.set_snap_hook(nullptr);
+  const uint64_t checked = env.framer(0).stats().checked_cycles + env.framer(1).stats().checked_cycles - cycles_before;
+  rep().info("largest planned report region %llu words of 9,720, %llu overcommitted jobs, %llu DBA cycles "
+             "checked for assured words, %llu report grants", static_cast<unsigned long long>(largest_region),
+             static_cast<unsigned long long>(overcommitted), static_cast<unsigned long long>(checked),
+             static_cast<unsigned long long>(report_grants(env, ports)));
+  if (overcommitted) rep().error("%llu jobs overcommitted with 56 awake ONUs", static_cast<unsigned long long>(overcommitted));
+  if (checked == 0) rep().error("no DBA cycle was checked");
+  final_checks(env, ports);
+}
+
+// A woken calendar ONU gets report grants only until its first calendar grant
+TB_TEST(test_r2_6_calendar_wake, "r2_6_calendar_wake", 707) {
+  env.set_watchdog(80 * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  int cal_onu[2] = {0, 0};
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 21000 : 9000;
+    shape.onus = 8;
+    shape.load = 2.0;
+    const PortPlan plan = start_power_port(env, p, shape);
+    cal_onu[p] = free_onus(plan, 1)[0];
+    const std::vector<int> allocs = free_allocs(plan, 2);
+    fast_axil(env);
+    OnuSpec onu;
+    onu.onu = cal_onu[p];
+    onu.profile = 1;
+    onu.calendar = true;
+    onu.report_alloc = static_cast<uint16_t>(allocs[1]);
+    onu.eqd = kNominalPeriod;
+    onu.sleep_frames = 500;
+    onu.aware_frames = 1;
+    env.provision_onu(p, onu);
+    AllocSpec a;
+    a.index = allocs[0];
+    a.onu = cal_onu[p];
+    a.alloc_id = static_cast<uint16_t>(0x2000 + p);
+    a.timing = 1;
+    a.maximum = 1000;
+    env.provision_alloc(p, a);
+    gd::CalEntry cal;
+    cal.alloc = static_cast<uint16_t>(allocs[0]);
+    cal.valid = true;
+    cal.interval = 3;
+    cal.phase = 5;
+    cal.fixed_size = 120;
+    env.calendar_write(p, 0, cal);
+    env.commit(p);
+    normal_axil(env);
+    power_command(env, p, cal_onu[p], 2);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 15013, kNominalPeriod);
+  run_frames(env, 6, "calendar ONU asleep");
+
+  // Track the calendar ONU's grants from each wake on
+  struct Track {
+    bool active = false;
+    bool calendar_seen = false;
+    uint64_t reports = 0;
+    uint64_t reports_after = 0;
+    uint64_t empty = 0;
+  };
+  Track track[2];
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port > 1 || !track[port].active || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    bool report = false;
+    bool calendar = false;
+    for (size_t i = 1; i < beats.size(); ++i) {
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.onu != static_cast<uint32_t>(cal_onu[port])) continue;
+      report |= g.kind == 2;
+      calendar |= g.kind == 1;
+    }
+    Track& t = track[port];
+    if (report && t.calendar_seen) ++t.reports_after;
+    if (report) ++t.reports;
+    if (!report && !calendar && !t.calendar_seen) ++t.empty;
+    t.calendar_seen |= calendar;
+  });
+  for (int round = 0; round < 3; ++round) {
+    for (int p : ports) {
+      wait_quiet(env, p);
+      track[p] = Track();
+      env.wake().push(wake_beat(p, cal_onu[p]));
+    }
+    env.run(2);
+    for (int p : ports) track[p].active = true;
+    run_frames(env, 12, "calendar ONU woken");
+    for (int p : ports) {
+      const Track& t = track[p];
+      rep().info("round %d port %d: %llu report grants before the first calendar grant, %llu after, "
+                 "%llu frames with neither, calendar grant seen %d", round, p,
+                 static_cast<unsigned long long>(t.reports - t.reports_after),
+                 static_cast<unsigned long long>(t.reports_after), static_cast<unsigned long long>(t.empty),
+                 t.calendar_seen);
+      if (!t.calendar_seen) rep().error("port %d: the woken calendar ONU got no calendar grant", p);
+      if (t.reports_after) rep().error("port %d: report grants after the first calendar grant", p);
+      if (t.reports == 0) rep().error("port %d: no report grant before the first calendar grant", p);
+      track[p].active = false;
+      power_command(env, p, cal_onu[p], 2);
+    }
+    run_frames(env, 5, "calendar ONU asleep again");
+  }
+  env.set_map_hook(nullptr);
+  final_checks(env, ports);
+}
+
+// Reset under traffic with ONUs asleep, then a wake offered from the first cycle after reset
+TB_TEST(test_reset_asleep, "reset_asleep", 708) {
+  (void)args;
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  PortPlan plans[2];
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 1;
+    shape.snapshot_offset = p == 0 ? 20000 : 10000;
+    plans[p] = start_power_port(env, p, shape);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 11003, kNominalPeriod);
+  for (int p : ports) {
+    std::vector<int> sleepers = onus_of(plans[p]);
+    sleepers.resize(12);
+    sleep_onus(env, p, sleepers, 0);
+  }
+  run_frames(env, 6, "ONUs asleep");
+  for (int p : ports) rep().info("port %d before reset: %s", p, state_census(env, p).c_str());
+  env.run(env.rng().below(kNominalPeriod));
+
+  // Reset, with a wake waiting on valid from the first cycle after release
+  rep().info("reset in frame %u at count %u", env.timer(0).frame(), env.timer(0).count());
+  env.assert_reset();
+  env.run(7);
+  env.wake().push(wake_beat(0, onus_of(plans[0])[0]));
+  env.release_reset();
+  std::vector<uint64_t> accepted;
+  env.set_wake_hook([&](uint64_t beat, uint64_t cycle) {
+    (void)beat;
+    accepted.push_back(cycle);
+  });
+  env.wait_init();
+  env.wait_until([&] { return !accepted.empty(); }, 4000, "the wake after reset");
+  env.set_wake_hook(nullptr);
+  const uint64_t after = accepted.front() - env.release_cycle();
+  rep().info("wake offered from the first cycle after reset accepted %llu cycles after release",
+             static_cast<unsigned long long>(after));
+  if (after < kResetSyncCycles + kInitSweep - 1) rep().error("wake accepted inside the initialization sweep");
+  env.run(10);
+  check_wake_registers(env);
+  for (int p : ports) {
+    std::vector<int> sleepers = onus_of(plans[p]);
+    sleepers.resize(12);
+    for (int onu : sleepers) {
+      if ((read_power_state(env, p, onu) >> 8) & 0x1F) rep().error("port %d ONU %d not awake after reset", p, onu);
+    }
+  }
+
+  // The same plans again, every ONU awake, then sleep and wake
+  for (int p : ports) apply_plan(env, p, plans[p]);
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 11003, kNominalPeriod);
+  run_frames(env, 4, "after reset");
+  for (int p : ports) read_states(env, p, onus_of(plans[p]));
+  WakeTracker tracker(env);
+  for (int p : ports) {
+    std::vector<int> sleepers = onus_of(plans[p]);
+    sleepers.resize(8);
+    sleep_onus(env, p, sleepers, 0);
+  }
+  run_frames(env, 5, "asleep again");
+  for (int p : ports) offer_wakes(env, tracker, p, 4);
+  run_frames(env, 5, "woken after reset");
+  tracker.check_overdue(2);
+  tracker.report("after reset");
+  check_wake_registers(env);
+  final_checks(env, ports);
+}
+
+// Wakes accepted at S-2, S-1, S and S+1, with and without a full wake queue
+TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
+  const uint64_t rounds = scaled(4, args);
+  env.set_watchdog((rounds * 6 + 30) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  PortPlan plans[2];
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 20000 : 3000;
+    shape.onus = 64;
+    shape.allocs_per_onu = 1;
+    shape.sleep_min = 300;
+    shape.sleep_max = 400;
+    shape.aware_max = 1;
+    plans[p] = start_power_port(env, p, shape);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 23003, kNominalPeriod);
+  for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
+  run_frames(env, 6, "ONUs asleep");
+
+  WakeTracker tracker(env);
+  std::map<int64_t, uint64_t> seen_offsets;
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const bool flood = round % 2 == 1;
+    for (int p : ports) {
+      wait_quiet(env, p);
+      const uint64_t snapshot = env.timer(p).next_snapshot_estimate();
+
+      // Fill the queue ahead of the edge wakes with wakes for other sleeping ONUs of both ports
+      std::vector<int> sleepers;
+      for (int onu : onus_of(plans[p])) {
+        if (env.model().power(p, onu).sleeping() && !tracker.outstanding(p, onu)) sleepers.push_back(onu);
+      }
+      if (sleepers.size() < 4) continue;
+      if (flood) {
+        for (size_t i = 4; i < sleepers.size() && i < 40; ++i) tracker.offer(p, sleepers[i], snapshot - 40);
+      }
+      for (int i = 0; i < 4; ++i) tracker.offer(p, sleepers[i], snapshot - 2 + static_cast<uint64_t>(i));
+    }
+    run_frames(env, 3, flood ? "edge wakes behind a full queue" : "edge wakes");
+    for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
+    run_frames(env, 2, "back to sleep");
+  }
+
+  // Acceptance offsets from the nearest snapshot of the port
+  for (const WakeTracker::Accepted& a : tracker.accepted()) {
+    int64_t best = INT64_MAX;
+    for (uint64_t s : env.snapshot_cycles(a.port)) {
+      const int64_t d = static_cast<int64_t>(a.cycle) - static_cast<int64_t>(s);
+      if (std::llabs(d) < std::llabs(best)) best = d;
+    }
+    if (std::llabs(best) <= 2) ++seen_offsets[best];
+  }
+  std::string line;
+  for (const auto& entry : seen_offsets) {
+    line += strf(" S%+lld:%llu", static_cast<long long>(entry.first), static_cast<unsigned long long>(entry.second));
+  }
+  rep().info("wakes accepted near a snapshot:%s", line.empty() ? " none" : line.c_str());
+  for (int64_t d = -2; d <= 1; ++d) {
+    if (!seen_offsets.count(d)) rep().error("no wake was accepted at S%+lld", static_cast<long long>(d));
+  }
+  tracker.check_overdue(2);
+  tracker.report("edge wakes");
+  final_checks(env, ports);
+}
+
+}  // namespace tb

@@ -175,6 +175,18 @@ a test, a probe or by reasoning.
   reason 3 never occurs, and the awake mask of the calendar grants is held open. The
   design-review cases DR-4, DR-6, DR-13 and DR-14 and the second-reading cases R2-2,
   R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
+- The power-state tests of `make test` (`power_states`, `wake_latency`, `dr4_wake_all`,
+  `dr6_calendar_sleep`, `r2_5_sleepers`, `r2_6_calendar_wake`, `reset_asleep` and
+  `dr1_wake_edges`) and the acceptance runs `wake_latency_long` and `activity_asleep`
+  fail until the power-state unit is built, because the `wake` stream holds `tready` low
+  and no ONU sleeps or gets a report grant.
+- The reference model takes three readings of the power-state rules that the
+  specification leaves open. The poll sweep of a snapshot sees the power states settled
+  at that snapshot. Several wake requests for an ONU that is not provisioned, pending at
+  one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops at the first
+  ONU whose slot does not fit, so no later ONU with a smaller slot is planned. A trim of
+  frame F of a cycle is taken off the history after the write-back of that cycle, which
+  the rule that the slot must still hold the frame needs.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
