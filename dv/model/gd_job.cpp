@@ -137,7 +137,6 @@ OnuEntry OnuEntry::decode(const uint32_t words[4]) {
   entry.profile = (words[0] >> 1) & 3;
   entry.calendar = (words[0] >> 3) & 1;
   entry.report_alloc = (words[0] >> 8) & 0x3FF;
-  entry.timer_set = (words[0] >> 24) & 3;
   entry.doze_frames = words[1] & 0xFFFF;
   entry.sleep_frames = words[1] >> 16;
   entry.aware_frames = words[2] & 0xFFFF;
@@ -146,7 +145,7 @@ OnuEntry OnuEntry::decode(const uint32_t words[4]) {
 
 void OnuEntry::encode(uint32_t words[4]) const {
   words[0] = uint32_t(valid) | (uint32_t(profile & 3) << 1) | (uint32_t(calendar) << 3) |
-             (uint32_t(report_alloc & 0x3FF) << 8) | (uint32_t(timer_set & 3) << 24);
+             (uint32_t(report_alloc & 0x3FF) << 8);
   words[1] = doze_frames | (uint32_t(sleep_frames) << 16);
   words[2] = aware_frames;
   words[3] = 0;

@@ -100,7 +100,6 @@ struct OnuEntry {
   uint8_t profile = 0;
   bool calendar = false;
   uint16_t report_alloc = 0;
-  uint8_t timer_set = 0;
   uint16_t doze_frames = 0;
   uint16_t sleep_frames = 0;
   uint16_t aware_frames = 0;

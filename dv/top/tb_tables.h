@@ -29,7 +29,7 @@ inline EntryWords sla_words(const SlaFields& f) {
 
 // Defined bits of each word
 constexpr EntryWords kSlaMask = {0x3FFF3FFF, 0xFF03FFFF, 0x0003FFFF, 0x0003FFFF};
-constexpr EntryWords kOnuMask = {0x0303FF0F, 0xFFFFFFFF, 0x0000FFFF, 0};
+constexpr EntryWords kOnuMask = {0x0003FF0F, 0xFFFFFFFF, 0x0000FFFF, 0};
 constexpr EntryWords kCalMask = {0x070103FF, 0x000FFFFF, 0xFFFFFFFF, 0};
 
 struct OnuFields {
@@ -37,7 +37,6 @@ struct OnuFields {
   uint32_t profile = 0;
   bool calendar = false;
   uint32_t report_alloc = 0;
-  uint32_t timer_set = 0;
   uint32_t doze = 0;
   uint32_t sleep = 0;
   uint32_t aware = 0;
@@ -45,8 +44,7 @@ struct OnuFields {
 
 inline EntryWords onu_words(const OnuFields& f) {
   return {static_cast<uint32_t>(f.valid) | ((f.profile & 3) << 1) |
-              (static_cast<uint32_t>(f.calendar) << 3) | ((f.report_alloc & 0x3FF) << 8) |
-              ((f.timer_set & 3) << 24),
+              (static_cast<uint32_t>(f.calendar) << 3) | ((f.report_alloc & 0x3FF) << 8),
           (f.doze & 0xFFFF) | ((f.sleep & 0xFFFF) << 16), f.aware & 0xFFFF, 0};
 }
 
