@@ -20,6 +20,24 @@ void fail(const std::string& test, const std::string& what) {
   failures++;
 }
 
+// Register access to a model, each write five cycles after the last
+struct ModelBus {
+  Model& model;
+  std::string name;
+  uint64_t cycle = 100;
+
+  void write(uint16_t addr, uint32_t data) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(name, "write refused");
+  }
+  uint32_t read(uint16_t addr) {
+    uint32_t data = 0;
+    int resp = 0;
+    model.reg_read(addr, cycle, data, resp);
+    return data;
+  }
+};
+
 // Check word conversions
 void test_words() {
   printf("test words: W and P over 0 to 200000\n");
@@ -720,22 +738,15 @@ void test_calendar_block() {
   printf("test calendar block: refusals, hint store, stale hints and maps\n");
   const std::string name = "calendar block";
   Model model(4, 256, 1024);
-  uint64_t cycle = 100;
-  auto write = [&](uint16_t addr, uint32_t data) {
-    cycle += 5;
-    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(name, "write refused");
-  };
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
   auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
     write(0x20, (index << 16) | (1u << 8) | tbl);
     for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
     write(0x24, 2);
   };
-  auto read = [&](uint16_t addr) {
-    uint32_t data = 0;
-    int resp = 0;
-    model.reg_read(addr, cycle, data, resp);
-    return data;
-  };
+  auto read = [&](uint16_t addr) { return bus.read(addr); };
   const uint16_t base = 0x200;
   write(base + 0x00, 1);
   write(base + 0x14, 4 | (6 << 8));
@@ -993,17 +1004,10 @@ void test_power_block() {
   printf("test power block: cyclic sleep timers, wake, report grants and PWR_STATE\n");
   const std::string name = "power block";
   Model model(4, 256, 1024);
-  uint64_t cycle = 100;
-  auto write = [&](uint16_t addr, uint32_t data) {
-    cycle += 5;
-    if (model.reg_write(addr, data, cycle) != kRespOkay) fail(name, "write refused");
-  };
-  auto read = [&](uint16_t addr) {
-    uint32_t data = 0;
-    int resp = 0;
-    model.reg_read(addr, cycle, data, resp);
-    return data;
-  };
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto read = [&](uint16_t addr) { return bus.read(addr); };
   const uint16_t base = 0x100;
   write(base + 0x00, 2);
   write(base + 0x14, 4 | (8 << 8));

@@ -127,6 +127,27 @@ void resleep(Env& env, WakeTracker& tracker, int port, double share) {
   normal_axil(env);
 }
 
+// Port 0 at N = 1 and port 1 at N = 4, every ONU in cyclic sleep with long phases
+void start_sleeping_ports(Env& env, PortPlan (&plans)[2], int onus, double load, uint16_t offset) {
+  for (int p = 0; p < 2; ++p) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 20000 : offset;
+    shape.onus = onus;
+    shape.allocs_per_onu = 1;
+    shape.load = load;
+    shape.sleep_min = 200;
+    shape.sleep_max = 400;
+    shape.aware_max = 1;
+    plans[p] = start_power_port(env, p, shape);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 21011, kNominalPeriod);
+  for (int p = 0; p < 2; ++p) sleep_onus(env, p, onus_of(plans[p]), 2);
+  run_frames(env, 8, "every ONU asleep");
+  for (int p = 0; p < 2; ++p) rep().info("port %d: %s", p, state_census(env, p).c_str());
+}
+
 }  // namespace
 
 // Every command in every state, the timers of every state, sleep and wake in one frame, commands
@@ -337,23 +358,7 @@ TB_TEST(test_dr4_wake_all, "dr4_wake_all", 704) {
   env.reset();
   const std::vector<int> ports = {0, 1};
   PortPlan plans[2];
-  for (int p : ports) {
-    PowerShape shape;
-    shape.cycle_code = p == 0 ? 0 : 2;
-    shape.snapshot_offset = p == 0 ? 20000 : 8000;
-    shape.onus = kOnus;
-    shape.allocs_per_onu = 1;
-    shape.load = 2.0;
-    shape.sleep_min = 200;
-    shape.sleep_max = 400;
-    shape.aware_max = 1;
-    plans[p] = start_power_port(env, p, shape);
-  }
-  env.start_sync(0, 100, kNominalPeriod);
-  env.start_sync(1, 100 + 21011, kNominalPeriod);
-  for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
-  run_frames(env, 8, "every ONU asleep");
-  for (int p : ports) rep().info("port %d: %s", p, state_census(env, p).c_str());
+  start_sleeping_ports(env, plans, kOnus, 2.0, 8000);
 
   // Offer all 512 wakes at once, the stream takes them as the queue allows
   WakeTracker tracker(env);
@@ -727,21 +732,7 @@ TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
   env.reset();
   const std::vector<int> ports = {0, 1};
   PortPlan plans[2];
-  for (int p : ports) {
-    PowerShape shape;
-    shape.cycle_code = p == 0 ? 0 : 2;
-    shape.snapshot_offset = p == 0 ? 20000 : 3000;
-    shape.onus = 64;
-    shape.allocs_per_onu = 1;
-    shape.sleep_min = 300;
-    shape.sleep_max = 400;
-    shape.aware_max = 1;
-    plans[p] = start_power_port(env, p, shape);
-  }
-  env.start_sync(0, 100, kNominalPeriod);
-  env.start_sync(1, 100 + 23003, kNominalPeriod);
-  for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
-  run_frames(env, 6, "ONUs asleep");
+  start_sleeping_ports(env, plans, 64, 1.5, 3000);
 
   WakeTracker tracker(env);
   std::map<int64_t, uint64_t> seen_offsets;

@@ -42,13 +42,15 @@ GrantDesc grant(uint32_t onu, uint32_t alloc, uint32_t start, uint32_t size, boo
 
 // Feed one map and count the errors it raises
 uint64_t feed(Framer& framer, const gd::PortCfg& cfg, uint16_t frame, uint64_t& cycle,
-              const std::vector<uint64_t>& seen, const std::vector<uint64_t>& expected) {
+              const std::vector<uint64_t>& seen, const std::vector<uint64_t>& expected,
+              const std::vector<uint8_t>& power) {
   ExpectedMap map;
   map.frame = frame;
   map.snapshot_cycle = cycle;
   map.cycle_id = 0;
   map.beats = expected;
   map.cfg = cfg;
+  map.info.power = power;
   framer.expect(map);
   rep().mute(true);
   for (size_t i = 0; i < seen.size(); ++i) framer.beat(seen[i], i + 1 == seen.size(), ++cycle);
@@ -58,6 +60,12 @@ uint64_t feed(Framer& framer, const gd::PortCfg& cfg, uint16_t frame, uint64_t& 
   const uint64_t errors = rep().muted_errors();
   rep().mute(false);
   return errors;
+}
+
+GrantDesc report_grant(uint32_t start, uint32_t size) {
+  GrantDesc g = grant(kOnuB, kAllocB, start, size, true);
+  g.kind = 2;
+  return g;
 }
 
 GrantDesc calendar_grant(uint32_t start, uint32_t size) {
@@ -125,13 +133,15 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
     std::vector<uint64_t> seen;
     std::vector<uint64_t> expected;
     bool flagged;
+    std::vector<uint8_t> power;
   };
   std::vector<Case> cases;
   uint16_t frame = 2;
 
   // Give each case its own frame number, as consecutive maps have
   auto add = [&](const char* what, const std::vector<uint64_t>& seen,
-                 const std::vector<uint64_t>& expected, bool flagged) {
+                 const std::vector<uint64_t>& expected, bool flagged,
+                 const std::vector<uint8_t>& power = std::vector<uint8_t>(kOnus, gd::kClassAwake)) {
     const uint16_t number = static_cast<uint16_t>(2 + cases.size());
     auto renumber = [number](std::vector<uint64_t> beats) {
       for (uint64_t& beat : beats) {
@@ -139,7 +149,7 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
       }
       return beats;
     };
-    cases.push_back({what, renumber(seen), renumber(expected), flagged});
+    cases.push_back({what, renumber(seen), renumber(expected), flagged, power});
   };
 
   // A clean map: ONU A at 20, ONU B after A's burst with FEC words and its overhead
@@ -193,8 +203,28 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
   trunc.push_back(encode_trunc(kPort, frame, 2));
   add("truncation marker count", trunc, trunc, true);
 
+  // Report grant of ONU B with FEC, then ONU A's dynamic burst, with power states
+  std::vector<GrantDesc> report = {report_grant(24, 4), grant(kOnuA, kAllocA, 56, 100, true)};
+  report[0].tag = (static_cast<uint32_t>(model.est(kPort, kAllocB).gen) << 10) | kAllocB;
+  add("report grant, then dynamic", with_header(frame, report), with_header(frame, report), false);
+  g = report;
+  g[0].size = 5;
+  g[1].start = 57;
+  add("report grant of the wrong size", with_header(frame, g), with_header(frame, g), true);
+  g = report;
+  g[1] = grant(kOnuB, kAllocB, 36, 50, false);
+  add("report grant sharing a burst", with_header(frame, g), with_header(frame, g), true);
+  std::vector<uint8_t> power(kOnus, gd::kClassAwake);
+  power[kOnuB] = gd::kClassAware;
+  add("report grant in the aware phase", with_header(frame, report), with_header(frame, report), false, power);
+  power[kOnuA] = gd::kClassAware;
+  add("dynamic grant in the aware phase", with_header(frame, report), with_header(frame, report), true, power);
+  power[kOnuA] = gd::kClassAwake;
+  power[kOnuB] = gd::kClassAsleep;
+  add("report grant in the sleep phase", with_header(frame, report), with_header(frame, report), true, power);
+
   for (Case& c : cases) {
-    const uint64_t errors = feed(framer, cfg, frame, cycle, c.seen, c.expected);
+    const uint64_t errors = feed(framer, cfg, frame, cycle, c.seen, c.expected, c.power);
     frame = static_cast<uint16_t>(frame + 1);
     const bool flagged = errors != 0;
     rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
