@@ -171,14 +171,13 @@ a test, a probe or by reasoning.
 - The quiet-window unit is not built. Ranging results are dropped and counted in
   `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
   commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
-- The power unit `gd_pwr` and the wake intake are built and tested alone by
-  `make test-pwr`, but the burst builder does not yet send its grant bits, take the
-  report list or trim dynamic grants. So no report grant is sent, the planned report
-  region of a frame with sleeping or woken ONUs stays empty, woken ONUs stay woken,
-  and `gd_est` never receives a history trim. The burst builder also reads the awake
-  bits of a frame without waiting for `pwr_frame_ready`, so its calendar mask may lag
-  the settled states by one frame. No top-level test puts an ONU to sleep yet, and
-  DR-4, DR-6, R2-5, R2-6 and the wake side of DR-1 wait for that test.
+- The reference model takes three readings of the power-state rules that the
+  specification leaves open. The poll sweep of a snapshot sees the power states settled
+  at that snapshot. Several wake requests for an ONU that is not provisioned, pending at
+  one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops at the first
+  ONU whose slot does not fit, so no later ONU with a smaller slot is planned. A trim of
+  frame F of a cycle is taken off the history after the write-back of that cycle, which
+  the rule that the slot must still hold the frame needs.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
