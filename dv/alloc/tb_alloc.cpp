@@ -38,10 +38,10 @@ constexpr int kAllocs = TB_NUM_ALLOCS;
 // Packed struct widths from the package
 constexpr unsigned kCreditW = TB_CREDIT_W;
 constexpr unsigned kItemW = 126 + kCreditW;
-constexpr unsigned kRecW = 44 + kCreditW;
+constexpr unsigned kRecW = 63 + kCreditW;
 constexpr unsigned kSummaryW = 41;
 constexpr unsigned kEvtW = 52;
-constexpr unsigned kCfgW = 108;
+constexpr unsigned kCfgW = 116;
 constexpr unsigned kPortEvtW = 10;
 constexpr unsigned kPortEvtOvercommit = 3;
 
@@ -108,7 +108,7 @@ void put_item(Vgd_alloc& top, int port, int lane, const GatherItem& item) {
 GrantRec get_rec(const Vgd_alloc& top, int port, int lane) {
   const unsigned base = unsigned(port * 2 + lane) * kRecW;
   GrantRec rec;
-  const unsigned upper = base + 1 + kCreditW;
+  const unsigned upper = base + 1 + kCreditW + 19;
   rec.credit_write = get_bits(top.grant_rec_o, base + 0, 1);
   rec.credit = uint16_t(get_bits(top.grant_rec_o, base + 1, kCreditW));
   rec.payload = uint32_t(get_bits(top.grant_rec_o, upper + 0, 19));
@@ -153,18 +153,19 @@ void put_cfg(Vgd_alloc& top, int port, const PortCfg& cfg) {
   const unsigned base = unsigned(port) * kCfgW;
   set_bits(top.port_cfg_i, base + 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, base + 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, base + 21, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, base + 25, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, base + 33, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, base + 37, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, base + 21, 8, 0);
+  set_bits(top.port_cfg_i, base + 29, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, base + 33, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, base + 41, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, base + 45, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned pb = base + 53 + 17 * unsigned(r);
+    const unsigned pb = base + 61 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, pb + 0, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, pb + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, pb + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, base + 104, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, base + 106, 2, cfg.rate);
+  set_bits(top.port_cfg_i, base + 112, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, base + 114, 2, cfg.rate);
 }
 
 void put_dyn(Vgd_alloc& top, int port, const std::array<uint16_t, kMaxCycleFrames>& dyn) {

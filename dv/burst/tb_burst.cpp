@@ -20,7 +20,7 @@ namespace {
 
 // Packed struct widths and fields from the package
 constexpr unsigned kCreditW = TB_CREDIT_W;
-constexpr unsigned kRecW = 44 + kCreditW;
+constexpr unsigned kRecW = 63 + kCreditW;
 constexpr unsigned kWordsLsb = 1 + kCreditW;
 constexpr unsigned kPortEvtShortened = 2;
 constexpr unsigned kPortEvtW = 10;
@@ -65,29 +65,31 @@ void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
 void put_cfg(Vgd_burst& top, const PortCfg& cfg) {
   set_bits(top.port_cfg_i, 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, 21, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, 25, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, 33, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, 37, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, 21, 8, 0);
+  set_bits(top.port_cfg_i, 29, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, 33, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, 41, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, 45, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned base = 53 + 17 * unsigned(r);
+    const unsigned base = 61 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, base, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, base + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, base + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, 104, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, 106, 2, cfg.rate);
+  set_bits(top.port_cfg_i, 112, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, 114, 2, cfg.rate);
 }
 
 void put_rec(Vgd_burst& top, int lane, const GrantRec& rec) {
   const unsigned base = unsigned(lane) * kRecW;
   set_bits(top.grant_rec_i, base + 0, 1, rec.credit_write);
   set_bits(top.grant_rec_i, base + 1, kCreditW, rec.credit);
-  set_bits(top.grant_rec_i, base + kWordsLsb, 19, rec.payload);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 19, 2, rec.profile);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 21, 8, rec.onu);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 29, 4, rec.gen);
-  set_bits(top.grant_rec_i, base + kWordsLsb + 33, 10, rec.index);
+  set_bits(top.grant_rec_i, base + kWordsLsb, 19, 0);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 19, 19, rec.payload);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 38, 2, rec.profile);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 40, 8, rec.onu);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 48, 4, rec.gen);
+  set_bits(top.grant_rec_i, base + kWordsLsb + 52, 10, rec.index);
 }
 
 void put_summary(Vgd_burst& top, const JobSummary& sum) {
