@@ -178,8 +178,13 @@ a test, a probe or by reasoning.
 - The power-state tests of `make test` (`power_states`, `wake_latency`, `dr4_wake_all`,
   `dr6_calendar_sleep`, `r2_5_sleepers`, `r2_6_calendar_wake`, `reset_asleep` and
   `dr1_wake_edges`) and the acceptance runs `wake_latency_long` and `activity_asleep`
-  fail until the power-state unit is built, because the `wake` stream holds `tready` low
-  and no ONU sleeps or gets a report grant.
+  fail until the power-state unit and the report grant assembly of the burst builder are
+  built, because the `wake` stream holds `tready` low and no ONU sleeps or gets a report
+  grant.
+- `dr1_wake_edges` and `dr4_wake_all` can fill the wake queue only when the power unit
+  takes wake requests more slowly than one a cycle. A wake intake that drains at one
+  request a cycle never holds `tready` low, so the case of DR-1 with a full wake queue is
+  then not reached. Both tests print the cycles in which the stream stalled.
 - The reference model takes three readings of the power-state rules that the
   specification leaves open. The poll sweep of a snapshot sees the power states settled
   at that snapshot. Several wake requests for an ONU that is not provisioned, pending at
