@@ -115,7 +115,8 @@ Each visited entry is handled in these steps, whether it is valid or not.
 
 1. When ``snap_epoch`` differs from ``E``, the snapshot copy is taken as in step 2 of
    *Applying a record*.
-2. An entry that is valid, has dynamic timing, belongs to a valid awake ONU and has
+2. An entry that is valid, has dynamic timing, belongs to a valid ONU that is awake in
+   the frame this snapshot closes (as settled at this snapshot) and has
    ``poll_pending = 1`` or ``(E - last_grant_epoch) mod 2^EB >= 2^poll_interval`` gets
    ``poll_pending = 1`` and its active bit set.
 3. When ``(E - last_grant_epoch) mod 2^EB >= 128``, ``last_grant_epoch`` becomes
