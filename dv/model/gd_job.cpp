@@ -137,7 +137,6 @@ OnuEntry OnuEntry::decode(const uint32_t words[4]) {
   entry.profile = (words[0] >> 1) & 3;
   entry.calendar = (words[0] >> 3) & 1;
   entry.report_alloc = (words[0] >> 8) & 0x3FF;
-  entry.timer_set = (words[0] >> 24) & 3;
   entry.doze_frames = words[1] & 0xFFFF;
   entry.sleep_frames = words[1] >> 16;
   entry.aware_frames = words[2] & 0xFFFF;
@@ -146,7 +145,7 @@ OnuEntry OnuEntry::decode(const uint32_t words[4]) {
 
 void OnuEntry::encode(uint32_t words[4]) const {
   words[0] = uint32_t(valid) | (uint32_t(profile & 3) << 1) | (uint32_t(calendar) << 3) |
-             (uint32_t(report_alloc & 0x3FF) << 8) | (uint32_t(timer_set & 3) << 24);
+             (uint32_t(report_alloc & 0x3FF) << 8);
   words[1] = doze_frames | (uint32_t(sleep_frames) << 16);
   words[2] = aware_frames;
   words[3] = 0;
@@ -563,8 +562,8 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
     rec.gen = item.gen;
     rec.onu = item.onu;
     rec.profile = item.profile;
-    rec.payload = parts[i].fixed + parts[i].assured + parts[i].poll +
-                  payload_words(result.fill_wire[i], profile_fec(cfg, item.profile));
+    rec.fill = payload_words(result.fill_wire[i], profile_fec(cfg, item.profile));
+    rec.payload = parts[i].fixed + parts[i].assured + parts[i].poll + rec.fill;
     rec.credit = member_of_fill[i] ? new_credit[i] : item.credit;
     rec.credit_write = member_of_fill[i];
     result.records.push_back(rec);
@@ -628,10 +627,16 @@ PackResult pack(const std::vector<GrantRec>& records, const PackParams& params) 
         desc.tag = uint16_t((rec.gen & 0xF) << 10 | (rec.index & 0x3FF));
         desc.onu = rec.onu;
         desc.start = uint16_t(cur);
+        GrantOrigin origin;
+        origin.index = rec.index;
+        origin.offset = rec.payload - left;
+        origin.payload = rec.payload;
+        origin.fill = rec.fill;
         if (cur + need <= frame_len) {
           desc.size = uint16_t(left);
           desc.burst_first = first;
           result.frame_grants[k].push_back(desc);
+          result.frame_origins[k].push_back(origin);
           placed[list[ri]][k] += left;
           cur += need;
           first = false;
@@ -643,6 +648,7 @@ PackResult pack(const std::vector<GrantRec>& records, const PackParams& params) 
             desc.size = uint16_t(piece);
             desc.burst_first = first;
             result.frame_grants[k].push_back(desc);
+            result.frame_origins[k].push_back(origin);
             placed[list[ri]][k] += piece;
             left -= piece;
           }

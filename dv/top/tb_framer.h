@@ -23,6 +23,7 @@ struct ExpectedMap {
   std::vector<uint64_t> beats;
   gd::PortCfg cfg;
   VersionPtr version;
+  gd::MapInfo info;
 };
 
 // One allocation job as the checkers see it
@@ -58,6 +59,8 @@ struct FramerStats {
   uint64_t max_map_end = 0;
   uint64_t margins = 0;
   uint64_t version_maps = 0;
+  uint64_t report_grants = 0;
+  uint64_t sleep_violations = 0;
 };
 
 class Framer {
@@ -105,6 +108,7 @@ class Framer {
   void check_format(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool& truncated);
   void check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void check_version(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
+  void check_report(const GrantDesc& grant, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
   void evaluate_cycle(CycleCheck& check);
 

@@ -63,7 +63,7 @@ make lint test elab mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar and the hint intake, the reference model's self-test and the top-level tests |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, eight rows at a time, failing on any row that is not killed, proved or waived |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
@@ -170,13 +170,16 @@ shared 8-core machine. These are pre-placement figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The power-state and quiet-window units are not built. The `wake` stream holds
-  `tready` low, the wake counters and `IRQ_GLB` bits 6 and 7 stay 0, ranging results
-  are dropped and counted in `CNT_RANGING`, `PWR_CMD`, `PWR_STATE`, `RANGE_CMD` and
-  `EQD_FIFO` store nothing, the report region and windows take no room, commit refusal
-  reason 3 never occurs, and the awake mask of the calendar grants is held open. The
-  design-review cases DR-4, DR-6, DR-13 and DR-14 and the second-reading cases R2-2,
-  R2-5 and R2-6 wait for these units, and the wake side of DR-1 with them.
+- The quiet-window unit is not built. Ranging results are dropped and counted in
+  `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
+  commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
+- The reference model takes three readings of the power-state rules that the
+  specification leaves open. The poll sweep of a snapshot sees the power states settled
+  at that snapshot. Several wake requests for an ONU that is not provisioned, pending at
+  one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops at the first
+  ONU whose slot does not fit, so no later ONU with a smaller slot is planned. A trim of
+  frame F of a cycle is taken off the history after the write-back of that cycle, which
+  the rule that the slot must still hold the frame needs.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 18 of the 30 mutants are drawn. `gd_cfg` has one row and `gd_out` two, because
