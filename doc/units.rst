@@ -155,8 +155,8 @@ assembles that frame's map and sends it to ``gd_out``. It raises
 gd_cal
 ------
 
-``gd_cal`` holds the active calendar of its port in flops and the port's hint store in
-a 1R1W RAM. At a boundary where a commit applies, ``gd_cfg`` sends the port's 64
+``gd_cal`` holds the active calendar of its port in two 1R1W RAMs and the port's hint
+store in a third. At a boundary where a commit applies, ``gd_cfg`` sends the port's 64
 calendar entries on ``cal_copy_o``, each with the SLA and ONU fields that place it,
 and ``gd_cal`` then reads the generation of each used entry's alloc from ``gd_est``
 through ``gen_req_o`` and ``gen_rsp_i``. ``gd_est`` answers these reads only after its
@@ -167,6 +167,27 @@ boundary until the region is known, and the port's allocation job does not start
 it is low. ``copy_busy_o`` is high from the cycle after an applied boundary until the
 copy, the generation reads and the placement have ended. ``gd_hint`` sees the alloc-ID
 and maximum of every used low-latency entry on ``ll_view_o``.
+
+The calendar is kept in three places, each read the way its user needs it.
+
+==================  =============================================  ==========================
+Store               Contents                                       Read by
+==================  =============================================  ==========================
+Slot RAM            Two halves of 64 slots. Each slot holds an     The sort, the placement
+                    entry's rank, index, profile and largest       and the walk, one slot a
+                    size, and after placement its anchor.          cycle
+Entry RAM           Used bit, alloc, generation, phase and         The generation reads and
+                    default size of each entry, by entry index     the walk
+Flops               Alloc-ID, maximum and low-latency bit of       ``gd_hint`` in parallel,
+                    each entry                                     and the walk
+==================  =============================================  ==========================
+
+The sort is a merge sort of six passes between the two halves of the slot RAM, one
+merged slot every second cycle, and it ends with the map order in half 0. The
+placement then reads half 0 in order and writes each slot back with its anchor. Each
+step of the walk reads the slot of the next position one cycle ahead, and then the hint
+store word and the entry RAM word of that slot's entry. The initialization sweep also
+writes an empty calendar, so a walk before the first copy sends only the end beat.
 
 The hint store has one word per calendar entry and target frame modulo 16. A word holds
 a valid bit, the alloc-ID, the full target frame and the size. The store is cleared by

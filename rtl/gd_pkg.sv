@@ -300,6 +300,35 @@ package gd_pkg;
     words_t                       max_size;
   } cal_copy_t;
 
+  // Slot order rank of a calendar entry, unused entries last. The interval is 0 unless the
+  // entry is periodic.
+  typedef struct packed {
+    logic                         unused;
+    onu_t                         onu;
+    cal_class_e                   cal_class;
+    logic [CalEntryIntervalW-1:0] interval;
+  } cal_rank_t;
+
+  // Calendar entry in map order, sorted with its rank and entry index. The size is the
+  // largest size of its class, and the anchor is set on the first slot of each ONU.
+  typedef struct packed {
+    cal_rank_t    rank;
+    cal_idx_t     entry;
+    profile_idx_t profile;
+    words_t       size;
+    logic         first;
+    words_t       first_start;
+  } cal_slot_t;
+
+  // Alloc fields of an active calendar entry, by entry index
+  typedef struct packed {
+    logic                      used;
+    alloc_idx_t                alloc;
+    gen_t                      gen;
+    logic [CalEntryPhaseW-1:0] phase;
+    words_t                    default_size;
+  } cal_alloc_t;
+
   // Calendar grant of one map, gd_cal to gd_burst. A beat with last set ends the list and
   // carries no grant.
   typedef struct packed {

@@ -53,17 +53,37 @@ module gd_cal
     CopyPlace = 2'd2
   } copy_state_e;
 
-  // Active calendar
-  cal_copy_t [CalEntries-1:0] entry_q;
-  gen_t      [CalEntries-1:0] gen_q;
+  // Entries of the new calendar, or empty entries while the hint store is cleared
+  logic      init_active;
+  cal_idx_t  init_entry;
+  logic      load;
+  cal_copy_t load_entry;
+
+  assign load = init_active || (cal_copy_valid_i && cal_copy_ready_o);
+
+  always_comb begin
+    load_entry = cal_copy_i;
+    if (init_active) begin
+      load_entry       = '0;
+      load_entry.index = init_entry;
+    end
+  end
+
+  // Low-latency view, in flops since gd_hint compares a hint with every entry in one cycle
+  cal_ll_t [CalEntries-1:0] ll_view_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
-    end else if (cal_copy_valid_i && cal_copy_ready_o) begin
-      entry_q[cal_copy_i.index] <= cal_copy_i;
+      ll_view_q <= '0;
+    end else if (load) begin
+      ll_view_q[load_entry.index].valid    <= load_entry.used &&
+                                             (load_entry.cal_class == CalLowLatency);
+      ll_view_q[load_entry.index].alloc_id <= load_entry.alloc_id;
+      ll_view_q[load_entry.index].max_size <= load_entry.max_size;
     end
   end
+
+  assign ll_view_o = ll_view_q;
 
   // Copy sequence
   copy_state_e state_q;
@@ -108,74 +128,110 @@ module gd_cal
   assign copy_busy_o = (state_q != CopyIdle) || cal_copy_start_i;
   assign dyn_ready_o = placed_q && !cal_copy_start_i;
 
-  // Read the generation of each used entry's alloc, one read at a time
+  // Alloc fields by entry, read by the generation reads during a copy and by the walk
+  logic       entry_read;
+  cal_idx_t   entry_raddr;
+  cal_alloc_t entry_rdata;
+  logic       entry_write;
+  cal_idx_t   entry_waddr;
+  cal_alloc_t entry_wdata;
+  logic       walk_entry_read;
+  cal_idx_t   walk_entry_index;
+
+  gd_ram_1r1w #(
+    .DEPTH(CalEntries),
+    .WIDTH($bits(cal_alloc_t))
+  ) u_entries (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .read_i (entry_read),
+    .raddr_i(entry_raddr),
+    .rdata_o(entry_rdata),
+    .write_i(entry_write),
+    .waddr_i(entry_waddr),
+    .wdata_i(entry_wdata)
+  );
+
+  // Read the generation of each used entry's alloc, one read at a time. Each entry's
+  // fields are read one cycle ahead, and the answer is written back into them.
   logic     [PosW-1:0] gen_pos_q;
   logic                gen_wait_q;
   cal_idx_t            gen_entry;
   logic                gen_used;
+  logic                gen_step;
+  logic                gen_read;
 
-  assign gen_entry       = gen_pos_q[CalIdxW-1:0];
-  assign gen_used        = entry_q[gen_entry].used;
+  assign gen_entry = gen_pos_q[CalIdxW-1:0];
+  assign gen_used = entry_rdata.used;
   assign gen_req_valid_o = gen_busy_q && !gen_pos_q[CalIdxW] && !gen_wait_q && gen_used;
-  assign gen_req_index_o = entry_q[gen_entry].alloc;
+  assign gen_req_index_o = entry_rdata.alloc;
+  assign gen_step = gen_busy_q && (gen_wait_q ? gen_rsp_valid_i : !gen_pos_q[CalIdxW] && !gen_used);
+  assign gen_read = order_start || gen_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_busy_q <= 1'b0;
       gen_wait_q <= 1'b0;
       gen_pos_q  <= '0;
-      gen_q      <= '0;
     end else begin
       if (order_start) begin
         gen_busy_q <= 1'b1;
         gen_pos_q  <= '0;
       end else if (gen_busy_q) begin
-        if (gen_wait_q) begin
-          if (gen_rsp_valid_i) begin
-            gen_q[gen_entry] <= gen_rsp_gen_i;
-            gen_wait_q       <= 1'b0;
-            gen_pos_q        <= gen_pos_q + 1'b1;
-          end
+        if (gen_step) begin
+          gen_wait_q <= 1'b0;
+          gen_pos_q  <= gen_pos_q + 1'b1;
         end else if (gen_pos_q[CalIdxW]) begin
           gen_busy_q <= 1'b0;
-        end else if (!gen_used) begin
-          gen_pos_q <= gen_pos_q + 1'b1;
-        end else if (gen_req_ready_i) begin
+        end else if (!gen_wait_q && gen_req_ready_i) begin
           gen_wait_q <= 1'b1;
         end
       end
     end
   end
 
+  assign entry_read  = gen_read || walk_entry_read;
+  assign entry_raddr = order_start ? '0 : gen_read ? gen_entry + 1'b1 : walk_entry_index;
+
+  always_comb begin
+    entry_write              = load;
+    entry_waddr              = load_entry.index;
+    entry_wdata.used         = load_entry.used;
+    entry_wdata.alloc        = load_entry.alloc;
+    entry_wdata.gen          = '0;
+    entry_wdata.phase        = load_entry.phase;
+    entry_wdata.default_size = load_entry.default_size;
+    if (gen_busy_q && gen_wait_q && gen_rsp_valid_i) begin
+      entry_write     = 1'b1;
+      entry_waddr     = gen_entry;
+      entry_wdata     = entry_rdata;
+      entry_wdata.gen = gen_rsp_gen_i;
+    end
+  end
+
   // Slot order, anchors and region
-  cal_idx_t [CalEntries-1:0] order;
-  logic     [CalEntries-1:0] first;
-  words_t   [CalEntries-1:0] first_start;
-  words_t                    region;
+  words_t    region;
+  logic      walk_slot_read;
+  cal_idx_t  walk_slot_pos;
+  cal_slot_t slot;
 
   gd_cal_order u_order (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (order_start),
-    .entry_i      (entry_q),
-    .profile_i    (port_cfg_i.profile),
-    .order_o      (order),
-    .first_o      (first),
-    .first_start_o(first_start),
-    .region_o     (region),
-    .busy_o       (order_busy)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .load_i      (load),
+    .load_entry_i(load_entry),
+    .start_i     (order_start),
+    .profile_i   (port_cfg_i.profile),
+    .walk_read_i (walk_slot_read),
+    .walk_pos_i  (walk_slot_pos),
+    .slot_o      (slot),
+    .region_o    (region),
+    .busy_o      (order_busy)
   );
 
   // The report region and windows are not built and take no room
   for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_dyn_start
     assign dyn_start_o[k] = region;
-  end
-
-  // Low-latency entries as the hint intake sees them
-  for (genvar e = 0; e < CalEntries; e++) begin : g_view
-    assign ll_view_o[e].valid    = entry_q[e].used && (entry_q[e].cal_class == CalLowLatency);
-    assign ll_view_o[e].alloc_id = entry_q[e].alloc_id;
-    assign ll_view_o[e].max_size = entry_q[e].max_size;
   end
 
   // Grants of each frame
@@ -186,11 +242,15 @@ module gd_cal
     .port_cfg_i        (port_cfg_i),
     .frame_evt_i       (frame_evt_i),
     .hold_i            (copy_busy_o),
-    .entry_i           (entry_q),
-    .gen_i             (gen_q),
-    .order_i           (order),
-    .first_i           (first),
-    .first_start_i     (first_start),
+    .init_active_o     (init_active),
+    .init_entry_o      (init_entry),
+    .slot_read_o       (walk_slot_read),
+    .slot_pos_o        (walk_slot_pos),
+    .slot_i            (slot),
+    .entry_read_o      (walk_entry_read),
+    .entry_index_o     (walk_entry_index),
+    .entry_i           (entry_rdata),
+    .ll_view_i         (ll_view_q),
     .region_i          (region),
     .hint_write_i      (hint_write_i),
     .hint_write_valid_i(hint_write_valid_i),
@@ -214,7 +274,10 @@ module gd_cal
                        rst_ni)
   `GD_ASSERT(a_region_fits, dyn_ready_o && port_cfg_i.rate != RateOff |-> (region <= frame_words(
                             port_cfg_i.rate)), clk_i, rst_ni)
-  `GD_ASSERT(a_view_stable, !$past(cal_copy_valid_i) |-> $stable(ll_view_o), clk_i, rst_ni)
+  `GD_ASSERT(a_view_stable, !$past(load) |-> $stable(ll_view_o), clk_i, rst_ni)
+  `GD_ASSERT(a_start_after_init, cal_copy_start_i |-> !init_active, clk_i, rst_ni)
+  `GD_ASSERT(a_one_entry_reader, !(gen_read && walk_entry_read), clk_i, rst_ni)
+  `GD_ASSERT(a_one_entry_writer, !(load && gen_wait_q && gen_rsp_valid_i), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_copy_stable, cal_copy_valid_i, cal_copy_ready_o, cal_copy_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_hint_write_known, hint_write_valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN_IF(a_hint_entry_known, hint_write_i, hint_write_valid_i, clk_i, rst_ni)

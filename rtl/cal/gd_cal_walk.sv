@@ -13,13 +13,17 @@ module gd_cal_walk
   input frame_evt_t frame_evt_i,
   input logic       hold_i,
 
-  // Active calendar in map order
-  input cal_copy_t [CalEntries-1:0] entry_i,
-  input gen_t      [CalEntries-1:0] gen_i,
-  input cal_idx_t  [CalEntries-1:0] order_i,
-  input logic      [CalEntries-1:0] first_i,
-  input words_t    [CalEntries-1:0] first_start_i,
-  input words_t                     region_i,
+  // Active calendar, its slots in map order one cycle ahead
+  output logic                        init_active_o,
+  output cal_idx_t                    init_entry_o,
+  output logic                        slot_read_o,
+  output cal_idx_t                    slot_pos_o,
+  input  cal_slot_t                   slot_i,
+  output logic                        entry_read_o,
+  output cal_idx_t                    entry_index_o,
+  input  cal_alloc_t                  entry_i,
+  input  cal_ll_t    [CalEntries-1:0] ll_view_i,
+  input  words_t                      region_i,
 
   // Hint store writes
   input hint_write_t hint_write_i,
@@ -67,7 +71,9 @@ module gd_cal_walk
     .index_o (init_addr_q)
   );
 
-  assign init_done_o = ~init_active_q;
+  assign init_done_o   = ~init_active_q;
+  assign init_active_o = init_active_q;
+  assign init_entry_o  = init_addr_q[StoreAddrW-1:SlotW];
 
   // Store write port
   logic        store_write;
@@ -88,12 +94,12 @@ module gd_cal_walk
   end
 
   // Queue the frames to walk, one for each snapshot of a port whose rate is on
-  logic request_valid;
-  logic request_ready;
-  frame_t request_frame;
-  logic request_push_ready;
-  logic [$clog2(RequestDepth + 1)-1:0] request_count;
-  logic [DelayW-1:0] delay_q;
+  logic                                  request_valid;
+  logic                                  request_ready;
+  frame_t                                request_frame;
+  logic                                  request_push_ready;
+  logic   [$clog2(RequestDepth + 1)-1:0] request_count;
+  logic   [                  DelayW-1:0] delay_q;
 
   gd_fifo #(
     .WIDTH(FrameW),
@@ -127,6 +133,7 @@ module gd_cal_walk
   pos_t                   pos_q;
   logic                   issue;
   logic                   walk_start;
+  logic                   walk_begin;
   logic                   end_pending_q;
   logic   [OutCountW-1:0] out_count;
   logic   [OutCountW-1:0] inflight;
@@ -139,16 +146,23 @@ module gd_cal_walk
   assign request_ready = walk_start || (request_valid && (port_cfg_i.rate == RateOff) &&
                                         !walking_q && !end_pending_q && (delay_q == '0) &&
                                         !hold_i);
+  assign walk_begin = walk_start && (port_cfg_i.rate != RateOff);
   assign out_room = (32'(out_count) + 32'(inflight) + 1 < OutDepth);
   assign issue = walking_q && out_room;
 
-  // W0: read the store word of the entry at this position
+  // Read each slot one cycle ahead of its position, and hold it while the output is full
+  assign slot_read_o = walk_begin || issue;
+  assign slot_pos_o = walk_begin ? '0 : pos_q[CalIdxW-1:0] + 1'b1;
+
+  // W0: read the store word and the alloc fields of the slot's entry
   cal_idx_t    issue_entry;
   store_addr_t store_raddr;
   store_word_t store_rdata;
 
-  assign issue_entry = order_i[pos_q[CalIdxW-1:0]];
-  assign store_raddr = {issue_entry, frame_q[SlotW-1:0]};
+  assign issue_entry   = slot_i.entry;
+  assign store_raddr   = {issue_entry, frame_q[SlotW-1:0]};
+  assign entry_read_o  = issue;
+  assign entry_index_o = issue_entry;
 
   gd_ram_1r1w #(
     .DEPTH(StoreDepth),
@@ -164,11 +178,9 @@ module gd_cal_walk
     .wdata_i(store_wdata)
   );
 
-  logic     w1_valid_q;
-  logic     w1_last_q;
-  cal_idx_t w1_entry_q;
-  logic     w1_first_q;
-  words_t   w1_first_start_q;
+  logic      w1_valid_q;
+  logic      w1_last_q;
+  cal_slot_t w1_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +192,7 @@ module gd_cal_walk
     end else begin
       w1_valid_q <= issue;
       w1_last_q  <= issue && (pos_q == pos_t'(CalEntries - 1));
-      if (walk_start && port_cfg_i.rate != RateOff) begin
+      if (walk_begin) begin
         walking_q <= 1'b1;
         frame_q   <= request_frame;
         pos_q     <= '0;
@@ -195,15 +207,16 @@ module gd_cal_walk
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      w1_entry_q       <= issue_entry;
-      w1_first_q       <= first_i[pos_q[CalIdxW-1:0]];
-      w1_first_start_q <= first_start_i[pos_q[CalIdxW-1:0]];
+      w1_slot_q <= slot_i;
     end
   end
 
-  // W1: judge the stored hint and size the entry
-  cal_copy_t                      entry;
+  // W1: judge the stored hint and size the entry. The slot size is the fixed size of a
+  // constant or periodic entry and the maximum of a low-latency entry.
+  cal_slot_t                      slot;
+  alloc_id_t                      alloc_id;
   profile_t                       profile;
+  logic                           used;
   logic                           is_ll;
   logic                           hint_here;
   logic                           hint_good;
@@ -212,23 +225,25 @@ module gd_cal_walk
   logic                           grant;
   logic      [CalEntryPhaseW-1:0] phase_mask;
 
-  assign entry = entry_i[w1_entry_q];
-  assign profile    = (entry.profile < profile_idx_t'(NumProfiles)) ?
-                      port_cfg_i.profile[entry.profile] : '0;
-  assign is_ll = entry.used && (entry.cal_class == CalLowLatency);
+  assign slot = w1_slot_q;
+  assign alloc_id = ll_view_i[slot.entry].alloc_id;
+  assign profile    = (slot.profile < profile_idx_t'(NumProfiles)) ?
+                      port_cfg_i.profile[slot.profile] : '0;
+  assign used = ~slot.rank.unused;
+  assign is_ll = used && (slot.rank.cal_class == CalLowLatency);
   assign hint_here = store_rdata.valid && (store_rdata.target == frame_q);
-  assign hint_good  = hint_here && is_ll && (store_rdata.alloc_id == entry.alloc_id) &&
-                      (store_rdata.size <= entry.max_size);
-  assign phase_mask = CalEntryPhaseW'((5'd1 << entry.interval) - 5'd1);
-  assign due = entry.used && (is_ll || ((frame_q[CalEntryPhaseW-1:0] & phase_mask) == entry.phase));
+  assign hint_good  = hint_here && is_ll && (store_rdata.alloc_id == alloc_id) &&
+                      (store_rdata.size <= slot.size);
+  assign phase_mask = CalEntryPhaseW'((5'd1 << slot.rank.interval) - 5'd1);
+  assign due = used && (is_ll || ((frame_q[CalEntryPhaseW-1:0] & phase_mask) == entry_i.phase));
 
   always_comb begin
     if (!is_ll) begin
-      size = entry.fixed_size;
+      size = slot.size;
     end else if (hint_good) begin
       size = store_rdata.size;
     end else begin
-      size = entry.default_size;
+      size = entry_i.default_size;
     end
   end
 
@@ -260,13 +275,13 @@ module gd_cal_walk
   always_comb begin
     side_in                = '0;
     side_in.grant          = grant;
-    side_in.first          = w1_first_q;
+    side_in.first          = slot.first;
     side_in.last           = w1_last_q;
-    side_in.first_start    = w1_first_start_q;
-    side_in.beat.profile   = entry.profile;
-    side_in.beat.tag.gen   = gen_i[w1_entry_q];
-    side_in.beat.tag.index = entry.alloc;
-    side_in.beat.onu       = entry.onu;
+    side_in.first_start    = slot.first_start;
+    side_in.beat.profile   = slot.profile;
+    side_in.beat.tag.gen   = entry_i.gen;
+    side_in.beat.tag.index = entry_i.alloc;
+    side_in.beat.onu       = slot.rank.onu;
     side_in.beat.size      = size;
   end
 
@@ -329,7 +344,7 @@ module gd_cal_walk
         cursor_q <= side_out.grant ? base + (WordW + 1)'(wire_words) : base;
         open_q   <= side_out.grant | open;
       end
-      if (walk_start && port_cfg_i.rate != RateOff) begin
+      if (walk_begin) begin
         end_pending_q <= 1'b1;
       end else if (end_push) begin
         end_pending_q <= 1'b0;
@@ -388,7 +403,7 @@ module gd_cal_walk
                            port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
                            port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                            port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
-                           port_cfg_i.nominal_period, entry.index, profile.guard,
+                           port_cfg_i.nominal_period, entry_i.used, profile.guard,
                            profile.preamble, wire_words[WireW-1:WordW+1]};
 
   // Walk checks
@@ -396,12 +411,12 @@ module gd_cal_walk
   `GD_ASSERT(a_out_room, (beat_push || end_push) |-> out_ready, clk_i, rst_ni)
   `GD_ASSERT(a_one_push, !(beat_push && end_push), clk_i, rst_ni)
   `GD_ASSERT(a_write_after_init, hint_write_valid_i |-> !init_active_q, clk_i, rst_ni)
-  `GD_ASSERT(a_size_max, grant && is_ll |-> (size <= entry.max_size), clk_i, rst_ni)
+  `GD_ASSERT(a_size_max, grant && is_ll |-> (size <= ll_view_i[slot.entry].max_size), clk_i, rst_ni)
   `GD_ASSERT(a_grant_in_region,
              beat_push |-> (base + (WordW + 1)'(wire_words) <= (WordW + 1)'(region_i)), clk_i,
              rst_ni)
   `GD_ASSERT(a_grants_apart, beat_push |-> (base >= last_end_q), clk_i, rst_ni)
-  `GD_ASSERT(a_fixed_size, grant && !is_ll |-> (size == entry.fixed_size), clk_i, rst_ni)
+  `GD_ASSERT(a_entry_used, w1_valid_q |-> (entry_i.used == used), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_grant_stable, cal_grant_valid_o, cal_grant_ready_i, cal_grant_o, clk_i,
                        rst_ni)
 
