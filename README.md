@@ -123,26 +123,29 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
 57,207 in `gd_est`, 42,644 in `gd_burst`, 19,005 in `gd_rpt` and 291,152 in all, with
-51,604 flip-flops and 23 macros, without the calendar and the hint intake.
+51,604 flip-flops and 23 macros, without the calendar and the hint intake. Before its
+calendar moved into RAM, `gd_cal` was 66,330 cells with 9,002 flip-flops and 9 macros.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 20,187 | 3,235 | 7 |
-| `gd_alloc` | 78,946 | 14,075 | 8 |
-| `gd_hint` | 9,295 | 254 | 0 |
-| `gd_est` | 40,456 | 6,282 | 20 |
-| `gd_cal` | 66,330 | 9,002 | 9 |
-| `gd_burst` | 19,667 | 3,538 | 11 |
+| `gd_cfg` | 20,321 | 3,235 | 7 |
+| `gd_alloc` | 79,118 | 14,075 | 8 |
+| `gd_hint` | 9,351 | 254 | 0 |
+| `gd_est` | 40,106 | 6,282 | 20 |
+| `gd_cal` | 20,281 | 3,289 | 11 |
+| `gd_burst` | 19,847 | 3,538 | 11 |
 | `gd_rpt` | 1,100 | 158 | 1 |
 | `gd_out` | 3,989 | 565 | 0 |
 | top-level glue | 51 | 2 | 0 |
-| total | 240,021 | 37,111 | 56 |
+| total | 194,164 | 31,398 | 58 |
 
-Every unit of the layout build except `gd_alloc` and `gd_cal` is below 60,000 cells,
-which one layout run holds in about 18 GB (see the known issues). The worst data-path
-setup slack at the slow (WC) corner is +900.0 ps at the 2,353 ps clock, with ideal
-clocks and no wire load, from a generation read register of `gd_cal` to a RAM wrapper
-of `gd_est`.
+Every unit of the layout build except `gd_alloc` is below 60,000 cells, which one
+layout run holds in about 18 GB (see the known issues). `gd_cal` keeps its sort slots
+and its alloc fields in two register files. Of its 3,289 flip-flops, 1,984 hold the
+alloc-ID, maximum and low-latency bit of each entry, which `gd_hint` compares with a
+hint in one cycle. The worst data-path setup slack at the slow (WC) corner is +880.4 ps
+at the 2,353 ps clock, with ideal clocks and no wire load, inside the packing stage of
+`gd_burst`.
 
 The full-size build after `make synth` is below, each port's units summed. It was run
 before the calendar and the hint intake were merged and has not been run since.
@@ -214,15 +217,13 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- `gd_alloc` of the layout build is 78,946 cells after synthesis, above the 60,000
+- `gd_alloc` of the layout build is 79,118 cells after synthesis, above the 60,000
   cells that one layout run holds in about 18 GB. Its two level histograms take about
   14,000 cells each in flip-flops. They cannot move into a register file, because the
   scan reads a bin in the cycle in which it names it and a register file answers one
   cycle later. Issuing each bin one cycle ahead in `gd_alloc_scan` would let each
   histogram move into one register file.
-- `gd_cal` of the layout build is 66,330 cells after synthesis, also above 60,000. Its
-  active calendar of 64 entries and the sort, placement and walk state are flip-flops.
-  The full-size build was synthesized only before the calendar and the hint intake
+- The full-size build was synthesized only before the calendar and the hint intake
   were merged (642,175 cells, +843.0 ps).
 - `make pnr` was not run, so no unit has been laid out. Timing is measured only before
   placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
