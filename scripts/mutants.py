@@ -259,7 +259,7 @@ def draw(args):
 
 
 # Row targets: a make target of make test, a single bench or a single top-level test
-TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-cal|test-pwr|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
 
 
 def build_target(target):

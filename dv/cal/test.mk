@@ -10,7 +10,7 @@ CAL_UNIT_FILES := -f $(LIB_FLIST) rtl/gd_pkg.sv rtl/alloc/gd_alloc_wire.sv
 
 TESTS += test-cal
 
-.PHONY: test-cal
+.PHONY: test-cal cal-tb
 
 # The calendar of one port, from its copy to the grant lists of each frame
 $(CAL_TB_DIR)/cal/Vgd_cal: $(CAL_TB_DEPS) dv/cal/tb_cal.cpp
@@ -37,6 +37,9 @@ $(CAL_TB_DIR)/top/Vgd_top: $(CAL_TB_DEPS) dv/cal/tb_top_cal.cpp
 	  -GNUM_ONUS=16 -GNUM_ALLOCS=64 -Mdir $(CAL_TB_DIR)/top -f $(RTL_FLIST) \
 	  $(abspath dv/cal/tb_top_cal.cpp) \
 	  > $(CAL_TB_DIR)/top/build.log 2>&1 || { tail -n 40 $(CAL_TB_DIR)/top/build.log; exit 1; }
+
+# Build the three calendar benches
+cal-tb: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top
 
 test-cal: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top
 	@echo "cal: running the gd_cal bench"

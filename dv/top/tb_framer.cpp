@@ -502,6 +502,9 @@ void Framer::check_version(const std::vector<uint64_t>& beats, const ExpectedMap
       rep().error("port %d frame %u: calendar %s matches no due entry of version %llu", port_,
                   expected.frame, grant.c_str(), number);
     }
+  }
+}
+
 // Report grant: the ONU's report alloc, REPORT words, a burst of its own after the calendar region
 void Framer::check_report(const GrantDesc& g, const ExpectedMap& expected) {
   const gd::PortCfg& cfg = expected.cfg;

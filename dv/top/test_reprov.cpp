@@ -626,7 +626,7 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
 
   // Latency of a command outside any copy
   const OnuSpec& changed = books[0].onus.begin()->second;
-  EntryWords same = onu_words({true, changed.profile, false, changed.report_alloc, 0, 0, 0, 0});
+  EntryWords same = onu_words({true, changed.profile, false, changed.report_alloc, 0, 0, 0});
   for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), same[i]);
   env.write(kRegTblSel, 1u | (static_cast<uint32_t>(changed.onu) << 16));
   AxilOpPtr plain = env.axil().post_write(kRegTblCmd, 2);
@@ -645,7 +645,7 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
       if (g.onu == static_cast<uint32_t>(changed.onu)) profiles[env.cycle()].insert(g.profile);
     }
   });
-  const EntryWords moved = onu_words({true, new_profile, false, changed.report_alloc, 0, 0, 0, 0});
+  const EntryWords moved = onu_words({true, new_profile, false, changed.report_alloc, 0, 0, 0});
   const uint64_t held = timed_command(0, 1, changed.onu, moved, "port 0 ONU write during the port 0 copy");
   const uint64_t held_at = op->resp_cycle;
   const uint64_t copy_floor = applied_at + kMarked + kCalEntries;
