@@ -43,6 +43,8 @@ module gd_est
   output gen_t                        pwr_gen_rsp_gen_o,
   output logic                        pwr_gen_rsp_valid_o,
   input  logic         [NUM_ONUS-1:0] onu_gather_i,
+  input  logic         [NUM_ONUS-1:0] onu_awake_i,
+  input  logic                        pwr_frame_ready_i,
   input  hist_trim_t                  hist_trim_i,
   input  logic                        hist_trim_valid_i,
   output logic                        hist_trim_ready_o,
@@ -254,7 +256,7 @@ module gd_est
         sel_copy = sla_copy_valid_i;
       end
       EstSweep: begin
-        sel_sweep = 1'b1;
+        sel_sweep = pwr_frame_ready_i;
       end
       default: begin
       end
@@ -419,6 +421,12 @@ module gd_est
     end
   end
 
+  // Poll only the valid ONUs that are awake in the frame, as settled at this snapshot. The
+  // sweep waits for the settled frame, and the awake bits hold until the next snapshot.
+  logic [NUM_ONUS-1:0] onu_poll;
+
+  assign onu_poll = onu_valid_q & onu_awake_i;
+
   // Apply records, copies, sweep marks and write-backs
   gd_est_apply #(
     .NUM_ONUS  (NUM_ONUS),
@@ -431,7 +439,7 @@ module gd_est
     .op_valid_i  (op_valid),
     .op_ready_o  (op_ready),
     .block_i     (lane_busy | gen_block),
-    .onu_valid_i (onu_valid_q),
+    .onu_poll_i  (onu_poll),
     .read_o      (apply_read),
     .read_pos_o  (apply_read_pos),
     .rdata_i     (ram_rdata),

@@ -18,7 +18,7 @@ module gd_est_apply
   input  logic                      op_valid_i,
   output logic                      op_ready_o,
   input  logic       [         1:0] block_i,
-  input  logic       [NUM_ONUS-1:0] onu_valid_i,
+  input  logic       [NUM_ONUS-1:0] onu_poll_i,
   output logic       [         1:0] read_o,
   output logic       [    PosW-1:0] read_pos_o,
   input  est_entry_t [         1:0] rdata_i,
@@ -220,7 +220,7 @@ module gd_est_apply
 
         // Mark a due poll
         age = (a2_op_q.epoch - entry.last_grant_epoch) & EpochMask;
-        onu_ok = ((32'(entry.sla.onu) >> OnuIdxW) == 0) && onu_valid_i[entry.sla.onu[OnuIdxW-1:0]];
+        onu_ok = ((32'(entry.sla.onu) >> OnuIdxW) == 0) && onu_poll_i[entry.sla.onu[OnuIdxW-1:0]];
         due    = entry.sla.valid && (entry.sla.timing == TimingDynamic) && onu_ok &&
                  (entry.poll_pending || ((age >> sweep.poll_interval) != '0));
         next.poll_pending = entry.poll_pending || due;

@@ -449,6 +449,8 @@ module gd_top
       .pwr_gen_rsp_gen_o  (pwr_gen_rsp_gen[p]),
       .pwr_gen_rsp_valid_o(pwr_gen_rsp_valid[p]),
       .onu_gather_i       (onu_gather[p]),
+      .onu_awake_i        (onu_awake[p]),
+      .pwr_frame_ready_i  (pwr_frame_ready[p]),
       .hist_trim_i        (hist_trim[p]),
       .hist_trim_valid_i  (hist_trim_valid[p]),
       .hist_trim_ready_o  (hist_trim_ready[p]),
