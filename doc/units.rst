@@ -113,7 +113,8 @@ states. After a boundary marker it takes the commit copies until ``copy_done_i``
 the sweep, and raises ``gather_ready_o`` until ``gather_start_i`` when the boundary
 posted a job. ``gd_burst`` tells it so with ``job_open_i`` in the boundary cycle, and the
 flag waits with the snapshot event for its marker. After a marker that is not a boundary
-it runs the sweep alone. It keeps the last frame ``L`` of the newest cycle for the
+it runs the sweep alone. The sweep starts once ``gd_pwr`` has settled the frame
+(``pwr_frame_ready_i``) and marks polls only for ONUs whose bit of ``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the
 traffic update of each record, taken with the record when it enters the apply pipeline.
 
 On ``gather_start_i`` it walks each half's bitmap from the job's rotation start, reads
