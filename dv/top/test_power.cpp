@@ -736,8 +736,10 @@ TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
 
   WakeTracker tracker(env);
   std::map<int64_t, uint64_t> seen_offsets;
+  uint64_t flood_stalls = 0;
   for (uint64_t round = 0; round < rounds; ++round) {
     const bool flood = round % 2 == 1;
+    const uint64_t stalls_before = env.wake().stall_cycles();
     for (int p : ports) {
       wait_quiet(env, p);
       const uint64_t snapshot = env.timer(p).next_snapshot_estimate();
@@ -754,6 +756,7 @@ TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
       for (int i = 0; i < 4; ++i) tracker.offer(p, sleepers[i], snapshot - 2 + static_cast<uint64_t>(i));
     }
     run_frames(env, 3, flood ? "edge wakes behind a full queue" : "edge wakes");
+    if (flood) flood_stalls += env.wake().stall_cycles() - stalls_before;
     for (int p : ports) sleep_onus(env, p, onus_of(plans[p]), 2);
     run_frames(env, 2, "back to sleep");
   }
@@ -774,6 +777,12 @@ TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
   rep().info("wakes accepted near a snapshot:%s", line.empty() ? " none" : line.c_str());
   for (int64_t d = -2; d <= 1; ++d) {
     if (!seen_offsets.count(d)) rep().error("no wake was accepted at S%+lld", static_cast<long long>(d));
+  }
+
+  // Say when the flood never filled the wake queue, which the stream is free to avoid
+  rep().info("wake stream stalled %llu cycles in the flood rounds", static_cast<unsigned long long>(flood_stalls));
+  if (rounds > 1 && flood_stalls == 0) {
+    rep().info("the wake queue never filled, so the case of edge wakes behind a full queue was not reached");
   }
   tracker.check_overdue(2);
   tracker.report("edge wakes");
