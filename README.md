@@ -171,13 +171,25 @@ a test, a probe or by reasoning.
 - The quiet-window unit is not built. Ranging results are dropped and counted in
   `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
   commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
+- `power_states`, `wake_latency`, `reset_asleep` and `dr1_wake_edges` of `make test`
+  and the acceptance run `wake_latency_long` fail. The design grants poll words to allocs
+  of a woken ONU whose poll sweep visits all found the ONU asleep, so that no poll is
+  pending by *Poll sweep* in *Gerygone-DBA allocation and packing*. The ONU then gets a
+  dynamic grant instead of its report grant, and the maps of the port differ from the
+  model from that frame on.
+- The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
+  of each port asleep it counts 31.25 table reads per active alloc per frame, above 4.
+- `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
+  only while its queue is full, and the wake intake takes one request a cycle, so the
+  36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
+  its flood rounds and says when the case of edge wakes behind a full queue was not
+  reached.
 - The reference model takes three readings of the power-state rules that the
-  specification leaves open. The poll sweep of a snapshot sees the power states settled
-  at that snapshot. Several wake requests for an ONU that is not provisioned, pending at
-  one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops at the first
-  ONU whose slot does not fit, so no later ONU with a smaller slot is planned. A trim of
-  frame F of a cycle is taken off the history after the write-back of that cycle, which
-  the rule that the slot must still hold the frame needs.
+  specification leaves open. Several wake requests for an ONU that is not provisioned,
+  pending at one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops
+  at the first ONU whose slot does not fit, so no later ONU with a smaller slot is
+  planned. A trim of frame F of a cycle is taken off the history after the write-back
+  of that cycle, which the rule that the slot must still hold the frame needs.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 15 of the 30 mutants are drawn, and only for the six units built first. `gd_cfg`
