@@ -178,7 +178,11 @@ a test, a probe or by reasoning.
   dynamic grant instead of its report grant, and the maps of the port differ from the
   model from that frame on.
 - The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
-  of each port asleep it counts 31.25 table reads per active alloc per frame, above 4.
+  of each port asleep it counts 31.25 table reads per active alloc per frame, above 4,
+  against 3.25 in `activity`. The difference is 896 reads a port a frame, one for each
+  alloc of a sleeping ONU. Those allocs keep their active bits while they sleep, as
+  *Allocation and calendar grants of sleeping ONUs* states, so a gather that reads every
+  entry whose bit is set reads them at every job.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
