@@ -365,3 +365,13 @@ M013 (the reset value of the last-read flag of the map assembly) is proved on th
 and the assembly together, with four allocs, four ONUs and free calendar grant inputs,
 because the flag is read only with the read data that follows a grant. M019 (the default
 value of a temporary of the est record apply stage) is proved on that module.
+
+M024 and M025 set the reset values of two flags of the calendar sort in ``gd_cal_order``,
+the run start flag and the fill side flag, and no test of ``test-cal`` catches them. Both
+are proved on ``gd_cal_order``, which ``gd_cal`` instantiates without parameters. Each
+script leaves the changed flag, the sort state and the registers that the flag steers
+unmatched (the right-run freshness flag for M024, the two run heads for M025), so that one
+partition holds the flag and the sort control. SAT leaves about 40 partitions open,
+and PDR proves them with no bound on the wait for the first copy. Each script fails as
+it must on a copy that also resets the region register to all ones, which changes
+``region_o`` after reset.

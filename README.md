@@ -189,8 +189,8 @@ a test, a probe or by reasoning.
   over the packer found a counterexample that was not analysed, and a PDR run that left
   the cut size unit unmatched still had 11 of 1,460 partitions open when it was stopped
   after about 40 minutes. M010's fault reaches the outputs of the item pipeline, so a
-  proof needs the gather sums and the job control of `gd_alloc` as well. M012, M013 and
-  M019 survive every test and are proved equivalent with eqy instead. *Gerygone-DBA
+  proof needs the gather sums and the job control of `gd_alloc` as well. M012, M013,
+  M019, M024 and M025 survive every test and are proved equivalent with eqy instead. *Gerygone-DBA
   verification* gives the reasons.
 - M011 left the table because its old text no longer occurs. The statement it changed,
   the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
