@@ -369,9 +369,13 @@ value of a temporary of the est record apply stage) is proved on that module.
 M024 and M025 set the reset values of two flags of the calendar sort in ``gd_cal_order``,
 the run start flag and the fill side flag, and no test of ``test-cal`` catches them. Both
 are proved on ``gd_cal_order``, which ``gd_cal`` instantiates without parameters. Each
-script leaves the changed flag, the sort state and the registers that the flag steers
-unmatched (the right-run freshness flag for M024, the two run heads for M025), so that one
-partition holds the flag and the sort control. SAT leaves about 40 partitions open,
-and PDR proves them with no bound on the wait for the first copy. Each script fails as
-it must on a copy that also resets the region register to all ones, which changes
-``region_o`` after reset.
+script leaves the changed flag and the sort state unmatched, together with the registers
+whose partitions PDR found unequal while the flag stood alone (the right-run freshness
+flag for M024, the two run heads for M025), so that one partition holds the flag and the
+sort control. PDR proves the partitions that SAT leaves open with no bound on the wait
+for the first copy. As a control, each script was run on a copy that also resets the
+calendar region register to all ones, and PDR found that register's partition unequal,
+as it must. The two rows are not in the table above, which predates them. They were run
+on their own with ``MUTANT_ARGS="--ids M024 M025 --jobs 2 --build-jobs 1"`` on an
+8-core machine at a load of about 14, and both were proved equivalent, M024 in 228 s and
+M025 in 238 s.
