@@ -165,13 +165,16 @@ Second reading
    * - R2-5
      - A report region sized for every sleeping ONU takes assured capacity and can exceed
        a 2.5G frame.
-     - not built yet
-     - The report region is sized per frame for the report grants due in it. A wake that
+     - fixed
+     - The report region is planned per frame for the report grants due in it. A wake that
        needs room in a packed frame trims best-effort and then non-assured grants.
-     - ``r2_5_sleepers`` (top)
+     - ``r2_5_sleepers`` (top), trims in ``report_trims`` and ``trim_every_fill``
+       (burst builder testbench)
    * - R2-6
      - A woken calendar ONU gets a second burst in the report region in every frame,
        without end.
-     - not built yet
-     - Its report grant goes in its own slot and ends at its first calendar grant.
+     - fixed
+     - Its report grant goes in the report region only in frames in which it has no
+       calendar grant, and it ends after its first calendar grant, so it never has two
+       bursts in a frame.
      - ``r2_6_calendar_wake`` (top)

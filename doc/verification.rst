@@ -177,7 +177,9 @@ double-precision water-filling or one word, whichever is larger, with allocs of 
 words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
-same with the 224 ONUs that carry no active alloc in cyclic sleep), ``uc4_fronthaul``,
+same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_calendar``
+(the same with 16 calendar ONUs of 4 entries each on every port and about 30 active
+dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
 ``uc6_reprovision`` (500 frames) and ``epoch_wrap``.
 

@@ -147,4 +147,33 @@ void final_checks(Env& env, const std::vector<int>& ports) {
   }
 }
 
+// Measure enable activity and table reads over frames, per active alloc of every port
+void measure_activity(Env& env, uint64_t frames, double active_allocs) {
+  std::string reason;
+  const bool probes = env.probes().resolve(env.context(), reason);
+  if (!probes) rep().error("activity probes cannot be read: %s", reason.c_str());
+  env.probes().clear();
+  env.enable_probes(probes);
+  const uint64_t begin = env.cycle();
+  run_frames(env, frames, "measure");
+  env.enable_probes(false);
+  const double cycles = static_cast<double>(env.cycle() - begin);
+  const double per_port = active_allocs / kPorts;
+  for (const ProbeValue& value : env.probes().values()) {
+    if (value.kind == ProbeKind::kActiveCycles) {
+      const double share = 100.0 * static_cast<double>(value.total) / cycles;
+      const double per_alloc = static_cast<double>(value.total) / (per_port * static_cast<double>(frames));
+      rep().info("probe %s: active in %.2f%% of cycles, %.1f enabled cycles per active alloc per frame",
+                 value.label.c_str(), share, per_alloc);
+      if (share > 10.0) rep().error("%s active in %.2f%% of cycles, above 10%%", value.label.c_str(), share);
+    }
+  }
+  if (probes && env.probes().has("est_read")) {
+    const double per_alloc =
+        static_cast<double>(env.probes().total("est_read")) / (active_allocs * static_cast<double>(frames));
+    rep().info("table reads: %.2f per active alloc per frame", per_alloc);
+    if (per_alloc > 4.0) rep().error("table reads %.2f per active alloc per frame, above 4", per_alloc);
+  }
+}
+
 }  // namespace tb

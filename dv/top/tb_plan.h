@@ -50,4 +50,7 @@ void run_frames(Env& env, uint64_t frames, const char* what);
 // Read back the status registers that the harness can predict
 void final_checks(Env& env, const std::vector<int>& ports);
 
+// Measure enable activity and table reads over frames, per active alloc of every port
+void measure_activity(Env& env, uint64_t frames, double active_allocs);
+
 }  // namespace tb

@@ -25,7 +25,7 @@ TOP_TB_HAZARD := commit_during_table_command
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
-	main_full_long activity activity_asleep uc4_fronthaul wake_latency_long uc6_reprovision
+	main_full_long activity activity_asleep activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision
 TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \

@@ -782,9 +782,6 @@ static void activity(Env& env, const TestArgs& args, bool sleepers) {
   const uint64_t frames = scaled(16, args);
   env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
   env.reset();
-  std::string reason;
-  const bool probes = env.probes().resolve(env.context(), reason);
-  if (!probes) rep().error("activity probes cannot be read: %s", reason.c_str());
   for (int p = 0; p < kPorts; ++p) {
     PortPlan plan = dense_plan(env, p, 256, 4, 0, static_cast<uint16_t>(10000 + 5000 * p), 20, false);
     plan.setup.poll_log2 = 7;
@@ -819,27 +816,7 @@ static void activity(Env& env, const TestArgs& args, bool sleepers) {
                  static_cast<unsigned long long>(env.model().sleeping_count(p)));
     }
   }
-  env.probes().clear();
-  env.enable_probes(probes);
-  const uint64_t begin = env.cycle();
-  run_frames(env, frames, "measure");
-  env.enable_probes(false);
-  const double cycles = static_cast<double>(env.cycle() - begin);
-  for (const ProbeValue& value : env.probes().values()) {
-    if (value.kind == ProbeKind::kActiveCycles) {
-      const double share = 100.0 * static_cast<double>(value.total) / cycles;
-      const double per_alloc = static_cast<double>(value.total) / (32.0 * static_cast<double>(frames));
-      rep().info("probe %s: active in %.2f%% of cycles, %.1f enabled cycles per active alloc per frame",
-                 value.label.c_str(), share, per_alloc);
-      if (share > 10.0) rep().error("%s active in %.2f%% of cycles, above 10%%", value.label.c_str(), share);
-    }
-  }
-  if (probes && env.probes().has("est_read")) {
-    const double per_alloc = static_cast<double>(env.probes().total("est_read")) /
-                             (32.0 * kPorts * static_cast<double>(frames));
-    rep().info("table reads: %.2f per active alloc per frame", per_alloc);
-    if (per_alloc > 4.0) rep().error("table reads %.2f per active alloc per frame, above 4", per_alloc);
-  }
+  measure_activity(env, frames, 32.0 * kPorts);
   final_checks(env, all_ports());
 }
 

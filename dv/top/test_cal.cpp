@@ -226,6 +226,49 @@ TB_TEST(test_uc4_fronthaul, "uc4_fronthaul", 601) { fronthaul(env, args, scaled(
 
 TB_TEST(test_uc4_fronthaul_short, "uc4_fronthaul_short", 602) { fronthaul(env, args, scaled(12, args)); }
 
+// Enable activity and table reads with 16 calendar ONUs and about 32 active dynamic allocs per port
+TB_TEST(test_activity_calendar, "activity_calendar", 603) {
+  const uint64_t frames = scaled(16, args);
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  int active = 0;
+  for (int p = 0; p < kPorts; ++p) {
+    PlanShape shape;
+    shape.onus = 240;
+    shape.allocs_per_onu = 4;
+    shape.snapshot_offset = static_cast<uint16_t>(10000 + 5000 * p);
+    PortPlan plan = make_plan(env.rng(), shape);
+    plan.setup.poll_log2 = 7;
+    plan.setup.poll_words = 4;
+
+    // Give traffic to every 32nd alloc only, and keep fixed words off the others
+    for (AllocSpec& a : plan.allocs) {
+      const bool on = (a.index % 32 == 0);
+      a.rate = on ? 300 : 0;
+      if (!on) a.fixed = 0;
+      active += on ? 1 : 0;
+    }
+    CalShape cal_shape;
+    cal_shape.onus = 16;
+    cal_shape.entries_per_onu = 4;
+    const CalPlan cal = make_cal_plan(env.rng(), p, plan, cal_shape);
+    rep().info("port %d: %zu calendar ONUs, %zu calendar entries, %zu low-latency", p, cal.onus.size(),
+               cal.entries.size(), cal.low_latency.size());
+    apply_cal_plan(env, agent, p, cal);
+    apply_plan(env, p, plan);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
+  run_frames(env, 8, "warm-up");
+  for (int p = 0; p < kPorts; ++p) {
+    const uint32_t commit = settle_commit(env, p);
+    if (commit & 2) rep().error("port %d: commit refused with reason %u", p, (commit >> 4) & 0xF);
+  }
+  rep().info("%d active dynamic allocs over %d ports", active, kPorts);
+  measure_activity(env, frames, static_cast<double>(active));
+  cal_final_checks(env, agent, {0, 1, 2, 3});
+}
+
 // A stored hint whose alloc a commit deletes or moves is dropped as stale at use
 TB_TEST(test_dr5_hint_stale, "dr5_hint_stale", 611) {
   (void)args;

@@ -12,6 +12,7 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
                              ^                                             |  ^
                              +------------(history and credit)-------------+  |
  hint ----> gd_hint (shared) --(hint store writes)--> gd_cal[p] --(calendar grants, region)
+ wake ----> wake intake (shared) --> gd_pwr[p] --(awake bits, report plan and report grants)--> gd_est[p], gd_burst[p]
  frame_sync[p] --> gd_out[p] (frame timing, snapshot, cycle boundary, deadline)
 ```
 
@@ -35,10 +36,21 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - A service-interval calendar per port: one slot per calendar ONU at a fixed anchor in
   every frame, fixed-interval entries by ascending interval ahead of low-latency ones, a
   commit check that refuses calendars that do not fit or could move a fixed-interval
-  start by more than 256 words, and the dynamic region after the calendar region.
+  start by more than 256 words, and the report and dynamic regions after the calendar
+  region.
 - One hint intake for all ports, which takes a hint every cycle, stamps it with its
   port's map frame at acceptance, checks it against the port's 64 calendar entries at
   once and stores it for up to 15 frames ahead, with a second check at use.
+- Power states per ONU (awake, doze, cyclic sleep, watchful sleep) with sleep and aware
+  phases counted in frames, commanded through `PWR_CMD` at cycle boundaries and woken by
+  wake requests at the next snapshot. A sleeping ONU is left out of allocation, its
+  calendar grants are dropped, and it gets one report grant per frame of its aware
+  phase. A woken ONU gets a report grant in every frame until it has another grant. The
+  report region of each frame is planned at the cycle boundary for the report grants due
+  in it, and a wake after the boundary takes its room by trimming the fill words of the
+  frame's best-effort and then non-assured grants, with their history corrected. One
+  wake intake serves every port, one request a cycle, with the snapshot rule applied at
+  acceptance.
 - Shadow SLA, ONU and calendar tables with a commit at the DBA-cycle boundary and a
   generation count in every tag, so late records of a deleted alloc are dropped.
 - Deadline tracking with truncation markers that cover every missed map, merged while
@@ -76,8 +88,8 @@ Both builds are synthesized with the ASAP7 register-file and RAM macros, from on
 configuration (`syn/config.mk`) and one set of timing constraints
 (`syn/constraints.sdc`, a 2,353 ps clock). `GD_BUILD` picks the build (`full` or
 `pnr`) and `GD_UNIT` the module that is the layout top. Synthesis keeps `gd_cfg`,
-`gd_alloc` and every port's `gd_rpt`, `gd_est`, `gd_burst` and `gd_out` as modules of
-their own, so that each unit is counted apart and can be laid out alone. After
+`gd_alloc`, `gd_hint`, the wake intake and every port's `gd_rpt`, `gd_est`, `gd_cal`,
+`gd_pwr`, `gd_burst` and `gd_out` as modules of their own, so that each unit is counted apart and can be laid out alone. After
 synthesis, `syn/report.tcl` counts the cells, flip-flops and macros under each unit
 instance and times the netlist at the slow corner, and writes both to `gd_units.txt`
 and `gd_paths.txt` in the run's report folder. It gives the data paths apart from the
@@ -98,7 +110,8 @@ The weight reciprocal of the commit copy stays a constant table of 256 entries, 
 per quotient bit with the beat carried beside it, which takes more than the table.
 
 `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`, `gd_alloc`,
-`gd_est`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's parameters) with the same
+`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's
+parameters) with the same
 configuration and constraints, so that no layout run has to hold the whole block.
 
 ## Measured results
@@ -143,22 +156,26 @@ calendar moved into RAM, `gd_cal` was 66,330 cells with 9,002 flip-flops and 9 m
 @@SYNTHTEXT@@
 
 The full-size build after `make synth` is below, each port's units summed. It was run
-before the calendar and the hint intake were merged and has not been run since.
+on the previous release, with the calendar and the hint intake but before the
+allocator's histograms and the calendar moved into register files and before the power
+unit was added, and has not been run since.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 200,278 | 31,207 | 20 |
-| `gd_alloc` | 81,836 | 14,191 | 20 |
-| `gd_est` | 242,889 | 30,624 | 56 |
-| `gd_burst` | 95,430 | 15,572 | 64 |
-| `gd_rpt` | 3,929 | 632 | 4 |
-| `gd_out` | 17,642 | 2,600 | 0 |
-| top-level glue | 171 | 2 | 0 |
-| total | 642,175 | 94,828 | 164 |
+| `gd_cfg` | 87,150 | 13,275 | 32 |
+| `gd_alloc` | 83,221 | 14,328 | 20 |
+| `gd_hint` | 13,790 | 257 | 0 |
+| `gd_est` | 244,182 | 30,720 | 56 |
+| `gd_cal` | 265,552 | 36,008 | 36 |
+| `gd_burst` | 101,489 | 16,212 | 68 |
+| `gd_rpt` | 3,497 | 632 | 4 |
+| `gd_out` | 16,027 | 2,260 | 0 |
+| top-level glue | 146 | 2 | 0 |
+| total | 815,054 | 113,694 | 216 |
 
-Its worst data-path setup slack at the slow corner is +843.0 ps, from the frame register
-of a burst packer to the count of its item FIFO. The run took 36 minutes and 3.2 GB on a
-shared 8-core machine. These are pre-placement figures.
+Its worst data-path setup slack at the slow corner is +820.2 ps, from a generation read
+register of a port's `gd_cal` to the count of its record FIFO. The run took about 50
+minutes on a shared 8-core machine. These are pre-placement figures.
 `make pnr` was not run, so no layout, clock tree or hold figure is claimed.
 
 ## Known issues
@@ -169,12 +186,6 @@ a test, a probe or by reasoning.
 - The quiet-window unit is not built. Ranging results are dropped and counted in
   `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
   commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
-- `power_states`, `wake_latency`, `reset_asleep` and `dr1_wake_edges` of `make test`
-  and the acceptance run `wake_latency_long` fail. The design grants poll words to allocs
-  of a woken ONU whose poll sweep visits all found the ONU asleep, so that no poll is
-  pending by *Poll sweep* in *Gerygone-DBA allocation and packing*. The ONU then gets a
-  dynamic grant instead of its report grant, and the maps of the port differ from the
-  model from that frame on.
 - The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
   of each port asleep it counts 31.25 table reads per active alloc per frame, above 4,
   against 3.25 in `activity`. The difference is 896 reads a port a frame, one for each
@@ -192,12 +203,34 @@ a test, a probe or by reasoning.
   at the first ONU whose slot does not fit, so no later ONU with a smaller slot is
   planned. A trim of frame F of a cycle is taken off the history after the write-back
   of that cycle, which the rule that the slot must still hold the frame needs.
+- `PWR_STATE` shows the state, phase and frames left of the previous snapshot until the
+  power unit's walk of a snapshot has passed the ONU, while its woken and pending bits
+  are already those of the new snapshot. At a boundary with a commit this lasts through
+  the commit copy.
+- A wake request for an ONU at or above `NUM_ONUS` is dropped and counted at acceptance,
+  not in step 1 of the snapshot, and the drops of all ports pass one counter, so a drop
+  is counted a few cycles after the snapshot that judged it.
+- The burst builder takes the awake bits of the power unit's last settled frame without
+  a frame number, as it takes the calendar grant lists. A burst builder a whole frame
+  behind its snapshots would mask the calendar grants with the next frame's states. Maps
+  that are dropped at assembly and skipped cycles send the power unit no grant bits, so
+  the woken flags of their ONUs are not cleared by those frames.
+- Each map now waits, before its header, for the calendar list, a pass over the frame's
+  dynamic entries and the report list, about 1,300 cycles more for a frame of about
+  1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
+  a boundary, waits for the power unit's settled frame.
+- The power unit's settle stage does a RAM read, the state update and the aware-frame
+  check in one cycle, and the second pass of the map assembly has about four 17- to
+  18-bit add and compare steps in one cycle. Both are timed only before placement.
+- The `activity` run with calendar allocs provisioned was not made, so the enable and
+  table read figures are for dynamic allocs only.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- Only 18 of the 30 mutants are drawn. `gd_cfg` has one row and `gd_out` two, because
-  M008 and M020 did not build and the lines of M007 and M011 are gone, and no draw has
-  refilled them yet. `gd_cal` has no rows, because it is drawn after its restructuring,
-  and the power-state and quiet-window units are not built.
+- Only 22 of the 30 mutants are in the table. `gd_cfg` has one row, and `gd_out`,
+  `gd_cal` and `gd_burst` two each, because M008, M020 and M026 did not build and the
+  lines of M007, M011 and M013 are gone (M013's went with the report region of the map
+  assembly). No draw has refilled these units yet, and the quiet-window unit is not
+  built.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
@@ -205,9 +238,9 @@ a test, a probe or by reasoning.
   over the packer found a counterexample that was not analysed, and a PDR run that left
   the cut size unit unmatched still had 11 of 1,460 partitions open when it was stopped
   after about 40 minutes. M010's fault reaches the outputs of the item pipeline, so a
-  proof needs the gather sums and the job control of `gd_alloc` as well. M012, M013,
-  M019, M024 and M025 survive every test and are proved equivalent with eqy instead. *Gerygone-DBA
-  verification* gives the reasons.
+  proof needs the gather sums and the job control of `gd_alloc` as well. M012, M019,
+  M024 and M025 survive their tests and are proved equivalent with eqy instead.
+  *Gerygone-DBA verification* gives the reasons.
 - M011 left the table because its old text no longer occurs. The statement it changed,
   the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
   matches its line by the exact text apart from the spaces at either end, and that rule
@@ -231,8 +264,10 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- The full-size build was synthesized only before the calendar and the hint intake
-  were merged (642,175 cells, +843.0 ps).
+- The full-size build was last synthesized on the previous release (815,054 cells,
+  +820.2 ps at the slow corner), before the allocator's histograms and the calendar
+  moved into register files and before the power unit was added. `make synth` was not
+  run on this release.
 - `make pnr` was not run, so no unit has been laid out. Timing is measured only before
   placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
   netlist, so its recovery checks fail by far until the layout flow buffers it.
