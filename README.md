@@ -121,39 +121,51 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 30 tests of `make test-top` and in `overload_long`, `activity` and `uc4_fronthaul`, and in `fairness_a` and `fairness_b` before the size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
-| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`) |
-| Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
-| Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`) |
-| Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
+| Grants matching the reference model | every grant | every grant of every map in the 38 tests of `make test-top` and in `wake_latency_long`, in `overload_long`, `activity` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
+| Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`), on the previous release |
+| Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`), on the previous release |
+| Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`), on the previous release |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.01% (0.89 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.94 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
-| Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`) |
-| Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
+| Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
+| Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`), on the previous release |
 | Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | not met. Ports 1 to 3 matched in all 509 maps each, and port 0 up to its map of frame 254. From a commit that the design deferred at the boundary of frame 255 of port 0 (see the known issues), 138 maps of port 0 differed. 1,416 commit requests, 799 versions applied | `make accept` (`uc6_reprovision`) |
+| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,379 wakes (862 granted in the frame they named, 1,517 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
+| Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
+| Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | not met: 31.25. Allocator enable 4.28% and burst builder enable 0.35% of cycles | `make accept` (`activity_asleep`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the seven units drawn so far | each killed or proved equivalent, at most two waived | 13 killed, 3 proved equivalent with eqy, 2 waived, of 18 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
-the RTL of the previous release gave 94,612 cells in `gd_alloc`, 73,178 in `gd_cfg`,
-57,207 in `gd_est`, 42,644 in `gd_burst`, 19,005 in `gd_rpt` and 291,152 in all, with
-51,604 flip-flops and 23 macros, without the calendar and the hint intake. Before its
-calendar moved into RAM, `gd_cal` was 66,330 cells with 9,002 flip-flops and 9 macros.
+the previous release gave 240,021 cells, with 78,946 in `gd_alloc` and 66,330 in
+`gd_cal`, and no power unit.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 20,187 | 3,235 | 7 |
-| `gd_alloc` | 49,366 | 8,461 | 10 |
-| `gd_hint` | 9,303 | 254 | 0 |
-| `gd_est` | 40,444 | 6,282 | 20 |
-| `gd_cal` | 20,281 | 3,289 | 11 |
-| `gd_burst` | 19,745 | 3,538 | 11 |
-| `gd_rpt` | 1,100 | 158 | 1 |
-| `gd_out` | 4,062 | 565 | 0 |
-| top-level glue | 51 | 2 | 0 |
-| total | @@TOTAL@@ |
+| `gd_cfg` | 21,220 | 3,425 | 7 |
+| `gd_alloc` | 49,707 | 8,603 | 11 |
+| `gd_hint` | 9,258 | 254 | 0 |
+| wake intake | 217 | 40 | 0 |
+| `gd_est` | 41,617 | 6,296 | 20 |
+| `gd_cal` | 20,223 | 3,289 | 11 |
+| `gd_pwr` | 14,322 | 2,073 | 2 |
+| `gd_burst` | 36,228 | 6,432 | 16 |
+| `gd_rpt` | 983 | 158 | 1 |
+| `gd_out` | 4,029 | 565 | 0 |
+| top-level glue | 50 | 2 | 0 |
+| total | 197,854 | 31,137 | 68 |
 
-@@SYNTHTEXT@@
+Every unit of the layout build is below 60,000 cells, which one layout run holds in
+about 18 GB. Each level histogram of `gd_alloc` sits in one register file, which took
+the unit from 78,946 cells to below 50,000. `gd_cal` keeps its sort slots and its alloc
+fields in two register files. Of its 3,289 flip-flops, 1,984 hold the alloc-ID, maximum
+and low-latency bit of each entry, which `gd_hint` compares with a hint in one cycle.
+`gd_burst` grew by about 16,000 cells with the report region, the pass over each
+frame's entries and the trims. The worst data-path setup slack at the slow (WC) corner
+is +727.5 ps at the 2,353 ps clock, with ideal clocks and no wire load, from the read
+pointer of the power unit's report list to the extra-slot register of the map assembly.
 
 The full-size build after `make synth` is below, each port's units summed. It was run
 on the previous release, with the calendar and the hint intake but before the
@@ -191,7 +203,10 @@ a test, a probe or by reasoning.
   against 3.25 in `activity`. The difference is 896 reads a port a frame, one for each
   alloc of a sleeping ONU. Those allocs keep their active bits while they sleep, as
   *Allocation and calendar grants of sleeping ONUs* states, so a gather that reads every
-  entry whose bit is set reads them at every job.
+  entry whose bit is set reads them at every job. The enable targets still hold (4.28%
+  and 0.35% of cycles). A fix would park such entries in a second bitmap at the gather
+  and return them to the active bitmap when any ONU of the port wakes, so that a
+  sleeping ONU costs one read when it falls asleep.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
@@ -312,12 +327,16 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Of the acceptance runs, `dr3_idle_poll`, `dr12_fec_packed_long`, `main_full_long` and
-  `epoch_wrap` were not run on the design as released. `main_full_long` passed before
-  this release's allocator, calendar and hazard changes (0 mismatches, smallest margin
-  24,432 cycles), and `epoch_wrap` passed on the allocator and hazard changes alone
-  (600 maps, 0 mismatches). `fairness_a` and `fairness_b` ran before the size changes
-  were merged. The `activity` run provisions no calendar allocs.
+- Of the acceptance runs, only `wake_latency_long`, `activity_asleep`,
+  `activity_calendar` and `uc6_reprovision` were run on this release. `overload_long`,
+  `activity`, `uc4_fronthaul`, `fairness_a`, `fairness_b`, `dr3_idle_poll`,
+  `dr12_fec_packed_long`, `main_full_long` and `epoch_wrap` were not, and their rows in
+  the results table are from earlier releases: `overload_long`, `activity` and
+  `uc4_fronthaul` from the previous release, `main_full_long` from before the previous
+  release's allocator, calendar and hazard changes (0 mismatches, smallest margin 24,432
+  cycles), `epoch_wrap` on those allocator and hazard changes alone (600 maps, 0
+  mismatches), and `fairness_a` and `fairness_b` before the previous release's size
+  changes.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
