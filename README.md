@@ -135,6 +135,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | not met: 31.25. Allocator enable 4.28% and burst builder enable 0.35% of cycles | `make accept` (`activity_asleep`) |
+| Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the seven units drawn so far | each killed or proved equivalent, at most two waived | 13 killed, 3 proved equivalent with eqy, 2 waived, of 18 | `make mutants` |
 
@@ -237,8 +238,6 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- The `activity` run with calendar allocs provisioned was not made, so the enable and
-  table read figures are for dynamic allocs only.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
 - Only 22 of the 30 mutants are in the table. `gd_cfg` has one row, and `gd_out`,
