@@ -291,39 +291,43 @@ committed, and M008 and M020 left it because their faults did not build (each st
 case label of the reciprocal table into a duplicate). M007 and M011 left it when the
 calendar unit was merged, because their old text no longer occurs. The same-ONU check that
 M007 changed was rewritten, and the marker default that M011 changed is now written with
-aligned spacing. The draw now steps the value of a case line instead, and ``gd_cfg`` and
-``gd_out`` are short of rows until a draw for them. The hint intake has M021 to M023 from
-one draw, which was committed before they ran. ``gd_cal`` is drawn after its
-restructuring, and the power-state and quiet-window units when they are built.
+aligned spacing. M013 left it when the report region replaced the map assembly's
+last-read flag. The draw now steps the value of a case line instead. The hint intake has
+M021 to M023, the calendar M024 and M025 and the power unit M027 to M029, each from one
+draw that was committed before its rows ran. M026, the calendar's third row, made a
+comparison constant, which lint rejects, so it did not build and was pruned. ``gd_cfg``,
+``gd_out``, ``gd_cal`` and ``gd_burst`` are short of rows until a draw for them.
 
-The results below are from one run of ``make mutants`` on this release, with
-``MUTANT_ARGS="--jobs 2 --build-jobs 1"`` on an 8-core machine that other jobs kept at a
-load of about 30. It took 4,156 s, and every row passed. A row's time includes the
-build of its faulty copy, and for the first row of each bench also the build and run of
-the unchanged RTL. M012's target was ``waived`` until this release, and M009 and the
-hint rows ran on one bench of their testbench instead of the whole of it.
+The results below are from the ``make mutants`` of one ``.ci/run`` in a clean clone of
+this release on an 8-core machine, eight rows at a time, which took 1,229 s for the 22
+rows, and every row passed. A row's time includes the build of its faulty copy, and for
+the first row of each bench also the build and run of the unchanged RTL.
 
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M001   gd_cfg    control  killed         1,271  ``calendar_check``
-M002   gd_alloc  control  killed           205  ``test-alloc-two``
-M003   gd_est    data     killed         1,067  ``main_small``
-M004   gd_est    control  killed           819  ``main_small``
+M001   gd_cfg    control  killed         1,107  ``calendar_check``
+M002   gd_alloc  control  killed           115  ``test-alloc-two``
+M003   gd_est    data     killed         1,114  ``main_small``
+M004   gd_est    control  killed         1,087  ``main_small``
 M006   gd_burst  data     waived             0  none, see below
-M009   gd_burst  data     killed           233  ``test-burst-small``
+M009   gd_burst  data     killed           224  ``test-burst-small``
 M010   gd_alloc  control  waived             0  none, see below
-M012   gd_alloc  data     equivalent        50  eqy, ``dv/mutants/M012.eqy``
-M013   gd_burst  control  equivalent       334  eqy, ``dv/mutants/M013.eqy``
-M014   gd_out    data     killed           814  ``main_full``
-M015   gd_out    control  killed           758  ``main_small``
-M016   gd_rpt    control  killed           726  ``axil_access``
-M017   gd_rpt    data     killed           723  ``axil_access``
-M018   gd_rpt    control  killed           721  ``main_small``
-M019   gd_est    data     equivalent       286  eqy, ``dv/mutants/M019.eqy``
-M021   gd_hint   control  killed            76  ``test-hint-four``
-M022   gd_hint   data     killed            36  ``test-hint-four``
-M023   gd_hint   data     killed            40  ``test-hint-four``
+M012   gd_alloc  data     equivalent        27  eqy, ``dv/mutants/M012.eqy``
+M014   gd_out    data     killed         1,099  ``main_full``
+M015   gd_out    control  killed         1,087  ``main_small``
+M016   gd_rpt    control  killed         1,035  ``axil_access``
+M017   gd_rpt    data     killed           948  ``axil_access``
+M018   gd_rpt    control  killed           863  ``main_small``
+M019   gd_est    data     equivalent       126  eqy, ``dv/mutants/M019.eqy``
+M021   gd_hint   control  killed            32  ``test-hint-four``
+M022   gd_hint   data     killed            28  ``test-hint-four``
+M023   gd_hint   data     killed            28  ``test-hint-four``
+M024   gd_cal    control  equivalent       135  eqy, ``dv/mutants/M024.eqy``
+M025   gd_cal    data     equivalent       133  eqy, ``dv/mutants/M025.eqy``
+M027   gd_pwr    data     killed            42  ``test-pwr``
+M028   gd_pwr    control  killed            35  ``test-pwr``
+M029   gd_pwr    control  killed            27  ``test-pwr``
 =====  ========  =======  ==========  ========  ===========================================
 
 M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
@@ -363,9 +367,7 @@ stages unmatched, so that one partition holds the sum and the chain, and PDR pro
 partition with no bound on the wait for a start. Induction of a fixed depth could not,
 which is why M012 was waived before. The same script fails when the faulty copy also
 resets the issue flag or the second valid stage to 1, so the proof rests on the chain.
-M013 (the reset value of the last-read flag of the map assembly) is proved on the map RAM
-and the assembly together, with four allocs, four ONUs and free calendar grant inputs,
-because the flag is read only with the read data that follows a grant. M019 (the default
+M019 (the default
 value of a temporary of the est record apply stage) is proved on that module.
 
 M024 and M025 set the reset values of two flags of the calendar sort in ``gd_cal_order``,
@@ -377,7 +379,4 @@ flag for M024, the two run heads for M025), so that one partition holds the flag
 sort control. PDR proves the partitions that SAT leaves open with no bound on the wait
 for the first copy. As a control, each script was run on a copy that also resets the
 calendar region register to all ones, and PDR found that register's partition unequal,
-as it must. The two rows are not in the table above, which predates them. They were run
-on their own with ``MUTANT_ARGS="--ids M024 M025 --jobs 2 --build-jobs 1"`` on an
-8-core machine at a load of about 14, and both were proved equivalent, M024 in 228 s and
-M025 in 238 s.
+as it must.

@@ -137,7 +137,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | not met: 31.25. Allocator enable 4.28% and burst builder enable 0.35% of cycles | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Mutants of the seven units drawn so far | each killed or proved equivalent, at most two waived | 13 killed, 3 proved equivalent with eqy, 2 waived, of 18 | `make mutants` |
+| Mutants of the nine units built | each killed or proved equivalent, at most two waived | 16 killed, 4 proved equivalent with eqy, 2 waived, of 22 | `make mutants` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the previous release gave 240,021 cells, with 78,946 in `gd_alloc` and 66,330 in
@@ -292,15 +292,10 @@ a test, a probe or by reasoning.
   `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f
   rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`. The allocator benches
   have no such option.
-- CI runs `make lint test elab mutants`, and the whole of it was not timed on this
-  release. `make lint test elab` took 1,125 s in a clean clone on an 8-core machine,
-  above the 10-minute aim, mostly in the top-level build and its 26 tests and the three
-  allocator builds. `make mutants` took 4,156 s for its 18 rows at two rows at a time
-  with one compile job each, on an 8-core machine that other jobs kept at a load of
-  about 30, and 867 s for the 15 rows of the previous release at eight rows at a time,
-  as CI runs it. From these parts CI should take about 35 minutes on an 8-core machine
-  of its own, most of it in ten builds of the top-level harness, one for `make test` and
-  nine for the mutants. A 2-core machine will take longer.
+- CI runs `make lint test elab mutants`. `.ci/run` took 3,082 s in a clean clone of this
+  release on an 8-core machine that other jobs shared, above the half-hour aim. Of that,
+  the 22 mutant rows took 1,229 s, mostly in the nine builds of the top-level harness for
+  the rows that a top-level test kills. A 2-core machine will take longer.
 - `commit_during_table_command` fails, so it runs in `make test-top-hazard` and not in
   `make test`. When a table command of a port is taken before the port's boundary and
   answered after it (a command takes about 142 cycles), the design does not apply the
