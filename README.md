@@ -288,10 +288,12 @@ a test, a probe or by reasoning.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
 - The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
-  tile. The 26 top-level tests passed with the macro models on this release, with
-  `make test-top TOP_TB_DIR=build/top-tb-macros TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f
-  rtl/lib/sim/gd_macros_sim.f"`, which is not part of `make test`. The allocator benches
-  have no such option.
+  tile. The 26 top-level tests of the time passed with the macro models after the
+  allocator's histograms moved into register files, but before the calendar's move and
+  the power unit, with `make test-top TOP_TB_DIR=build/top-tb-macros
+  TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
+  part of `make test` and was not run on this release. The allocator benches have no
+  such option.
 - CI runs `make lint test elab mutants`. `.ci/run` took 3,082 s in a clean clone of this
   release on an 8-core machine that other jobs shared, above the half-hour aim. Of that,
   the 22 mutant rows took 1,229 s, mostly in the nine builds of the top-level harness for
