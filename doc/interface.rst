@@ -416,7 +416,7 @@ Offset     Name             Access  Fields
 
 Interrupt events, per port: 0 deadline miss, 1 sync missing or re-lock, 2 overcommit,
 3 burst shortened, 4 commit applied, 5 commit refused, 6 record dropped, 7 equalization
-delay update ready. A status bit is set by the event and cleared by writing 1. ``irq_o``
+delay posted or window skipped. A status bit is set by the event and cleared by writing 1. ``irq_o``
 is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and ``IRQ_GLB & IRQ_GLB_EN``. When an event and a clearing write hit the same
 bit in one cycle, the bit stays set.
 
@@ -444,23 +444,27 @@ Offset   Name               Access  Reset    Fields
 0x24     ``STALE``          shadow  6        [3:0] stale limit in frames (1 to 8)
 0x28     ``DISCOVERY``      shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
 0x2C     ``REPORT``         shadow  4        [7:0] report grant words
-0x30     ``STATUS``         RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped. RO level: [16] locked
+0x30     ``STATUS``         RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost. RO level: [16] locked
 0x34     ``PERIOD``         RO      53,125   [16:0] measured period P
 0x38     ``MAP_END``        RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
 0x3C     ``MIN_MARGIN``     RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
 0x40     ``CNT_BAD_TAG``    RC      0        records dropped for an invalid entry or old generation
 0x44     ``CNT_BAD_TYPE``   RC      0        beats of an undefined type on ``rpt``
-0x48     ``CNT_RANGING``    RC      0        ranging results dropped
+0x48     ``CNT_RANGING``    RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
 0x4C     ``CNT_MISS``       RC      0        maps missed at their deadline, one per map
 0x50     ``CNT_SYNC_MISS``  RC      0        missing sync edges
 0x54     ``CNT_RELOCK``     RC      0        re-locks
 0x58     ``CNT_OVERCOMMIT`` RC      0        cycles whose guaranteed grants exceeded the capacity
 0x5C     ``CNT_SHORTENED``  RC      0        allocs whose grant was cut at packing
 0x60     ``CNT_REFUSED``    RC      0        commits refused
+0x64     ``CNT_WIN_OPEN``   RC      0        windows placed
+0x68     ``CNT_WIN_MOVED``  RC      0        windows placed in a later frame than their own
+0x6C     ``CNT_WIN_SKIP``   RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
+0x70     ``CNT_EQD_LOST``   RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
 0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
 0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake)
-0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range in the next cycle's window
-0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read pops.
+0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
+0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. Holds 8 entries.
 =======  =================  ======  =======  =========================================================================
 
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
@@ -563,11 +567,15 @@ Code  Refusal reason
 ====  ==========================================================================
 1     Calendar and report regions do not fit the frame at the new rate
 2     A fixed-interval alloc's start could move by more than 256 words
-3     A due calendar slot would fall inside a window that is open
+3     A window of the port runs into the first frame of the new cycle
 ====  ==========================================================================
 
-A commit refused for reason 3 is not refused but held pending until the window has
-closed. The copy of an SLA entry whose alloc-ID or valid bit changes increments the
+A commit meets reason 3 before the check of reasons 1 and 2. It is not refused but
+held: it stays pending, ``COMMIT`` [7:4] reads 3 while [1] keeps its value, and it is
+not counted in ``CNT_REFUSED`` and raises no event. It is judged again at the next
+boundary. The hold keeps a commit from putting a due calendar slot, a new rate or a new
+frame length under a window that is already open, and *Quiet windows* keeps the wait
+to one cycle. The copy of an SLA entry whose alloc-ID or valid bit changes increments the
 entry's generation (modulo 16) and clears its demand state, so a late record that
 carries the old tag fails the tag check.
 
@@ -596,6 +604,10 @@ Wake request and sleep command pending at one snapshot      The wake wins and th
 Two power commands for one ONU before a boundary            The last one written replaces the earlier one.
 Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot and gets a grant in that frame.
 Wake request and a commit copy that removes its ONU         The wake is judged after the copy, so it is dropped and counted.
+Commit pending while a window runs into the next cycle      Held at that boundary (reason 3). No window of the new cycle runs into the cycle after it.
+Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
+``EQD_FIFO`` read and a post in the same cycle              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
+Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
 ==========================================================  ===========================================================================
 
 Demand, allocation and packing
@@ -613,8 +625,8 @@ A record is checked when it is applied. It is dropped and counted in ``CNT_BAD_T
 when its entry is invalid or its generation differs from the entry's. A record of a
 port whose rate is off is dropped the same way. A beat of a type other than 0x1 or 0x2
 on ``rpt`` is dropped and counted in ``CNT_BAD_TYPE``. A ranging result is passed to the
-window unit of its port, and while that unit is not present it is dropped and counted
-in ``CNT_RANGING``.
+window unit of its port, which applies it or drops and counts it as *Quiet windows*
+states.
 
 Calendar, hints, power states and windows
 -----------------------------------------
@@ -622,10 +634,9 @@ Calendar, hints, power states and windows
 The frame timeline of a port has four regions in this order: the calendar region from
 word 0, the report region, a quiet window when one is open in the frame, and the
 dynamic region to the frame end. Frame assembly takes the due calendar grants, the
-report grants, the window grants and the dynamic grants in that order. The calendar,
-the power states and the report region are built. Quiet windows are not built yet and
-take no room, so the dynamic region of a frame starts at the end of its report region.
-The window rules are given here so that the model and the tests can be written ahead.
+report grants, the window grants and the dynamic grants in that order. A window that runs past
+the frame end continues from word 0 of the next frame, over reserved calendar slots
+that are not due there, and that frame's report region starts after it.
 
 Calendar
 ~~~~~~~~
@@ -822,15 +833,20 @@ of the new cycle. The planned set of frame ``F + k`` holds every provisioned ONU
 as settled at S(F), is woken, or is sleeping and would be in its aware phase in frame
 ``F + k`` when no wake request came. The report slot of an ONU has ``OH + wire(REPORT)``
 words, with the guard, preamble and delimiter ``OH`` and the FEC setting of its profile.
-The planned slots lie in ascending ONU order from the end of the calendar region, and
-ONUs are taken while the next slot ends at or before the frame end ``FL``. An ONU of the
-planned set that does not fit is left out of the plan. The planned region ``rp(k)`` is
-the sum of the planned slots, and the dynamic region of frame ``F + k`` starts at
-``ds(k)``, the calendar region plus ``rp(k)``. The allocation and the packing of the
+The plan of frame ``F + k`` starts at ``b(k)``, which is the
+calendar region ``C``, except that ``b(0)`` is ``max(C, s)`` when a window of the last
+cycle runs ``s`` words into frame ``F``. The planned slots lie in ascending ONU order
+from ``b(k)``, and ONUs are taken while the next slot ends at or before the frame end
+``FL``. An ONU of the planned set that does not fit is left out of the plan. The
+planned region ``rp(k)`` is the sum of the planned slots. The windows of the cycle are
+then placed (see *Quiet windows*), and they set the report region start ``rs(k)`` and
+the dynamic region start ``ds(k)`` of each frame. In a frame without a window,
+``rs(k) = b(k)`` and ``ds(k) = rs(k) + rp(k)``. The allocation and the packing of the
 cycle use ``ds(k)``.
 
 When frame ``F + k`` is assembled, an ONU that gets a report grant and has a planned slot
-in that frame gets it in its slot, with ``start`` at the slot's start plus ``OH``. A
+in that frame gets it in its slot, with ``start`` at the slot's start plus ``OH``. The
+slots lie in plan order from ``rs(k)``. A
 planned slot whose ONU gets no report grant stays empty. An ONU that gets a report
 grant and has no planned slot (it was woken after the boundary, or did not fit) gets an
 *extra* slot. The extra slots lie in ascending ONU order from ``ds(k)``, and the dynamic
@@ -877,11 +893,97 @@ which needs a frame with fewer fill words than the report slots that the frame l
 Quiet windows
 ~~~~~~~~~~~~~
 
-A discovery window opens every ``DISCOVERY`` period frames, and a
-ranging window for each ONU queued with ``RANGE_CMD``. Each window is placed at the
-first position after the report region where its full length is free of due calendar
-slots, within the frame and the next frame. A window is never shortened. When no such
-position exists in the cycle, no discovery or ranging grant is sent and the failure is
-counted. A window that runs into the next frame moves that frame's report region to
-the window's end. A ranging result updates the ONU's equalization delay and posts it to
-``EQD_FIFO`` with interrupt event 7.
+A quiet window is a span of the upstream timeline in which no grant is sent except the
+one window grant at its start, so that ONUs whose distance is not yet known can answer
+in it. A *discovery* window invites every unregistered ONU. A *ranging* window asks one
+ONU queued with ``RANGE_CMD``. Both have the length ``Lw = max(L, OH0 + wire0(REPORT))``,
+where ``L`` is ``DISCOVERY`` [31:16] and ``OH0`` and ``wire0`` are the overhead and the
+wire size of burst profile 0. No window opens while ``L`` is 0 or the port is off.
+
+Windows due
+^^^^^^^^^^^
+
+The port keeps a discovery countdown ``c``, 0 after reset. At each cycle boundary, with
+``D`` the discovery period of ``DISCOVERY`` [15:0] as committed, ``c`` is first set to
+``D - 1`` when it is larger. Then, for each frame ``F + k`` of the new cycle in order, a
+discovery window is due in that frame when ``c`` is 0, and ``c`` becomes ``D - 1`` when
+it was 0 and ``c - 1`` otherwise. While ``D`` or ``L`` is 0 or the port is off, no
+discovery window is due and ``c`` stays 0. The head of the ranging queue is due in the
+first frame of every cycle.
+
+Placement
+^^^^^^^^^
+
+The windows of a cycle are placed at its boundary, after the commit and the report
+plan, one at a time: the discovery windows in frame order, then the ranging window of
+the queue head. Each frame holds at most one window start, and a frame that a window
+runs into holds none. A frame that a window of the last cycle runs into is taken
+already. A window is never shortened. A window due in frame ``F + n`` tries the frames ``F + j`` for ``j = n`` to
+``N - 1`` in order, and is placed in the first one that is free and where it fits.
+
+In frame ``F + j`` the window starts at ``w = b(j) + rp(j)``, the end of the planned
+report region, and ends at ``w + Lw``. It fits without more when ``w + Lw <= FL``. It
+may instead run ``s = w + Lw - FL`` words into the next frame when all of these hold:
+
+* no calendar slot that is due in the next frame starts before ``s``. A slot is due
+  when its ONU has a used entry that is due in that frame, whatever its size, so the
+  slots of low-latency entries are due in every frame. The active calendar of this
+  boundary decides, also for the first frame of the next cycle;
+* when the next frame is in this cycle, it is free and ``max(C, s) + rp(j + 1) <= FL``;
+* when the next frame is in the next cycle, ``s <= FL`` and no commit of the port is
+  pending in the cycle after the boundary.
+
+A window that fits nowhere in the cycle is skipped. A skipped discovery window sends
+no grant. A skipped ranging window stays at the head of the queue for the next cycle.
+Each skip is counted in ``CNT_WIN_SKIP``, sets ``STATUS`` [9] and raises port event 7.
+A ranging request whose ONU is provisioned and sleeping as settled at the boundary is
+taken off the queue without a window and counted the same way. Each placed window is
+counted in ``CNT_WIN_OPEN``, and in ``CNT_WIN_MOVED`` as well when ``j`` differs from
+``n``. The ranging window is the one moved when a discovery window takes its frame.
+
+Regions
+^^^^^^^
+
+A placed window sets the regions of its frames. In the window's frame ``F + j``,
+``rs(j) = b(j)``, and ``ds(j) = w + Lw`` when it fits in the frame or ``FL`` when it runs
+into the next frame. In a next frame ``F + j + 1`` of the same cycle,
+``rs(j + 1) = max(C, s)`` and ``ds(j + 1) = rs(j + 1) + rp(j + 1)``, so the report region
+of that frame follows the window and keeps its planned slots in order. A window that
+runs into the next cycle sets ``b(0)`` of that cycle to ``max(C, s)``. The extra report
+slots of a frame start at its ``ds(k)``, after the window, and a frame that a window
+fills to its end has no room for them.
+
+Window grants
+^^^^^^^^^^^^^
+
+Each placed window sends one grant of kind 3 in the map of its frame ``F + j``, after
+the report grants and before the dynamic grants. It has profile 0, ``burst_first`` 1,
+``report_request`` 0, tag 0x3FFF, ``start = w + OH0`` and ``size`` the ``REPORT`` words.
+A discovery grant carries ONU 0xFF, and a ranging grant carries its ONU. The map of a
+frame that a window runs into carries nothing for the window. No other grant of either
+frame has a word in ``[w, w + Lw)`` of the timeline. Firmware keeps profile 0 as the
+profile of discovery and ranging.
+
+Ranging results
+^^^^^^^^^^^^^^^
+
+The port keeps, per ONU, an equalization delay of 20 bits (0 after reset) and a flag
+with the frame bits 7:0 of the ONU's last ranging grant, set when its window is placed.
+A ranging result on ``rpt`` whose ONU has the flag set with the same frame bits is
+applied: the equalization delay becomes ``eqd + offset`` (offset signed), held to 0 to
+``2^20 - 1``, the flag clears, and ``{ONU, new delay}`` is posted to ``EQD_FIFO`` with
+port event 7. When ``EQD_FIFO`` holds 8 entries, the delay is still updated, the post is
+lost, counted in ``CNT_EQD_LOST`` and sets ``STATUS`` [10]. A ranging result that does
+not match, or that arrives while the port is off, is dropped, counted in
+``CNT_RANGING`` and sets ``STATUS`` [8] with port event 6. A new ranging grant to an ONU
+replaces the frame bits of the one before.
+
+Commits and windows
+^^^^^^^^^^^^^^^^^^^
+
+A commit that is pending at a boundary into whose first frame a window of the last
+cycle runs is held (reason 3, see *Commit*). The windows placed at that boundary do not
+run into the next cycle, because the held commit is pending in the cycle after the
+boundary, so the commit applies at the next boundary at the latest. A commit that
+applies at a boundary never meets an open window, and the windows of its cycle are
+placed with its calendar and its rate.

@@ -5,7 +5,7 @@ The block is split into one configuration unit, one shared allocator, and a set 
 units per port. Each port has its own frame timing and emission (``gd_out``), record
 ingest (``gd_rpt``), demand estimation (``gd_est``), calendar (``gd_cal``) and burst
 builder (``gd_burst``) and power states (``gd_pwr``). One hint intake (``gd_hint``)
-and one wake intake serve every port. The window unit (``gd_qwin``) is not built yet.
+and one wake intake serve every port, and each port has a window unit (``gd_qwin``).
 Every type named here is declared in
 ``gd_pkg``, and ``gd_top`` connects the units by these names.
 
@@ -71,6 +71,10 @@ order exceeds 256, which is the same as the rule on every periodic entry. ``sla_
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
+A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
+when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` and, when
+``eqd_valid_i`` is high, pulses ``eqd_pop_o``. ``commit_pending_o`` is the pending bit
+of each port, and a pending commit is held at a boundary where ``win_spill_i`` is high.
 
 The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
 per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake
@@ -97,8 +101,8 @@ gd_rpt
 ``gd_rpt`` takes the ``rpt`` stream into an ingest FIFO. In the snapshot cycle it puts a
 marker (``est_rec_t.marker = 1``) behind the beats accepted before that cycle. When the
 FIFO is full at the snapshot, ``rpt_tready_o`` stays low until the marker is in. It
-drops beats of undefined type and ranging results (while ``gd_qwin`` is not present)
-and counts them. Records and markers go to ``gd_est`` in acceptance order, and
+drops beats of undefined type and counts them, and passes each ranging result to
+``gd_qwin`` on ``rng_o`` in acceptance order with the records. Records and markers go to ``gd_est`` in acceptance order, and
 ``gd_est`` drops the records of a port whose rate is off, as of the last commit copy,
 as bad tags without reading their entries.
 
@@ -166,8 +170,10 @@ calendar entries on ``cal_copy_o``, each with the SLA and ONU fields that place 
 and ``gd_cal`` then reads the generation of each used entry's alloc from ``gd_est``
 through ``gen_req_o`` and ``gen_rsp_i``. ``gd_est`` answers these reads only after its
 own commit copy of that boundary. ``gd_cal`` sorts the entries into map order, computes
-the slot anchors and the calendar region once per copy, and drives ``dyn_start_o`` for
-``gd_alloc`` and ``gd_burst``. ``dyn_ready_o`` is low from the cycle after an applied
+the slot anchors and the calendar region once per copy, and drives ``dyn_start_o``,
+the calendar region of each frame, and ``cal_due_o``. Word ``r`` of ``cal_due_o`` is the
+anchor of the first slot that is due in the frames ``f`` with ``f mod 16 = r``, or
+0xFFFF when none is, as *Quiet windows* counts a slot due. ``dyn_ready_o`` is low from the cycle after an applied
 boundary until the region is known, and the port's allocation job does not start while
 it is low. ``copy_busy_o`` is high from the cycle after an applied boundary until the
 copy, the generation reads and the placement have ended. ``gd_hint`` sees the alloc-ID
@@ -224,10 +230,12 @@ specification* states, and then raises ``pwr_frame_ready_o`` until the next snap
 ``onu_awake_o`` has one bit per ONU for the settled frame, and ``onu_gather_o`` holds
 the awake bits of the last boundary for the gather of ``gd_est``.
 
-At a boundary it plans the report regions of the cycle. It takes the calendar region
-from ``gd_cal`` (``cal_start_i``, valid with ``cal_ready_i``) and drives
-``dyn_start_o``, the ``ds(k)`` of each frame of the cycle, with ``dyn_ready_o``. The
-port's allocation job waits for ``dyn_ready_o``.
+At a boundary it plans the report regions of the cycle. It takes the plan starts
+``b(k)`` from ``gd_qwin`` (``cal_start_i``, valid with ``cal_ready_i``) and drives
+``dyn_start_o``, the planned report region end ``b(k) + rp(k)`` of each frame of the
+cycle, with ``dyn_ready_o``. ``gd_qwin`` places the windows and returns the report
+region starts ``rs(k)`` on ``rep_start_i``, from which the report list places the
+planned slots of each map.
 
 For each map, ``gd_burst`` sends ``onu_burst_i`` with a ``onu_burst_valid_i`` pulse:
 one bit per ONU that has a kept calendar grant or a dynamic grant in the frame.
@@ -315,6 +323,56 @@ it to its port one cycle later. A beat whose ONU is at or above ``NUM_ONUS`` is 
 at acceptance, like a beat for a port that is off. Drops of the intake and of the
 ``gd_pwr`` walks are added to a counter, which raises ``wake_evt_o[0]`` once a cycle
 until it is empty, so that drops of several ports in one cycle are all counted.
+
+gd_qwin
+-------
+
+``gd_qwin`` places the quiet windows of its port, keeps the ranging queue and the
+equalization delays, and feeds ``EQD_FIFO``. It sits between ``gd_cal`` and ``gd_pwr``
+on the region path and between ``gd_pwr`` and the allocation job.
+
+========================  ===  ===================  ==========================================================
+Port                      Dir  Type                 Meaning
+========================  ===  ===================  ==========================================================
+``init_done_o``           out  logic                The delay RAM is cleared
+``port_cfg_i``            in   ``port_cfg_t``       Active port settings
+``frame_evt_i``           in   ``frame_evt_t``      Frame events of the port
+``cal_start_i``           in   ``dyn_starts_t``     Calendar region ``C`` of each frame, from ``gd_cal``
+``cal_ready_i``           in   logic                ``cal_start_i`` and ``cal_due_i`` are valid
+``cal_due_i``             in   ``cal_due_t``        First due slot start by frame number modulo 16
+``plan_start_o``          out  ``dyn_starts_t``     Plan starts ``b(k)``, to ``gd_pwr``
+``plan_ready_o``          out  logic                ``plan_start_o`` is valid
+``rep_end_i``             in   ``dyn_starts_t``     ``b(k) + rp(k)``, from ``gd_pwr``
+``rep_ready_i``           in   logic                ``rep_end_i`` is valid
+``onu_awake_i``           in   NUM_ONUS bits        Awake bits as settled at the boundary, from ``gd_pwr``
+``commit_pending_i``      in   logic                ``COMMIT`` [0] of the port
+``rep_start_o``           out  ``dyn_starts_t``     Report region starts ``rs(k)``, to ``gd_pwr``
+``dyn_start_o``           out  ``dyn_starts_t``     Dynamic region starts ``ds(k)``
+``dyn_ready_o``           out  logic                Windows placed, the allocation job may start
+``win_plan_o``            out  ``win_plan_t``       Window grant of each frame of the cycle, to ``gd_burst``
+``win_spill_o``           out  logic                A window of this cycle runs into the next cycle
+``range_cmd_i``           in   ``onu_t``            ``RANGE_CMD`` write, with ``range_cmd_valid_i``
+``range_full_o``          out  logic                The ranging queue holds 8 ONUs
+``rng_i``                 in   ``rng_result_t``     Ranging result, valid/ready stream from ``gd_rpt``
+``eqd_head_o``            out  ``eqd_post_t``       Head of ``EQD_FIFO``, with ``eqd_valid_o``
+``eqd_pop_i``             in   logic                Pop of ``EQD_FIFO`` by a register read
+``port_evt_o``            out  ``port_evt_t``       Window, delay and ranging drop events
+========================  ===  ===================  ==========================================================
+
+``plan_start_o`` is ``cal_start_i`` with frame 0 raised to the end of a window that runs
+into the cycle, and ``plan_ready_o`` follows ``cal_ready_i``. Once ``rep_ready_i`` is
+high after a boundary, a placement engine takes the due windows one at a time and
+tries one frame a cycle, as *Quiet windows* in *Gerygone-DBA interface specification*
+states, then drives the regions, the window plan and ``win_spill_o`` with
+``dyn_ready_o`` until the next boundary. ``gd_cfg`` holds a commit while ``win_spill_o``
+was high at the boundary. ``gd_burst`` sends the window grant of frame ``k`` after the
+report grants of its map.
+
+The delay RAM holds one word per ONU: the equalization delay, the ranging flag and the
+frame bits of the last ranging grant. It is a ``gd_ram_1r1w`` cleared by an
+initialization sweep after reset. A placed ranging window writes the flag and frame of
+its ONU. A ranging result reads the word, and one cycle later the update is written
+and posted. The ranging queue and ``EQD_FIFO`` are ``gd_fifo`` instances of 8 entries.
 
 gd_hint
 -------

@@ -220,6 +220,8 @@ package gd_pkg;
     logic [7:0] poll_size;
     logic [3:0] stale_limit;
     logic [7:0] report_words;
+    words_t     discovery_period;
+    words_t     window_len;
     logic [3:0] sync_tolerance;
     period_t    nominal_period;
   } port_cfg_t;
@@ -347,6 +349,40 @@ package gd_pkg;
   // Dynamic region start of each frame of a DBA cycle
   typedef words_t [MaxCycleFrames-1:0] dyn_starts_t;
 
+  // First due calendar slot start by frame number modulo 16, all ones when none
+  localparam int unsigned CalDueResidues = 16;
+  typedef words_t [CalDueResidues-1:0] cal_due_t;
+
+  // Equalization delay in words
+  localparam int unsigned EqdW = 20;
+  typedef logic [EqdW-1:0] eqd_t;
+
+  // Ranging result, gd_rpt to gd_qwin
+  typedef struct packed {
+    onu_t              onu;
+    rec_frame_t        frame;
+    logic signed [EqdW-1:0] offset;
+  } rng_result_t;
+
+  // Equalization delay post, gd_qwin to the EQD_FIFO register
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+  } eqd_post_t;
+
+  // Window grant of one frame, gd_qwin to gd_burst. A discovery grant has onu all ones.
+  typedef struct packed {
+    logic   present;
+    logic   discovery;
+    onu_t   onu;
+    words_t start;
+    words_t size;
+  } win_grant_t;
+
+  typedef win_grant_t [MaxCycleFrames-1:0] win_plan_t;
+
+  localparam tag_t WindowTag = '{gen: '1, index: '1};
+
   // Power command of one ONU, gd_cfg to gd_pwr
   typedef struct packed {
     onu_t       onu;
@@ -458,7 +494,12 @@ package gd_pkg;
   typedef struct packed {
     logic record_bad_tag;
     logic record_bad_type;
-    logic ranging_unrouted;
+    logic ranging_dropped;
+    logic window_open;
+    logic window_moved;
+    logic window_skip;
+    logic eqd_posted;
+    logic eqd_lost;
     logic sync_missing;
     logic sync_relock;
     logic deadline_miss;

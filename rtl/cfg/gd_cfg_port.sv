@@ -314,7 +314,7 @@ module gd_cfg_port
     status_set[PortStatusCommitRefusedLsb]  = evt.commit_refused;
     status_set[PortStatusBadTagLsb]         = evt.record_bad_tag;
     status_set[PortStatusBadTypeLsb]        = evt.record_bad_type;
-    status_set[PortStatusRangingDroppedLsb] = evt.ranging_unrouted;
+    status_set[PortStatusRangingDroppedLsb] = evt.ranging_dropped;
   end
 
   assign status_clear = write_status ? StickyBits'(wr_data_i) : '0;
@@ -338,7 +338,7 @@ module gd_cfg_port
     evt.sync_relock,
     evt.sync_missing,
     evt.deadline_miss,
-    evt.ranging_unrouted,
+    evt.ranging_dropped,
     evt.record_bad_type,
     evt.record_bad_tag
   };
@@ -385,7 +385,7 @@ module gd_cfg_port
     irq_event_o[IrqBurstShortened] = evt.burst_shortened;
     irq_event_o[IrqCommitDone] = evt.commit_done;
     irq_event_o[IrqCommitRefused] = evt.commit_refused;
-    irq_event_o[IrqRecordDropped] = evt.record_bad_tag | evt.record_bad_type | evt.ranging_unrouted;
+    irq_event_o[IrqRecordDropped] = evt.record_bad_tag | evt.record_bad_type | evt.ranging_dropped;
     irq_event_o[IrqEqdReady] = 1'b0;
   end
 

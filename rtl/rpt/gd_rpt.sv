@@ -129,7 +129,7 @@ module gd_rpt
   // Count the dropped beats
   always_comb begin
     port_evt_o                  = '0;
-    port_evt_o.ranging_unrouted = accept && is_ranging;
+    port_evt_o.ranging_dropped = accept && is_ranging;
     port_evt_o.record_bad_type  = accept && !is_record && !is_ranging;
   end
 
@@ -157,7 +157,7 @@ module gd_rpt
              rst_ni)
 
   // Event checks
-  `GD_ASSERT_ONEHOT0(a_one_event, {port_evt_o.ranging_unrouted, port_evt_o.record_bad_type}, clk_i,
+  `GD_ASSERT_ONEHOT0(a_one_event, {port_evt_o.ranging_dropped, port_evt_o.record_bad_type}, clk_i,
                      rst_ni)
   `GD_ASSERT(a_records_pass, accept && is_record |-> push && push_entry.record, clk_i, rst_ni)
 
