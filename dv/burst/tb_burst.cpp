@@ -339,6 +339,7 @@ struct Bench::Impl {
     top->frame_evt_i = 0;
     put_cfg(*top, cfg, 0);
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, 0);
+    for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->win_plan_i, 42 * unsigned(k), 42, 0);
     top->grant_rec_valid_i = 0;
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;

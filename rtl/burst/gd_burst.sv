@@ -16,6 +16,7 @@ module gd_burst
   input port_cfg_t   port_cfg_i,
   input frame_evt_t  frame_evt_i,
   input dyn_starts_t dyn_start_i,
+  input win_plan_t   win_plan_i,
 
   // Grant records of the port's jobs
   input  grant_rec_t   [1:0] grant_rec_i,
@@ -350,7 +351,8 @@ module gd_burst
   // Inputs that the burst builder does not use
   logic unused_inputs;
   assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
-                           frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i};
+                           frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i,
+                           win_plan_i};
 
   // Context fields that one side does not read
   logic unused_ctx;
