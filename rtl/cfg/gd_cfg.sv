@@ -56,6 +56,15 @@ module gd_cfg
   output onu_t        [NUM_PORTS-1:0] pwr_sel_o,
   input  pwr_status_t [NUM_PORTS-1:0] pwr_status_i,
 
+  output onu_t      [NUM_PORTS-1:0] range_cmd_o,
+  output logic      [NUM_PORTS-1:0] range_cmd_valid_o,
+  input  logic      [NUM_PORTS-1:0] range_full_i,
+  input  eqd_post_t [NUM_PORTS-1:0] eqd_head_i,
+  input  logic      [NUM_PORTS-1:0] eqd_valid_i,
+  output logic      [NUM_PORTS-1:0] eqd_pop_o,
+  input  logic      [NUM_PORTS-1:0] win_spill_i,
+  output logic      [NUM_PORTS-1:0] commit_pending_o,
+
   output sla_copy_t [NUM_PORTS-1:0] sla_copy_o,
   output logic      [NUM_PORTS-1:0] sla_copy_valid_o,
   input  logic      [NUM_PORTS-1:0] sla_copy_ready_i,
@@ -118,10 +127,6 @@ module gd_cfg
     .rd_data_i       (rd_data),
     .rd_error_i      (rd_error)
   );
-
-  logic rd_start_unused;
-
-  assign rd_start_unused = rd_start;
 
   // Global registers and decode
   logic      [NUM_PORTS-1:0]                port_wr_en;
@@ -301,6 +306,7 @@ module gd_cfg
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic check_stale;
+    logic rd_en;
     logic frame_evt_unused;
 
     // Hold table commands from the boundary until both copies have ended
@@ -310,6 +316,7 @@ module gd_cfg
     assign copy_done_o[p] = (shadow_copy_done[p] & ~cal_copy_busy[p]) | cal_copy_done_o[p];
     assign cal_copy_start_o[p] = copy_apply[p];
     assign check_stale = ~check_current[p] | tbl_check_relevant[p];
+    assign rd_en = rd_start & (32'(rd_addr[15:8]) == p + 1);
 
     assign frame_evt_unused = ^{frame_evt_i[p].frame_start, frame_evt_i[p].snapshot,
                                 frame_evt_i[p].deadline, frame_evt_i[p].map_frame,
@@ -326,6 +333,7 @@ module gd_cfg
       .wr_data_i         (port_wr_data),
       .wr_error_o        (port_wr_error[p]),
       .check_dirty_o     (port_check_dirty[p]),
+      .rd_en_i           (rd_en),
       .rd_offset_i       (port_rd_offset),
       .rd_data_o         (port_rd_data[p]),
       .rd_error_o        (port_rd_error[p]),
@@ -344,6 +352,14 @@ module gd_cfg
       .pwr_cmd_valid_o   (pwr_cmd_valid_o[p]),
       .pwr_sel_o         (pwr_sel_o[p]),
       .pwr_status_i      (pwr_status_i[p]),
+      .range_cmd_o       (range_cmd_o[p]),
+      .range_cmd_valid_o (range_cmd_valid_o[p]),
+      .range_full_i      (range_full_i[p]),
+      .eqd_head_i        (eqd_head_i[p]),
+      .eqd_valid_i       (eqd_valid_i[p]),
+      .eqd_pop_o         (eqd_pop_o[p]),
+      .win_spill_i       (win_spill_i[p]),
+      .commit_pending_o  (commit_pending_o[p]),
       .shadow_profile_o  (shadow_profile[p]),
       .cal_any_valid_i   (cal_any_valid[p]),
       .check_stale_i     (check_stale),

@@ -18,6 +18,7 @@ module gd_cfg_port
   input  data_t       wr_data_i,
   output logic        wr_error_o,
   output logic        check_dirty_o,
+  input  logic        rd_en_i,
   input  logic  [7:0] rd_offset_i,
   output data_t       rd_data_o,
   output logic        rd_error_o,
@@ -38,6 +39,15 @@ module gd_cfg_port
   output logic        pwr_cmd_valid_o,
   output onu_t        pwr_sel_o,
   input  pwr_status_t pwr_status_i,
+
+  output onu_t      range_cmd_o,
+  output logic      range_cmd_valid_o,
+  input  logic      range_full_i,
+  input  eqd_post_t eqd_head_i,
+  input  logic      eqd_valid_i,
+  output logic      eqd_pop_o,
+  input  logic      win_spill_i,
+  output logic      commit_pending_o,
 
   output profile_t [NumProfiles-1:0] shadow_profile_o,
   input  logic                       cal_any_valid_i,
@@ -94,14 +104,17 @@ module gd_cfg_port
   assign poll_interval = PollIntervalW'(wr_data_i >> PollIntervalLsb);
   assign stale_limit   = StaleLimitW'(wr_data_i >> StaleLimitLsb);
 
-  logic [PwrCmdOnuW-1:0] cmd_onu;
+  logic [  PwrCmdOnuW-1:0] cmd_onu;
+  logic [RangeCmdOnuW-1:0] range_onu;
 
-  assign cmd_onu = PwrCmdOnuW'(wr_data_i >> PwrCmdOnuLsb);
+  assign cmd_onu   = PwrCmdOnuW'(wr_data_i >> PwrCmdOnuLsb);
+  assign range_onu = RangeCmdOnuW'(wr_data_i >> RangeCmdOnuLsb);
 
   always_comb begin
     rule_error = 1'b0;
     unique case (wr_offset_i)
       OffPwrCmd:   rule_error = (32'(cmd_onu) >= NUM_ONUS);
+      OffRangeCmd: rule_error = (32'(range_onu) >= NUM_ONUS) || range_full_i;
       OffPortCtrl: rule_error = (ctrl_rate == 2'd3) || (ctrl_cycle == 2'd3);
       OffPoll:     rule_error = (32'(poll_interval) < PollMin) || (32'(poll_interval) > PollMax);
       OffStale:    rule_error = (32'(stale_limit) < StaleMin) || (32'(stale_limit) > StaleMax);
@@ -125,6 +138,7 @@ module gd_cfg_port
   logic write_margin;
   logic write_pwr_state;
   logic write_pwr_cmd;
+  logic write_range_cmd;
   logic [NumProfiles-1:0] write_profile;
 
   assign write_ctrl      = do_write & (wr_offset_i == OffPortCtrl);
@@ -140,6 +154,7 @@ module gd_cfg_port
   assign write_margin    = do_write & (wr_offset_i == OffMinMargin);
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
   assign write_pwr_cmd   = do_write & (wr_offset_i == OffPwrCmd);
+  assign write_range_cmd = do_write & (wr_offset_i == OffRangeCmd);
 
   for (genvar k = 0; k < NumProfiles; k++) begin : g_profile_write
     assign write_profile[k] = do_write & (wr_offset_i == OffProfile0 + 8'(4 * k));
@@ -158,13 +173,14 @@ module gd_cfg_port
     poll_size: 8'(ResetPoll >> PollSizeLsb),
     stale_limit: 4'(ResetStale >> StaleLimitLsb),
     report_words: 8'(ResetReport >> ReportWordsLsb),
+    discovery_period: '0,
+    window_len: '0,
     sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
 
   port_cfg_t shadow_q;
   port_cfg_t active_q;
-  data_t     discovery_q;
   onu_t      pwr_select_q;
 
   // Commit state
@@ -179,6 +195,7 @@ module gd_cfg_port
   logic      copy_apply_q;
 
   logic      take;
+  logic      spill;
   logic      hold;
   logic      fit_fail;
   logic      jitter_fail;
@@ -191,7 +208,8 @@ module gd_cfg_port
   // seen the latest shadow state, so that no commit applies entries that were not checked.
   assign frame_region = region_t'(frame_words(shadow_q.rate));
   assign take         = boundary_i & pending_q;
-  assign hold         = copy_busy_i | copy_start_q | check_stale_i;
+  assign spill        = take & win_spill_i;
+  assign hold         = win_spill_i | copy_busy_i | copy_start_q | check_stale_i;
   assign fit_fail     = (shadow_q.rate != RateOff) && (region_words_i > frame_region);
   assign jitter_fail  = ~jitter_ok_i;
   assign refuse       = take & ~hold & (fit_fail | jitter_fail);
@@ -201,7 +219,6 @@ module gd_cfg_port
     if (!rst_ni) begin
       shadow_q     <= CfgReset;
       active_q     <= CfgReset;
-      discovery_q  <= '0;
       pwr_select_q <= '0;
     end else begin
       if (write_ctrl) begin
@@ -224,7 +241,8 @@ module gd_cfg_port
         shadow_q.stale_limit <= stale_limit;
       end
       if (write_discovery) begin
-        discovery_q <= wr_data_i;
+        shadow_q.discovery_period <= words_t'(wr_data_i >> DiscoveryPeriodLsb);
+        shadow_q.window_len       <= words_t'(wr_data_i >> DiscoveryWindowLsb);
       end
       if (write_report) begin
         shadow_q.report_words <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
@@ -255,6 +273,13 @@ module gd_cfg_port
   assign pwr_cmd_o.onu    = onu_t'(cmd_onu);
   assign pwr_cmd_o.state  = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
   assign pwr_cmd_valid_o  = write_pwr_cmd;
+
+  // Queue a ranging request in the cycle before its write response
+  assign range_cmd_o       = onu_t'(range_onu);
+  assign range_cmd_valid_o = write_range_cmd;
+
+  // Pop the equalization delay head that a read returns
+  assign eqd_pop_o = rd_en_i & (rd_offset_i == OffEqdFifo) & eqd_valid_i;
   assign shadow_profile_o = shadow_q.profile;
 
   // Make a request pending from the cycle after its response is first valid
@@ -284,10 +309,16 @@ module gd_cfg_port
         refused_q <= 1'b1;
         reason_q  <= fit_fail ? reason_t'(RefuseRegionFit) : reason_t'(RefuseFixedJitter);
       end
+
+      // Hold the commit under a window that runs into the new cycle, without a refusal
+      if (spill) begin
+        reason_q <= reason_t'(RefuseWindowOpen);
+      end
     end
   end
 
-  assign copy_start_o = copy_start_q;
+  assign copy_start_o     = copy_start_q;
+  assign commit_pending_o = pending_q;
   assign copy_apply_o = copy_apply_q;
 
   // Merge the commit events into the port events
@@ -421,7 +452,10 @@ module gd_cfg_port
         rd_data_o[PollSizeLsb+:PollSizeW]         = shadow_q.poll_size;
       end
       OffStale:     rd_data_o[StaleLimitLsb+:StaleLimitW] = shadow_q.stale_limit;
-      OffDiscovery: rd_data_o = discovery_q;
+      OffDiscovery: begin
+        rd_data_o[DiscoveryPeriodLsb+:DiscoveryPeriodW] = shadow_q.discovery_period;
+        rd_data_o[DiscoveryWindowLsb+:DiscoveryWindowW] = shadow_q.window_len;
+      end
       OffReport:    rd_data_o[ReportWordsLsb+:ReportWordsW] = shadow_q.report_words;
       OffPortStatus: begin
         rd_data_o[StickyBits-1:0]      = status_q;
@@ -441,6 +475,11 @@ module gd_cfg_port
         rd_data_o[PwrStateWokenLsb]                 = pwr_status_i.woken;
         rd_data_o[PwrStateCmdPendingLsb]            = pwr_status_i.cmd_pending;
         rd_data_o[PwrStateTimerLsb+:PwrStateTimerW] = pwr_status_i.left;
+      end
+      OffEqdFifo: begin
+        rd_data_o[EqdFifoValidLsb]             = eqd_valid_i;
+        rd_data_o[EqdFifoOnuLsb+:EqdFifoOnuW]  = eqd_head_i.onu;
+        rd_data_o[EqdFifoEqdLsb+:EqdFifoEqdW]  = eqd_head_i.eqd;
       end
       default:      rd_data_o = '0;
     endcase
