@@ -317,12 +317,13 @@ package gd_pkg;
   // Calendar entry in map order, sorted with its rank and entry index. The size is the
   // largest size of its class, and the anchor is set on the first slot of each ONU.
   typedef struct packed {
-    cal_rank_t    rank;
-    cal_idx_t     entry;
-    profile_idx_t profile;
-    words_t       size;
-    logic         first;
-    words_t       first_start;
+    cal_rank_t                 rank;
+    cal_idx_t                  entry;
+    profile_idx_t              profile;
+    logic [CalEntryPhaseW-1:0] phase;
+    words_t                    size;
+    logic                      first;
+    words_t                    first_start;
   } cal_slot_t;
 
   // Alloc fields of an active calendar entry, by entry index

@@ -31,6 +31,7 @@ module gd_cal
   // Dynamic region start of every frame of the cycle
   output words_t [MaxCycleFrames-1:0] dyn_start_o,
   output logic                        dyn_ready_o,
+  output cal_due_t                    cal_due_o,
 
   // Hint intake
   output cal_ll_t     [CalEntries-1:0] ll_view_o,
@@ -226,10 +227,11 @@ module gd_cal
     .walk_pos_i  (walk_slot_pos),
     .slot_o      (slot),
     .region_o    (region),
+    .cal_due_o   (cal_due_o),
     .busy_o      (order_busy)
   );
 
-  // The report region and windows are not built and take no room
+  // Calendar region of every frame
   for (genvar k = 0; k < MaxCycleFrames; k++) begin : g_dyn_start
     assign dyn_start_o[k] = region;
   end

@@ -20,8 +20,9 @@ module gd_cal_order
   input  cal_idx_t  walk_pos_i,
   output cal_slot_t slot_o,
 
-  output words_t region_o,
-  output logic   busy_o
+  output words_t   region_o,
+  output cal_due_t cal_due_o,
+  output logic     busy_o
 );
 
   localparam int unsigned PosW = CalIdxW + 1;
@@ -78,6 +79,7 @@ module gd_cal_order
     end
     load_slot.entry = load_entry_i.index;
     load_slot.profile = load_entry_i.profile;
+    load_slot.phase   = load_entry_i.phase;
     load_slot.size    = (load_entry_i.cal_class == CalLowLatency) ? load_entry_i.max_size :
                                                                     load_entry_i.fixed_size;
   end
@@ -371,11 +373,44 @@ module gd_cal_order
 
   assign region_o = region_q;
 
+  // Note the first due slot of each frame residue, the slots coming in anchor order
+  localparam int unsigned ResidueW = $clog2(CalDueResidues);
+
+  words_t                      anchor;
+  words_t                      anchor_q;
+  logic [CalEntryPhaseW-1:0]   due_mask;
+  logic [CalDueResidues-1:0]   due_found_q;
+  cal_due_t                    cal_due_q;
+
+  assign anchor   = slot_first ? words_t'(cursor_q) : anchor_q;
+  assign due_mask = CalEntryPhaseW'((1 << wire_side.slot.rank.interval) - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_q    <= '0;
+      due_found_q <= '0;
+      cal_due_q   <= '1;
+    end else if (state_q == OrderIdle && start_i) begin
+      due_found_q <= '0;
+      cal_due_q   <= '1;
+    end else if (wire_valid && wire_used) begin
+      anchor_q <= anchor;
+      for (int r = 0; r < CalDueResidues; r++) begin
+        if (!due_found_q[r] &&
+            ((ResidueW'(r) & due_mask) == (wire_side.slot.phase & due_mask))) begin
+          due_found_q[r] <= 1'b1;
+          cal_due_q[r]   <= anchor;
+        end
+      end
+    end
+  end
+
+  assign cal_due_o = cal_due_q;
+
   // Fields kept by gd_cal
   logic unused_fields;
 
-  assign unused_fields = ^{load_entry_i.alloc, load_entry_i.alloc_id, load_entry_i.phase,
-                           load_entry_i.default_size};
+  assign unused_fields = ^{load_entry_i.alloc, load_entry_i.alloc_id, load_entry_i.default_size};
   assign busy_o = (state_q != OrderIdle) || wire_busy;
 
   // Order checks
