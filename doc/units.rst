@@ -185,8 +185,8 @@ The calendar is kept in three places, each read the way its user needs it.
 Store               Contents                                       Read by
 ==================  =============================================  ==========================
 Slot RAM            Two halves of 64 slots. Each slot holds an     The sort, the placement
-                    entry's rank, index, profile and largest       and the walk, one slot a
-                    size, and after placement its anchor.          cycle
+                    entry's rank, index, profile, phase and        and the walk, one slot a
+                    largest size, and after placement its anchor.  cycle
 Entry RAM           Used bit, alloc, generation, phase and         The generation reads and
                     default size of each entry, by entry index     the walk
 Flops               Alloc-ID, maximum and low-latency bit of       ``gd_hint`` in parallel,
@@ -195,7 +195,10 @@ Flops               Alloc-ID, maximum and low-latency bit of       ``gd_hint`` i
 
 The sort is a merge sort of six passes between the two halves of the slot RAM, one
 merged slot every second cycle, and it ends with the map order in half 0. The
-placement then reads half 0 in order and writes each slot back with its anchor. Each
+placement then reads half 0 in order and writes each slot back with its anchor. Since the
+placement meets the slots in ascending anchor order, it also sets each word of
+``cal_due_o`` that is still empty to the anchor of the first used entry that is due in
+that frame residue, and ``cal_due_o`` is valid with ``dyn_ready_o``. Each
 step of the walk reads the slot of the next position one cycle ahead, and then the hint
 store word and the entry RAM word of that slot's entry. The initialization sweep also
 writes an empty calendar, so a walk before the first copy sends only the end beat.
@@ -373,6 +376,38 @@ frame bits of the last ranging grant. It is a ``gd_ram_1r1w`` cleared by an
 initialization sweep after reset. A placed ranging window writes the flag and frame of
 its ONU. A ranging result reads the word, and one cycle later the update is written
 and posted. The ranging queue and ``EQD_FIFO`` are ``gd_fifo`` instances of 8 entries.
+
+==================  ==========================================  ===========================
+Store               Contents                                    Written by
+==================  ==========================================  ===========================
+Delay RAM           20-bit delay, ranging flag and frame bits   The sweep, the ranging
+                    7:0 of the last ranging grant, by ONU       marks and the results
+Ranging queue       ONUs of ``RANGE_CMD`` writes, 8 entries     ``gd_cfg``
+``EQD_FIFO``        ONU and new delay, 8 entries                Applied results
+Frame flops         ``w``, ``w + Lw``, ``rp``, the spill and    The judge stages, once
+                    its next-frame checks of each frame         per boundary
+Region flops        ``rs``, ``ds``, the window plan and the     The placement engine
+                    taken and covered bits of each frame
+==================  ==========================================  ===========================
+
+The placement engine starts when ``rep_ready_i`` rises after a boundary. It takes the
+settings of the cycle, steps the discovery countdown one frame a cycle, and then judges
+every frame as a window start in three pipeline stages. The stages need no order
+because a placed window does not change the plan. They give, for each frame, whether
+the window fits, the words ``s`` that it runs into the next frame, and whether that
+spill is allowed by the due calendar slots, the next frame's report plan, or the next
+cycle's commit. The search then takes the windows in order and tries one candidate
+frame a cycle, with only the taken and covered bits of the frames left to check. With
+``N`` frames, ``dyn_ready_o`` rises at most ``N (N + 1) / 2 + 2N + 5`` cycles after
+``rep_ready_i``, 23 cycles for ``N = 4``. The commit bit is sampled in the cycle after
+the boundary, and ``win_spill_o`` keeps the last cycle's value through the boundary
+cycle so that ``gd_cfg`` judges the held commit by it.
+
+A ranging window placed by the engine sends a mark to the delay RAM, which goes ahead
+of a result in that cycle. A result accepted while the port is off, or for an ONU out of
+range, goes down the same pipeline and leaves as a drop, so that at most one delay
+event leaves a cycle. A result that reads the ONU written in the cycle before takes the
+written word, because the RAM returns the old word in the cycle of a write.
 
 gd_hint
 -------

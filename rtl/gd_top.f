@@ -9,4 +9,5 @@ rtl/gd_pkg.sv
 -f rtl/cal/gd_cal.f
 -f rtl/hint/gd_hint.f
 -f rtl/pwr/gd_pwr.f
+-f rtl/qwin/gd_qwin.f
 rtl/top/gd_top.sv

@@ -20,6 +20,7 @@ GD_PARAMS_gd_hint = NUM_PORTS $(GD_PORTS_$(GD_BUILD))
 GD_PARAMS_gd_est = $(GD_SIZE_$(GD_BUILD))
 GD_PARAMS_gd_cal = NUM_ALLOCS $(word 4,$(GD_SIZE_$(GD_BUILD)))
 GD_PARAMS_gd_pwr = $(GD_SIZE_$(GD_BUILD))
+GD_PARAMS_gd_qwin = NUM_ONUS $(word 2,$(GD_SIZE_$(GD_BUILD)))
 GD_PARAMS_gd_burst = PORT 0 $(GD_SIZE_$(GD_BUILD))
 GD_PARAMS_gd_rpt = PORT 0
 GD_PARAMS_gd_out = PORT 0
@@ -37,7 +38,7 @@ export VERILOG_TOP_PARAMS = $(GD_PARAMS_$(GD_UNIT))
 export SDC_FILE = $(GD_ROOT)/syn/constraints.sdc
 
 # Keep each unit of the whole block as its own module, so that it is counted and laid out alone
-GD_PORT_UNITS := gd_rpt gd_est gd_cal gd_pwr gd_burst gd_out
+GD_PORT_UNITS := gd_rpt gd_est gd_cal gd_pwr gd_qwin gd_burst gd_out
 GD_PORT_INDICES := $(shell seq 0 $$(($(GD_PORTS_$(GD_BUILD)) - 1)))
 ifeq ($(GD_UNIT),gd_top)
 export SYNTH_HIERARCHICAL = 1
