@@ -162,6 +162,7 @@ module tb_pwr_top
     .cal_ready_i      (cal_ready_i),
     .dyn_start_o      (dyn_start),
     .dyn_ready_o      (dyn_ready_o),
+    .rep_start_i      (cal_start),
     .onu_awake_o      (onu_awake_o),
     .onu_gather_o     (onu_gather_o),
     .pwr_frame_ready_o(frame_ready_o),

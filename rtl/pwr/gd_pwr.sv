@@ -34,6 +34,7 @@ module gd_pwr
   input  logic        cal_ready_i,
   output dyn_starts_t dyn_start_o,
   output logic        dyn_ready_o,
+  input  dyn_starts_t rep_start_i,
 
   // Settled frame
   output logic [NUM_ONUS-1:0] onu_awake_o,
@@ -95,7 +96,6 @@ module gd_pwr
   // Planned report slots of each frame of the cycle
   logic        [MaxCycleFrames-1:0][NUM_ONUS-1:0] plan_q;
   dyn_starts_t                                    plan_end_q;
-  dyn_starts_t                                    cal_start_q;
 
   // Snapshot state
   settle_e                                        settle_q;
@@ -157,7 +157,7 @@ module gd_pwr
   logic                      plan_valid_q;
 
   // Start the walk a few cycles after the snapshot, so that wakes stamped before it have
-  // landed, and at a boundary once the copy is in and the calendar region is known
+  // landed, and at a boundary once the copy is in and the plan starts are known
   assign walk_start = (settle_q == SettleWait) && (delay_q == '0) &&
                       (!boundary_q || (copy_seen_q && cal_ready_i));
   assign walk_off = walk_start && !rate_on;
@@ -502,13 +502,11 @@ module gd_pwr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_q      <= '0;
-      plan_end_q  <= '0;
-      cal_start_q <= '0;
+      plan_q     <= '0;
+      plan_end_q <= '0;
     end else if (walk_start && boundary_q) begin
-      plan_q      <= '0;
-      plan_end_q  <= cal_start_i;
-      cal_start_q <= cal_start_i;
+      plan_q     <= '0;
+      plan_end_q <= cal_start_i;
     end else begin
       for (int k = 0; k < MaxCycleFrames; k++) begin
         if (plan_take[k]) begin
@@ -608,7 +606,7 @@ module gd_pwr
     .port_cfg_i       (port_cfg_i),
     .start_i          (onu_burst_valid_i),
     .plan_i           (plan_q[frame_index_q]),
-    .region_start_i   (cal_start_q[frame_index_q]),
+    .region_start_i   (rep_start_i[frame_index_q]),
     .aware_i          (aware_q),
     .woken_i          (woken_q),
     .onu_burst_i      (onu_burst_i),

@@ -40,6 +40,7 @@ module gd_pwr_slot
   assign unused_cfg = ^{port_cfg_i.rate, port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
                         port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                         port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
-                        port_cfg_i.nominal_period};
+                        port_cfg_i.nominal_period, port_cfg_i.discovery_period,
+                        port_cfg_i.window_len};
 
 endmodule

@@ -69,6 +69,7 @@ module gd_top
   frame_t       [NUM_PORTS-1:0] frame_num;
   logic         [NUM_PORTS-1:0] init_done_est;
   logic         [NUM_PORTS-1:0] init_done_cal;
+  logic         [NUM_PORTS-1:0] init_done_qwin;
   logic                         init_done_cfg;
   logic                         init_done;
 
@@ -78,6 +79,7 @@ module gd_top
   port_evt_t    [NUM_PORTS-1:0] evt_alloc;
   port_evt_t    [NUM_PORTS-1:0] evt_burst;
   port_evt_t    [NUM_PORTS-1:0] evt_out;
+  port_evt_t    [NUM_PORTS-1:0] evt_qwin;
   port_evt_t    [NUM_PORTS-1:0] port_evt;
   logic         [NUM_PORTS-1:0] sync_locked;
   period_t      [NUM_PORTS-1:0] sync_period;
@@ -123,6 +125,7 @@ module gd_top
   logic         [NUM_PORTS-1:0] hint_write_valid;
   dyn_starts_t  [NUM_PORTS-1:0] cal_start;
   logic         [NUM_PORTS-1:0] cal_ready;
+  cal_due_t     [NUM_PORTS-1:0] cal_due;
 
   // Ingest to estimation
   est_rec_t     [NUM_PORTS-1:0] est_rec;
@@ -150,7 +153,26 @@ module gd_top
   logic         [NUM_PORTS-1:0] hist_wb_ready;
 
   // Region starts of the frames of a cycle
+  dyn_starts_t  [NUM_PORTS-1:0] plan_start;
+  logic         [NUM_PORTS-1:0] plan_ready;
+  dyn_starts_t  [NUM_PORTS-1:0] rep_end;
+  logic         [NUM_PORTS-1:0] rep_ready;
+  dyn_starts_t  [NUM_PORTS-1:0] rep_start;
   dyn_starts_t  [NUM_PORTS-1:0] dyn_start;
+
+  // Windows and ranging
+  win_plan_t    [NUM_PORTS-1:0] win_plan;
+  logic         [NUM_PORTS-1:0] win_spill;
+  logic         [NUM_PORTS-1:0] commit_pending;
+  onu_t         [NUM_PORTS-1:0] range_cmd;
+  logic         [NUM_PORTS-1:0] range_cmd_valid;
+  logic         [NUM_PORTS-1:0] range_full;
+  eqd_post_t    [NUM_PORTS-1:0] eqd_head;
+  logic         [NUM_PORTS-1:0] eqd_valid;
+  logic         [NUM_PORTS-1:0] eqd_pop;
+  rng_result_t  [NUM_PORTS-1:0] rng;
+  logic         [NUM_PORTS-1:0] rng_valid;
+  logic         [NUM_PORTS-1:0] rng_ready;
 
   // Power states
   pwr_cmd_t     [NUM_PORTS-1:0]               pwr_cmd;
@@ -188,7 +210,7 @@ module gd_top
   logic         [4:0]                           hint_evt;
   logic         [1:0]                           wake_evt;
 
-  assign init_done = init_done_cfg & (&init_done_est) & (&init_done_cal);
+  assign init_done = init_done_cfg & (&init_done_est) & (&init_done_cal) & (&init_done_qwin);
 
   // Configuration and registers
   gd_cfg #(
@@ -236,6 +258,14 @@ module gd_top
     .pwr_cmd_valid_o   (pwr_cmd_valid),
     .pwr_sel_o         (pwr_sel),
     .pwr_status_i      (pwr_status),
+    .range_cmd_o       (range_cmd),
+    .range_cmd_valid_o (range_cmd_valid),
+    .range_full_i      (range_full),
+    .eqd_head_i        (eqd_head),
+    .eqd_valid_i       (eqd_valid),
+    .eqd_pop_o         (eqd_pop),
+    .win_spill_i       (win_spill),
+    .commit_pending_o  (commit_pending),
     .sla_copy_o        (sla_copy),
     .sla_copy_valid_o  (sla_copy_valid),
     .sla_copy_ready_i  (sla_copy_ready),
@@ -317,7 +347,8 @@ module gd_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
 
     // Event merge
-    assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p];
+    assign port_evt[p] = evt_rpt[p] | evt_est[p] | evt_alloc[p] | evt_burst[p] | evt_out[p] |
+                         evt_qwin[p];
 
     // Port state for the hint intake
     assign port_on[p] = (port_cfg[p].rate != RateOff);
@@ -328,7 +359,7 @@ module gd_top
       job_evt[p].boundary = frame_evt[p].boundary & job_open[p];
     end
 
-    // Start the allocation job once the report regions of the cycle are planned
+    // Start the allocation job once the windows of the cycle are placed
     assign gather_ready[p] = gather_ready_est[p] & dyn_ready[p];
 
     // Calendar and hint store
@@ -352,6 +383,7 @@ module gd_top
       .gen_rsp_gen_i     (gen_rsp_gen[p]),
       .dyn_start_o       (cal_start[p]),
       .dyn_ready_o       (cal_ready[p]),
+      .cal_due_o         (cal_due[p]),
       .ll_view_o         (ll_view[p]),
       .copy_busy_o       (cal_copy_busy[p]),
       .hint_stale_o      (hint_stale[p]),
@@ -407,6 +439,9 @@ module gd_top
       .est_rec_o    (est_rec[p]),
       .est_rec_valid_o(est_rec_valid[p]),
       .est_rec_ready_i(est_rec_ready[p]),
+      .rng_o          (rng[p]),
+      .rng_valid_o    (rng_valid[p]),
+      .rng_ready_i    (rng_ready[p]),
       .port_evt_o   (evt_rpt[p])
     );
 
@@ -479,10 +514,11 @@ module gd_top
       .wake_req_i       (wake_req),
       .wake_req_valid_i (wake_req_valid[p]),
       .wake_drop_o      (wake_drop[p]),
-      .cal_start_i      (cal_start[p]),
-      .cal_ready_i      (cal_ready[p]),
-      .dyn_start_o      (dyn_start[p]),
-      .dyn_ready_o      (dyn_ready[p]),
+      .cal_start_i      (plan_start[p]),
+      .cal_ready_i      (plan_ready[p]),
+      .dyn_start_o      (rep_end[p]),
+      .dyn_ready_o      (rep_ready[p]),
+      .rep_start_i      (rep_start[p]),
       .onu_awake_o      (onu_awake[p]),
       .onu_gather_o     (onu_gather[p]),
       .pwr_frame_ready_o(pwr_frame_ready[p]),
@@ -509,6 +545,7 @@ module gd_top
       .port_cfg_i       (port_cfg[p]),
       .frame_evt_i      (frame_evt[p]),
       .dyn_start_i      (dyn_start[p]),
+      .win_plan_i       (win_plan[p]),
       .grant_rec_i      (grant_rec[p]),
       .grant_rec_valid_i(grant_rec_valid[p]),
       .grant_rec_ready_o(grant_rec_ready[p]),
@@ -538,7 +575,41 @@ module gd_top
       .map_tlast_o      (map_tlast[p]),
       .port_evt_o       (evt_burst[p])
     );
+
+    // Quiet windows and ranging
+    gd_qwin #(
+      .NUM_ONUS(NUM_ONUS)
+    ) u_qwin (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .init_done_o      (init_done_qwin[p]),
+      .port_cfg_i       (port_cfg[p]),
+      .frame_evt_i      (frame_evt[p]),
+      .cal_start_i      (cal_start[p]),
+      .cal_ready_i      (cal_ready[p]),
+      .cal_due_i        (cal_due[p]),
+      .plan_start_o     (plan_start[p]),
+      .plan_ready_o     (plan_ready[p]),
+      .rep_end_i        (rep_end[p]),
+      .rep_ready_i      (rep_ready[p]),
+      .onu_awake_i      (onu_awake[p]),
+      .commit_pending_i (commit_pending[p]),
+      .rep_start_o      (rep_start[p]),
+      .dyn_start_o      (dyn_start[p]),
+      .dyn_ready_o      (dyn_ready[p]),
+      .win_plan_o       (win_plan[p]),
+      .win_spill_o      (win_spill[p]),
+      .range_cmd_i      (range_cmd[p]),
+      .range_cmd_valid_i(range_cmd_valid[p]),
+      .range_full_o     (range_full[p]),
+      .rng_i            (rng[p]),
+      .rng_valid_i      (rng_valid[p]),
+      .rng_ready_o      (rng_ready[p]),
+      .eqd_head_o       (eqd_head[p]),
+      .eqd_valid_o      (eqd_valid[p]),
+      .eqd_pop_i        (eqd_pop[p]),
+      .port_evt_o       (evt_qwin[p])
+    );
   end
 
-  // The burst builder does not take these yet
 endmodule
