@@ -43,8 +43,10 @@ constexpr uint16_t kPortPeriod = 0x34;
 constexpr uint16_t kPortMinMargin = 0x3C;
 constexpr uint16_t kPortCntBadTag = 0x40;
 constexpr uint16_t kPortCntRefused = 0x60;
+constexpr uint16_t kPortCntEqdLost = 0x70;
 constexpr uint16_t kPortPwrCmd = 0x80;
 constexpr uint16_t kPortPwrState = 0x84;
+constexpr uint16_t kPortRangeCmd = 0x88;
 constexpr uint16_t kPortEqdFifo = 0x8C;
 
 // Port status bits
@@ -53,13 +55,13 @@ constexpr int kStatusShortened = 4;
 constexpr int kStatusRefused = 5;
 constexpr int kStatusBadTag = 6;
 constexpr int kStatusBadType = 7;
-constexpr int kStatusRanging = 8;
+constexpr uint32_t kStatusSticky = 0x7FF;
 
 constexpr int kMaxMaps = 64;
 
 bool port_offset_mapped(uint16_t offset) {
   if (offset & 3) return false;
-  return offset <= kPortCntRefused || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
+  return offset <= kPortCntEqdLost || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
 }
 
 bool global_mapped(uint16_t addr) {
@@ -112,6 +114,8 @@ void Model::reset() {
     port.est.assign(num_allocs_, EstEntry());
     port.onu.assign(num_onus_, OnuEntry());
     port.pwr.assign(kMaxOnus, PwrOnu());
+    port.eqd.assign(kMaxOnus, 0);
+    port.range_flag.assign(kMaxOnus, -1);
   }
   front_ = ports_;
   events_.clear();
@@ -145,7 +149,7 @@ int Model::check_write(const std::vector<PortState>& state, uint32_t sel, uint16
     if ((data & 0xF) < 3 || (data & 0xF) > 7) return kRespSlvErr;
   } else if (offset == kPortStale) {
     if ((data & 0xF) < 1 || (data & 0xF) > 8) return kRespSlvErr;
-  } else if (offset == kPortPwrCmd) {
+  } else if (offset == kPortPwrCmd || offset == kPortRangeCmd) {
     if (int(data & 0xFF) >= num_onus_) return kRespSlvErr;
   }
   return kRespOkay;
@@ -279,9 +283,11 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     port.pwr[data & 0xFF].cmd = int((data >> 8) & 3);
   } else if (offset == kPortPwrState) {
     port.pwr_sel = data & 0xFF;
+  } else if (back && offset == kPortRangeCmd) {
+    port.range_queue.push_back(uint8_t(data));
   } else if (back && offset == kPortStatus) {
-    port.counters.status &= ~(data & 0x1FF);
-  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntRefused) {
+    port.counters.status &= ~(data & kStatusSticky);
+  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntEqdLost) {
     PortCounters& cnt = port.counters;
     switch (offset) {
       case 0x40: cnt.bad_tag = 0; break;
@@ -290,19 +296,40 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
       case 0x58: cnt.overcommit = 0; break;
       case 0x5C: cnt.shortened = 0; break;
       case 0x60: cnt.refused = 0; break;
+      case 0x64: cnt.win_open = 0; break;
+      case 0x68: cnt.win_moved = 0; break;
+      case 0x6C: cnt.win_skip = 0; break;
+      case 0x70: cnt.eqd_lost = 0; break;
       default: break;
     }
   }
 }
 
 int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb) {
-  const int resp = check_write(front_, front_tbl_sel_, addr, data, wstrb);
+  int resp = check_write(front_, front_tbl_sel_, addr, data, wstrb);
+
+  // Refuse a ranging request when the queue holds 8, counting the requests not yet applied
+  if (resp == kRespOkay && wstrb == 0xF && addr >= 0x100 && (addr & 0xFF) == kPortRangeCmd) {
+    advance(resp_cycle);
+    size_t queued = ports_[(addr >> 8) - 1].range_queue.size();
+    for (const Event& event : events_) queued += event.kind == kEventWrite && event.addr == addr;
+    if (queued >= kRangeQueueDepth) resp = kRespSlvErr;
+  }
   if (resp == kRespOkay && wstrb == 0xF) {
     write_view(front_, front_tbl_sel_, front_tbl_data_, addr, data, false);
     Event event{resp_cycle, seq_++, kEventWrite, 0, addr, data, 0};
     events_.push_back(event);
   }
   return resp;
+}
+
+// Whether a COMMIT request has its response in a cycle, still queued as an event
+bool Model::commit_write_at(int port, uint64_t cycle) const {
+  const uint16_t addr = uint16_t(0x100 + 0x100 * port + kPortCommit);
+  for (const Event& event : events_) {
+    if (event.kind == kEventWrite && event.addr == addr && (event.data & 1) && event.cycle <= cycle) return true;
+  }
+  return false;
 }
 
 // Register reads
@@ -370,6 +397,17 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case 0x58: data = uint32_t(back.counters.overcommit); return true;
     case 0x5C: data = uint32_t(back.counters.shortened); return true;
     case 0x60: data = uint32_t(back.counters.refused); return true;
+    case 0x64: data = uint32_t(back.counters.win_open); return true;
+    case 0x68: data = uint32_t(back.counters.win_moved); return true;
+    case 0x6C: data = uint32_t(back.counters.win_skip); return true;
+    case 0x70: data = uint32_t(back.counters.eqd_lost); return true;
+    case kPortEqdFifo:
+      // Pop the head, as the read does in the design
+      if (!back.eqd_fifo.empty()) {
+        data = (1u << 31) | back.eqd_fifo.front();
+        ports_[port].eqd_fifo.pop_front();
+      }
+      return true;
     default: break;
   }
   if (offset >= kPortProfile0 && offset < kPortPoll) {
@@ -553,8 +591,7 @@ void Model::apply_record(int port, uint64_t beat) {
   PortCounters& cnt = state.counters;
   const unsigned type = unsigned(beat >> 60);
   if (type == kDescRanging) {
-    cnt.ranging = saturate_add(cnt.ranging);
-    set_status(port, kStatusRanging);
+    apply_ranging(port, beat);
     return;
   }
   if (type != kDescRecord) {
@@ -612,9 +649,15 @@ void Model::apply_record(int port, uint64_t beat) {
 }
 
 // Commit at a boundary, checked against the calendar that the shadow state gives
-int Model::commit(int port, uint64_t cycle) {
+int Model::commit(int port, uint64_t cycle, bool window_open) {
   PortState& state = ports_[port];
   if (!state.commit_pending) return 0;
+
+  // Hold the commit for a cycle while a window of the last cycle runs into this one
+  if (window_open) {
+    state.last_reason = kRefuseWindowOpen;
+    return 2;
+  }
   state.commit_pending = false;
   const Calendar check = build_calendar(state.shadow, state.cal_shadow, state.sla_shadow, state.onu_shadow, {});
   const uint8_t reason = calendar_refusal(check, state.shadow);
@@ -820,8 +863,9 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   // Count down to the boundary
   if (state.frames_left == 0) {
     info.boundary = true;
-    const int applied = commit(port, cycle);
-    info.commit_applied = applied > 0;
+    const int applied = commit(port, cycle, state.carry > 0);
+    info.commit_held = applied == 2;
+    info.commit_applied = applied == 1;
     info.commit_refused = applied < 0;
     state.frames_left = uint32_t(state.active.frames() - 1);
     state.boundaries++;
@@ -839,7 +883,8 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   if (state.active.rate != 0) settle_power(port, info.boundary);
   if (info.boundary) {
     state.cycle_first = map_frame;
-    plan_reports(port);
+    plan_reports(port, state.carry);
+    open_windows(port, cycle);
   }
 
   // Sweep, then run the job
@@ -932,19 +977,21 @@ void Model::settle_power(int port, bool boundary) {
 }
 
 // Plan the report region of every frame of the new cycle
-void Model::plan_reports(int port) {
+void Model::plan_reports(int port, uint32_t carry) {
   PortState& state = ports_[port];
   const PortCfg& cfg = state.active;
   const int frames = cfg.frames();
   const int64_t frame_len = cfg.frame_words();
   std::vector<PwrOnu> ahead(state.pwr.begin(), state.pwr.begin() + num_onus_);
+  const uint32_t first_base = std::max(state.cal.region, carry);
   state.dyn_start.fill(uint16_t(state.cal.region));
+  state.dyn_start[0] = uint16_t(first_base);
   for (int k = 0; k < kMaxCycleFrames; k++) state.plan[k].clear();
   for (int k = 0; k < frames && cfg.report_words != 0 && cfg.rate != 0; k++) {
     if (k > 0) {
       for (int i = 0; i < num_onus_; i++) step_timer(ahead[i], state.onu[i]);
     }
-    int64_t pos = state.cal.region;
+    int64_t pos = k == 0 ? first_base : state.cal.region;
     for (int i = 0; i < num_onus_; i++) {
       const OnuEntry& onu = state.onu[i];
       if (!onu.valid || !(ahead[i].woken || (ahead[i].sleeping() && ahead[i].aware))) continue;
@@ -1023,7 +1070,15 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
 
   // Place them, trim the dynamic grants and take the trims off the history
   const FrameAssembly done = assemble_reports(cfg, state.dyn_start[k], wants, dynamic, origins, elig);
-  grants.insert(grants.end(), done.report.begin(), done.report.end());
+  // Put the window grant after the report grants that start before it, keeping the start order
+  std::vector<GrantDesc> middle = done.report;
+  info.window = state.windows[k];
+  if (info.window.valid) {
+    const GrantDesc window = window_grant(cfg, info.window);
+    auto at = std::find_if(middle.begin(), middle.end(), [&](const GrantDesc& g) { return g.start > window.start; });
+    middle.insert(at, window);
+  }
+  grants.insert(grants.end(), middle.begin(), middle.end());
   grants.insert(grants.end(), done.dynamic.begin(), done.dynamic.end());
   for (size_t i = 0; i < dynamic.size(); i++) {
     if (done.trim[i] == 0) continue;

@@ -492,6 +492,64 @@ FrameAssembly assemble_reports(const PortCfg& cfg, uint32_t dyn_start, const std
                                const std::vector<GrantDesc>& dynamic, const std::vector<GrantOrigin>& origins,
                                const std::vector<uint8_t>& elig);
 
+// Port status bits of the window unit
+constexpr int kStatusRangingDrop = 8;
+constexpr int kStatusWindowSkip = 9;
+constexpr int kStatusEqdLost = 10;
+
+// Window entries
+constexpr uint8_t kDiscoveryOnu = 0xFF;
+constexpr uint16_t kWindowTag = 0x3FFF;
+constexpr size_t kRangeQueueDepth = 8;
+constexpr size_t kEqdFifoDepth = 8;
+constexpr uint32_t kEqdMax = (1u << 20) - 1;
+constexpr uint8_t kRefuseWindowOpen = 3;
+
+// Window placed in one frame of a cycle: its start w, its length Lw and the words s that run
+// into the next frame
+struct WindowPlace {
+  bool valid = false;
+  uint8_t onu = kDiscoveryOnu;
+  uint16_t due_frame = 0;
+  uint32_t start = 0;
+  uint32_t length = 0;
+  uint32_t spill = 0;
+};
+
+// Window length Lw of a port configuration
+uint32_t window_length(const PortCfg& cfg);
+
+// Window grant of a placed window
+GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window);
+
+// Inputs of the window placement of one cycle
+struct PlaceInput {
+  PortCfg cfg;
+  uint32_t cal_region = 0;
+  uint16_t first_frame = 0;
+  uint32_t carry = 0;
+  bool commit_after = false;
+  std::array<uint32_t, kMaxCycleFrames> plan_end{};
+  std::array<bool, kMaxCycleFrames> discovery_due{};
+  int ranging_onu = -1;
+  // Calendar slot anchors and whether each is due in a frame, by frame offset from first_frame
+  std::vector<std::pair<uint32_t, std::array<bool, kMaxCycleFrames + 1>>> slots;
+};
+
+struct PlaceResult {
+  std::array<WindowPlace, kMaxCycleFrames> windows;
+  std::array<uint32_t, kMaxCycleFrames> report_start{};
+  std::array<uint32_t, kMaxCycleFrames> dyn_start{};
+  uint32_t carry = 0;
+  int opened = 0;
+  int moved = 0;
+  int skipped = 0;
+  int ranging_frame = -1;
+};
+
+// Place the discovery windows in frame order, then the ranging window
+PlaceResult place_windows(const PlaceInput& in);
+
 // What the model expects of one map besides its beats
 struct MapInfo {
   uint16_t frame = 0;
@@ -502,6 +560,7 @@ struct MapInfo {
   uint32_t refused_reports = 0;
   uint32_t dyn_start = 0;
   uint32_t cal_region = 0;
+  WindowPlace window;
 };
 
 // Counters and sticky status of one port
@@ -514,14 +573,22 @@ struct PortCounters {
   uint64_t refused = 0;
   uint64_t commits = 0;
   uint64_t records_applied = 0;
+  uint64_t win_open = 0;
+  uint64_t win_moved = 0;
+  uint64_t win_skip = 0;
+  uint64_t eqd_lost = 0;
+  uint64_t eqd_posted = 0;
   uint32_t status = 0;
 };
+
+
 
 // What one snapshot did
 struct SnapInfo {
   bool boundary = false;
   bool commit_applied = false;
   bool commit_refused = false;
+  bool commit_held = false;
   bool job = false;
   bool map = false;
   uint16_t epoch = 0;
@@ -600,6 +667,14 @@ class Model {
   const Calendar& calendar(int port) const { return ports_[port].cal; }
   uint16_t map_frame(int port) const { return ports_[port].map_frame; }
 
+  // Window state of a port
+  const WindowPlace& window(int port, int frame_index) const { return ports_[port].windows[frame_index]; }
+  uint32_t window_carry(int port) const { return ports_[port].carry; }
+  size_t range_queue(int port) const { return ports_[port].range_queue.size(); }
+  uint32_t eqd(int port, int onu) const { return ports_[port].eqd[onu]; }
+  int range_flag(int port, int onu) const { return ports_[port].range_flag[onu]; }
+  size_t eqd_fifo(int port) const { return ports_[port].eqd_fifo.size(); }
+
   // Hint outcomes since the last call, judged at acceptance or dropped at use
   std::vector<HintOutcome> take_hint_outcomes();
   const PortCfg& active_cfg(int port) const { return ports_[port].active; }
@@ -677,6 +752,13 @@ class Model {
     uint16_t cycle_first = 0;
     std::array<uint16_t, kMaxCycleFrames> dyn_start{};
     std::array<std::vector<std::pair<uint8_t, uint32_t>>, kMaxCycleFrames> plan;
+    uint16_t disc_count = 0;
+    std::deque<uint8_t> range_queue;
+    uint32_t carry = 0;
+    std::array<WindowPlace, kMaxCycleFrames> windows;
+    std::vector<uint32_t> eqd;
+    std::vector<int> range_flag;
+    std::deque<uint32_t> eqd_fifo;
   };
 
   void apply_event(const Event& event);
@@ -690,13 +772,16 @@ class Model {
   void apply_hint(uint64_t beat, uint64_t cycle);
   void hint_event(int code);
   std::vector<uint32_t> calendar_sizes(int port, uint16_t frame, uint64_t cycle);
-  int commit(int port, uint64_t cycle);
+  int commit(int port, uint64_t cycle, bool window_open);
+  bool commit_write_at(int port, uint64_t cycle) const;
+  void open_windows(int port, uint64_t cycle);
+  void apply_ranging(int port, uint64_t beat);
   void sweep(int port, uint16_t map_frame);
   void land_writebacks(int port);
   void run_job(int port, uint64_t cycle, uint16_t first_frame);
   void apply_wake(uint64_t beat);
   void settle_power(int port, bool boundary);
-  void plan_reports(int port);
+  void plan_reports(int port, uint32_t carry);
   MapEntry assemble(int port, uint16_t map_frame, uint64_t cycle);
   void trim_history(int port, uint16_t index, int frame_index, uint32_t words);
   void wake_event(int bit);

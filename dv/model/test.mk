@@ -2,7 +2,7 @@
 
 MODEL_TEST_DIR := build/model/test
 MODEL_TEST_BIN := $(MODEL_TEST_DIR)/test_model
-MODEL_TEST_SRCS := dv/model/test_model.cpp dv/model/gd_job.cpp dv/model/gd_model.cpp dv/model/gd_cal.cpp dv/model/gd_pwr.cpp
+MODEL_TEST_SRCS := dv/model/test_model.cpp dv/model/gd_job.cpp dv/model/gd_model.cpp dv/model/gd_cal.cpp dv/model/gd_pwr.cpp dv/model/gd_qwin.cpp
 
 TESTS += test-model
 

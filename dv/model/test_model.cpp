@@ -1058,6 +1058,193 @@ void test_power_block() {
   printf("test power block: done\n");
 }
 
+// Place windows by hand: fit, spill into the next frame, spill into the next cycle, carry and skips
+void test_window_placement() {
+  printf("test window placement: fits, spills, moves and skips at 2.5G\n");
+  const std::string name = "window placement";
+  PlaceInput in;
+  in.cfg.rate = 1;
+  in.cfg.cycle_len = 2;
+  in.cfg.profile[0].guard = 4;
+  in.cfg.profile[0].preamble = 8;
+  in.cfg.report_words = 4;
+  in.cal_region = 400;
+  in.first_frame = 8;
+  in.plan_end = {600, 600, 600, 600};
+  std::array<bool, kMaxCycleFrames + 1> even{};
+  for (int k = 0; k <= kMaxCycleFrames; k++) even[k] = k % 2 == 0;
+  in.slots.push_back({0, even});
+
+  // A window that fits ends the report region of its frame
+  in.cfg.discovery_words = 2000;
+  in.discovery_due = {true, false, false, false};
+  PlaceResult out = place_windows(in);
+  printf("  fit: w %u, ds %u %u, opened %d\n", out.windows[0].start, out.dyn_start[0], out.dyn_start[1],
+         out.opened);
+  if (!out.windows[0].valid || out.windows[0].start != 600 || out.dyn_start[0] != 2600 ||
+      out.dyn_start[1] != 600 || out.opened != 1 || out.moved != 0 || out.skipped != 0) {
+    fail(name, "window that fits");
+  }
+
+  // Spills of 580 words into odd frames, where the slot at word 0 is not due
+  in.cfg.discovery_words = 9700;
+  in.discovery_due = {true, true, true, true};
+  in.ranging_onu = 5;
+  out = place_windows(in);
+  printf("  spill: windows %d %d %d %d, rs %u %u %u %u, ds %u %u %u %u, opened %d moved %d skipped %d\n",
+         out.windows[0].valid, out.windows[1].valid, out.windows[2].valid, out.windows[3].valid,
+         out.report_start[0], out.report_start[1], out.report_start[2], out.report_start[3], out.dyn_start[0],
+         out.dyn_start[1], out.dyn_start[2], out.dyn_start[3], out.opened, out.moved, out.skipped);
+  if (!out.windows[0].valid || out.windows[1].valid || !out.windows[2].valid || out.windows[3].valid ||
+      out.windows[0].spill != 580 || out.windows[2].due_frame != 1 || out.report_start[1] != 580 ||
+      out.report_start[3] != 580 || out.dyn_start[0] != 9720 || out.dyn_start[1] != 780 ||
+      out.dyn_start[2] != 9720 || out.dyn_start[3] != 780 || out.opened != 2 || out.moved != 1 ||
+      out.skipped != 3 || out.ranging_frame != -1 || out.carry != 0) {
+    fail(name, "spills inside the cycle");
+  }
+
+  // The slot due in even frames keeps a window of frame 1 out, so it moves to frame 2
+  in.discovery_due = {false, true, false, false};
+  in.ranging_onu = -1;
+  out = place_windows(in);
+  printf("  slot: windows %d %d, moved %d\n", out.windows[1].valid, out.windows[2].valid, out.moved);
+  if (out.windows[1].valid || !out.windows[2].valid || out.moved != 1 || out.skipped != 0) {
+    fail(name, "due calendar slot under a spill");
+  }
+
+  // A spill into the next cycle, unless a commit is pending after the boundary
+  in.cfg.cycle_len = 0;
+  in.slots.clear();
+  in.discovery_due = {true, false, false, false};
+  out = place_windows(in);
+  in.commit_after = true;
+  const PlaceResult held = place_windows(in);
+  printf("  next cycle: carry %u, with a commit after the boundary %d skipped\n", out.carry, held.skipped);
+  if (!out.windows[0].valid || out.carry != 580 || held.windows[0].valid || held.skipped != 1) {
+    fail(name, "spill into the next cycle");
+  }
+
+  // A carried window takes frame 0, so the discovery window of frame 0 moves to frame 1
+  in.commit_after = false;
+  in.cfg.cycle_len = 1;
+  in.cfg.discovery_words = 1000;
+  in.carry = 580;
+  in.plan_end = {780, 600, 600, 600};
+  in.ranging_onu = 9;
+  out = place_windows(in);
+  printf("  carry: rs %u, windows %d %d, ranging frame %d, moved %d, skipped %d\n", out.report_start[0],
+         out.windows[0].valid, out.windows[1].valid, out.ranging_frame, out.moved, out.skipped);
+  if (out.report_start[0] != 580 || out.windows[0].valid || !out.windows[1].valid ||
+      out.windows[1].onu != kDiscoveryOnu || out.ranging_frame != -1 || out.moved != 1 || out.skipped != 1) {
+    fail(name, "carried window");
+  }
+  printf("test window placement: done\n");
+}
+
+// Commit hold, window grants, ranging results, saturation, the ranging queue and EQD_FIFO
+void test_window_block() {
+  printf("test window block: commit hold, window grants, ranging results and EQD_FIFO\n");
+  const std::string name = "window block";
+  Model model(1, 256, 1024);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto read = [&](uint16_t addr) { return bus.read(addr); };
+  auto snap = [&](uint16_t frame) {
+    cycle += 1000;
+    const SnapInfo info = model.snapshot(0, cycle, frame);
+    cycle += 10;
+    return info;
+  };
+  auto window_of = [&](uint16_t frame) {
+    for (uint64_t beat : model.expected_map(0, frame)) {
+      if ((beat >> 60) == kDescGrant && GrantDesc::decode(beat).kind == 3) return GrantDesc::decode(beat);
+    }
+    return GrantDesc();
+  };
+  const uint16_t base = 0x100;
+
+  // Discovery every other frame at 2.5G with N = 1, each window running 80 words into the next
+  write(base + 0x00, 1);
+  write(base + 0x14, 4 | (8 << 8));
+  write(base + 0x28, 2 | (9800u << 16));
+  write(base + 0x04, 1);
+  SnapInfo info = snap(1);
+  const GrantDesc first = window_of(1);
+  write(base + 0x04, 1);
+  info = snap(2);
+  const uint32_t held = read(base + 0x04);
+  const MapInfo second = model.map_info(0, 2);
+  printf("  frame 1: window grant kind %u onu 0x%x start %u size %u, carry %u\n", first.kind, first.onu,
+         first.start, first.size, model.window_carry(0));
+  printf("  frame 2: commit held %d, COMMIT 0x%08x, ds %u\n", info.commit_held, held, second.dyn_start);
+  if (first.kind != 3 || first.onu != 0xFF || first.tag != kWindowTag || first.start != 12 || first.size != 4 ||
+      !first.burst_first || first.report_request || model.window_carry(0) != 0 || !info.commit_held ||
+      (held & 0xF3) != 0x31 || second.dyn_start != 80) {
+    fail(name, "discovery window and commit hold");
+  }
+  info = snap(3);
+  if (!info.commit_applied || window_of(3).kind != 3 || read(base + 0x64) != 2) fail(name, "held commit applied");
+
+  // A ranging request finds its frame taken and is skipped, then discovery stops
+  write(base + 0x88, 5);
+  info = snap(4);
+  printf("  frame 4: CNT_WIN_SKIP %u, STATUS 0x%03x\n", read(base + 0x6C), model.counters(0).status);
+  if (read(base + 0x6C) != 1 || (model.counters(0).status & (1u << 9)) == 0 || model.range_queue(0) != 1) {
+    fail(name, "skipped ranging window");
+  }
+
+  // Ranging at 10G without discovery, then results that match, repeat, miss and saturate
+  Model ranging(1, 256, 1024);
+  ModelBus rbus{ranging, name};
+  auto rwrite = [&](uint16_t addr, uint32_t data) { rbus.write(addr, data); };
+  auto rread = [&](uint16_t addr) { return rbus.read(addr); };
+  auto result = [&](int onu, int frame, int32_t offset) {
+    rbus.cycle += 5;
+    ranging.rpt_accepted(0, (uint64_t(kDescRanging) << 60) | (uint64_t(onu) << 52) | (uint64_t(frame & 0xFF) << 44) |
+                                (uint32_t(offset) & 0xFFFFF), rbus.cycle);
+  };
+  rwrite(base + 0x00, 2);
+  rwrite(base + 0x28, 100u << 16);
+  rwrite(base + 0x04, 1);
+  const int onus[] = {5, 6, 7, 7, 7, 8, 9, 10, 11};
+  for (int i = 0; i < 8; i++) rwrite(base + 0x88, uint32_t(onus[i]));
+  rbus.cycle += 5;
+  if (ranging.reg_write(base + 0x88, 12, rbus.cycle) != kRespSlvErr) fail(name, "ninth ranging request taken");
+  const int32_t offsets[] = {100, -500, 0x7FFFF, 0x7FFFF, 0x7FFFF, 1, 2, 3, 4};
+  for (int i = 0; i < 9; i++) {
+    const uint16_t frame = uint16_t(0x1FE + i);
+    rbus.cycle += 1000;
+    ranging.snapshot(0, rbus.cycle, frame);
+    if (i == 0) rwrite(base + 0x88, uint32_t(onus[8]));
+    if (i == 1) result(6, frame - 1, 7);
+    result(onus[i], frame, offsets[i]);
+    if (i == 0) result(5, frame, 100);
+  }
+  rbus.cycle += 10;
+  const uint32_t lost = rread(base + 0x70);
+  const uint32_t dropped = rread(base + 0x48);
+  const uint32_t status = ranging.counters(0).status;
+  std::string fifo;
+  uint32_t entries[9];
+  for (int i = 0; i < 9; i++) {
+    entries[i] = rread(base + 0x8C);
+    char text[24];
+    snprintf(text, sizeof(text), " %08x", entries[i]);
+    fifo += text;
+  }
+  printf("  CNT_EQD_LOST %u, CNT_RANGING %u, STATUS 0x%03x, delay of ONU 7 0x%05x\n", lost, dropped, status,
+         ranging.eqd(0, 7));
+  printf("  EQD_FIFO%s\n", fifo.c_str());
+  if (lost != 1 || dropped != 2 || (status & 0x700) != 0x500 || ranging.eqd(0, 7) != kEqdMax ||
+      entries[0] != ((1u << 31) | (5u << 20) | 100) || entries[1] != ((1u << 31) | (6u << 20)) ||
+      entries[4] != ((1u << 31) | (7u << 20) | kEqdMax) || entries[7] != ((1u << 31) | (10u << 20) | 3) ||
+      entries[8] != 0 || rread(base + 0x64) != 9) {
+    fail(name, "ranging results and EQD_FIFO");
+  }
+  printf("test window block: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1091,6 +1278,8 @@ int main(int argc, char** argv) {
   test_epoch_refresh();
   test_report_trim();
   test_power_block();
+  test_window_placement();
+  test_window_block();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }

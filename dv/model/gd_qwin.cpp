@@ -1,0 +1,196 @@
+// Quiet windows and ranging results
+
+#include <algorithm>
+
+#include "gd_model.h"
+
+namespace gd {
+
+uint32_t window_length(const PortCfg& cfg) {
+  const uint32_t least = cfg.overhead(0) + wire_words(cfg.report_words, cfg.profile[0].fec);
+  return std::max<uint32_t>(cfg.discovery_words, least);
+}
+
+GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window) {
+  GrantDesc grant;
+  grant.kind = 3;
+  grant.profile = 0;
+  grant.burst_first = true;
+  grant.report_request = false;
+  grant.tag = kWindowTag;
+  grant.onu = window.onu;
+  grant.start = uint16_t(window.start + cfg.overhead(0));
+  grant.size = cfg.report_words;
+  return grant;
+}
+
+PlaceResult place_windows(const PlaceInput& in) {
+  PlaceResult out;
+  const int frames = in.cfg.frames();
+  const uint32_t frame_len = in.cfg.frame_words();
+  const uint32_t region = in.cal_region;
+  const uint32_t length = window_length(in.cfg);
+  std::array<bool, kMaxCycleFrames> taken{};
+  std::array<uint32_t, kMaxCycleFrames> base{};
+  for (int k = 0; k < kMaxCycleFrames; k++) {
+    base[k] = k == 0 ? std::max(region, in.carry) : region;
+    out.report_start[k] = base[k];
+    out.dyn_start[k] = in.plan_end[k];
+  }
+  taken[0] = in.carry > 0;
+
+  // Try the frames from the due frame on, and take the first that is free and fits
+  auto place = [&](int due, uint8_t onu) {
+    for (int j = due; j < frames; j++) {
+      if (taken[j]) continue;
+      const uint32_t start = in.plan_end[j];
+      const uint32_t end = start + length;
+      uint32_t spill = 0;
+      if (end > frame_len) {
+        spill = end - frame_len;
+
+        // Keep due calendar slots of the next frame clear
+        bool clear = true;
+        for (const auto& slot : in.slots) {
+          if (slot.second[j + 1] && slot.first < spill) clear = false;
+        }
+        if (j + 1 < frames) {
+          const uint32_t planned = in.plan_end[j + 1] - base[j + 1];
+          clear = clear && !taken[j + 1] && std::max(region, spill) + planned <= frame_len;
+        } else {
+          clear = clear && spill <= frame_len && !in.commit_after;
+        }
+        if (!clear) continue;
+      }
+
+      // Take the frame and set the regions of the frames it covers
+      WindowPlace& window = out.windows[j];
+      window.valid = true;
+      window.onu = onu;
+      window.due_frame = uint16_t(due);
+      window.start = start;
+      window.length = length;
+      window.spill = spill;
+      taken[j] = true;
+      out.dyn_start[j] = spill ? frame_len : end;
+      if (spill && j + 1 < frames) {
+        taken[j + 1] = true;
+        const uint32_t shift = std::max(region, spill) - base[j + 1];
+        out.report_start[j + 1] = base[j + 1] + shift;
+        out.dyn_start[j + 1] = in.plan_end[j + 1] + shift;
+      } else if (spill) {
+        out.carry = spill;
+      }
+      out.opened++;
+      if (j != due) out.moved++;
+      return j;
+    }
+    out.skipped++;
+    return -1;
+  };
+
+  for (int n = 0; n < frames; n++) {
+    if (in.discovery_due[n]) place(n, kDiscoveryOnu);
+  }
+  if (in.ranging_onu >= 0) {
+    out.ranging_frame = place(0, uint8_t(in.ranging_onu));
+  }
+  return out;
+}
+
+// Count the discovery windows due, drop a ranging head that sleeps, and place the windows of a
+// new cycle. The plan of each frame has been made from b(k).
+void Model::open_windows(int port, uint64_t cycle) {
+  PortState& state = ports_[port];
+  const PortCfg& cfg = state.active;
+  const int frames = cfg.frames();
+  state.windows.fill(WindowPlace());
+  const bool on = cfg.rate != 0 && cfg.discovery_words != 0;
+
+  PlaceInput in;
+  in.cfg = cfg;
+  in.cal_region = state.cal.region;
+  in.first_frame = state.cycle_first;
+  in.carry = state.carry;
+  in.commit_after = state.commit_pending || commit_write_at(port, cycle);
+  state.carry = 0;
+  for (int k = 0; k < kMaxCycleFrames; k++) in.plan_end[k] = state.dyn_start[k];
+
+  // Count down to the discovery windows
+  const uint16_t period = cfg.discovery_period;
+  if (on && period != 0) {
+    state.disc_count = std::min<uint16_t>(state.disc_count, uint16_t(period - 1));
+    for (int k = 0; k < frames; k++) {
+      in.discovery_due[k] = state.disc_count == 0;
+      state.disc_count = state.disc_count == 0 ? uint16_t(period - 1) : uint16_t(state.disc_count - 1);
+    }
+  } else {
+    state.disc_count = 0;
+  }
+  if (!on) return;
+
+  // Take a ranging head off the queue without a window when its ONU sleeps
+  if (!state.range_queue.empty()) {
+    const int onu = state.range_queue.front();
+    if (onu < num_onus_ && state.onu[onu].valid && state.pwr[onu].sleeping()) {
+      state.range_queue.pop_front();
+      state.counters.win_skip = std::min<uint64_t>(state.counters.win_skip + 1, 0xFFFFFFFFull);
+      set_status(port, kStatusWindowSkip);
+    } else {
+      in.ranging_onu = onu;
+    }
+  }
+
+  // List the calendar slots due in each frame of the cycle and the first of the next
+  for (const CalSlot& slot : state.cal.slots) {
+    std::array<bool, kMaxCycleFrames + 1> due{};
+    for (int k = 0; k <= frames; k++) {
+      for (int entry : slot.order) due[k] = due[k] || state.cal.used[entry].due(uint16_t(state.cycle_first + k));
+    }
+    in.slots.push_back({slot.anchor, due});
+  }
+
+  const PlaceResult out = place_windows(in);
+  state.windows = out.windows;
+  state.carry = out.carry;
+  for (int k = 0; k < frames; k++) {
+    const uint32_t shift = out.report_start[k] - (k == 0 ? std::max(state.cal.region, in.carry) : state.cal.region);
+    for (auto& slot : state.plan[k]) slot.second += shift;
+    state.dyn_start[k] = uint16_t(out.dyn_start[k]);
+  }
+  PortCounters& cnt = state.counters;
+  cnt.win_open = std::min<uint64_t>(cnt.win_open + out.opened, 0xFFFFFFFFull);
+  cnt.win_moved = std::min<uint64_t>(cnt.win_moved + out.moved, 0xFFFFFFFFull);
+  cnt.win_skip = std::min<uint64_t>(cnt.win_skip + out.skipped, 0xFFFFFFFFull);
+  if (out.skipped) set_status(port, kStatusWindowSkip);
+  if (out.ranging_frame >= 0) {
+    state.range_queue.pop_front();
+    state.range_flag[in.ranging_onu] = int(uint8_t(state.cycle_first + out.ranging_frame));
+  }
+}
+
+// Apply a ranging result to the delay of its ONU, or drop and count it
+void Model::apply_ranging(int port, uint64_t beat) {
+  PortState& state = ports_[port];
+  PortCounters& cnt = state.counters;
+  const int onu = int(beat >> 52) & 0xFF;
+  const int frame = int(beat >> 44) & 0xFF;
+  const int32_t offset = int32_t(uint32_t(beat & 0xFFFFF) << 12) >> 12;
+  if (state.active.rate == 0 || state.range_flag[onu] != frame) {
+    cnt.ranging = std::min<uint64_t>(cnt.ranging + 1, 0xFFFFFFFFull);
+    set_status(port, kStatusRangingDrop);
+    return;
+  }
+  const int64_t delay = std::clamp<int64_t>(int64_t(state.eqd[onu]) + offset, 0, kEqdMax);
+  state.eqd[onu] = uint32_t(delay);
+  state.range_flag[onu] = -1;
+  if (state.eqd_fifo.size() >= kEqdFifoDepth) {
+    cnt.eqd_lost = std::min<uint64_t>(cnt.eqd_lost + 1, 0xFFFFFFFFull);
+    set_status(port, kStatusEqdLost);
+    return;
+  }
+  state.eqd_fifo.push_back((uint32_t(onu) << 20) | uint32_t(delay));
+  cnt.eqd_posted++;
+}
+
+}  // namespace gd
