@@ -242,4 +242,84 @@ void CalAgent::report() const {
              static_cast<unsigned long long>(f.jitter_samples));
 }
 
+// Free ONU and alloc indices of a plan, lowest first
+std::vector<int> free_indices(int population, const std::set<int>& taken) {
+  std::vector<int> free;
+  for (int i = 0; i < population; ++i) {
+    if (!taken.count(i)) free.push_back(i);
+  }
+  return free;
+}
+
+// Entries per ONU cycle through constant, periodic, low-latency and periodic, so that the periodic
+// words ahead of any periodic entry stay below the movement limit even with FEC
+CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape) {
+  std::set<int> onus_taken;
+  std::set<int> allocs_taken;
+  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
+  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
+  const std::vector<int> onus = free_indices(kOnus, onus_taken);
+  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  CalPlan plan;
+  int next_alloc = 0;
+  int entry = shape.first_entry;
+  for (int o = 0; o < shape.onus && o < static_cast<int>(onus.size()); ++o) {
+    OnuSpec onu;
+    onu.onu = onus[o];
+    onu.profile = static_cast<uint8_t>(rng.below(3));
+    onu.calendar = true;
+    onu.report_alloc = static_cast<uint16_t>(allocs[next_alloc]);
+    plan.onus.push_back(onu);
+    for (int k = 0; k < shape.entries_per_onu && entry < kCalEntries; ++k, ++entry) {
+      const int index = allocs[next_alloc++];
+      const int role = shape.periodic_only ? 1 : k % 4;
+      AllocSpec a;
+      a.index = index;
+      a.onu = onu.onu;
+      a.alloc_id = static_cast<uint16_t>(kAllocIdBase + 256 * port + entry);
+      a.maximum = 1;
+      a.timing = role == 2 ? 2 : 1;
+      plan.allocs.push_back(a);
+      gd::CalEntry cal;
+      cal.valid = true;
+      cal.alloc = static_cast<uint16_t>(index);
+      if (role == 2) {
+        cal.max_size = static_cast<uint16_t>(rng.range(40, shape.max_low_latency));
+        cal.default_size = static_cast<uint16_t>(rng.below(cal.max_size / 2 + 1));
+        plan.low_latency.push_back({port, index, a.alloc_id, cal.default_size, cal.max_size});
+      } else {
+        cal.interval = static_cast<uint8_t>(role == 0 ? 0 : rng.range(1, 4));
+        cal.phase = static_cast<uint8_t>(rng.below(1u << cal.interval));
+        cal.fixed_size = static_cast<uint16_t>(rng.range(8, 60));
+        plan.fixed.push_back(index);
+      }
+      plan.entries.push_back({entry, cal});
+    }
+  }
+  return plan;
+}
+
+// Write the calendar part of a port into the shadow tables, ONUs, then allocs, then entries
+void apply_cal_plan(Env& env, CalAgent& agent, int port, const CalPlan& plan) {
+  fast_axil(env);
+  for (const OnuSpec& onu : plan.onus) env.provision_onu(port, onu);
+  for (const AllocSpec& alloc : plan.allocs) env.provision_alloc(port, alloc);
+  for (const auto& entry : plan.entries) env.calendar_write(port, entry.first, entry.second);
+  normal_axil(env);
+  for (const LowLatencyAlloc& a : plan.low_latency) agent.add_low_latency(a);
+  for (int index : plan.fixed) agent.add_fixed(port, index);
+}
+
+// Wait until the commit of a port has left the pending state, and return its COMMIT value
+uint32_t settle_commit(Env& env, int port) {
+  uint32_t value = env.read(port_reg(port, kPortCommit));
+  const uint64_t end = env.cycle() + 8 * kNominalPeriod;
+  while (value & 1) {
+    if (env.cycle() >= end) rep().fatal("commit of port %d still pending", port);
+    env.run(2000);
+    value = env.read(port_reg(port, kPortCommit));
+  }
+  return value;
+}
+
 }  // namespace tb

@@ -5,9 +5,11 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "tb_env.h"
+#include "tb_plan.h"
 
 namespace tb {
 
@@ -95,5 +97,36 @@ class CalAgent {
   std::array<std::map<std::pair<uint16_t, uint16_t>, Expect>, kPorts> expect_;
   CalFigures figures_;
 };
+
+constexpr uint16_t kAllocIdBase = 12000;
+
+// Calendar ONUs with their allocs and entries on one port
+struct CalPlan {
+  std::vector<OnuSpec> onus;
+  std::vector<AllocSpec> allocs;
+  std::vector<std::pair<int, gd::CalEntry>> entries;
+  std::vector<LowLatencyAlloc> low_latency;
+  std::vector<int> fixed;
+};
+
+struct CalShape {
+  int onus = 4;
+  int entries_per_onu = 4;
+  int first_entry = 0;
+  uint16_t max_low_latency = 400;
+  bool periodic_only = false;
+};
+
+// Free indices below a population, lowest first
+std::vector<int> free_indices(int population, const std::set<int>& taken);
+
+// Calendar ONUs, allocs and entries on indices that a dynamic plan leaves free
+CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape);
+
+// Write the calendar part of a port into the shadow tables and tell the agent of its allocs
+void apply_cal_plan(Env& env, CalAgent& agent, int port, const CalPlan& plan);
+
+// Wait until the commit of a port has left the pending state, and return its COMMIT value
+uint32_t settle_commit(Env& env, int port);
 
 }  // namespace tb

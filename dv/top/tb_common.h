@@ -18,6 +18,7 @@ constexpr int kCalEntries = 64;
 constexpr uint32_t kNominalPeriod = 53125;
 constexpr uint32_t kDeadlineLead = 8516;
 constexpr uint32_t kReleaseMargin = 8500;
+constexpr uint64_t kRangingSettle = 2000;
 constexpr uint32_t kInitSweep = 1024;
 constexpr uint32_t kResetSyncCycles = 2;
 constexpr uint32_t kSyncEdgeDelay = 3;
@@ -84,6 +85,10 @@ enum PortReg : uint16_t {
   kPortCntOvercommit = 0x58,
   kPortCntShortened = 0x5C,
   kPortCntRefused = 0x60,
+  kPortCntWinOpen = 0x64,
+  kPortCntWinMoved = 0x68,
+  kPortCntWinSkip = 0x6C,
+  kPortCntEqdLost = 0x70,
   kPortPwrCmd = 0x80,
   kPortPwrState = 0x84,
   kPortRangeCmd = 0x88,
@@ -101,6 +106,8 @@ enum PortStatusBit : int {
   kStBadTag = 6,
   kStBadType = 7,
   kStRangingDrop = 8,
+  kStWindowSkip = 9,
+  kStEqdLost = 10,
   kStLocked = 16,
 };
 

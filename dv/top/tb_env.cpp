@@ -326,6 +326,7 @@ void Env::on_write_response(const AxilOp& op) {
 
 void Env::on_record(int port, uint64_t beat, uint64_t cycle) {
   model_->rpt_accepted(port, beat, cycle);
+  if ((beat >> 60) == kDescRanging) last_ranging_[port] = cycle;
   if (record_hook_) record_hook_(port, beat, cycle);
 }
 
@@ -341,13 +342,14 @@ void Env::on_frame_event(const FrameEvent& event) {
     if (snapshots_[p].size() > 4096) snapshots_[p].erase(snapshots_[p].begin(), snapshots_[p].begin() + 2048);
     const gd::SnapInfo info = model_->snapshot(p, event.cycle, event.map_frame);
     const VersionPtr version = versions_.snapshot(p, event.cycle, event.map_frame, event.boundary,
-                                                  info.commit_applied, info.commit_refused);
+                                                  info.commit_applied, info.commit_refused, info.commit_held);
     if (info.boundary != event.boundary) {
       rep().error("port %d: snapshot of frame %u is %sa boundary in the model but %sin the timer",
                   p, event.map_frame, info.boundary ? "" : "not ", event.boundary ? "" : "not ");
     }
     const gd::PortCfg& cfg = model_->active_cfg(p);
     if (info.commit_applied) hint_closed_cycle_ = event.cycle + 1;
+    held_commits_[p] += info.commit_held;
     if (snap_hook_) snap_hook_(p, event, info);
     if (info.boundary) {
       ++cycle_ids_[p];
@@ -535,7 +537,8 @@ void Env::wait_maps(int port, uint64_t maps) {
 void Env::check_counters(int port) {
   static const uint16_t kModelCounters[] = {kPortCntBadTag, kPortCntBadType, kPortCntRanging,
                                             kPortCntOvercommit, kPortCntShortened, kPortCntRefused,
-                                            kPortCommit};
+                                            kPortCntWinOpen, kPortCntWinMoved, kPortCntWinSkip,
+                                            kPortCntEqdLost, kPortCommit};
   for (uint16_t offset : kModelCounters) read_checked(port_reg(port, offset));
   const uint32_t missing = read(port_reg(port, kPortCntSyncMiss));
   const uint32_t relocks = read(port_reg(port, kPortCntRelock));
@@ -551,7 +554,7 @@ void Env::check_counters(int port) {
 }
 
 uint32_t Env::expected_status(int port) const {
-  uint32_t status = model_->counters(port).status & 0x1FF;
+  uint32_t status = model_->counters(port).status & 0x7FF;
   if (timer_[port]->missing()) status |= 1u << kStSyncMissing;
   if (timer_[port]->relocks()) status |= 1u << kStSyncRelock;
   if (framer_[port]->stats().truncated_maps) status |= 1u << kStDeadlineMiss;
@@ -571,13 +574,14 @@ uint32_t Env::expected_irq() const {
     if (model_->counters(p).commits) events |= 1u << 4;
     if (status & (1u << kStRefused)) events |= 1u << 5;
     if (status & ((1u << kStBadTag) | (1u << kStBadType) | (1u << kStRangingDrop))) events |= 1u << 6;
+    if ((status & (1u << kStWindowSkip)) || model_->counters(p).eqd_posted) events |= 1u << 7;
     irq |= events << (8 * p);
   }
   return irq;
 }
 
 void Env::check_status(int port) {
-  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x101FF;
+  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x107FF;
   model_->advance(cycle_);
   const uint32_t expected = expected_status(port);
   if (seen != expected) {
@@ -609,6 +613,25 @@ void Env::check_hint_registers() {
     rep().error("irq_o %d with enabled IRQ_STATUS bits 0x%08x and IRQ_GLB bits 0x%02x", irq_level(),
                 status, global);
   }
+}
+
+// Read EQD_FIFO until it is empty, once no ranging result is on its way, each read checked against
+// the model, and return the entries read
+uint32_t Env::drain_eqd(int port) {
+  wait_until(
+      [&] {
+        const uint64_t next = onus_[port]->next_ranging();
+        return !rpt_[port]->carries(kDescRanging) && cycle_ > last_ranging_[port] + kRangingSettle &&
+               (next == ~0ULL || next > cycle_ + kRangingSettle);
+      },
+      8 * kNominalPeriod, "a pause in the ranging results");
+  uint32_t entries = 0;
+  for (size_t i = 0; i <= gd::kEqdFifoDepth; ++i) {
+    const uint32_t value = read_checked(port_reg(port, kPortEqdFifo));
+    if ((value >> 31) == 0) break;
+    ++entries;
+  }
+  return entries;
 }
 
 uint64_t Env::min_margin() const {

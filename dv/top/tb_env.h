@@ -119,6 +119,7 @@ class Env {
   void check_status(int port);
   void check_irq();
   void check_hint_registers();
+  uint32_t drain_eqd(int port);
   uint32_t expected_status(int port) const;
   uint32_t expected_irq() const;
   void summary();
@@ -164,6 +165,7 @@ class Env {
   void set_snap_hook(SnapHook hook) { snap_hook_ = std::move(hook); }
 
   uint64_t cycle_id(int port) const { return cycle_ids_[port]; }
+  uint64_t held_commits(int port) const { return held_commits_[port]; }
   const std::vector<uint64_t>& snapshot_cycles(int port) const { return snapshots_[port]; }
 
  private:
@@ -189,6 +191,8 @@ class Env {
   std::vector<std::unique_ptr<Framer>> framer_;
   std::array<std::deque<uint64_t>, kPorts> edges_;
   std::array<uint64_t, kPorts> cycle_ids_{};
+  std::array<uint64_t, kPorts> last_ranging_{};
+  std::array<uint64_t, kPorts> held_commits_{};
   std::array<std::vector<uint64_t>, kPorts> snapshots_;
   Probes probes_;
   bool probes_on_ = false;

@@ -28,6 +28,7 @@ void Framer::clear() {
   resolved_.clear();
   resolved_order_.clear();
   window_slack_ = ~0ULL;
+  spill_ = {0, 0};
 }
 
 void Framer::expect(const ExpectedMap& map) { expected_.push_back(map); }
@@ -180,6 +181,7 @@ void Framer::finish_map(uint64_t cycle) {
   }
 
   check_geometry(beats, expected);
+  if (!truncated) check_windows(beats, expected);
   if (expected.version) check_version(beats, expected);
   account_cycle(beats, expected, truncated);
   if (truncated) {
@@ -321,9 +323,23 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
   for (size_t i = 1; i < beats.size(); ++i) {
     if (type_of(beats[i]) != kDescGrant) continue;
     const GrantDesc g = decode_grant(beats[i]);
+
+    // A window grant opens its window, which the window checker follows
     if (g.kind == 3) {
-      rep().error("port %d frame %u: window grant while quiet windows are not built", port_,
-                  expected.frame);
+      const int64_t begin = static_cast<int64_t>(g.start) - cfg.overhead(0);
+      if (begin < previous_end || static_cast<int64_t>(g.start) <= previous_start) {
+        rep().error("port %d frame %u: window at %lld inside an earlier grant or burst ending at %lld", port_,
+                    expected.frame, static_cast<long long>(begin), static_cast<long long>(previous_end));
+      }
+      previous_start = g.start;
+      previous_end = begin + gd::window_length(cfg);
+      burst_onu = -1;
+
+      // A discovery grant names no ONU, and a ranging grant never goes to a sleeping ONU
+      if (g.onu != gd::kDiscoveryOnu && g.onu < power.size() && power[g.onu] != gd::kClassAwake) {
+        ++stats_.sleep_violations;
+        rep().error("port %d frame %u: ranging grant for ONU %u, which sleeps", port_, expected.frame, g.onu);
+      }
       continue;
     }
 
@@ -411,6 +427,83 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
                   static_cast<long long>(frame_words));
     }
     previous_end = burst_end;
+  }
+}
+
+// Window grants: their fields, the quiet span [w, w + Lw) in this frame and the next, and the
+// low-latency grants that the model expects
+void Framer::check_windows(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
+  const gd::PortCfg& cfg = expected.cfg;
+  const int64_t frame_words = cfg.frame_words();
+  const int64_t length = gd::window_length(cfg);
+  std::vector<std::pair<int64_t, int64_t>> spans;
+  std::vector<std::pair<int64_t, int64_t>> quiet;
+  int windows = 0;
+
+  // Take the span of the window that the last map runs into this frame
+  if (spill_.first == expected.frame && spill_.second > 0) quiet.push_back({0, spill_.second});
+  spill_ = {0, 0};
+
+  for (size_t i = 1; i < beats.size(); ++i) {
+    if (type_of(beats[i]) != kDescGrant) continue;
+    const GrantDesc g = decode_grant(beats[i]);
+    const gd::Profile& prof = cfg.profile[g.profile & 3];
+    if (g.kind != 3) {
+      const int64_t begin = static_cast<int64_t>(g.start) - (g.burst_first ? prof.guard + prof.preamble : 0);
+      spans.push_back({begin, static_cast<int64_t>(g.start) + wire_words(g.size, prof.fec)});
+      continue;
+    }
+    ++windows;
+    ++stats_.windows;
+    if (g.onu == gd::kDiscoveryOnu) ++stats_.discovery_windows;
+    if (g.profile != 0 || !g.burst_first || g.report_request || g.tag != gd::kWindowTag ||
+        g.size != cfg.report_words) {
+      rep().error("port %d frame %u: window grant %s, expected profile 0, burst_first, no report request, "
+                  "tag 0x3FFF and %u words", port_, expected.frame, describe_beat(beats[i]).c_str(),
+                  cfg.report_words);
+    }
+    const int64_t begin = static_cast<int64_t>(g.start) - cfg.overhead(0);
+    quiet.push_back({begin, std::min(begin + length, frame_words)});
+    if (begin + length > frame_words) {
+      ++stats_.spilled_windows;
+      spill_ = {static_cast<uint16_t>(expected.frame + 1), begin + length - frame_words};
+    }
+  }
+  if (windows > 1) rep().error("port %d frame %u: %d window grants in one map", port_, expected.frame, windows);
+
+  // No other grant has a word inside a window
+  for (const auto& q : quiet) {
+    for (const auto& span : spans) {
+      if (span.first < q.second && q.first < span.second) {
+        ++stats_.window_violations;
+        rep().error("port %d frame %u: grant words %lld to %lld inside the window span %lld to %lld", port_,
+                    expected.frame, static_cast<long long>(span.first), static_cast<long long>(span.second),
+                    static_cast<long long>(q.first), static_cast<long long>(q.second));
+      }
+    }
+  }
+
+  // Every low-latency calendar grant that the model expects is delivered
+  const gd::Calendar& calendar = model_.calendar(port_);
+  std::multiset<uint64_t> seen(beats.begin() + 1, beats.end());
+  for (size_t i = 1; i < expected.beats.size(); ++i) {
+    if (type_of(expected.beats[i]) != kDescGrant) continue;
+    const GrantDesc g = decode_grant(expected.beats[i]);
+    if (g.kind != 1) continue;
+    bool low_latency = false;
+    for (const gd::CalUse& use : calendar.used) {
+      low_latency = low_latency || (use.alloc == (g.tag & 0x3FF) && use.cls == gd::CalClass::kLowLatency);
+    }
+    if (!low_latency) continue;
+    ++stats_.low_latency_expected;
+    auto it = seen.find(expected.beats[i]);
+    if (it == seen.end()) {
+      ++stats_.low_latency_missing;
+      rep().error("port %d frame %u: low-latency grant %s was not delivered", port_, expected.frame,
+                  describe_beat(expected.beats[i]).c_str());
+    } else {
+      seen.erase(it);
+    }
   }
 }
 

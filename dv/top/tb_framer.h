@@ -61,6 +61,12 @@ struct FramerStats {
   uint64_t version_maps = 0;
   uint64_t report_grants = 0;
   uint64_t sleep_violations = 0;
+  uint64_t windows = 0;
+  uint64_t discovery_windows = 0;
+  uint64_t spilled_windows = 0;
+  uint64_t window_violations = 0;
+  uint64_t low_latency_expected = 0;
+  uint64_t low_latency_missing = 0;
 };
 
 class Framer {
@@ -109,6 +115,7 @@ class Framer {
   void check_geometry(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void check_version(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void check_report(const GrantDesc& grant, const ExpectedMap& expected);
+  void check_windows(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
   void evaluate_cycle(CycleCheck& check);
 
@@ -128,6 +135,7 @@ class Framer {
   std::deque<uint16_t> resolved_order_;
   FramerStats stats_;
   uint64_t window_slack_ = ~0ULL;
+  std::pair<uint16_t, int64_t> spill_{0, 0};
 };
 
 }  // namespace tb

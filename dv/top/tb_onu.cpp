@@ -52,6 +52,10 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
   for (size_t b = 1; b < beats.size(); ++b) {
     if (bits(beats[b], 63, 60) != kDescGrant) continue;
     const GrantDesc grant = decode_grant(beats[b]);
+    if (grant.kind == 3 && grant.onu != 0xFF) {
+      const uint64_t offset = static_cast<uint64_t>(grant.start) * period / frame_words;
+      answer_ranging(grant, frame, cycle + eqd_[grant.onu] + offset);
+    }
     if (grant.kind != 0 && grant.kind != 2) continue;
     AllocSource& src = sources_[grant.tag & 0x3FF];
     const uint64_t used = std::min<uint64_t>(src.queue, grant.size);
@@ -73,6 +77,30 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
     const uint64_t due = cycle + eqd_[alloc.onu] + offset;
     deliveries_.emplace(due, encode_record(alloc.record));
     ++records_;
+  }
+}
+
+// Answer a ranging grant with a measured offset, now and then for the wrong frame or ONU, twice, or
+// far enough to saturate the delay
+void OnuPort::answer_ranging(const GrantDesc& grant, uint32_t frame, uint64_t due) {
+  ++ranging_.grants;
+  const uint32_t pick = ranging_errors_ ? rng_.below(20) : rng_.below(10);
+  int32_t offset = static_cast<int32_t>(rng_.below(4001)) - 2000;
+  uint32_t onu = grant.onu;
+  uint32_t result_frame = frame;
+  if (pick == 10 || pick == 11) offset = pick == 10 ? 0x7FFFF : -0x80000;
+  if (pick == 12 || pick == 13) result_frame = frame + 1 + rng_.below(3);
+  if (pick == 14) onu = (onu + 1 + rng_.below(8)) & 0xFF;
+  ranging_.negative += offset < 0;
+  ranging_.saturating += pick == 10 || pick == 11;
+  ranging_.wrong_frame += pick == 12 || pick == 13;
+  ranging_.wrong_onu += pick == 14;
+  deliveries_.emplace(due, encode_ranging(onu, result_frame, offset));
+  ++ranging_.results;
+  if (pick >= 15 && pick <= 17) {
+    deliveries_.emplace(due + 1 + rng_.below(200), encode_ranging(onu, result_frame, offset));
+    ++ranging_.duplicates;
+    ++ranging_.results;
   }
 }
 

@@ -24,6 +24,17 @@ struct AllocSource {
   uint64_t grants = 0;
 };
 
+// Ranging results that the deframer model sent
+struct RangingFigures {
+  uint64_t grants = 0;
+  uint64_t results = 0;
+  uint64_t negative = 0;
+  uint64_t saturating = 0;
+  uint64_t wrong_frame = 0;
+  uint64_t wrong_onu = 0;
+  uint64_t duplicates = 0;
+};
+
 // Allocation answered by an ONU, before the deframer encodes it
 struct UpstreamAlloc {
   int onu = 0;
@@ -43,6 +54,8 @@ class OnuPort {
   const AllocSource& source(int index) const { return sources_[index]; }
   void set_respond(bool respond) { respond_ = respond; }
   void set_filter(Filter filter) { filter_ = std::move(filter); }
+  void set_ranging_errors(bool on) { ranging_errors_ = on; }
+  const RangingFigures& ranging() const { return ranging_; }
   void add_words(int index, uint64_t words);
 
   // A complete map taken by the framer, used in the next frame
@@ -58,6 +71,12 @@ class OnuPort {
   void tick(uint64_t cycle, RptDriver& driver);
 
   uint64_t pending() const { return deliveries_.size(); }
+  uint64_t next_ranging() const {
+    for (const auto& delivery : deliveries_) {
+      if ((delivery.second >> 60) == kDescRanging) return delivery.first;
+    }
+    return ~0ULL;
+  }
   uint64_t records_sent() const { return records_; }
   uint64_t maps_used() const { return maps_used_; }
   uint64_t maps_dropped() const { return maps_dropped_; }
@@ -67,6 +86,8 @@ class OnuPort {
   Rng& rng_;
   bool respond_ = true;
   Filter filter_;
+  bool ranging_errors_ = true;
+  RangingFigures ranging_;
   std::array<uint64_t, kOnus> eqd_{};
   std::vector<AllocSource> sources_;
   std::vector<std::vector<uint64_t>> maps_;
@@ -75,6 +96,8 @@ class OnuPort {
   uint64_t records_ = 0;
   uint64_t maps_used_ = 0;
   uint64_t maps_dropped_ = 0;
+
+  void answer_ranging(const GrantDesc& grant, uint32_t frame, uint64_t due);
 };
 
 }  // namespace tb

@@ -34,6 +34,13 @@ class RptDriver {
   void clear_ready_seen() { ready_seen_ = false; }
   bool last_ready() const { return last_ready_; }
   bool valid() const { return valid_; }
+  bool carries(uint32_t type) const {
+    if (valid_ && (data_ >> 60) == type) return true;
+    for (uint64_t beat : queue_) {
+      if ((beat >> 60) == type) return true;
+    }
+    return false;
+  }
 
   void drive(Vgd_top& dut, uint64_t cycle, bool in_reset);
   void sample(Vgd_top& dut, uint64_t cycle, bool in_reset);

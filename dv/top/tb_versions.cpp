@@ -152,7 +152,7 @@ VersionPtr VersionTracker::take_version(int port, uint64_t cycle) {
 }
 
 VersionPtr VersionTracker::snapshot(int port, uint64_t cycle, uint16_t map_frame, bool boundary,
-                                    bool model_applied, bool model_refused) {
+                                    bool model_applied, bool model_refused, bool model_held) {
   // Writes of earlier cycles are in the shadow state, later ones wait
   while (!queue_.empty() && queue_.front().cycle < cycle) {
     apply_write(queue_.front());
@@ -168,6 +168,12 @@ VersionPtr VersionTracker::snapshot(int port, uint64_t cycle, uint16_t map_frame
   }
   if (!expected_boundary) {
     --shadow.frames_left;
+    return shadow.active;
+  }
+
+  // Keep a commit that a window holds for the next boundary
+  if (shadow.commit && model_held) {
+    shadow.frames_left = static_cast<uint32_t>(shadow.active->cfg.frames() - 1);
     return shadow.active;
   }
 

@@ -50,7 +50,7 @@ class VersionTracker {
 
   // The snapshot of a port, returns the version that its map must come from
   VersionPtr snapshot(int port, uint64_t cycle, uint16_t map_frame, bool boundary, bool model_applied,
-                      bool model_refused);
+                      bool model_refused, bool model_held = false);
 
   const VersionPtr& current(int port) const { return ports_[port].active; }
   uint64_t applied(int port) const { return ports_[port].applied; }

@@ -12,11 +12,12 @@ TOP_TB_EXTRA_FLAGS ?=
 TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
 	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold truncation_markers \
 	uc4_fronthaul_short dr11_commit_refused:0.5 hint_two_same hint_deleted_alloc hint_backpressure:0.5 \
-	rate_switch_mid_cycle deleted_alloc_record power_states wake_latency dr6_calendar_sleep reset_asleep
+	rate_switch_mid_cycle deleted_alloc_record power_states wake_latency dr6_calendar_sleep reset_asleep \
+	uc5_windows dr13_window_wakes dr14_commit_window r2_2_window_skip eqd_overflow
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
 	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
 	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held dr4_wake_all r2_5_sleepers \
-	r2_6_calendar_wake dr1_wake_edges
+	r2_6_calendar_wake dr1_wake_edges hint_window ranging_traffic reset_window rate_switch_window
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
@@ -25,7 +26,8 @@ TOP_TB_HAZARD := commit_during_table_command
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
-	main_full_long activity activity_asleep activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision
+	main_full_long activity activity_asleep activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision \
+	uc5_windows_long
 TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \

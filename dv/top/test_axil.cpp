@@ -150,7 +150,7 @@ void overlapped_traffic(Env& env, int count) {
 void error_responses(Env& env) {
   // Unmapped global and port offsets
   static const uint16_t kUnmapped[] = {0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
-                                       0x0164, 0x0190, 0x01FC, 0x0264, 0x037C, 0x04A0};
+                                       0x0174, 0x0190, 0x01FC, 0x0278, 0x037C, 0x04A0};
   for (uint16_t addr : kUnmapped) {
     uint8_t resp = 0;
     const uint32_t data = env.read(addr, &resp);

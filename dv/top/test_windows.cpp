@@ -1,0 +1,502 @@
+// Quiet window and ranging tests
+
+#include <algorithm>
+
+#include "tb_cal.h"
+#include "tb_plan.h"
+#include "tb_power.h"
+#include "tb_report.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+// One port with windows: dynamic traffic, an optional calendar and the DISCOVERY register
+struct WindowShape {
+  uint8_t rate = 2;
+  uint8_t cycle_code = 0;
+  uint16_t snapshot_offset = 20000;
+  int onus = 8;
+  int allocs_per_onu = 2;
+  double load = 1.2;
+  uint16_t discovery_period = 2;
+  uint16_t window_words = 2000;
+  int calendar_onus = 0;
+  bool periodic_only = false;
+};
+
+struct WindowPort {
+  PortPlan plan;
+  CalPlan calendar;
+};
+
+uint32_t discovery_word(uint16_t period, uint16_t words) { return period | (static_cast<uint32_t>(words) << 16); }
+
+WindowPort start_window_port(Env& env, CalAgent& agent, int port, const WindowShape& shape) {
+  WindowPort result;
+  PlanShape plan_shape;
+  plan_shape.onus = shape.onus;
+  plan_shape.allocs_per_onu = shape.allocs_per_onu;
+  plan_shape.rate = shape.rate;
+  plan_shape.cycle_code = shape.cycle_code;
+  plan_shape.snapshot_offset = shape.snapshot_offset;
+  plan_shape.load = shape.load;
+  result.plan = make_plan(env.rng(), plan_shape);
+  if (shape.calendar_onus) {
+    CalShape cal_shape;
+    cal_shape.onus = shape.calendar_onus;
+    cal_shape.entries_per_onu = 4;
+    cal_shape.first_entry = 0;
+    cal_shape.periodic_only = shape.periodic_only;
+    result.calendar = make_cal_plan(env.rng(), port, result.plan, cal_shape);
+    apply_cal_plan(env, agent, port, result.calendar);
+  }
+  env.write(port_reg(port, kPortDiscovery), discovery_word(shape.discovery_period, shape.window_words));
+  apply_plan(env, port, result.plan);
+  rep().info("port %d: %zu ONUs, %zu allocs, %zu calendar entries, rate %u, N %d, discovery every %u frames, "
+             "window %u words", port, result.plan.onus.size(), result.plan.allocs.size(),
+             result.calendar.entries.size(), shape.rate, cycle_frames_of(shape.cycle_code), shape.discovery_period,
+             shape.window_words);
+  return result;
+}
+
+// Print the window counters, checked against the model, and the window checker's figures
+void window_figures(Env& env, int port) {
+  const uint32_t opened = env.read_checked(port_reg(port, kPortCntWinOpen));
+  const uint32_t moved = env.read_checked(port_reg(port, kPortCntWinMoved));
+  const uint32_t skipped = env.read_checked(port_reg(port, kPortCntWinSkip));
+  const FramerStats& s = env.framer(port).stats();
+  rep().info("port %d: windows opened %u, moved %u, skipped %u; seen %llu (%llu discovery, %llu into the next "
+             "frame), %llu grants inside a window, low-latency grants %llu expected, %llu missing", port, opened,
+             moved, skipped, static_cast<unsigned long long>(s.windows),
+             static_cast<unsigned long long>(s.discovery_windows), static_cast<unsigned long long>(s.spilled_windows),
+             static_cast<unsigned long long>(s.window_violations),
+             static_cast<unsigned long long>(s.low_latency_expected),
+             static_cast<unsigned long long>(s.low_latency_missing));
+}
+
+void ranging_figures(Env& env, int port) {
+  const RangingFigures& r = env.onus(port).ranging();
+  rep().info("port %d: %llu ranging grants answered with %llu results (%llu negative, %llu saturating, %llu for a "
+             "wrong frame, %llu for a wrong ONU, %llu repeated), CNT_RANGING %u, CNT_EQD_LOST %u", port,
+             static_cast<unsigned long long>(r.grants), static_cast<unsigned long long>(r.results),
+             static_cast<unsigned long long>(r.negative), static_cast<unsigned long long>(r.saturating),
+             static_cast<unsigned long long>(r.wrong_frame), static_cast<unsigned long long>(r.wrong_onu),
+             static_cast<unsigned long long>(r.duplicates), env.read_checked(port_reg(port, kPortCntRanging)),
+             env.read_checked(port_reg(port, kPortCntEqdLost)));
+}
+
+// Queue a ranging request, checked against the model's response
+void range(Env& env, int port, int onu) { env.write(port_reg(port, kPortRangeCmd), static_cast<uint32_t>(onu)); }
+
+// Wait for a cycle whose window runs into the next cycle, then for a quiet point of that cycle
+void wait_spill_into_next_cycle(Env& env, int port, uint64_t limit_frames) {
+  env.wait_until([&] { return env.model().window_carry(port) > 0; }, limit_frames * kNominalPeriod,
+                 "a window that runs into the next cycle");
+  wait_quiet(env, port);
+}
+
+// Queue ranging requests away from the boundaries that take requests off the queue
+void range_quiet(Env& env, int port, const std::vector<int>& onus) {
+  wait_quiet(env, port);
+  fast_axil(env);
+  for (int onu : onus) range(env, port, onu);
+  normal_axil(env);
+}
+
+// Four ports with windows of several periods and lengths, fixed-interval and low-latency allocs, hints
+// and ranging requests under overload
+void windows_overload(Env& env, uint64_t frames) {
+  env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  static const uint16_t kOffsets[kPorts] = {0, 20000, 12000, 30000};
+  static const uint8_t kCycles[kPorts] = {0, 1, 0, 2};
+  static const uint16_t kPeriods[kPorts] = {1, 2, 3, 5};
+  static const uint16_t kLengths[kPorts] = {3000, 12000, 30000, 58000};
+  static const int kCalendarOnus[kPorts] = {8, 8, 8, 1};
+  std::vector<WindowPort> ports;
+  for (int p = 0; p < kPorts; ++p) {
+    WindowShape shape;
+    shape.cycle_code = kCycles[p];
+    shape.snapshot_offset = kOffsets[p];
+    shape.onus = 120;
+    shape.allocs_per_onu = 4;
+    shape.load = 1.6;
+    shape.discovery_period = kPeriods[p];
+    shape.window_words = kLengths[p];
+    shape.calendar_onus = kCalendarOnus[p];
+    shape.periodic_only = p == 3;
+    ports.push_back(start_window_port(env, agent, p, shape));
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
+  run_frames(env, 3, "lock and commit");
+  for (int p = 0; p < kPorts; ++p) settle_commit(env, p);
+
+  HintTraffic traffic;
+  traffic.per_frame = 30;
+  agent.set_traffic(traffic);
+  for (uint64_t f = 0; f < frames; f += 4) {
+    for (int p = 0; p < kPorts; ++p) {
+      const std::vector<OnuSpec>& onus = ports[p].plan.onus;
+      if (env.model().range_queue(p) < 4) range_quiet(env, p, {onus[env.rng().below(static_cast<uint32_t>(onus.size()))].onu});
+    }
+    run_frames(env, std::min<uint64_t>(4, frames - f), "windows under overload");
+    for (int p = 0; p < kPorts; ++p) env.drain_eqd(p);
+  }
+  agent.set_traffic(HintTraffic());
+  env.wait_until([&] { return env.hint().pending() == 0; }, 4 * kNominalPeriod, "the hint queue to drain");
+  env.run(kNominalPeriod);
+  agent.report();
+  for (int p = 0; p < kPorts; ++p) {
+    window_figures(env, p);
+    ranging_figures(env, p);
+    if (env.framer(p).stats().windows == 0) rep().error("port %d: no window was opened", p);
+  }
+  env.check_hint_registers();
+  final_checks(env, {0, 1, 2, 3});
+}
+
+}  // namespace
+
+TB_TEST(test_uc5_windows, "uc5_windows", 801) { windows_overload(env, scaled(12, args)); }
+
+TB_TEST(test_uc5_windows_long, "uc5_windows_long", 802) { windows_overload(env, scaled(200, args)); }
+
+// A window of 1.5 frames runs into the second frame of its cycle while woken ONUs want report grants
+TB_TEST(test_dr13_window_wakes, "dr13_window_wakes", 803) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  PowerShape power;
+  power.cycle_code = 1;
+  power.onus = 24;
+  power.load = 1.4;
+  const PortPlan plan = power_plan(env, power);
+  env.write(port_reg(0, kPortDiscovery), discovery_word(2, kFrameWords10G * 3 / 2));
+  apply_plan(env, 0, plan);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  fast_axil(env);
+  for (const OnuSpec& onu : plan.onus) power_command(env, 0, onu.onu, 2);
+  normal_axil(env);
+  run_frames(env, 4, "ONUs asleep");
+
+  // Wake ONUs across the frames that windows run into
+  WakeTracker tracker(env);
+  uint64_t into = 0;
+  for (int round = 0; round < 12; ++round) {
+    for (const OnuSpec& onu : plan.onus) {
+      if (env.model().power(0, onu.onu).sleeping() && env.rng().chance(0.3)) {
+        tracker.offer(0, onu.onu, env.cycle() + env.rng().below(2 * kNominalPeriod));
+      }
+    }
+    run_frames(env, 2, "wakes");
+    into += env.model().window(0, 0).spill > 0;
+    fast_axil(env);
+    for (const OnuSpec& onu : plan.onus) {
+      if (!env.model().power(0, onu.onu).sleeping() && env.rng().chance(0.5)) power_command(env, 0, onu.onu, 2);
+    }
+    normal_axil(env);
+  }
+  env.run(2 * kNominalPeriod);
+  tracker.report("wakes");
+  tracker.check_overdue(4);
+  window_figures(env, 0);
+  rep().info("port 0: %llu report grants, %llu cycles sampled with a window running into the next frame",
+             static_cast<unsigned long long>(env.framer(0).stats().report_grants),
+             static_cast<unsigned long long>(into));
+  if (env.framer(0).stats().spilled_windows == 0) rep().error("no window ran into the next frame");
+  final_checks(env, {0});
+}
+
+// A commit that adds a calendar entry while a window runs into the next cycle is held with reason 3
+TB_TEST(test_dr14_commit_window, "dr14_commit_window", 804) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.discovery_period = 2;
+  shape.window_words = 38000;
+  const WindowPort port = start_window_port(env, agent, 0, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  run_frames(env, 2, "windows");
+  wait_spill_into_next_cycle(env, 0, 8);
+
+  // Add a calendar ONU with a constant entry, and commit inside the frame the window starts in
+  CalShape cal_shape;
+  cal_shape.onus = 1;
+  cal_shape.entries_per_onu = 2;
+  const CalPlan cal = make_cal_plan(env.rng(), 0, port.plan, cal_shape);
+  apply_cal_plan(env, agent, 0, cal);
+  env.commit(0);
+  const uint64_t commits = env.model().counters(0).commits;
+  const uint32_t before = env.read_checked(port_reg(0, kPortCommit));
+  env.wait_until([&] { return env.held_commits(0) > 0; }, 2 * kNominalPeriod, "the held boundary");
+  wait_quiet(env, 0);
+  const uint32_t during = env.read_checked(port_reg(0, kPortCommit));
+  env.wait_until([&] { return env.model().counters(0).commits > commits; }, 2 * kNominalPeriod, "the next boundary");
+  wait_quiet(env, 0);
+  const uint32_t after = env.read_checked(port_reg(0, kPortCommit));
+  rep().info("COMMIT before 0x%08x, while held 0x%08x, after 0x%08x", before, during, after);
+  if ((during & 0xF1) != 0x31 || (after & 1) != 0) rep().error("COMMIT did not show the hold with reason 3");
+  if (env.read_checked(port_reg(0, kPortCntRefused)) != 0) rep().error("the held commit was counted as refused");
+  run_frames(env, 4, "new calendar");
+  window_figures(env, 0);
+  final_checks(env, {0});
+}
+
+// A window of 1.5 frames next to a fixed-interval slot is never shortened: it moves or is skipped and
+// counted, with interrupt event 7
+TB_TEST(test_r2_2_window_skip, "r2_2_window_skip", 805) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 2;
+  shape.discovery_period = 1;
+  shape.window_words = kFrameWords10G * 3 / 2;
+  shape.calendar_onus = 1;
+  shape.periodic_only = true;
+  start_window_port(env, agent, 0, shape);
+  env.write(kRegIrqEnable, 0xFFFFFFFF);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  run_frames(env, 16, "windows next to a fixed-interval slot");
+  window_figures(env, 0);
+  const uint32_t moved = env.read_checked(port_reg(0, kPortCntWinMoved));
+  const uint32_t skipped = env.read_checked(port_reg(0, kPortCntWinSkip));
+  if (moved + skipped == 0) rep().error("no window was moved or skipped");
+  env.check_status(0);
+  final_checks(env, {0});
+}
+
+// A hint for a frame that a window runs into is used, and the window moves
+TB_TEST(test_hint_window, "hint_window", 806) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 1;
+  shape.discovery_period = 0;
+  const WindowPort port = start_window_port(env, agent, 0, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+
+  // A periodic slot at word 0 due in the second frame of each cycle, then a low-latency slot
+  const uint16_t first = env.model().last_job(0).first_frame;
+  CalShape cal_shape;
+  cal_shape.onus = 2;
+  cal_shape.entries_per_onu = 1;
+  cal_shape.periodic_only = true;
+  CalPlan cal = make_cal_plan(env.rng(), 0, port.plan, cal_shape);
+  cal.entries[0].second.interval = 1;
+  cal.entries[0].second.phase = static_cast<uint8_t>((first + 1) & 1);
+  gd::CalEntry& low = cal.entries[1].second;
+  low.interval = 0;
+  low.phase = 0;
+  low.max_size = 200;
+  low.default_size = 10;
+  cal.allocs[1].timing = 2;
+  cal.fixed.pop_back();
+  cal.low_latency.push_back({0, cal.allocs[1].index, cal.allocs[1].alloc_id, low.default_size, low.max_size});
+  apply_cal_plan(env, agent, 0, cal);
+  env.commit(0);
+  settle_commit(env, 0);
+
+  // A window that runs into the next frame by less than the low-latency slot's anchor
+  const gd::Calendar& calendar = env.model().calendar(0);
+  if (calendar.slots.size() != 2) rep().fatal("calendar of %zu slots, expected 2", calendar.slots.size());
+  const uint32_t anchor = calendar.slots[1].anchor;
+  const uint32_t words = kFrameWords10G - calendar.region + anchor / 2;
+  rep().info("calendar region %u, low-latency slot at %u, window of %u words", calendar.region, anchor, words);
+  env.write(port_reg(0, kPortDiscovery), discovery_word(2, static_cast<uint16_t>(words)));
+  env.commit(0);
+  settle_commit(env, 0);
+
+  // Hints for every frame, so that those of the frames the windows run into are checked
+  HintTraffic traffic;
+  traffic.per_frame = 6;
+  traffic.min_ahead = 2;
+  traffic.max_ahead = 6;
+  traffic.oversize_prob = 0;
+  agent.set_traffic(traffic);
+  run_frames(env, 16, "hints and windows");
+  agent.set_traffic(HintTraffic());
+  env.run(2 * kNominalPeriod);
+  agent.report();
+  window_figures(env, 0);
+  if (agent.figures().hinted_checked == 0) rep().error("no hinted size was checked");
+  if (env.read_checked(port_reg(0, kPortCntWinMoved)) == 0) rep().error("no window moved");
+  if (env.framer(0).stats().spilled_windows == 0) rep().error("no window ran into the next frame");
+  env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+// Ranging under traffic on two ports, with results of every kind and EQD_FIFO read by firmware
+TB_TEST(test_ranging_traffic, "ranging_traffic", 807) {
+  env.set_watchdog(80 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  std::vector<WindowPort> ports;
+  for (int p = 0; p < 2; ++p) {
+    WindowShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 20000 : 9000;
+    shape.onus = 32;
+    shape.load = 1.5;
+    shape.discovery_period = p == 0 ? 0 : 3;
+    shape.window_words = 1500;
+    ports.push_back(start_window_port(env, agent, p, shape));
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 7100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  for (int p = 0; p < 2; ++p) settle_commit(env, p);
+
+  // A full queue refuses the ninth request, and a request for a sleeping ONU is skipped
+  std::vector<int> first;
+  for (int i = 0; i < 9; ++i) first.push_back(ports[0].plan.onus[i].onu);
+  range_quiet(env, 0, first);
+  power_command(env, 1, ports[1].plan.onus[0].onu, 2);
+  run_frames(env, 5, "ranging");
+  range_quiet(env, 1, {ports[1].plan.onus[0].onu});
+  uint32_t read_back = 0;
+  for (int round = 0; round < 10; ++round) {
+    for (int p = 0; p < 2; ++p) {
+      const std::vector<OnuSpec>& onus = ports[p].plan.onus;
+      std::vector<int> requests;
+      for (size_t i = env.model().range_queue(p); i < 3; ++i) {
+        const bool provisioned = env.rng().chance(0.8);
+        requests.push_back(provisioned ? onus[env.rng().below(static_cast<uint32_t>(onus.size()))].onu
+                                       : static_cast<int>(env.rng().below(kOnus)));
+      }
+      range_quiet(env, p, requests);
+    }
+    run_frames(env, 3, "ranging");
+    for (int p = 0; p < 2; ++p) read_back += env.drain_eqd(p);
+  }
+  run_frames(env, 10, "ranging queue drain");
+  for (int p = 0; p < 2; ++p) read_back += env.drain_eqd(p);
+  rep().info("EQD_FIFO entries read %u", read_back);
+  for (int p = 0; p < 2; ++p) {
+    window_figures(env, p);
+    ranging_figures(env, p);
+  }
+  if (read_back == 0) rep().error("no equalization delay was posted");
+  final_checks(env, {0, 1});
+}
+
+// Ranging results that nobody reads fill EQD_FIFO: the delays still update and the posts are lost
+TB_TEST(test_eqd_overflow, "eqd_overflow", 808) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.onus = 16;
+  shape.discovery_period = 0;
+  shape.window_words = 1000;
+  const WindowPort port = start_window_port(env, agent, 0, shape);
+  env.onus(0).set_ranging_errors(false);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  for (int round = 0; round < 2; ++round) {
+    std::vector<int> requests;
+    for (size_t i = 0; i < 7; ++i) requests.push_back(port.plan.onus[(7 * round + i) % port.plan.onus.size()].onu);
+    range_quiet(env, 0, requests);
+    run_frames(env, 8, "ranging without reads");
+  }
+  env.run(3 * kNominalPeriod);
+  const uint32_t lost = env.read_checked(port_reg(0, kPortCntEqdLost));
+  env.check_status(0);
+  const uint32_t entries = env.drain_eqd(0);
+  rep().info("CNT_EQD_LOST %u, %u entries read from EQD_FIFO", lost, entries);
+  if (lost == 0 || entries != gd::kEqdFifoDepth) rep().error("EQD_FIFO did not overflow as expected");
+  ranging_figures(env, 0);
+  final_checks(env, {0});
+}
+
+// Reset in mid-traffic with a window open, then a register access in the first cycle after reset ends
+TB_TEST(test_reset_window, "reset_window", 809) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  {
+    CalAgent agent(env);
+    WindowShape shape;
+    shape.cycle_code = 1;
+    shape.onus = 32;
+    shape.window_words = 40000;
+    start_window_port(env, agent, 0, shape);
+    env.start_sync(0, 100, kNominalPeriod);
+    run_frames(env, 3, "lock");
+    settle_commit(env, 0);
+    run_frames(env, 3, "windows");
+    env.wait_until([&] { return env.model().window(0, 0).valid && env.timer(0).count() > 30000; },
+                   4 * kNominalPeriod, "a frame with a window open");
+    rep().info("reset in frame %u at count %u, window at %u of %u words", env.timer(0).frame(), env.timer(0).count(),
+               env.model().window(0, 0).start, env.model().window(0, 0).length);
+  }
+  env.assert_reset();
+  env.run(6);
+  fast_axil(env);
+  AxilOpPtr op = env.axil().post_read(port_reg(0, kPortCntWinOpen));
+  env.release_reset();
+  env.wait_until([&] { return op->done || op->aborted; }, 4000, "the access after reset");
+  const uint64_t first = env.release_cycle() + kResetSyncCycles + kInitSweep - 1;
+  rep().info("read offered from release accepted %llu cycles after release, data 0x%08x resp %u",
+             static_cast<unsigned long long>(op->addr_cycle - env.release_cycle()), op->rdata, op->resp);
+  if (op->addr_cycle < first || op->addr_cycle > first + 2 || op->rdata != 0 || op->resp != kRespOkay) {
+    rep().error("the first access after reset was not taken at the end of the sweep with CNT_WIN_OPEN 0");
+  }
+  normal_axil(env);
+  env.wait_init();
+
+  // The port starts over and opens windows again
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 0;
+  shape.window_words = 20000;
+  start_window_port(env, agent, 0, shape);
+  env.start_sync(0, 300, kNominalPeriod);
+  run_frames(env, 3, "lock after reset");
+  settle_commit(env, 0);
+  run_frames(env, 6, "windows after reset");
+  window_figures(env, 0);
+  if (env.framer(0).stats().windows == 0) rep().error("no window after reset");
+  final_checks(env, {0});
+}
+
+// A rate switch committed while a window runs into the next cycle waits for the boundary after it
+TB_TEST(test_rate_switch_window, "rate_switch_window", 810) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.discovery_period = 2;
+  shape.window_words = 38000;
+  const WindowPort port = start_window_port(env, agent, 0, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  wait_spill_into_next_cycle(env, 0, 8);
+  env.write(port_reg(0, kPortCtrl), 1 | (1u << 4));
+  env.write(port_reg(0, kPortDiscovery), discovery_word(1, 9000));
+  env.commit(0);
+  const uint32_t commit = settle_commit(env, 0);
+  const uint64_t held = env.held_commits(0);
+  rep().info("COMMIT 0x%08x after %llu held boundaries, rate now %u", commit, static_cast<unsigned long long>(held),
+             env.model().active_cfg(0).rate);
+  if (held != 1 || env.model().active_cfg(0).rate != 1) rep().error("the rate switch was not held for one boundary");
+  run_frames(env, 8, "windows at 2.5G");
+  window_figures(env, 0);
+  (void)port;
+  final_checks(env, {0});
+}
+
+}  // namespace tb
