@@ -62,22 +62,26 @@ void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
   }
 }
 
+// port_cfg_t as the package packs it. The window fields are not read by the unit, so they carry
+// values that no test relies on.
 void put_cfg(Vgd_burst& top, const PortCfg& cfg, uint8_t report_words) {
   set_bits(top.port_cfg_i, 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, 21, 8, report_words);
-  set_bits(top.port_cfg_i, 29, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, 33, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, 41, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, 45, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, 21, 16, 0xA5C3);
+  set_bits(top.port_cfg_i, 37, 16, 0x3C5A);
+  set_bits(top.port_cfg_i, 53, 8, report_words);
+  set_bits(top.port_cfg_i, 61, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, 65, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, 73, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, 77, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned base = 61 + 17 * unsigned(r);
+    const unsigned base = 93 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, base, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, base + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, base + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, 112, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, 114, 2, cfg.rate);
+  set_bits(top.port_cfg_i, 144, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, 146, 2, cfg.rate);
 }
 
 void put_rec(Vgd_burst& top, int lane, const GrantRec& rec, const RecFill& fill) {
