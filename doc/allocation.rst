@@ -429,7 +429,8 @@ Frame assembly
 
 The map of frame ``F + k`` is assembled at the snapshot that closes it, or, at the
 boundary snapshot, as soon as packing is done. It holds the due calendar grants, the
-report grants, the window grants and the dynamic grants of that frame, in that order.
+planned report grants, the window grant, the extra report slots and the dynamic grants
+of that frame, in that order.
 The calendar grants of ONUs that sleep in the frame are left out, and the report grants
 and the trimming of dynamic grants for extra report slots follow *Report region* in
 *Gerygone-DBA interface specification*. A trimmed grant's ``x`` words are taken off

@@ -634,7 +634,8 @@ Calendar, hints, power states and windows
 The frame timeline of a port has four regions in this order: the calendar region from
 word 0, the report region, a quiet window when one is open in the frame, and the
 dynamic region to the frame end. Frame assembly takes the due calendar grants, the
-report grants, the window grants and the dynamic grants in that order. A window that runs past
+planned report grants, the window grant, the extra report slots (which lie in the dynamic
+region) and the dynamic grants in that order. A window that runs past
 the frame end continues from word 0 of the next frame, over reserved calendar slots
 that are not due there, and that frame's report region starts after it.
 
@@ -957,7 +958,8 @@ Window grants
 ^^^^^^^^^^^^^
 
 Each placed window sends one grant of kind 3 in the map of its frame ``F + j``, after
-the report grants and before the dynamic grants. It has profile 0, ``burst_first`` 1,
+the planned report grants and before the extra report slots and the dynamic grants, so
+that the grants stay in ascending ``start`` order. It has profile 0, ``burst_first`` 1,
 ``report_request`` 0, tag 0x3FFF, ``start = w + OH0`` and ``size`` the ``REPORT`` words.
 A discovery grant carries ONU 0xFF, and a ranging grant carries its ONU. The map of a
 frame that a window runs into carries nothing for the window. No other grant of either

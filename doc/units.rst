@@ -161,6 +161,17 @@ each frame of the cycle, and at the boundary snapshot once packing is done, it
 assembles that frame's map and sends it to ``gd_out``. It raises
 ``port_evt_o.burst_shortened`` once for each alloc that lost words.
 
+The dynamic region starts ``ds(k)`` on ``dyn_start_i`` and the window grants on
+``win_plan_i`` come from ``gd_qwin``, which holds both from the window placement until the
+next boundary. The context takes both when the last grant record of the job arrives, and
+packing and assembly read them from there. A map holds the calendar grants, the planned
+report grants, the window grant of the frame, the extra report slots and the dynamic
+grants in that order, which is ascending ``start`` order because the extra slots lie
+behind the window. The window grant has kind 3, profile 0, ``burst_first`` 1,
+``report_request`` 0, tag 0x3FFF and the ONU, ``start`` and ``size`` of ``win_plan_i``, and
+it counts in ``grant_count``. A frame with ``ds(k) = FL``, which a window fills to its end,
+gets no dynamic grant and no extra report slot. Packing passes over it to the next frame.
+
 gd_cal
 ------
 
@@ -366,7 +377,7 @@ tries one frame a cycle, as *Quiet windows* in *Gerygone-DBA interface specifica
 states, then drives the regions, the window plan and ``win_spill_o`` with
 ``dyn_ready_o`` until the next boundary. ``gd_cfg`` holds a commit while ``win_spill_o``
 was high at the boundary. ``gd_burst`` sends the window grant of frame ``k`` after the
-report grants of its map.
+planned report grants of its map and ahead of its extra report slots.
 
 The delay RAM holds one word per ONU: the equalization delay, the ranging flag and the
 frame bits of the last ranging grant. It is a ``gd_ram_1r1w`` cleared by an

@@ -77,6 +77,7 @@ module gd_burst
     logic                                       placed;
     logic [MaxCycleFrames-1:0][PieceCountW-1:0] count;
     dyn_starts_t                                dyn_start;
+    win_plan_t                                  win_plan;
   } ctx_t;
 
   ctx_t                                             ctx_q          [CtxDepth];
@@ -214,6 +215,7 @@ module gd_burst
       if (job_received) begin
         ctx_q[job_idx].received  <= 1'b1;
         ctx_q[job_idx].dyn_start <= dyn_start_i;
+        ctx_q[job_idx].win_plan  <= win_plan_i;
       end
       if (placed) begin
         ctx_q[job_idx].placed <= 1'b1;
@@ -314,6 +316,7 @@ module gd_burst
     .head_frame_len_i   (frame_words(head_ctx.cfg.rate)),
     .head_report_words_i(head_ctx.cfg.report_words),
     .head_dyn_start_i   (head_ctx.dyn_start),
+    .head_win_plan_i    (head_ctx.win_plan),
     .retire_o           (retire),
     .map_rewind_o       (map_rewind),
     .map_scan_o         (map_scan),
@@ -351,14 +354,13 @@ module gd_burst
   // Inputs that the burst builder does not use
   logic unused_inputs;
   assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
-                           frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i,
-                           win_plan_i};
+                           frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i};
 
   // Context fields that one side does not read
   logic unused_ctx;
   assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.seen, job_ctx.placed,
-                        job_ctx.count, job_ctx.cfg.report_words, head_ctx.rotation,
-                        head_ctx.received};
+                        job_ctx.count, job_ctx.cfg.report_words, job_ctx.win_plan,
+                        head_ctx.rotation, head_ctx.received};
 
   // Parameter checks
   `GD_ASSERT_PARAM(a_port_param, PORT < MaxPorts)
@@ -380,5 +382,27 @@ module gd_burst
   `GD_ASSERT_STABLE_HS(a_hist_stable, hist_wb_valid_o, hist_wb_ready_i, hist_wb_o, clk_i, rst_ni)
 
   `GD_ASSERT_KNOWN(a_stage_enable_known, stage_enable, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Check the regions of the cycle taken with the job
+  logic regions_inside;
+
+  always_comb begin
+    regions_inside = 1'b1;
+    for (int k = 0; k < MaxCycleFrames; k++) begin
+      if (3'(k) < cycle_frames(job_ctx.cfg.cycle_len)) begin
+        if (dyn_start_i[k] > frame_words(job_ctx.cfg.rate)) begin
+          regions_inside = 1'b0;
+        end
+        if (win_plan_i[k].present &&
+            (32'(win_plan_i[k].start) + 32'(win_plan_i[k].size) > 32'(dyn_start_i[k]))) begin
+          regions_inside = 1'b0;
+        end
+      end
+    end
+  end
+
+  `GD_ASSERT(a_regions_inside, job_received |-> regions_inside, clk_i, rst_ni)
+`endif
 
 endmodule

@@ -28,6 +28,7 @@ module gd_burst_asm
   input  words_t                                            head_frame_len_i,
   input  logic        [               7:0]                  head_report_words_i,
   input  dyn_starts_t                                       head_dyn_start_i,
+  input  win_plan_t                                         head_win_plan_i,
   output logic                                              retire_o,
 
   // Map RAM
@@ -86,6 +87,7 @@ module gd_burst_asm
     StHeader,
     StCalOut,
     StRepOut,
+    StWinOut,
     StGrants
   } asm_state_e;
 
@@ -101,6 +103,8 @@ module gd_burst_asm
   logic        [      OnuIdxW:0] rep_issue_d;
   logic        [      OnuIdxW:0] rep_push_q;
   logic        [      OnuIdxW:0] rep_push_d;
+  logic                          win_left_q;
+  logic                          win_left_d;
 
   logic        [            1:0] map_idx;
   logic                          room;
@@ -211,6 +215,7 @@ module gd_burst_asm
   logic                    rep_ready;
   logic                    rep_done;
   logic        [OnuIdxW:0] rep_count;
+  logic        [OnuIdxW:0] rep_planned;
   logic                    rep_read;
   logic                    rep_read_valid;
   grant_desc_t             rep_grant;
@@ -242,6 +247,7 @@ module gd_burst_asm
     .rep_grant_ready_o(rep_grant_ready_o),
     .done_o           (rep_done),
     .count_o          (rep_count),
+    .planned_o        (rep_planned),
     .extra_words_o    (extra_words),
     .read_i           (rep_read),
     .read_valid_o     (rep_read_valid),
@@ -262,8 +268,20 @@ module gd_burst_asm
   assign onu_burst_o       = onu_cal_q | onu_dyn;
   assign onu_burst_valid_o = (state_q == StBurst);
 
+  // Window grant of the map, which goes between the planned and the extra report slots so that
+  // the grants stay in ascending start order
+  win_grant_t              win;
+  grant_desc_t             win_desc;
+  logic        [OnuIdxW:0] rep_extra;
+  logic        [OnuIdxW:0] rep_first;
+
+  assign win         = head_win_plan_i[map_idx];
+  assign rep_extra   = rep_count - rep_planned;
+  assign rep_first   = win.present ? rep_planned : rep_count;
+  assign win_desc    = grant_of(GrantWindow, '0, 1'b1, WindowTag, win.onu, win.start, win.size);
+
   // Header of the next map
-  assign total_count       = 16'(cal_count_q) + 16'(rep_count) + 16'(dyn_count);
+  assign total_count = 16'(cal_count_q) + 16'(rep_count) + 16'(win.present) + 16'(dyn_count);
 
   always_comb begin
     header             = '0;
@@ -292,6 +310,7 @@ module gd_burst_asm
     cal_count_d      = cal_count_q;
     rep_issue_d      = rep_issue_q;
     rep_push_d       = rep_push_q;
+    win_left_d       = win_left_q;
     cal_pop          = 1'b0;
     retire_o         = 1'b0;
     map_start        = 1'b0;
@@ -364,15 +383,18 @@ module gd_burst_asm
           reserve        = 1'b1;
           push_beat.data = header;
           push_beat.last = (total_count == '0);
-          rep_issue_d    = rep_count;
-          rep_push_d     = rep_count;
+          rep_issue_d    = rep_first;
+          rep_push_d     = rep_first;
+          win_left_d     = win.present;
           if (total_count == '0) begin
             map_d   = map_q + 1'b1;
             state_d = StNext;
           end else if (cal_count_q != '0) begin
             state_d = StCalOut;
-          end else if (rep_count != '0) begin
+          end else if (rep_first != '0) begin
             state_d = StRepOut;
+          end else if (win.present) begin
+            state_d = StWinOut;
           end else begin
             state_d = StGrants;
           end
@@ -385,10 +407,13 @@ module gd_burst_asm
           push           = 1'b1;
           reserve        = 1'b1;
           push_beat.data = cal_desc;
-          push_beat.last = (cal_held == CalCountW'(1)) && (rep_count == '0) && (dyn_count == '0);
+          push_beat.last = (cal_held == CalCountW'(1)) && (rep_count == '0) && !win.present &&
+                           (dyn_count == '0);
           if (cal_held == CalCountW'(1)) begin
-            if (rep_count != '0) begin
+            if (rep_push_q != '0) begin
               state_d = StRepOut;
+            end else if (win_left_q) begin
+              state_d = StWinOut;
             end else if (dyn_count != '0) begin
               state_d = StGrants;
             end else begin
@@ -409,15 +434,38 @@ module gd_burst_asm
         if (rep_read_valid) begin
           push           = 1'b1;
           push_beat.data = rep_grant;
-          push_beat.last = (rep_push_q == (OnuIdxW + 1)'(1)) && (dyn_count == '0);
+          push_beat.last = (rep_push_q == (OnuIdxW + 1)'(1)) && !win_left_q && (dyn_count == '0);
           rep_push_d     = rep_push_q - 1'b1;
           if (rep_push_q == (OnuIdxW + 1)'(1)) begin
-            if (dyn_count != '0) begin
+            if (win_left_q) begin
+              state_d = StWinOut;
+            end else if (dyn_count != '0) begin
               state_d = StGrants;
             end else begin
               map_d   = map_q + 1'b1;
               state_d = StNext;
             end
+          end
+        end
+      end
+
+      // Send the window grant, then the extra report slots behind the window
+      StWinOut: begin
+        if (room) begin
+          push           = 1'b1;
+          reserve        = 1'b1;
+          push_beat.data = win_desc;
+          push_beat.last = (rep_extra == '0) && (dyn_count == '0);
+          win_left_d     = 1'b0;
+          rep_issue_d    = rep_extra;
+          rep_push_d     = rep_extra;
+          if (rep_extra != '0) begin
+            state_d = StRepOut;
+          end else if (dyn_count != '0) begin
+            state_d = StGrants;
+          end else begin
+            map_d   = map_q + 1'b1;
+            state_d = StNext;
           end
         end
       end
@@ -449,12 +497,14 @@ module gd_burst_asm
       cal_count_q <= '0;
       rep_issue_q <= '0;
       rep_push_q  <= '0;
+      win_left_q  <= 1'b0;
     end else begin
       state_q     <= state_d;
       map_q       <= map_d;
       cal_count_q <= cal_count_d;
       rep_issue_q <= rep_issue_d;
       rep_push_q  <= rep_push_d;
+      win_left_q  <= win_left_d;
       held_q      <= held_q + OutCountW'(reserve) - OutCountW'(pop);
     end
   end
@@ -496,8 +546,8 @@ module gd_burst_asm
   `GD_ASSERT(a_cal_list_bound, cal_push |-> (32'(cal_count_q) < CalEntries), clk_i, rst_ni)
   `GD_ASSERT(a_cal_held, (state_q == StCalOut) |-> cal_valid, clk_i, rst_ni)
   `GD_ASSERT(a_cal_empty_at_start, (state_q == StCal) |-> (cal_held == cal_count_q), clk_i, rst_ni)
-  `GD_ASSERT(a_cal_before_dynamic, (state_q inside {StRepOut, StGrants}) |-> (cal_held == '0),
-             clk_i, rst_ni)
+  `GD_ASSERT(a_cal_before_dynamic,
+             (state_q inside {StRepOut, StWinOut, StGrants}) |-> (cal_held == '0), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_cal_stable, cal_grant_valid_i, cal_grant_ready_o, cal_grant_i, clk_i,
                        rst_ni)
 
@@ -507,6 +557,10 @@ module gd_burst_asm
   `GD_ASSERT(a_rep_after_burst, rep_grant_ready_o |-> (state_q == StList), clk_i, rst_ni)
   `GD_ASSERT(a_rep_read_alone, rep_read_valid |-> (state_q == StRepOut), clk_i, rst_ni)
   `GD_ASSERT(a_dyn_in_order, dyn_push |-> (rep_push_q == '0) && (cal_held == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_win_discovery_onu, (state_q == StWinOut && win.discovery) |-> (win.onu == '1),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_win_once, (state_q == StWinOut) |-> win_left_q && win.present, clk_i, rst_ni)
+  `GD_ASSERT(a_win_before_extra, (state_q == StGrants) |-> !win_left_q, clk_i, rst_ni)
   `GD_ASSERT(a_count_fits, (state_q == StHeader) |-> (total_count < 16'hFFFF), clk_i, rst_ni)
 
 endmodule

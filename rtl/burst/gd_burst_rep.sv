@@ -29,8 +29,9 @@ module gd_burst_rep
   output logic       rep_grant_ready_o,
   output logic       done_o,
 
-  // Kept report grants and the words of the extra slots
+  // Kept report grants, planned ones first, and the words of the extra slots
   output logic       [OnuIdxW:0] count_o,
+  output logic       [OnuIdxW:0] planned_o,
   output wire_calc_t             extra_words_o,
 
   // Report grants in map order, planned then extra, one cycle after each read
@@ -193,6 +194,7 @@ module gd_burst_rep
 
   assign done_o = done_q;
   assign count_o = planned_q + extra_q;
+  assign planned_o = planned_q;
   assign extra_words_o = words_q;
   assign read_valid_o = read_valid_q;
   assign grant_o = grant_of(
