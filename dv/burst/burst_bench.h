@@ -82,6 +82,17 @@ struct FramePower {
   std::vector<RepEntry> reports;
 };
 
+// Window grant of one frame as the window unit gives it, with the window's length Lw from the
+// grant's burst start
+struct WindowPlan {
+  bool present = false;
+  bool discovery = false;
+  uint8_t onu = 0;
+  uint16_t start = 0;
+  uint16_t size = 0;
+  uint32_t length = 0;
+};
+
 // One DBA cycle as a test plans it
 struct CyclePlan {
   gd::PortCfg cfg;
@@ -100,6 +111,9 @@ struct CyclePlan {
   uint8_t report_words = 0;
   std::map<uint16_t, RecFill> fills;
   std::array<FramePower, gd::kMaxCycleFrames> power;
+  // Window grant of each frame, and the words of frame 0 that a window of the last cycle takes
+  std::array<WindowPlan, gd::kMaxCycleFrames> window;
+  uint32_t window_in = 0;
 };
 
 // Bench timing and handshake pressure
@@ -140,6 +154,12 @@ enum Cover : uint32_t {
   kCoverTrimFec = 1u << 7,
   kCoverEveryFill = 1u << 8,
   kCoverNoTrim = 1u << 9,
+  kCoverWindow = 1u << 10,
+  kCoverWindowFull = 1u << 11,
+  kCoverWindowSpill = 1u << 12,
+  kCoverExtraAfterWindow = 1u << 13,
+  kCoverFullExtraDropped = 1u << 14,
+  kCoverWindowIn = 1u << 15,
 };
 
 // Returns false when the test has no more cycles

@@ -775,6 +775,183 @@ int test_power_random(Bench& bench, uint64_t seed) {
   return bench.run("power_random_" + std::to_string(seed), timing, play(plans));
 }
 
+// Calendar slots, report slots and quiet windows of every frame of a cycle, with the regions
+// that the window unit sets. Calendar slots lie from word 0, and a slot that starts before the
+// words that a window of the frame before takes is not due. The plan of each frame starts at the
+// calendar region or after such a window, and a window starts at the end of the planned slots.
+// A window ends inside its frame, at the frame end (no dynamic region), or runs into the next
+// frame, which then holds no window. The words that a window takes of the next cycle's frame 0
+// are returned.
+uint32_t window_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_onus, double window, double planned,
+                       double extra, CyclePlan& plan) {
+  const PortCfg& cfg = plan.cfg;
+  const uint32_t frame_len = cfg.frame_words();
+  const uint32_t shortest = report_slot(cfg, 0, plan.report_words);
+
+  // Calendar slots, the same in every frame
+  struct Slot {
+    uint8_t onu;
+    uint8_t profile;
+    uint16_t largest;
+    uint32_t anchor;
+  };
+  std::vector<Slot> slots;
+  uint32_t cal_end = 0;
+  for (size_t c = 0; c < std::min(cal_onus, free.size()); c++) {
+    Slot slot{free[c], uint8_t(rng.below(kNumProfiles)), uint16_t(rng.range(1, 300)), cal_end};
+    cal_end += cfg.overhead(slot.profile) + wire_of(slot.largest, cfg.profile[slot.profile].fec);
+    slots.push_back(slot);
+  }
+
+  uint32_t taken = plan.window_in;
+  for (int k = 0; k < cfg.frames(); k++) {
+    FramePower& pw = plan.power[size_t(k)];
+    WindowPlan& win = plan.window[size_t(k)];
+    std::set<uint8_t> busy;
+    for (const Slot& slot : slots) {
+      if (slot.anchor < taken || !rng.chance(0.8)) continue;
+      CalBeat cal;
+      cal.profile = slot.profile;
+      cal.tag = uint16_t(rng.below(16) << 10 | slot.onu);
+      cal.onu = slot.onu;
+      cal.size = uint16_t(rng.range(1, slot.largest));
+      cal.start = uint16_t(slot.anchor + cfg.overhead(slot.profile));
+      pw.cal.push_back(cal);
+      busy.insert(slot.onu);
+    }
+
+    // Planned slots from the plan start, then the report list of the frame
+    const uint32_t base = std::max(cal_end, taken);
+    uint32_t pos = base;
+    for (uint8_t onu : free) {
+      if (busy.count(onu)) continue;
+      RepEntry rep;
+      rep.onu = onu;
+      rep.profile = uint8_t(rng.below(kNumProfiles));
+      rep.tag = report_tag(onu);
+      const uint32_t size = report_slot(cfg, rep.profile, plan.report_words);
+      if (pos + size <= frame_len / 2 && plan.report_words && rng.chance(planned)) {
+        rep.planned = true;
+        rep.start = uint16_t(pos + cfg.overhead(rep.profile));
+        pos += size;
+        if (rng.chance(0.8)) pw.reports.push_back(rep);
+      } else if (plan.report_words && rng.chance(extra)) {
+        pw.reports.push_back(rep);
+      }
+    }
+    const bool was_taken = taken != 0;
+    taken = 0;
+    plan.dyn_start[size_t(k)] = uint16_t(pos);
+    if (was_taken || !rng.chance(window)) continue;
+
+    // A window at the end of the planned slots: inside the frame, to its end, or into the next
+    const uint32_t start = pos;
+    const int mode = int(rng.below(3));
+    uint32_t length = 0;
+    if (mode == 0 && start + shortest + 64 < frame_len) {
+      length = rng.range(shortest, std::min<uint32_t>(frame_len - start - 64, shortest + 4000));
+    } else if (mode == 1 && start + shortest <= frame_len) {
+      length = frame_len - start;
+    } else if (mode == 2) {
+      length = std::max(shortest, frame_len - start + rng.range(1, 3000));
+    } else {
+      continue;
+    }
+    win.present = true;
+    win.discovery = rng.chance(0.5);
+    win.onu = win.discovery ? 0xFF : uint8_t(rng.below(uint32_t(kOnus)));
+    win.start = uint16_t(start + cfg.overhead(0));
+    win.size = plan.report_words;
+    win.length = length;
+    plan.dyn_start[size_t(k)] = uint16_t(std::min(frame_len, start + length));
+    if (start + length > frame_len) taken = start + length - frame_len;
+  }
+  return taken;
+}
+
+// Windows in some frames and none in others, dynamic regions cut short by windows or closed by a
+// window that runs to the frame end, windows that run into the next frame and the next cycle,
+// and extra report slots behind the windows
+int test_windows(Bench& bench, uint64_t seed) {
+  Rng rng(400 + seed);
+  const Population pop = make_population(rng, std::min(30, kOnus / 2), 3);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  uint32_t carry = 0;
+  CyclePlan last;
+  for (int j = 0; j < 16; j++) {
+    CyclePlan plan;
+    if (carry) {
+      // A window into this cycle holds the commit, so the settings stay
+      plan.cfg = last.cfg;
+      plan.report_words = last.report_words;
+    } else {
+      plan.cfg = seed == 1 ? make_cfg(j % 5 == 4 ? 1 : 2, uint8_t(j % 3)) : random_cfg(rng);
+      plan.report_words = uint8_t(j == 7 ? 0 : rng.range(1, 120));
+    }
+    plan.window_in = carry;
+    carry = window_frames(rng, free, rng.below(uint32_t(std::min<size_t>(free.size() / 3, 10)) + 1), 0.6, 0.3,
+                          j % 2 ? 0.3 : 0.05, plan);
+    load_records(rng, pop, rng.chance(0.6) ? 1.05 : 0.5, plan);
+    add_fills(rng, 0.7, plan);
+    last = plan;
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(410 + seed);
+  timing.pwr_delay_max = 200;
+  timing.rep_valid = 0.5;
+  timing.trim_ready = 0.5;
+  timing.require = kCoverWindow | kCoverWindowFull | kCoverWindowSpill | kCoverExtraAfterWindow | kCoverWindowIn;
+  return bench.run("windows_" + std::to_string(seed), timing, play(plans));
+}
+
+// Frames that a window fills to the end, with records that must skip them and report grants
+// that find no room, next to frames with a small dynamic region start
+int test_window_full(Bench& bench) {
+  Rng rng(451);
+  const Population pop = make_population(rng, std::min(16, kOnus / 2), 2);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 8; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(2, 2);
+    plan.report_words = uint8_t(rng.range(1, 60));
+    const uint32_t frame_len = plan.cfg.frame_words();
+    for (int k = 0; k < plan.cfg.frames(); k++) {
+      // Full frames alternate with open ones, starting with a full frame in odd cycles. A full
+      // frame has no calendar slot and no planned slot, so its window starts at word 0.
+      const bool full = (k + j) % 2 == 1 || (j >= 6 && k < 3);
+      FramePower& pw = plan.power[size_t(k)];
+      for (size_t e = 0; e < std::min<size_t>(free.size(), 6); e++) {
+        RepEntry rep;
+        rep.onu = free[e];
+        rep.profile = uint8_t(e % kNumProfiles);
+        rep.tag = report_tag(rep.onu);
+        pw.reports.push_back(rep);
+      }
+      if (!full) {
+        plan.dyn_start[size_t(k)] = uint16_t(rng.below(200));
+        continue;
+      }
+      WindowPlan& win = plan.window[size_t(k)];
+      const uint32_t start = 0;
+      win.present = true;
+      win.discovery = (k + j) % 3 != 0;
+      win.onu = win.discovery ? 0xFF : free[free.size() - 1];
+      win.start = uint16_t(start + plan.cfg.overhead(0));
+      win.size = plan.report_words;
+      win.length = frame_len - start;
+      plan.dyn_start[size_t(k)] = uint16_t(frame_len);
+    }
+    load_records(rng, pop, j % 3 == 2 ? 1.3 : 0.9, plan);
+    add_fills(rng, 0.8, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(452);
+  timing.require = kCoverWindowFull | kCoverFullExtraDropped | kCoverExtra;
+  return bench.run("window_full", timing, play(plans));
+}
+
 struct TestEntry {
   const char* name;
   std::function<int(Bench&)> run;
@@ -814,6 +991,9 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"calendar_asleep", test_calendar_asleep},
       {"power_random_1", [](Bench& b) { return test_power_random(b, 1); }},
       {"power_random_2", [](Bench& b) { return test_power_random(b, 2); }},
+      {"windows_1", [](Bench& b) { return test_windows(b, 1); }},
+      {"windows_2", [](Bench& b) { return test_windows(b, 2); }},
+      {"window_full", test_window_full},
   };
 
   // Names on the command line select tests, and +soak=N adds N more seeds of the random tests

@@ -104,6 +104,15 @@ uint64_t cal_beat(const CalBeat& c) {
 }
 
 constexpr uint64_t kCalLast = 1ull << kCalGrantLastBit;
+
+// win_grant_t of one frame
+constexpr unsigned kWinW = 42;
+constexpr uint16_t kWindowTag = 0x3FFF;
+
+uint64_t win_bits(const WindowPlan& w) {
+  return uint64_t(w.size) | uint64_t(w.start) << 16 | uint64_t(w.onu) << 32 | uint64_t(w.discovery) << 40 |
+         uint64_t(w.present) << 41;
+}
 constexpr uint64_t kRepLast = 1ull << 41;
 
 uint64_t rep_beat(const RepEntry& r) {
@@ -282,6 +291,7 @@ struct Bench::Impl {
   uint64_t trims_checked = 0;
   uint64_t reports_sent = 0;
   uint64_t cal_masked = 0;
+  uint64_t windows_sent = 0;
   uint32_t covered = 0;
 
   void set_awake(const std::vector<uint8_t>& asleep) {
@@ -343,7 +353,7 @@ struct Bench::Impl {
     top->frame_evt_i = 0;
     put_cfg(*top, cfg, 0);
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, 0);
-    for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->win_plan_i, 42 * unsigned(k), 42, 0);
+    for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, 0);
     top->grant_rec_valid_i = 0;
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;
@@ -539,6 +549,27 @@ struct Bench::Impl {
     if (!planned.empty()) covered |= kCoverPlanned;
     if (!extra.empty()) covered |= kCoverExtra;
 
+    // Window grant, after the planned slots and before the extra slots behind the window
+    std::vector<GrantDesc> window;
+    const WindowPlan& win = plan.window[size_t(k)];
+    if (win.present) {
+      GrantDesc g;
+      g.kind = 3;
+      g.burst_first = true;
+      g.tag = kWindowTag;
+      g.onu = win.discovery ? 0xFF : win.onu;
+      g.start = win.start;
+      g.size = win.size;
+      window.push_back(g);
+      windows_sent++;
+      covered |= kCoverWindow;
+      if (region == frame_len) covered |= kCoverWindowFull;
+      if (win.start - cfg.overhead(0) + int64_t(win.length) > frame_len) covered |= kCoverWindowSpill;
+      if (!extra.empty()) covered |= kCoverExtraAfterWindow;
+      if (region == frame_len && !fit) covered |= kCoverFullExtraDropped;
+    }
+    if (k == 0 && plan.window_in) covered |= kCoverWindowIn;
+
     // Trim best-effort, then non-assured grants, and shift every grant behind the extra slots
     const int64_t need = std::max<int64_t>(0, extra_words - (frame_len - end));
     if (!extra.empty() && need == 0) covered |= kCoverNoTrim;
@@ -570,9 +601,9 @@ struct Bench::Impl {
       }
     }
 
-    const size_t count = cal.size() + planned.size() + extra.size() + shifted.size();
+    const size_t count = cal.size() + planned.size() + window.size() + extra.size() + shifted.size();
     exp.beats.push_back(encode_map_header(kPort, frame, uint16_t(count)));
-    for (const auto* list : {&cal, &planned, &extra, &shifted}) {
+    for (const auto* list : {&cal, &planned, &window, &extra, &shifted}) {
       for (const GrantDesc& g : *list) exp.beats.push_back(g.encode());
     }
     reports_sent += planned.size() + extra.size();
@@ -595,7 +626,24 @@ struct Bench::Impl {
     GrantDesc prev;
     std::set<unsigned> onus;
     size_t dyn_seen = 0;
+    int64_t prev_start = -1;
     const std::string where = "frame index " + std::to_string(frame_index) + " of job " + std::to_string(job.id);
+
+    // Words of the frame that windows keep quiet
+    std::vector<std::pair<int64_t, int64_t>> quiet;
+    const WindowPlan& win = job.plan.window[size_t(frame_index)];
+    if (win.present) {
+      const int64_t w = int64_t(win.start) - cfg.overhead(0);
+      quiet.push_back({w, std::min<int64_t>(frame_len, w + win.length)});
+    }
+    if (frame_index > 0) {
+      const WindowPlan& before = job.plan.window[size_t(frame_index - 1)];
+      const int64_t over = int64_t(before.start) - cfg.overhead(0) + int64_t(before.length) - frame_len;
+      if (before.present && over > 0) quiet.push_back({0, over});
+    } else if (job.plan.window_in) {
+      quiet.push_back({0, int64_t(job.plan.window_in)});
+    }
+
     for (size_t i = 1; i < beats.size(); i++) {
       if ((beats[i] >> 60) != kDescGrant) {
         error("beat " + std::to_string(i) + " of the map is not a grant, " + where);
@@ -604,6 +652,27 @@ struct Bench::Impl {
       const GrantDesc g = GrantDesc::decode(beats[i]);
       grants_checked++;
       const std::string id = where + ", grant " + std::to_string(i - 1) + " " + g.str();
+      if (int64_t(g.start) <= prev_start) error("grant start not after the one before in " + id);
+      prev_start = g.start;
+
+      // The window grant opens its window, and no other burst has a word in a quiet span
+      if (g.kind == 3) {
+        if (!win.present || g.profile != 0 || !g.burst_first || g.report_request || g.tag != kWindowTag ||
+            g.onu != (win.discovery ? 0xFF : win.onu) || g.start != win.start || g.size != win.size) {
+          error("window grant out of place in " + id);
+        }
+        continue;
+      }
+      if (g.profile < kNumProfiles) {
+        const int64_t open = int64_t(g.start) - (g.burst_first ? cfg.overhead(g.profile) : 0);
+        const int64_t close = int64_t(g.start) + wire_of(g.size, cfg.profile[g.profile].fec);
+        for (const auto& span : quiet) {
+          if (open < span.second && close > span.first) {
+            error("grant has words in the quiet span [" + std::to_string(span.first) + ", " +
+                  std::to_string(span.second) + ") in " + id);
+          }
+        }
+      }
 
       // Calendar grants keep their slots, and report grants form bursts of their own
       if (g.kind == 1) {
@@ -815,7 +884,7 @@ struct Bench::Impl {
     rep_offering = false;
     trims_due.clear();
     trim_held = false;
-    pulses_checked = trims_checked = reports_sent = cal_masked = 0;
+    pulses_checked = trims_checked = reports_sent = cal_masked = windows_sent = 0;
     covered = 0;
 
     // Reset with a configuration that no cycle uses
@@ -964,6 +1033,18 @@ struct Bench::Impl {
       if (cycle == apply_at) {
         put_cfg(*top, apply_plan.cfg, apply_plan.report_words);
         for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, apply_plan.dyn_start[k]);
+
+        // Window grants past the cycle's frames are not read, so they carry junk
+        for (int k = 0; k < kMaxCycleFrames; k++) {
+          WindowPlan win = apply_plan.window[size_t(k)];
+          if (k >= apply_plan.cfg.frames()) {
+            win.present = rng.chance(0.5);
+            win.onu = uint8_t(rng.below(256));
+            win.start = uint16_t(rng.below(1u << 16));
+            win.size = uint16_t(rng.below(1u << 16));
+          }
+          set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, win_bits(win));
+        }
       }
 
       // Grant record steps with random gaps
@@ -1158,14 +1239,18 @@ struct Bench::Impl {
     if (!trims_due.empty()) error(std::to_string(trims_due.size()) + " history trims never came");
     static const char* const kCoverNames[] = {"planned slot", "extra slot", "extra slot dropped", "calendar grant masked",
                                               "best-effort trim", "non-assured trim", "partial trim", "trim with FEC",
-                                              "trim of every fill word", "extra slot without trim"};
-    for (unsigned b = 0; b < 10; b++) {
+                                              "trim of every fill word", "extra slot without trim",
+                                              "window grant", "window to the frame end",
+                                              "window into the next frame", "extra slot behind a window",
+                                              "extra slot dropped in a full frame",
+                                              "window of the last cycle in frame 0"};
+    for (unsigned b = 0; b < 16; b++) {
       if ((timing.require >> b & 1) && !(covered >> b & 1)) error(std::string("reference case not reached: ") + kCoverNames[b]);
     }
     if (!rep_beats.empty()) error(std::to_string(rep_beats.size()) + " report list beats were never taken");
     std::printf("burst: %s: %" PRIu64 " burst sets checked, %" PRIu64 " report grants, %" PRIu64
-                " calendar grants masked, %" PRIu64 " history trims\n",
-                name.c_str(), pulses_checked, reports_sent, cal_masked, trims_checked);
+                " calendar grants masked, %" PRIu64 " history trims, %" PRIu64 " window grants\n",
+                name.c_str(), pulses_checked, reports_sent, cal_masked, trims_checked, windows_sent);
     if (timing.hold_frames != 0 && cycles_skipped == 0) {
       error("the map stream was held but no cycle was skipped");
     }
