@@ -94,11 +94,19 @@ module gd_cfg
   addr_t       rd_addr;
   data_t       rd_data;
   logic        rd_error;
+  logic        wr_table;
+  logic        tbl_busy;
+
+  // Hold a table register write while the last table command still has to store its entry
+  assign wr_table = (wr_addr[15:2] == gd_reg_pkg::RegTblSel[15:2]) |
+                    (wr_addr[15:2] == gd_reg_pkg::RegTblCmd[15:2]) |
+                    (wr_addr[15:4] == gd_reg_pkg::RegTblData0[15:4]);
 
   gd_cfg_axil u_axil (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .enable_i        (init_done_i),
+    .wr_hold_i       (wr_table & tbl_busy),
     .s_axil_awaddr_i (s_axil_awaddr_i),
     .s_axil_awvalid_i(s_axil_awvalid_i),
     .s_axil_awready_o(s_axil_awready_o),
@@ -192,6 +200,10 @@ module gd_cfg
 
   // Table command engine
   logic        [NUM_PORTS-1:0] tbl_hold;
+  logic        [NUM_PORTS-1:0] tbl_over;
+  table_e                      tbl_over_table;
+  logic        [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
+  logic        [NUM_PORTS-1:0] tbl_over_cal_valid;
   logic        [NUM_PORTS-1:0] tbl_lock;
   logic        [NUM_PORTS-1:0] tbl_check_dirty;
   logic        [NUM_PORTS-1:0] tbl_check_relevant;
@@ -227,11 +239,16 @@ module gd_cfg
     .cmd_done_o      (tbl_cmd_done),
     .cmd_error_o     (tbl_cmd_error),
     .hold_i          (tbl_hold),
+    .busy_o          (tbl_busy),
     .lock_o          (tbl_lock),
     .check_dirty_o   (tbl_check_dirty),
     .check_relevant_o(tbl_check_relevant),
     .check_current_i (check_current),
     .cal_any_valid_i (cal_any_valid),
+    .over_o          (tbl_over),
+    .over_table_o    (tbl_over_table),
+    .over_index_o    (tbl_over_index),
+    .over_cal_valid_o(tbl_over_cal_valid),
     .sla_req_o       (tbl_sla_req),
     .sla_write_o     (tbl_sla_write),
     .sla_addr_o      (tbl_sla_addr),
@@ -278,8 +295,14 @@ module gd_cfg
     .current_o       (check_current),
     .region_words_o  (region_words),
     .jitter_ok_o     (jitter_ok),
+    .over_i          (tbl_over),
+    .over_table_i    (tbl_over_table),
+    .over_index_i    (tbl_over_index),
+    .over_sla_i      (tbl_sla_wdata),
+    .over_onu_i      (tbl_onu_wdata),
+    .over_cal_i      (tbl_cal_wdata),
     .profile_i       (shadow_profile),
-    .cal_any_valid_i (cal_any_valid),
+    .cal_any_valid_i (cal_any_valid | tbl_over_cal_valid),
     .cal_read_o      (check_cal_read),
     .cal_index_o     (check_cal_index),
     .cal_entry_i     (cal_rdata),

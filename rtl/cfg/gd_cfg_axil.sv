@@ -8,6 +8,7 @@ module gd_cfg_axil
   input logic clk_i,
   input logic rst_ni,
   input logic enable_i,
+  input logic wr_hold_i,
 
   input  addr_t       s_axil_awaddr_i,
   input  logic        s_axil_awvalid_i,
@@ -99,7 +100,7 @@ module gd_cfg_axil
   end
 
   // Run the write once both halves are in
-  assign wr_start_o = aw_full_q & w_full_q & ~wr_busy_q & ~b_valid_q;
+  assign wr_start_o = aw_full_q & w_full_q & ~wr_busy_q & ~b_valid_q & ~wr_hold_i;
   assign wr_addr_o  = aw_addr_q;
   assign wr_data_o  = w_data_q;
   assign wr_strb_o  = w_strb_q;

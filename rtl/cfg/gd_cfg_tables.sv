@@ -11,7 +11,8 @@ module gd_cfg_tables
   parameter  int unsigned NUM_ONUS   = 256,
   parameter  int unsigned NUM_ALLOCS = 1024,
   localparam int unsigned SlaAddrW   = $clog2(NUM_ALLOCS),
-  localparam int unsigned OnuAddrW   = $clog2(NUM_ONUS)
+  localparam int unsigned OnuAddrW   = $clog2(NUM_ONUS),
+  localparam int unsigned IndexW     = TblSelIndexW
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -26,11 +27,17 @@ module gd_cfg_tables
   output logic                     cmd_error_o,
 
   input  logic [NUM_PORTS-1:0] hold_i,
+  output logic                 busy_o,
   output logic [NUM_PORTS-1:0] lock_o,
   output logic [NUM_PORTS-1:0] check_dirty_o,
   output logic [NUM_PORTS-1:0] check_relevant_o,
   input  logic [NUM_PORTS-1:0] check_current_i,
   input  logic [NUM_PORTS-1:0] cal_any_valid_i,
+
+  output logic        [NUM_PORTS-1:0] over_o,
+  output table_e                      over_table_o,
+  output logic        [IndexW-1:0]    over_index_o,
+  output logic        [NUM_PORTS-1:0] over_cal_valid_o,
 
   output logic        [NUM_PORTS-1:0] sla_req_o,
   output logic                        sla_write_o,
@@ -49,7 +56,6 @@ module gd_cfg_tables
 );
 
   localparam int unsigned TableW = TblSelTableW;
-  localparam int unsigned IndexW = TblSelIndexW;
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Table select and data registers
@@ -121,8 +127,10 @@ module gd_cfg_tables
   logic                      error_q;
   logic                      port_hold;
   logic                      rules_ok;
+  logic                      store;
 
   assign port_hold = hold_i[port_q];
+  assign store     = (state_q == TblWrite) & ~port_hold;
 
   // Entries as written
   sla_entry_t  sla_new;
@@ -211,7 +219,11 @@ module gd_cfg_tables
     endcase
   end
 
-  // Hold the command while a copy of its port runs, then read, check and write
+  // Hold the command while a copy of its port runs, then read and check it. A write that
+  // changes the region check runs the check on the new entry in place of the old one, and
+  // is answered before it is stored. Storing it in the cycle in which its response is
+  // valid, or after the copy of a boundary in that cycle, puts the entry in the commit of
+  // exactly the boundaries after its response.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= TblIdle;
@@ -248,11 +260,8 @@ module gd_cfg_tables
             error_q <= 1'b1;
             state_q <= TblDone;
           end else begin
-            state_q <= TblWrite;
+            state_q <= relevant_q ? TblWaitCheck : TblDone;
           end
-        end
-        TblWrite: begin
-          state_q <= relevant_q ? TblWaitCheck : TblDone;
         end
         TblWaitCheck: begin
           if (check_current_i[port_q]) begin
@@ -260,7 +269,12 @@ module gd_cfg_tables
           end
         end
         TblDone: begin
-          state_q <= TblIdle;
+          state_q <= (write_q && !error_q) ? TblWrite : TblIdle;
+        end
+        TblWrite: begin
+          if (!port_hold) begin
+            state_q <= TblIdle;
+          end
         end
         default: state_q <= TblIdle;
       endcase
@@ -313,7 +327,7 @@ module gd_cfg_tables
           sla_addr_o = SlaAddrW'(cal_new.alloc);
         end
       endcase
-    end else if (state_q == TblWrite) begin
+    end else if (store) begin
       unique case (table_q)
         TableSla: begin
           sla_access  = 1'b1;
@@ -340,15 +354,23 @@ module gd_cfg_tables
     assign sla_req_o[p] = sla_access & on_port;
     assign onu_req_o[p] = onu_access & on_port;
     assign cal_write_o[p] = cal_access & on_port;
-    assign lock_o[p] = on_port & (state_q == TblRead || state_q == TblData || state_q == TblWrite);
-    assign check_dirty_o[p] = on_port & relevant_q & (state_q == TblWrite);
-    assign check_relevant_o[p] = on_port & relevant_q &
-                                 (state_q == TblRead || state_q == TblData ||
+    assign lock_o[p] = on_port & (state_q == TblRead || state_q == TblData || store);
+    assign check_dirty_o[p] = on_port & relevant_q & write_q & rules_ok & (state_q == TblData);
+    assign check_relevant_o[p] = on_port & relevant_q & ~error_q &
+                                 (state_q == TblDone ||
                                   state_q == TblWrite || state_q == TblWaitCheck);
+    assign over_o[p] = check_relevant_o[p];
+    assign over_cal_valid_o[p] = over_o[p] & (table_q == TableCal) & cal_new.valid;
   end
+
+  assign busy_o       = (state_q != TblIdle);
+  assign over_table_o = table_q;
+  assign over_index_o = sel_index_q;
 
   // Command checks
   `GD_ASSERT(a_start_when_idle, cmd_start_i |-> (state_q == TblIdle), clk_i, rst_ni)
+  `GD_ASSERT(a_store_once_answered, store |-> $past(state_q == TblDone || state_q == TblWrite),
+             clk_i, rst_ni)
   `GD_ASSERT(a_no_reg_write_in_cmd, (state_q != TblIdle) |-> !(sel_write_i || data_write_i != '0),
              clk_i, rst_ni)
   `GD_ASSERT(a_no_access_in_hold,
