@@ -65,7 +65,20 @@ The commit check of a port runs whenever its shadow calendar, SLA or ONU table o
 profiles change. It reads the 64 calendar entries one after another, sums the calendar
 region, and keeps per ONU the start movement words of its periodic entries. Reason 2
 fails when, for some ONU, the sum over its periodic entries less the last one in slot
-order exceeds 256, which is the same as the rule on every periodic entry. ``sla_copy_t.recip`` is
+order exceeds 256, which is the same as the rule on every periodic entry.
+
+A ``TBL_CMD`` write that can change the check of its port, a calendar write or a write
+to a port with a used calendar entry, runs the check with the new entry read in place
+of the shadow entry, and its response waits for that check. The entry is stored in the
+cycle in which the response is valid. When a boundary of the port falls in that cycle,
+the entry is stored after the copies of that boundary, so that it goes to the next
+commit, and a write to ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_CMD`` waits
+until it is stored. The port keeps the check result of its shadow state as answered
+writes have made it. While a command waits for its check or its store, or a profile
+write waits for the check, the commit of a boundary is judged by that kept result, and
+it is applied or refused at that boundary.
+
+``sla_copy_t.recip`` is
 ``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
@@ -73,8 +86,34 @@ gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its wri
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
 A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
 when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` and, when
-``eqd_valid_i`` is high, pulses ``eqd_pop_o``. ``commit_pending_o`` is the pending bit
-of each port, and a pending commit is held at a boundary where ``win_spill_i`` is high.
+``eqd_valid_i`` is high, pulses ``eqd_pop_o`` in the cycle in which the read data is
+taken. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
+held at a boundary where ``win_spill_i`` is high. The hold comes before the check of
+reasons 1 and 2, sets ``COMMIT`` [7:4] to 3, and leaves ``COMMIT`` [1],
+``CNT_REFUSED`` and the interrupt events alone.
+
+Each port event of ``port_evt_i`` maps to its counter, status bit and interrupt event
+as below.
+
+=====================  ===================  ============  ===============
+Event                  Counter              ``STATUS``    Interrupt event
+=====================  ===================  ============  ===============
+``record_bad_tag``     ``CNT_BAD_TAG``      [6]           6
+``record_bad_type``    ``CNT_BAD_TYPE``     [7]           6
+``ranging_dropped``    ``CNT_RANGING``      [8]           6
+``deadline_miss``      ``CNT_MISS``         [2]           0
+``sync_missing``       ``CNT_SYNC_MISS``    [0]           1
+``sync_relock``        ``CNT_RELOCK``       [1]           1
+``overcommit``         ``CNT_OVERCOMMIT``   [3]           2
+``burst_shortened``    ``CNT_SHORTENED``    [4]           3
+``commit_done``                                           4
+``commit_refused``     ``CNT_REFUSED``      [5]           5
+``window_open``        ``CNT_WIN_OPEN``
+``window_moved``       ``CNT_WIN_MOVED``
+``window_skip``        ``CNT_WIN_SKIP``     [9]           7
+``eqd_posted``                                            7
+``eqd_lost``           ``CNT_EQD_LOST``     [10]
+=====================  ===================  ============  ===============
 
 The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
 per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake

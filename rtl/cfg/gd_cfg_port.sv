@@ -59,8 +59,8 @@ module gd_cfg_port
   output logic                       copy_apply_o
 );
 
-  localparam int unsigned Counters = 9;
-  localparam int unsigned StickyBits = 9;
+  localparam int unsigned Counters = 13;
+  localparam int unsigned StickyBits = 11;
   localparam int unsigned PollMin = 3;
   localparam int unsigned PollMax = 7;
   localparam int unsigned StaleMin = 1;
@@ -74,14 +74,14 @@ module gd_cfg_port
   logic counter_offset;
   logic [3:0] counter_index;
 
-  assign counter_offset = (wr_offset_i >= OffCntBadTag) && (wr_offset_i <= OffCntRefused);
+  assign counter_offset = (wr_offset_i >= OffCntBadTag) && (wr_offset_i <= OffCntEqdLost);
   assign counter_index  = 4'((32'(wr_offset_i) >> 2) - FirstCounter);
 
   function automatic logic offset_mapped(logic [7:0] offset);
     logic hit;
     hit = 1'b0;
     if (offset[1:0] == 2'b00) begin
-      if (offset <= OffCntRefused) begin
+      if (offset <= OffCntEqdLost) begin
         hit = 1'b1;
       end
       if (offset >= OffPwrCmd && offset <= OffEqdFifo) begin
@@ -202,16 +202,35 @@ module gd_cfg_port
   logic      apply;
   logic      refuse;
   region_t   frame_region;
+  region_t   judged_region_q;
+  logic      judged_jitter_ok_q;
+  region_t   judged_region;
+  logic      judged_jitter_ok;
 
-  // Check the regions at the boundary and decide the commit. A commit stays pending for the next
-  // boundary while the previous copy still runs or while the region check of the port has not
-  // seen the latest shadow state, so that no commit applies entries that were not checked.
+  // Keep the check result of the shadow state that answered writes have made. While a table
+  // command waits for its check or for its store, or a profile write for its check, the
+  // check's outputs are not that state's, and the commit is judged by the kept result.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      judged_region_q    <= '0;
+      judged_jitter_ok_q <= 1'b1;
+    end else if (!check_stale_i) begin
+      judged_region_q    <= region_words_i;
+      judged_jitter_ok_q <= jitter_ok_i;
+    end
+  end
+
+  assign judged_region    = check_stale_i ? judged_region_q : region_words_i;
+  assign judged_jitter_ok = check_stale_i ? judged_jitter_ok_q : jitter_ok_i;
+
+  // Decide the commit at the boundary. A commit stays pending under a window that runs into
+  // the new cycle, and while the previous copy still runs.
   assign frame_region = region_t'(frame_words(shadow_q.rate));
   assign take         = boundary_i & pending_q;
   assign spill        = take & win_spill_i;
-  assign hold         = win_spill_i | copy_busy_i | copy_start_q | check_stale_i;
-  assign fit_fail     = (shadow_q.rate != RateOff) && (region_words_i > frame_region);
-  assign jitter_fail  = ~jitter_ok_i;
+  assign hold         = win_spill_i | copy_busy_i | copy_start_q;
+  assign fit_fail     = (shadow_q.rate != RateOff) && (judged_region > frame_region);
+  assign jitter_fail  = ~judged_jitter_ok;
   assign refuse       = take & ~hold & (fit_fail | jitter_fail);
   assign apply        = take & ~hold & ~refuse;
 
@@ -346,6 +365,8 @@ module gd_cfg_port
     status_set[PortStatusBadTagLsb]         = evt.record_bad_tag;
     status_set[PortStatusBadTypeLsb]        = evt.record_bad_type;
     status_set[PortStatusRangingDroppedLsb] = evt.ranging_dropped;
+    status_set[PortStatusWindowSkippedLsb]  = evt.window_skip;
+    status_set[PortStatusEqdLostLsb]        = evt.eqd_lost;
   end
 
   assign status_clear = write_status ? StickyBits'(wr_data_i) : '0;
@@ -363,6 +384,10 @@ module gd_cfg_port
   logic  [Counters-1:0] count_event;
 
   assign count_event = {
+    evt.eqd_lost,
+    evt.window_skip,
+    evt.window_moved,
+    evt.window_open,
     evt.commit_refused,
     evt.burst_shortened,
     evt.overcommit,
@@ -417,7 +442,7 @@ module gd_cfg_port
     irq_event_o[IrqCommitDone] = evt.commit_done;
     irq_event_o[IrqCommitRefused] = evt.commit_refused;
     irq_event_o[IrqRecordDropped] = evt.record_bad_tag | evt.record_bad_type | evt.ranging_dropped;
-    irq_event_o[IrqEqdReady] = 1'b0;
+    irq_event_o[IrqEqdReady] = evt.eqd_posted | evt.window_skip;
   end
 
   // Read a register
@@ -465,7 +490,8 @@ module gd_cfg_port
       OffMapEnd:    rd_data_o[MapEndCyclesLsb+:MapEndCyclesW] = map_end_i;
       OffMinMargin: rd_data_o[MinMarginCyclesLsb+:MinMarginCyclesW] = min_margin_i;
       OffCntBadTag, OffCntBadType, OffCntRanging, OffCntMiss, OffCntSyncMiss, OffCntRelock,
-      OffCntOvercommit, OffCntShortened, OffCntRefused: begin
+      OffCntOvercommit, OffCntShortened, OffCntRefused, OffCntWinOpen, OffCntWinMoved,
+      OffCntWinSkip, OffCntEqdLost: begin
         rd_data_o = count_q[read_counter];
       end
       OffPwrState: begin
