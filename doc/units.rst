@@ -73,10 +73,12 @@ of the shadow entry, and its response waits for that check. The entry is stored 
 cycle in which the response is valid. When a boundary of the port falls in that cycle,
 the entry is stored after the copies of that boundary, so that it goes to the next
 commit, and a write to ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_CMD`` waits
-until it is stored. The port keeps the check result of its shadow state as answered
-writes have made it. While a command waits for its check or its store, or a profile
-write waits for the check, the commit of a boundary is judged by that kept result, and
-it is applied or refused at that boundary.
+until it is stored. A write to a shadow port register is stored in the same way, in
+the cycle in which its response is valid. A profile write that waits for the check is
+read by the check from a pending register until then. The port keeps the check result
+of its shadow state as answered writes have made it. While a command or a register
+write waits for its check or its store, the commit of a boundary is judged by that kept
+result, and it is applied or refused at that boundary.
 
 ``sla_copy_t.recip`` is
 ``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a

@@ -125,15 +125,10 @@ module gd_cfg_port
   assign wr_error_o = ~mapped | (wr_full_i & rule_error);
   assign do_write   = wr_en_i & wr_full_i & ~wr_error_o;
 
-  logic write_ctrl;
+  logic write_shadow;
   logic write_commit;
   logic write_frame;
-  logic write_snapshot;
   logic write_sync;
-  logic write_poll;
-  logic write_stale;
-  logic write_discovery;
-  logic write_report;
   logic write_status;
   logic write_margin;
   logic write_pwr_state;
@@ -141,15 +136,12 @@ module gd_cfg_port
   logic write_range_cmd;
   logic [NumProfiles-1:0] write_profile;
 
-  assign write_ctrl      = do_write & (wr_offset_i == OffPortCtrl);
+  assign write_shadow    = do_write & ((wr_offset_i == OffPortCtrl) ||
+                                       (wr_offset_i >= OffSnapshot && wr_offset_i <= OffReport &&
+                                        wr_offset_i != OffSync));
   assign write_commit    = do_write & (wr_offset_i == OffCommit);
   assign write_frame     = do_write & (wr_offset_i == OffFrameNum);
-  assign write_snapshot  = do_write & (wr_offset_i == OffSnapshot);
   assign write_sync      = do_write & (wr_offset_i == OffSync);
-  assign write_poll      = do_write & (wr_offset_i == OffPoll);
-  assign write_stale     = do_write & (wr_offset_i == OffStale);
-  assign write_discovery = do_write & (wr_offset_i == OffDiscovery);
-  assign write_report    = do_write & (wr_offset_i == OffReport);
   assign write_status    = do_write & (wr_offset_i == OffPortStatus);
   assign write_margin    = do_write & (wr_offset_i == OffMinMargin);
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
@@ -181,6 +173,7 @@ module gd_cfg_port
 
   port_cfg_t shadow_q;
   port_cfg_t active_q;
+  port_cfg_t shadow_written;
   onu_t      pwr_select_q;
 
   // Commit state
@@ -206,22 +199,24 @@ module gd_cfg_port
   logic      judged_jitter_ok_q;
   region_t   judged_region;
   logic      judged_jitter_ok;
+  logic      judge_kept;
 
   // Keep the check result of the shadow state that answered writes have made. While a table
-  // command waits for its check or for its store, or a profile write for its check, the
-  // check's outputs are not that state's, and the commit is judged by the kept result.
+  // command or a shadow register write waits for its check or its store, the check's
+  // outputs are not that state's, and the commit is judged by the kept result.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       judged_region_q    <= '0;
       judged_jitter_ok_q <= 1'b1;
-    end else if (!check_stale_i) begin
+    end else if (!judge_kept) begin
       judged_region_q    <= region_words_i;
       judged_jitter_ok_q <= jitter_ok_i;
     end
   end
 
-  assign judged_region    = check_stale_i ? judged_region_q : region_words_i;
-  assign judged_jitter_ok = check_stale_i ? judged_jitter_ok_q : jitter_ok_i;
+  assign judge_kept       = check_stale_i | pend_q;
+  assign judged_region    = judge_kept ? judged_region_q : region_words_i;
+  assign judged_jitter_ok = judge_kept ? judged_jitter_ok_q : jitter_ok_i;
 
   // Decide the commit at the boundary. A commit stays pending under a window that runs into
   // the new cycle, and while the previous copy still runs.
@@ -234,37 +229,70 @@ module gd_cfg_port
   assign refuse       = take & ~hold & (fit_fail | jitter_fail);
   assign apply        = take & ~hold & ~refuse;
 
+  // Store a shadow register write in the cycle in which its response is valid, so that a
+  // boundary in that cycle does not copy it. A profile write that waits for the region check
+  // is stored after the check, and the check reads it from the pending register meanwhile.
+  logic       pend_q;
+  logic       pend_wait_q;
+  logic [7:0] pend_offset_q;
+  data_t      pend_data_q;
+  logic       store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q        <= 1'b0;
+      pend_wait_q   <= 1'b0;
+      pend_offset_q <= '0;
+      pend_data_q   <= '0;
+    end else if (write_shadow) begin
+      pend_q        <= 1'b1;
+      pend_wait_q   <= check_dirty_o;
+      pend_offset_q <= wr_offset_i;
+      pend_data_q   <= wr_data_i;
+    end else if (pend_wait_q) begin
+      pend_wait_q <= check_stale_i;
+    end else begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  assign store = pend_q & ~pend_wait_q;
+
+  // Apply the pending write to the shadow registers
+  always_comb begin
+    shadow_written = shadow_q;
+    unique case (pend_offset_q)
+      OffPortCtrl: begin
+        shadow_written.rate      = rate_e'(PortCtrlRateW'(pend_data_q >> PortCtrlRateLsb));
+        shadow_written.cycle_len =
+            cycle_len_e'(PortCtrlCycleLenW'(pend_data_q >> PortCtrlCycleLenLsb));
+      end
+      OffSnapshot: shadow_written.snapshot_offset = words_t'(pend_data_q >> SnapshotOffsetLsb);
+      OffProfile0: shadow_written.profile[0] = profile_t'(pend_data_q);
+      OffProfile1: shadow_written.profile[1] = profile_t'(pend_data_q);
+      OffProfile2: shadow_written.profile[2] = profile_t'(pend_data_q);
+      OffPoll: begin
+        shadow_written.poll_interval_log2 = PollIntervalW'(pend_data_q >> PollIntervalLsb);
+        shadow_written.poll_size          = 8'(pend_data_q >> PollSizeLsb);
+      end
+      OffStale: shadow_written.stale_limit = StaleLimitW'(pend_data_q >> StaleLimitLsb);
+      OffDiscovery: begin
+        shadow_written.discovery_period = words_t'(pend_data_q >> DiscoveryPeriodLsb);
+        shadow_written.window_len       = words_t'(pend_data_q >> DiscoveryWindowLsb);
+      end
+      OffReport: shadow_written.report_words = ReportWordsW'(pend_data_q >> ReportWordsLsb);
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q     <= CfgReset;
       active_q     <= CfgReset;
       pwr_select_q <= '0;
     end else begin
-      if (write_ctrl) begin
-        shadow_q.rate      <= rate_e'(ctrl_rate);
-        shadow_q.cycle_len <= cycle_len_e'(ctrl_cycle);
-      end
-      if (write_snapshot) begin
-        shadow_q.snapshot_offset <= words_t'(wr_data_i >> SnapshotOffsetLsb);
-      end
-      for (int k = 0; k < NumProfiles; k++) begin
-        if (write_profile[k]) begin
-          shadow_q.profile[k] <= profile_t'(wr_data_i);
-        end
-      end
-      if (write_poll) begin
-        shadow_q.poll_interval_log2 <= poll_interval;
-        shadow_q.poll_size          <= 8'(wr_data_i >> PollSizeLsb);
-      end
-      if (write_stale) begin
-        shadow_q.stale_limit <= stale_limit;
-      end
-      if (write_discovery) begin
-        shadow_q.discovery_period <= words_t'(wr_data_i >> DiscoveryPeriodLsb);
-        shadow_q.window_len       <= words_t'(wr_data_i >> DiscoveryWindowLsb);
-      end
-      if (write_report) begin
-        shadow_q.report_words <= ReportWordsW'(wr_data_i >> ReportWordsLsb);
+      if (store) begin
+        shadow_q <= shadow_written;
       end
       if (write_pwr_state) begin
         pwr_select_q <= onu_t'(wr_data_i >> PwrStateOnuLsb);
@@ -299,7 +327,7 @@ module gd_cfg_port
 
   // Pop the equalization delay head that a read returns
   assign eqd_pop_o = rd_en_i & (rd_offset_i == OffEqdFifo) & eqd_valid_i;
-  assign shadow_profile_o = shadow_q.profile;
+  assign shadow_profile_o = pend_q ? shadow_written.profile : shadow_q.profile;
 
   // Make a request pending from the cycle after its response is first valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -517,6 +545,9 @@ module gd_cfg_port
   `GD_ASSERT(a_apply_or_refuse, !(apply && refuse), clk_i, rst_ni)
   `GD_ASSERT(a_decide_when_pending, (apply || refuse) |-> pending_q, clk_i, rst_ni)
   `GD_ASSERT(a_apply_not_in_copy, apply |-> !copy_busy_i, clk_i, rst_ni)
+  `GD_ASSERT(a_hold_under_spill, win_spill_i |-> !(apply || refuse), clk_i, rst_ni)
+  `GD_ASSERT(a_spill_keeps_pending, spill |=> pending_q, clk_i, rst_ni)
+  `GD_ASSERT(a_one_shadow_write, write_shadow |-> !pend_wait_q, clk_i, rst_ni)
   `GD_ASSERT(a_cfg_stable, !$past(apply) && !$past(write_sync) |-> $stable(port_cfg_o), clk_i,
              rst_ni)
   `GD_ASSERT(a_reserved_rate, active_q.rate != rate_e'(2'd3), clk_i, rst_ni)
