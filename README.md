@@ -13,6 +13,8 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
                              +------------(history and credit)-------------+  |
  hint ----> gd_hint (shared) --(hint store writes)--> gd_cal[p] --(calendar grants, region)
  wake ----> wake intake (shared) --> gd_pwr[p] --(awake bits, report plan and report grants)--> gd_est[p], gd_burst[p]
+ gd_cal[p] --(calendar region, due slots)--> gd_qwin[p] <--(plan starts, report plan)--> gd_pwr[p]
+ gd_rpt[p] --(ranging results)--> gd_qwin[p] --(regions, window plan)--> gd_alloc, gd_burst[p]
  frame_sync[p] --> gd_out[p] (frame timing, snapshot, cycle boundary, deadline)
 ```
 
@@ -89,7 +91,7 @@ configuration (`syn/config.mk`) and one set of timing constraints
 (`syn/constraints.sdc`, a 2,353 ps clock). `GD_BUILD` picks the build (`full` or
 `pnr`) and `GD_UNIT` the module that is the layout top. Synthesis keeps `gd_cfg`,
 `gd_alloc`, `gd_hint`, the wake intake and every port's `gd_rpt`, `gd_est`, `gd_cal`,
-`gd_pwr`, `gd_burst` and `gd_out` as modules of their own, so that each unit is counted apart and can be laid out alone. After
+`gd_pwr`, `gd_qwin`, `gd_burst` and `gd_out` as modules of their own, so that each unit is counted apart and can be laid out alone. After
 synthesis, `syn/report.tcl` counts the cells, flip-flops and macros under each unit
 instance and times the netlist at the slow corner, and writes both to `gd_units.txt`
 and `gd_paths.txt` in the run's report folder. It gives the data paths apart from the
@@ -110,7 +112,7 @@ The weight reciprocal of the commit copy stays a constant table of 256 entries, 
 per quotient bit with the beat carried beside it, which takes more than the table.
 
 `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`, `gd_alloc`,
-`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's
+`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's
 parameters) with the same
 configuration and constraints, so that no layout run has to hold the whole block.
 
