@@ -391,9 +391,22 @@ module gd_qwin_place
 
   // Take the ranging head off the queue when it is placed or asleep
   assign head_pop_o   = (state_q == PlaceRange) && range_due && (head_asleep || place);
-  assign mark_valid_o = (state_q == PlaceRange) && place;
-  assign mark_onu_o   = head_onu_i;
-  assign mark_frame_o = rec_frame_t'(first_frame_q + frame_t'(cand));
+
+  // Register the mark, so that the ranging stream's ready comes from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_o <= 1'b0;
+    end else begin
+      mark_valid_o <= (state_q == PlaceRange) && place;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == PlaceRange) && place) begin
+      mark_onu_o   <= head_onu_i;
+      mark_frame_o <= rec_frame_t'(first_frame_q + frame_t'(cand));
+    end
+  end
 
   assign dyn_ready_o = ready_q && !(frame_evt_i.snapshot && frame_evt_i.boundary);
 
