@@ -192,6 +192,7 @@ module gd_qwin_eqd
   // Post the new delay
   logic      post_ready;
   logic [$clog2(EqdDepth+1)-1:0] eqd_count;
+  eqd_post_t                     eqd_fifo_head;
   eqd_post_t post;
 
   assign post.onu = onu_t'(op_q.onu);
@@ -208,9 +209,12 @@ module gd_qwin_eqd
     .in_data_i  (post),
     .out_valid_o(eqd_valid_o),
     .out_ready_i(eqd_pop_i),
-    .out_data_o (eqd_head_o),
+    .out_data_o (eqd_fifo_head),
     .count_o    (eqd_count)
   );
+
+  // Show an empty FIFO as zero, since its storage is not cleared
+  assign eqd_head_o = eqd_valid_o ? eqd_fifo_head : '0;
 
   // Events
   assign evt_posted_o  = apply && post_ready;
