@@ -72,6 +72,10 @@ class Bench {
     top->sync_period_i = 0;
     top->map_end_i = 0;
     top->min_margin_i = 0;
+    top->range_full_i = 0;
+    top->eqd_head_i = 0;
+    top->eqd_valid_i = 0;
+    top->win_spill_i = 0;
     top->sla_copy_ready_i = 1;
     top->onu_copy_ready_i = 1;
     top->cal_copy_ready_i = 1;
