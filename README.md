@@ -298,13 +298,6 @@ a test, a probe or by reasoning.
   release on an 8-core machine that other jobs shared, above the half-hour aim. Of that,
   the 22 mutant rows took 1,229 s, mostly in the nine builds of the top-level harness for
   the rows that a top-level test kills. A 2-core machine will take longer.
-- `commit_during_table_command` fails, so it runs in `make test-top-hazard` and not in
-  `make test`. When a table command of a port is taken before the port's boundary and
-  answered after it (a command takes about 142 cycles), the design does not apply the
-  commit that was pending before the command. `COMMIT` still shows it pending 300 cycles
-  after the boundary, the calendar copy does not start, and the maps of that cycle still
-  grant an alloc that the commit deletes. *Commit* requires the commit to apply at that
-  boundary. `uc6_reprovision` with seed 7013 meets the same case on port 1 in frame 9.
 - `uc6_reprovision` fails in `make accept`. At the boundary of frame 255 of port 0 a
   table command of the port, taken 63 cycles before the boundary and answered 79 cycles
   after it, deferred the pending commit as above. The maps of port 0 then differed from
