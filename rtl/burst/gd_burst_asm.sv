@@ -303,6 +303,29 @@ module gd_burst_asm
     cal_head.size
   );
 
+  // State after a map's beat, from what the map still holds
+  function automatic asm_state_e after_beat(logic reports, logic window, logic grants);
+    if (reports) begin
+      return StRepOut;
+    end else if (window) begin
+      return StWinOut;
+    end else if (grants) begin
+      return StGrants;
+    end
+    return StNext;
+  endfunction
+
+  asm_state_e after_header;
+  asm_state_e after_cal;
+  asm_state_e after_rep;
+  asm_state_e after_win;
+
+  assign after_header = (cal_count_q != '0) ? StCalOut :
+                        after_beat(rep_first != '0, win.present, dyn_count != '0);
+  assign after_cal = after_beat(rep_push_q != '0, win_left_q, dyn_count != '0);
+  assign after_rep = after_beat(1'b0, win_left_q, dyn_count != '0);
+  assign after_win = after_beat(rep_extra != '0, 1'b0, dyn_count != '0);
+
   // Send the maps of the oldest cycle in frame order
   always_comb begin
     state_d          = state_q;
@@ -386,17 +409,9 @@ module gd_burst_asm
           rep_issue_d    = rep_first;
           rep_push_d     = rep_first;
           win_left_d     = win.present;
+          state_d        = after_header;
           if (total_count == '0) begin
-            map_d   = map_q + 1'b1;
-            state_d = StNext;
-          end else if (cal_count_q != '0) begin
-            state_d = StCalOut;
-          end else if (rep_first != '0) begin
-            state_d = StRepOut;
-          end else if (win.present) begin
-            state_d = StWinOut;
-          end else begin
-            state_d = StGrants;
+            map_d = map_q + 1'b1;
           end
         end
       end
@@ -407,18 +422,11 @@ module gd_burst_asm
           push           = 1'b1;
           reserve        = 1'b1;
           push_beat.data = cal_desc;
-          push_beat.last = (cal_held == CalCountW'(1)) && (rep_count == '0) && !win.present &&
-                           (dyn_count == '0);
+          push_beat.last = (cal_held == CalCountW'(1)) && (after_cal == StNext);
           if (cal_held == CalCountW'(1)) begin
-            if (rep_push_q != '0) begin
-              state_d = StRepOut;
-            end else if (win_left_q) begin
-              state_d = StWinOut;
-            end else if (dyn_count != '0) begin
-              state_d = StGrants;
-            end else begin
-              map_d   = map_q + 1'b1;
-              state_d = StNext;
+            state_d = after_cal;
+            if (after_cal == StNext) begin
+              map_d = map_q + 1'b1;
             end
           end
         end
@@ -434,16 +442,12 @@ module gd_burst_asm
         if (rep_read_valid) begin
           push           = 1'b1;
           push_beat.data = rep_grant;
-          push_beat.last = (rep_push_q == (OnuIdxW + 1)'(1)) && !win_left_q && (dyn_count == '0);
+          push_beat.last = (rep_push_q == (OnuIdxW + 1)'(1)) && (after_rep == StNext);
           rep_push_d     = rep_push_q - 1'b1;
           if (rep_push_q == (OnuIdxW + 1)'(1)) begin
-            if (win_left_q) begin
-              state_d = StWinOut;
-            end else if (dyn_count != '0) begin
-              state_d = StGrants;
-            end else begin
-              map_d   = map_q + 1'b1;
-              state_d = StNext;
+            state_d = after_rep;
+            if (after_rep == StNext) begin
+              map_d = map_q + 1'b1;
             end
           end
         end
@@ -455,17 +459,13 @@ module gd_burst_asm
           push           = 1'b1;
           reserve        = 1'b1;
           push_beat.data = win_desc;
-          push_beat.last = (rep_extra == '0) && (dyn_count == '0);
+          push_beat.last = (after_win == StNext);
           win_left_d     = 1'b0;
           rep_issue_d    = rep_extra;
           rep_push_d     = rep_extra;
-          if (rep_extra != '0) begin
-            state_d = StRepOut;
-          end else if (dyn_count != '0) begin
-            state_d = StGrants;
-          end else begin
-            map_d   = map_q + 1'b1;
-            state_d = StNext;
+          state_d        = after_win;
+          if (after_win == StNext) begin
+            map_d = map_q + 1'b1;
           end
         end
       end
