@@ -214,6 +214,16 @@ with and without FEC, a partial trim, a trim of every fill word, extra slots tha
 fit, and sleeping calendar ONUs. Each power test fails when one of the cases it names is
 not reached.
 
+Its window tests add a window grant to some frames of a cycle and set the regions as
+*Quiet windows* states, from the bench's own layout of calendar slots, planned slots and
+windows. They cover windows that end inside their frame, windows that fill a frame to its
+end (``ds(k) = FL``), windows that run into the next frame and into the first frame of
+the next cycle, extra report slots behind a window, and full frames whose extra slots are
+all dropped, next to frames with a small ``ds(k)``. The bench checks each window grant's
+fields and place in the map, ascending ``start`` order, and that no other burst has a
+word in a window. The window grants of frames past the cycle's length carry junk, which
+the unit must not read.
+
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
 accepted hint on its own from the specification's order of reasons, with the state of
