@@ -163,8 +163,9 @@ assembles that frame's map and sends it to ``gd_out``. It raises
 
 The dynamic region starts ``ds(k)`` on ``dyn_start_i`` and the window grants on
 ``win_plan_i`` come from ``gd_qwin``, which holds both from the window placement until the
-next boundary. The context takes both when the last grant record of the job arrives, and
-packing and assembly read them from there. A map holds the calendar grants, the planned
+next boundary. The newest context follows both until the next boundary, so that a job
+whose records arrive after it, behind an allocator that waits on a blocked port, still
+packs with the regions of its own cycle. Packing and assembly read them from the context. A map holds the calendar grants, the planned
 report grants, the window grant of the frame, the extra report slots and the dynamic
 grants in that order, which is ascending ``start`` order because the extra slots lie
 behind the window. The window grant has kind 3, profile 0, ``burst_first`` 1,

@@ -95,6 +95,7 @@ module gd_burst
   logic                                             open_cycle;
   logic                                             skip_cycle;
   logic                                             skipped_q;
+  logic                                             regions_open_q;
   logic                                             add_snapshot;
   logic       [       OnuIdxW-1:0]                  rotation_new;
   logic                                             job_skip;
@@ -168,6 +169,17 @@ module gd_burst
     end
   end
 
+  // Follow the regions of the newest cycle up to the next boundary. The window unit holds them
+  // from its placement until then, while the records of a job that waits behind a blocked port
+  // can arrive later, when the regions on the inputs belong to the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regions_open_q <= 1'b0;
+    end else if (frame_evt_i.snapshot && frame_evt_i.boundary) begin
+      regions_open_q <= open_cycle;
+    end
+  end
+
   assign job_open_o      = open_cycle;
   assign cycle_skipped_o = skipped_q;
 
@@ -212,10 +224,12 @@ module gd_burst
         ctx_q[newest_idx].seen                                   <= ctx_q[newest_idx].seen + 1'b1;
       end
 
+      if (regions_open_q) begin
+        ctx_q[newest_idx].dyn_start <= dyn_start_i;
+        ctx_q[newest_idx].win_plan  <= win_plan_i;
+      end
       if (job_received) begin
-        ctx_q[job_idx].received  <= 1'b1;
-        ctx_q[job_idx].dyn_start <= dyn_start_i;
-        ctx_q[job_idx].win_plan  <= win_plan_i;
+        ctx_q[job_idx].received <= 1'b1;
       end
       if (placed) begin
         ctx_q[job_idx].placed <= 1'b1;
@@ -391,11 +405,12 @@ module gd_burst
     regions_inside = 1'b1;
     for (int k = 0; k < MaxCycleFrames; k++) begin
       if (3'(k) < cycle_frames(job_ctx.cfg.cycle_len)) begin
-        if (dyn_start_i[k] > frame_words(job_ctx.cfg.rate)) begin
+        if (job_ctx.dyn_start[k] > frame_words(job_ctx.cfg.rate)) begin
           regions_inside = 1'b0;
         end
-        if (win_plan_i[k].present &&
-            (32'(win_plan_i[k].start) + 32'(win_plan_i[k].size) > 32'(dyn_start_i[k]))) begin
+        if (job_ctx.win_plan[k].present &&
+            (32'(job_ctx.win_plan[k].start) + 32'(job_ctx.win_plan[k].size) >
+             32'(job_ctx.dyn_start[k]))) begin
           regions_inside = 1'b0;
         end
       end
