@@ -222,7 +222,9 @@ the next cycle, extra report slots behind a window, and full frames whose extra 
 all dropped, next to frames with a small ``ds(k)``. The bench checks each window grant's
 fields and place in the map, ascending ``start`` order, and that no other burst has a
 word in a window. The window grants of frames past the cycle's length carry junk, which
-the unit must not read.
+the unit must not read. ``windows_held`` holds the map stream for 14 frames and offers no
+grant record meanwhile, so that the records of a job arrive after the next boundary, when
+the region inputs already carry the next cycle's regions.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every

@@ -134,6 +134,9 @@ struct Timing {
   // Hold the map stream for whole frames, counted from the first frame start
   uint32_t hold_from_frame = 0;
   uint32_t hold_frames = 0;
+  // Offer no grant record while the map stream is held, as when the allocator waits on a port
+  // whose burst builder is blocked, so that records come after the next boundary
+  bool records_wait_hold = false;
   // Power side: settle delay after a snapshot, report list and trim handshakes, and the
   // reference cases that the test must reach (Cover bits)
   uint32_t require = 0;

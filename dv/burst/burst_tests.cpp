@@ -872,7 +872,7 @@ uint32_t window_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_on
 // Windows in some frames and none in others, dynamic regions cut short by windows or closed by a
 // window that runs to the frame end, windows that run into the next frame and the next cycle,
 // and extra report slots behind the windows
-int test_windows(Bench& bench, uint64_t seed) {
+int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0) {
   Rng rng(400 + seed);
   const Population pop = make_population(rng, std::min(30, kOnus / 2), 3);
   const std::vector<uint8_t> free = free_onus(pop);
@@ -902,6 +902,14 @@ int test_windows(Bench& bench, uint64_t seed) {
   timing.rep_valid = 0.5;
   timing.trim_ready = 0.5;
   timing.require = kCoverWindow | kCoverWindowFull | kCoverWindowSpill | kCoverExtraAfterWindow | kCoverWindowIn;
+  if (hold_frames) {
+    // Records of a job wait behind a held map stream until after the next boundary
+    timing.hold_from_frame = 3;
+    timing.hold_frames = hold_frames;
+    timing.records_wait_hold = true;
+    timing.require = kCoverWindow | kCoverWindowFull;
+    return bench.run("windows_held", timing, play(plans));
+  }
   return bench.run("windows_" + std::to_string(seed), timing, play(plans));
 }
 
@@ -994,6 +1002,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"windows_1", [](Bench& b) { return test_windows(b, 1); }},
       {"windows_2", [](Bench& b) { return test_windows(b, 2); }},
       {"window_full", test_window_full},
+      {"windows_held", [](Bench& b) { return test_windows(b, 3, 14); }},
   };
 
   // Names on the command line select tests, and +soak=N adds N more seeds of the random tests

@@ -1059,7 +1059,8 @@ struct Bench::Impl {
         scramble_inputs();
         top->grant_rec_valid_i = 0;
         top->grant_job_last_i = 0;
-        if (feeding && cycle >= feeding->start_cycle && !rng.chance(timing.record_gap)) {
+        const bool wait_hold = timing.records_wait_hold && holding;
+        if (feeding && cycle >= feeding->start_cycle && !wait_hold && !rng.chance(timing.record_gap)) {
           const Step& step = feeding->steps[feeding->next_step];
           for (int l = 0; l < 2; l++) {
             if (!step.valid[l]) continue;
@@ -1188,10 +1189,21 @@ struct Bench::Impl {
       if (port_evt & ~(1ull << kPortEvtShortened)) error("port_evt raised a flag other than burst_shortened");
       if (port_evt >> kPortEvtShortened & 1) {
         pulses_seen++;
-        if (jobs.empty() || jobs.back().closed) {
+        // A pulse names no job. It goes to the oldest open job that still owes pulses, so that
+        // jobs packed while a later one is open are counted right, and a surplus lands on the
+        // newest job, whose count check then fails.
+        Job* owner = nullptr;
+        for (Job& job : jobs) {
+          if (!job.closed && job.shortened_seen < int(job.expect.shortened.size())) {
+            owner = &job;
+            break;
+          }
+        }
+        if (!owner && !jobs.empty() && !jobs.back().closed) owner = &jobs.back();
+        if (!owner) {
           error("burst_shortened with no job open");
         } else {
-          jobs.back().shortened_seen++;
+          owner->shortened_seen++;
         }
       }
 
