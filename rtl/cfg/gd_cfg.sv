@@ -202,7 +202,6 @@ module gd_cfg
   logic        [NUM_PORTS-1:0] tbl_hold;
   logic        [NUM_PORTS-1:0] tbl_over;
   table_e                      tbl_over_table;
-  logic        [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
   logic        [NUM_PORTS-1:0] tbl_over_cal_valid;
   logic        [NUM_PORTS-1:0] tbl_lock;
   logic        [NUM_PORTS-1:0] tbl_check_dirty;
@@ -222,6 +221,8 @@ module gd_cfg
   cal_idx_t                    tbl_cal_index;
   cal_entry_t                  tbl_cal_wdata;
   cal_entry_t  [NUM_PORTS-1:0] cal_rdata;
+
+  logic [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
 
   gd_cfg_tables #(
     .NUM_PORTS (NUM_PORTS),

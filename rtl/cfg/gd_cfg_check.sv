@@ -20,12 +20,12 @@ module gd_cfg_check
   output region_t [NUM_PORTS-1:0] region_words_o,
   output logic    [NUM_PORTS-1:0] jitter_ok_o,
 
-  input  logic        [NUM_PORTS-1:0]    over_i,
-  input  table_e                         over_table_i,
-  input  logic        [gd_reg_pkg::TblSelIndexW-1:0] over_index_i,
-  input  sla_entry_t                     over_sla_i,
-  input  onu_shadow_t                    over_onu_i,
-  input  cal_entry_t                     over_cal_i,
+  input logic        [               NUM_PORTS-1:0] over_i,
+  input table_e                                     over_table_i,
+  input logic        [gd_reg_pkg::TblSelIndexW-1:0] over_index_i,
+  input sla_entry_t                                 over_sla_i,
+  input onu_shadow_t                                over_onu_i,
+  input cal_entry_t                                 over_cal_i,
 
   input  profile_t   [NUM_PORTS-1:0][NumProfiles-1:0] profile_i,
   input  logic       [NUM_PORTS-1:0]                  cal_any_valid_i,
@@ -148,13 +148,10 @@ module gd_cfg_check
   logic over_sla;
   logic over_onu;
 
-  assign over     = over_i[port_q] & ~copy_mode_q;
-  assign over_cal = over & (over_table_i == TableCal) &
-                    (32'(over_index_i) == 32'(g_index_q[0]));
-  assign over_sla = over & (over_table_i == TableSla) &
-                    (32'(over_index_i) == 32'(g1_cal_q.alloc));
-  assign over_onu = over & (over_table_i == TableOnu) &
-                    (32'(over_index_i) == 32'(g2_sla_q.onu));
+  assign over = over_i[port_q] & ~copy_mode_q;
+  assign over_cal = over & (over_table_i == TableCal) & (32'(over_index_i) == 32'(g_index_q[0]));
+  assign over_sla = over & (over_table_i == TableSla) & (32'(over_index_i) == 32'(g1_cal_q.alloc));
+  assign over_onu = over & (over_table_i == TableOnu) & (32'(over_index_i) == 32'(g2_sla_q.onu));
 
   assign cal_entry = over_cal ? over_cal_i : cal_entry_i[port_q];
   assign sla_rdata = over_sla ? over_sla_i : sla_rdata_i[port_q];

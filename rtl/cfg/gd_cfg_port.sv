@@ -136,9 +136,6 @@ module gd_cfg_port
   logic write_range_cmd;
   logic [NumProfiles-1:0] write_profile;
 
-  assign write_shadow    = do_write & ((wr_offset_i == OffPortCtrl) ||
-                                       (wr_offset_i >= OffSnapshot && wr_offset_i <= OffReport &&
-                                        wr_offset_i != OffSync));
   assign write_commit    = do_write & (wr_offset_i == OffCommit);
   assign write_frame     = do_write & (wr_offset_i == OffFrameNum);
   assign write_sync      = do_write & (wr_offset_i == OffSync);
@@ -147,6 +144,10 @@ module gd_cfg_port
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
   assign write_pwr_cmd   = do_write & (wr_offset_i == OffPwrCmd);
   assign write_range_cmd = do_write & (wr_offset_i == OffRangeCmd);
+
+  assign write_shadow = do_write & ((wr_offset_i == OffPortCtrl) ||
+                                    (wr_offset_i >= OffSnapshot && wr_offset_i <= OffReport &&
+                                     wr_offset_i != OffSync));
 
   for (genvar k = 0; k < NumProfiles; k++) begin : g_profile_write
     assign write_profile[k] = do_write & (wr_offset_i == OffProfile0 + 8'(4 * k));
@@ -175,6 +176,13 @@ module gd_cfg_port
   port_cfg_t active_q;
   port_cfg_t shadow_written;
   onu_t      pwr_select_q;
+
+  // Pending shadow write
+  logic       pend_q;
+  logic       pend_wait_q;
+  logic [7:0] pend_offset_q;
+  data_t      pend_data_q;
+  logic       store;
 
   // Commit state
   logic      request_q;
@@ -232,12 +240,6 @@ module gd_cfg_port
   // Store a shadow register write in the cycle in which its response is valid, so that a
   // boundary in that cycle does not copy it. A profile write that waits for the region check
   // is stored after the check, and the check reads it from the pending register meanwhile.
-  logic       pend_q;
-  logic       pend_wait_q;
-  logic [7:0] pend_offset_q;
-  data_t      pend_data_q;
-  logic       store;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q        <= 1'b0;

@@ -34,10 +34,10 @@ module gd_cfg_tables
   input  logic [NUM_PORTS-1:0] check_current_i,
   input  logic [NUM_PORTS-1:0] cal_any_valid_i,
 
-  output logic        [NUM_PORTS-1:0] over_o,
-  output table_e                      over_table_o,
-  output logic        [IndexW-1:0]    over_index_o,
-  output logic        [NUM_PORTS-1:0] over_cal_valid_o,
+  output logic   [NUM_PORTS-1:0] over_o,
+  output table_e                 over_table_o,
+  output logic   [   IndexW-1:0] over_index_o,
+  output logic   [NUM_PORTS-1:0] over_cal_valid_o,
 
   output logic        [NUM_PORTS-1:0] sla_req_o,
   output logic                        sla_write_o,
