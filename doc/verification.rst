@@ -159,7 +159,7 @@ Test                                What it covers
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
-``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases. Listed for ``make test-top-hazard``.
+``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
 ==================================  ==============================================================
 
 These run in ``make test``. ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
