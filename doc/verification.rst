@@ -159,7 +159,7 @@ Test                                What it covers
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
-``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases. Listed for ``make test-top-hazard``.
+``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
 ==================================  ==============================================================
 
 These run in ``make test``. ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -213,6 +213,18 @@ history trims. They cover planned and extra slots, best-effort and non-assured t
 with and without FEC, a partial trim, a trim of every fill word, extra slots that do not
 fit, and sleeping calendar ONUs. Each power test fails when one of the cases it names is
 not reached.
+
+Its window tests add a window grant to some frames of a cycle and set the regions as
+*Quiet windows* states, from the bench's own layout of calendar slots, planned slots and
+windows. They cover windows that end inside their frame, windows that fill a frame to its
+end (``ds(k) = FL``), windows that run into the next frame and into the first frame of
+the next cycle, extra report slots behind a window, and full frames whose extra slots are
+all dropped, next to frames with a small ``ds(k)``. The bench checks each window grant's
+fields and place in the map, ascending ``start`` order, and that no other burst has a
+word in a window. The window grants of frames past the cycle's length carry junk, which
+the unit must not read. ``windows_held`` holds the map stream for 14 frames and offers no
+grant record meanwhile, so that the records of a job arrive after the next boundary, when
+the region inputs already carry the next cycle's regions.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
