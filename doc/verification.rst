@@ -39,6 +39,21 @@ report grants and trims and shifts the dynamic grants for extra report slots, an
 the trimmed words off the history. Its self-test checks the trims of two frames worked
 out by hand and the phases of a cyclic sleep.
 
+For quiet windows the model keeps each port's discovery countdown, ranging queue, the
+window that the last cycle runs into the next, and per ONU the equalization delay and
+the frame bits of its last ranging grant. At each boundary it holds a commit for
+reason 3 when a window of the last cycle runs into the new one, plans the report regions
+from ``b(k)``, and then places the discovery windows in frame order and the ranging
+window of the queue head, each in the first frame from its due frame that is free and
+where it fits or may run into the next frame. The placement sets ``rs(k)`` and ``ds(k)``,
+so the allocation, the packing and the report slots of the cycle follow it, and the
+window grant goes into the map after the report grants that start before it. Ranging
+results are applied, saturated and posted to ``EQD_FIFO`` at acceptance, and a read of
+``EQD_FIFO`` pops the model's copy. Its self-test places windows worked out by hand (a
+window that fits, spills inside a cycle and into the next, a due slot under a spill, a
+carried window and the moves and skips these cause) and runs a commit hold, ranging
+results that repeat, miss and saturate, and an ``EQD_FIFO`` overflow through the block.
+
 Top-level harness
 -----------------
 
@@ -67,6 +82,18 @@ that version's rate with its profiles. A dynamic burst must start after the vers
 calendar region, and a calendar grant must lie in its ONU's slot and match a due entry of
 the version. The check is on in every top-level test, and ``harness_selftest`` shows that it
 flags a map held to the wrong version.
+
+A window checker sees every map of every test. From each window grant (kind 3) it takes
+the window ``[w, w + Lw)`` with ``w = start - OH0`` and checks that no other grant of that
+frame, nor of the next frame where the window runs over, has a word inside it, counting a
+burst's guard, preamble and delimiter. It checks the window grant's fields, and that
+every low-latency calendar grant that the model expects is delivered. The sleep checker
+takes a discovery grant (ONU 0xFF) as one for no ONU and flags a ranging grant to a
+sleeping ONU. The upstream deframer model answers each ranging grant with a ranging
+result at the grant's line position: offsets of up to 2,000 words either way, and now
+and then offsets that saturate the delay at either end, results for a wrong frame or a
+wrong ONU, and repeated results. Firmware reads ``EQD_FIFO`` once no ranging result is
+on its way, and every read is checked against the model.
 
 ==========================  ==============================================================
 Test                        What it covers
@@ -146,6 +173,23 @@ Test                        What it covers
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
 ==========================  ==============================================================
 
+Quiet window and ranging tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========================  ==============================================================
+Test                        What it covers
+==========================  ==============================================================
+``uc5_windows``             Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
+``dr13_window_wakes``       A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
+``dr14_commit_window``      A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
+``r2_2_window_skip``        Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
+``hint_window``             Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
+``ranging_traffic``         Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
+``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
+``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
+``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
+==========================  ==============================================================
+
 Reprovisioning tests
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -181,7 +225,7 @@ same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_c
 (the same with 16 calendar ONUs of 4 entries each on every port and about 30 active
 dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
-``uc6_reprovision`` (500 frames) and ``epoch_wrap``.
+``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``.
 
 Unit testbenches
 ----------------

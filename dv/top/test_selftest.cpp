@@ -273,6 +273,48 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
     if (flagged != c.flagged) rep().error("checker case '%s' was %sflagged", c.what, flagged ? "" : "not ");
   }
 
+  // Window checker: grants inside a window, in this frame and in the frame it runs into
+  {
+    gd::PortCfg window_cfg = cfg;
+    window_cfg.discovery_words = 1000;
+    GrantDesc window;
+    window.kind = 3;
+    window.burst_first = true;
+    window.tag = gd::kWindowTag;
+    window.onu = gd::kDiscoveryOnu;
+    window.size = window_cfg.report_words;
+    struct WindowCase {
+      const char* what;
+      uint32_t window_start;
+      uint32_t dynamic_start;
+      bool flagged;
+    };
+    // A window at word 500 spans 500 to 1500, one at 38,380 runs 500 words into the next frame
+    static const WindowCase kWindowCases[] = {
+        {"window, then a burst after it", 500, 1520, false},
+        {"burst inside a window", 500, 1400, true},
+        {"window into the next frame", 38380, 0, false},
+        {"burst inside the window's spill", 0, 300, true},
+        {"burst after the window's spill", 0, 520, false},
+    };
+    std::vector<uint8_t> asleep(kOnus, gd::kClassAwake);
+    asleep[gd::kDiscoveryOnu] = gd::kClassAsleep;
+    for (const WindowCase& c : kWindowCases) {
+      std::vector<GrantDesc> grants;
+      if (c.window_start) {
+        window.start = static_cast<uint16_t>(c.window_start + window_cfg.overhead(0));
+        grants.push_back(window);
+      }
+      if (c.dynamic_start) grants.push_back(grant(kOnuA, kAllocA, c.dynamic_start, 100, true));
+      const uint64_t errors = feed(framer, window_cfg, frame, cycle, with_header(frame, grants),
+                                   with_header(frame, grants), asleep);
+      frame = static_cast<uint16_t>(frame + 1);
+      rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
+                 (errors != 0) == c.flagged ? "as expected" : "WRONG");
+      if ((errors != 0) != c.flagged) rep().error("window case '%s' was %sflagged", c.what, errors ? "" : "not ");
+    }
+  }
+
   // Release margin below 8,500 cycles
   {
     ExpectedMap map;
