@@ -91,6 +91,7 @@ class Framer {
   // Check the layout of a map that did not come from the design
   void check_layout(const std::vector<uint64_t>& beats, const ExpectedMap& expected) {
     check_geometry(beats, expected);
+    check_windows(beats, expected);
   }
 
   // Smallest slack since the last MIN_MARGIN write

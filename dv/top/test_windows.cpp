@@ -6,6 +6,7 @@
 #include "tb_plan.h"
 #include "tb_power.h"
 #include "tb_report.h"
+#include "tb_tables.h"
 #include "tb_test.h"
 
 namespace tb {
@@ -497,6 +498,129 @@ TB_TEST(test_rate_switch_window, "rate_switch_window", 810) {
   window_figures(env, 0);
   (void)port;
   final_checks(env, {0});
+}
+
+// The model's own maps with windows, held to the framer's layout and window checkers without the
+// design: random rates, cycle lengths, profiles, calendars, demand, wakes, windows, ranging and commits
+TB_TEST(test_window_model_check, "window_model_check", 811) {
+  (void)env;
+  const int seeds = static_cast<int>(scaled(24, args));
+  uint64_t maps = 0;
+  uint64_t windows = 0;
+  uint64_t spills = 0;
+  uint64_t held = 0;
+  for (int seed = 1; seed <= seeds; ++seed) {
+    Rng rng(args.seed * 1000 + static_cast<uint64_t>(seed));
+    gd::Model model(kPorts, kOnus, kAllocs);
+    Framer framer(0, model);
+    uint64_t cycle = 10;
+    auto write = [&](uint16_t addr, uint32_t data) { model.reg_write(addr, data, cycle++); };
+    auto table = [&](int kind, int index, const EntryWords& words) {
+      for (int i = 0; i < 4; ++i) write(static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
+      write(kRegTblSel, static_cast<uint32_t>(kind) | (static_cast<uint32_t>(index) << 16));
+      write(kRegTblCmd, 2);
+    };
+    const uint8_t rate = static_cast<uint8_t>(rng.range(1, 2));
+    const uint32_t frame_words = frame_words_of(rate);
+    write(port_reg(0, kPortCtrl), rate | (rng.below(3) << 4));
+    for (int i = 0; i < 3; ++i) {
+      write(port_reg(0, static_cast<uint16_t>(kPortProfile0 + 4 * i)),
+            rng.range(4, 16) | (rng.range(8, 24) << 8) | (rng.below(2) << 16));
+    }
+    write(port_reg(0, kPortReport), rng.range(2, 8));
+    const uint32_t length = std::min<uint32_t>(0xFFFF, rng.range(100, frame_words * 8 / 5));
+    write(port_reg(0, kPortDiscovery), discovery_word(static_cast<uint16_t>(rng.range(1, 4)), static_cast<uint16_t>(length)));
+
+    // Two calendar ONUs, periodic entries only in every other seed
+    for (int c = 0; c < 2; ++c) {
+      OnuFields onu;
+      onu.calendar = true;
+      onu.profile = rng.below(3);
+      onu.report_alloc = static_cast<uint32_t>(900 + c);
+      table(1, c, onu_words(onu));
+      for (int e = 0; e < 2; ++e) {
+        const int index = 910 + 2 * c + e;
+        const bool low = seed % 2 == 0 && e == 1;
+        SlaFields sla;
+        sla.onu = static_cast<uint32_t>(c);
+        sla.alloc_id = static_cast<uint32_t>(index);
+        sla.timing = low ? 2 : 1;
+        table(0, index, sla_words(sla));
+        gd::CalEntry cal;
+        cal.valid = true;
+        cal.alloc = static_cast<uint16_t>(index);
+        cal.interval = static_cast<uint8_t>(low ? 0 : seed % 2 == 0 ? rng.below(3) : rng.range(1, 3));
+        cal.phase = static_cast<uint8_t>(rng.below(1u << cal.interval));
+        cal.fixed_size = static_cast<uint16_t>(rng.range(8, 60));
+        cal.max_size = static_cast<uint16_t>(rng.range(20, 200));
+        cal.default_size = static_cast<uint16_t>(rng.below(cal.max_size));
+        uint32_t words[4];
+        cal.encode(words);
+        table(2, 2 * c + e, {words[0], words[1], words[2], words[3]});
+      }
+    }
+
+    // Dynamic ONUs with one best-effort alloc each
+    const int dynamic = rng.range(2, 30);
+    for (int d = 0; d < dynamic; ++d) {
+      OnuFields onu;
+      onu.profile = rng.below(3);
+      onu.report_alloc = static_cast<uint32_t>(d);
+      onu.sleep = rng.range(1, 3);
+      onu.aware = rng.range(1, 2);
+      table(1, 10 + d, onu_words(onu));
+      SlaFields sla;
+      sla.onu = static_cast<uint32_t>(10 + d);
+      sla.alloc_id = static_cast<uint32_t>(d);
+      sla.elig = 2;
+      sla.weight = rng.range(1, 255);
+      sla.assured = rng.below(200);
+      sla.maximum = 20000;
+      table(0, d, sla_words(sla));
+    }
+    write(port_reg(0, kPortCommit), 1);
+
+    uint64_t opened = 0;
+    for (uint16_t frame = 1; frame <= 48; ++frame) {
+      // Demand, sleep commands, wakes, ranging requests and now and then a commit
+      for (int d = 0; d < dynamic; ++d) {
+        RecordDesc record;
+        record.report_valid = true;
+        record.tag = (static_cast<uint32_t>(model.est(0, d).gen) << 10) | static_cast<uint32_t>(d);
+        record.frame = frame - 1u;
+        record.occupancy = rng.below(frame_words / 2);
+        model.rpt_accepted(0, encode_record(record), cycle++);
+        if (rng.chance(0.05)) write(port_reg(0, kPortPwrCmd), static_cast<uint32_t>(10 + d) | (2u << 8));
+        if (rng.chance(0.08)) model.wake_accepted(wake_beat(0, 10 + d), cycle++);
+      }
+      if (rng.chance(0.3) && model.range_queue(0) < 8) write(port_reg(0, kPortRangeCmd), rng.below(kOnus));
+      if (rng.chance(0.15)) write(port_reg(0, kPortCommit), 1);
+      cycle += 1000;
+      const gd::SnapInfo info = model.snapshot(0, cycle, frame);
+      held += info.commit_held;
+      spills += model.window_carry(0) > 0;
+      cycle += 10;
+      if (!info.map) continue;
+      ExpectedMap map;
+      map.frame = frame;
+      map.beats = model.expected_map(0, frame);
+      map.cfg = model.active_cfg(0);
+      map.info = model.map_info(0, frame);
+      framer.check_layout(map.beats, map);
+      opened += map.info.window.valid;
+      ++maps;
+    }
+    windows += opened;
+    if (opened != model.counters(0).win_open) {
+      rep().error("seed %d: %llu window grants in the maps, CNT_WIN_OPEN %llu", seed,
+                  static_cast<unsigned long long>(opened),
+                  static_cast<unsigned long long>(model.counters(0).win_open));
+    }
+  }
+  rep().info("%d seeds, %llu maps, %llu windows, %llu cycles with a window into the next cycle, %llu commits held",
+             seeds, static_cast<unsigned long long>(maps), static_cast<unsigned long long>(windows),
+             static_cast<unsigned long long>(spills), static_cast<unsigned long long>(held));
+  if (windows == 0 || held == 0) rep().error("the model runs opened no window or held no commit");
 }
 
 }  // namespace tb
