@@ -65,7 +65,22 @@ The commit check of a port runs whenever its shadow calendar, SLA or ONU table o
 profiles change. It reads the 64 calendar entries one after another, sums the calendar
 region, and keeps per ONU the start movement words of its periodic entries. Reason 2
 fails when, for some ONU, the sum over its periodic entries less the last one in slot
-order exceeds 256, which is the same as the rule on every periodic entry. ``sla_copy_t.recip`` is
+order exceeds 256, which is the same as the rule on every periodic entry.
+
+A ``TBL_CMD`` write that can change the check of its port, a calendar write or a write
+to a port with a used calendar entry, runs the check with the new entry read in place
+of the shadow entry, and its response waits for that check. The entry is stored in the
+cycle in which the response is valid. When a boundary of the port falls in that cycle,
+the entry is stored after the copies of that boundary, so that it goes to the next
+commit, and a write to ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_CMD`` waits
+until it is stored. A write to a shadow port register is stored in the same way, in
+the cycle in which its response is valid. A profile write that waits for the check is
+read by the check from a pending register until then. The port keeps the check result
+of its shadow state as answered writes have made it. While a command or a register
+write waits for its check or its store, the commit of a boundary is judged by that kept
+result, and it is applied or refused at that boundary.
+
+``sla_copy_t.recip`` is
 ``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
@@ -73,8 +88,34 @@ gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its wri
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
 A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
 when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` and, when
-``eqd_valid_i`` is high, pulses ``eqd_pop_o``. ``commit_pending_o`` is the pending bit
-of each port, and a pending commit is held at a boundary where ``win_spill_i`` is high.
+``eqd_valid_i`` is high, pulses ``eqd_pop_o`` in the cycle in which the read data is
+taken. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
+held at a boundary where ``win_spill_i`` is high. The hold comes before the check of
+reasons 1 and 2, sets ``COMMIT`` [7:4] to 3, and leaves ``COMMIT`` [1],
+``CNT_REFUSED`` and the interrupt events alone.
+
+Each port event of ``port_evt_i`` maps to its counter, status bit and interrupt event
+as below.
+
+=====================  ===================  ============  ===============
+Event                  Counter              ``STATUS``    Interrupt event
+=====================  ===================  ============  ===============
+``record_bad_tag``     ``CNT_BAD_TAG``      [6]           6
+``record_bad_type``    ``CNT_BAD_TYPE``     [7]           6
+``ranging_dropped``    ``CNT_RANGING``      [8]           6
+``deadline_miss``      ``CNT_MISS``         [2]           0
+``sync_missing``       ``CNT_SYNC_MISS``    [0]           1
+``sync_relock``        ``CNT_RELOCK``       [1]           1
+``overcommit``         ``CNT_OVERCOMMIT``   [3]           2
+``burst_shortened``    ``CNT_SHORTENED``    [4]           3
+``commit_done``                                           4
+``commit_refused``     ``CNT_REFUSED``      [5]           5
+``window_open``        ``CNT_WIN_OPEN``
+``window_moved``       ``CNT_WIN_MOVED``
+``window_skip``        ``CNT_WIN_SKIP``     [9]           7
+``eqd_posted``                                            7
+``eqd_lost``           ``CNT_EQD_LOST``     [10]
+=====================  ===================  ============  ===============
 
 The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
 per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake
@@ -196,8 +237,8 @@ The calendar is kept in three places, each read the way its user needs it.
 Store               Contents                                       Read by
 ==================  =============================================  ==========================
 Slot RAM            Two halves of 64 slots. Each slot holds an     The sort, the placement
-                    entry's rank, index, profile and largest       and the walk, one slot a
-                    size, and after placement its anchor.          cycle
+                    entry's rank, index, profile, phase and        and the walk, one slot a
+                    largest size, and after placement its anchor.  cycle
 Entry RAM           Used bit, alloc, generation, phase and         The generation reads and
                     default size of each entry, by entry index     the walk
 Flops               Alloc-ID, maximum and low-latency bit of       ``gd_hint`` in parallel,
@@ -206,7 +247,10 @@ Flops               Alloc-ID, maximum and low-latency bit of       ``gd_hint`` i
 
 The sort is a merge sort of six passes between the two halves of the slot RAM, one
 merged slot every second cycle, and it ends with the map order in half 0. The
-placement then reads half 0 in order and writes each slot back with its anchor. Each
+placement then reads half 0 in order and writes each slot back with its anchor. Since the
+placement meets the slots in ascending anchor order, it also sets each word of
+``cal_due_o`` that is still empty to the anchor of the first used entry that is due in
+that frame residue, and ``cal_due_o`` is valid with ``dyn_ready_o``. Each
 step of the walk reads the slot of the next position one cycle ahead, and then the hint
 store word and the entry RAM word of that slot's entry. The initialization sweep also
 writes an empty calendar, so a walk before the first copy sends only the end beat.
@@ -384,6 +428,38 @@ frame bits of the last ranging grant. It is a ``gd_ram_1r1w`` cleared by an
 initialization sweep after reset. A placed ranging window writes the flag and frame of
 its ONU. A ranging result reads the word, and one cycle later the update is written
 and posted. The ranging queue and ``EQD_FIFO`` are ``gd_fifo`` instances of 8 entries.
+
+==================  ==========================================  ===========================
+Store               Contents                                    Written by
+==================  ==========================================  ===========================
+Delay RAM           20-bit delay, ranging flag and frame bits   The sweep, the ranging
+                    7:0 of the last ranging grant, by ONU       marks and the results
+Ranging queue       ONUs of ``RANGE_CMD`` writes, 8 entries     ``gd_cfg``
+``EQD_FIFO``        ONU and new delay, 8 entries                Applied results
+Frame flops         ``w``, ``w + Lw``, ``rp``, the spill and    The judge stages, once
+                    its next-frame checks of each frame         per boundary
+Region flops        ``rs``, ``ds``, the window plan and the     The placement engine
+                    taken and covered bits of each frame
+==================  ==========================================  ===========================
+
+The placement engine starts when ``rep_ready_i`` rises after a boundary. It takes the
+settings of the cycle, steps the discovery countdown one frame a cycle, and then judges
+every frame as a window start in three pipeline stages. The stages need no order
+because a placed window does not change the plan. They give, for each frame, whether
+the window fits, the words ``s`` that it runs into the next frame, and whether that
+spill is allowed by the due calendar slots, the next frame's report plan, or the next
+cycle's commit. The search then takes the windows in order and tries one candidate
+frame a cycle, with only the taken and covered bits of the frames left to check. With
+``N`` frames, ``dyn_ready_o`` rises at most ``N (N + 1) / 2 + 2N + 5`` cycles after
+``rep_ready_i``, 23 cycles for ``N = 4``. The commit bit is sampled in the cycle after
+the boundary, and ``win_spill_o`` keeps the last cycle's value through the boundary
+cycle so that ``gd_cfg`` judges the held commit by it.
+
+A ranging window placed by the engine sends a mark to the delay RAM, which goes ahead
+of a result in that cycle. A result accepted while the port is off, or for an ONU out of
+range, goes down the same pipeline and leaves as a drop, so that at most one delay
+event leaves a cycle. A result that reads the ONU written in the cycle before takes the
+written word, because the RAM returns the old word in the cycle of a write.
 
 gd_hint
 -------
