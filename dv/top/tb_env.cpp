@@ -625,10 +625,21 @@ uint32_t Env::drain_eqd(int port) {
                (next == ~0ULL || next > cycle_ + kRangingSettle);
       },
       8 * kNominalPeriod, "a pause in the ranging results");
+  // Compare the ONU and delay fields only of a valid entry, which the specification defines
   uint32_t entries = 0;
   for (size_t i = 0; i <= gd::kEqdFifoDepth; ++i) {
-    const uint32_t value = read_checked(port_reg(port, kPortEqdFifo));
-    if ((value >> 31) == 0) break;
+    const uint16_t addr = port_reg(port, kPortEqdFifo);
+    AxilOpPtr op = axil_->post_read(addr);
+    wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "an EQD_FIFO read");
+    uint32_t expected = 0;
+    int resp = 0;
+    model_->reg_read(addr, op->addr_cycle, expected, resp);
+    const bool valid = (op->rdata >> 31) != 0;
+    if (op->resp != resp || valid != ((expected >> 31) != 0) || (valid && op->rdata != expected)) {
+      rep().error("port %d: EQD_FIFO read 0x%08x resp %u, model 0x%08x resp %d", port, op->rdata, op->resp,
+                  expected, resp);
+    }
+    if (!valid) break;
     ++entries;
   }
   return entries;

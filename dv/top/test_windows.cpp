@@ -62,6 +62,15 @@ WindowPort start_window_port(Env& env, CalAgent& agent, int port, const WindowSh
   return result;
 }
 
+// Port 0 with windows, locked and with its first commit applied
+WindowPort lock_window_port(Env& env, CalAgent& agent, const WindowShape& shape, uint64_t sync_delay = 100) {
+  WindowPort port = start_window_port(env, agent, 0, shape);
+  env.start_sync(0, sync_delay, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  return port;
+}
+
 // Print the window counters, checked against the model, and the window checker's figures
 void window_figures(Env& env, int port) {
   const uint32_t opened = env.read_checked(port_reg(port, kPortCntWinOpen));
@@ -219,11 +228,8 @@ TB_TEST(test_dr14_commit_window, "dr14_commit_window", 804) {
   CalAgent agent(env);
   WindowShape shape;
   shape.discovery_period = 2;
-  shape.window_words = 38000;
-  const WindowPort port = start_window_port(env, agent, 0, shape);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  shape.window_words = 40000;
+  const WindowPort port = lock_window_port(env, agent, shape);
   run_frames(env, 2, "windows");
   wait_spill_into_next_cycle(env, 0, 8);
 
@@ -284,10 +290,7 @@ TB_TEST(test_hint_window, "hint_window", 806) {
   WindowShape shape;
   shape.cycle_code = 1;
   shape.discovery_period = 0;
-  const WindowPort port = start_window_port(env, agent, 0, shape);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  const WindowPort port = lock_window_port(env, agent, shape);
 
   // A periodic slot at word 0 due in the second frame of each cycle, then a low-latency slot
   const uint16_t first = env.model().last_job(0).first_frame;
@@ -463,10 +466,7 @@ TB_TEST(test_reset_window, "reset_window", 809) {
   WindowShape shape;
   shape.cycle_code = 0;
   shape.window_words = 20000;
-  start_window_port(env, agent, 0, shape);
-  env.start_sync(0, 300, kNominalPeriod);
-  run_frames(env, 3, "lock after reset");
-  settle_commit(env, 0);
+  lock_window_port(env, agent, shape, 300);
   run_frames(env, 6, "windows after reset");
   window_figures(env, 0);
   if (env.framer(0).stats().windows == 0) rep().error("no window after reset");
@@ -480,11 +480,8 @@ TB_TEST(test_rate_switch_window, "rate_switch_window", 810) {
   CalAgent agent(env);
   WindowShape shape;
   shape.discovery_period = 2;
-  shape.window_words = 38000;
-  const WindowPort port = start_window_port(env, agent, 0, shape);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
-  settle_commit(env, 0);
+  shape.window_words = 40000;
+  const WindowPort port = lock_window_port(env, agent, shape);
   wait_spill_into_next_cycle(env, 0, 8);
   env.write(port_reg(0, kPortCtrl), 1 | (1u << 4));
   env.write(port_reg(0, kPortDiscovery), discovery_word(1, 9000));
