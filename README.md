@@ -199,6 +199,18 @@ a test, a probe or by reasoning.
 - The quiet-window unit is not built. Ranging results are dropped and counted in
   `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
   commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
+- The reference model and the window tests take readings of window rules that the
+  specification leaves open. The window grant goes after the report grants that start
+  before it, so that the map stays in start order when extra report slots follow the
+  window. A commit or `RANGE_CMD` write counts at a boundary when its response came
+  before the snapshot cycle, and a window may run into the next cycle only when no
+  commit write response has come by the boundary cycle. `COMMIT` [7:4] keeps 3 after a
+  held commit applies. A ranging head whose ONU sleeps is taken off the queue, and the
+  next head waits for the next cycle. A lost `EQD_FIFO` post raises no event 7. The
+  fields of an `EQD_FIFO` read with the valid bit clear are not checked, and the design
+  returns nonzero ones. A ranging grant to ONU 255 reads like a discovery grant, a
+  window of the least length that runs into the next frame has a grant that ends past
+  the frame end, and with `REPORT` 0 a window grant has size 0. No test covers these three.
 - The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
   of each port asleep it counts 31.25 table reads per active alloc per frame, above 4,
   against 3.25 in `activity`. The difference is 896 reads a port a frame, one for each
