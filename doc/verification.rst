@@ -179,6 +179,7 @@ Quiet window and ranging tests
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
+``window_model_check``      The model's own maps over 24 random settings of rate, cycle length, profiles, calendars, demand, wakes, windows, ranging and commits, held to the layout and window checkers without the design.
 ``uc5_windows``             Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
 ``dr13_window_wakes``       A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
 ``dr14_commit_window``      A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
