@@ -198,9 +198,10 @@ minutes on a shared 8-core machine. These are pre-placement figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The quiet-window unit is not built. Ranging results are dropped and counted in
-  `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
-  commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
+- The window unit takes the frame bits of a ranging grant and the frame residues of the
+  due calendar slots from the frame number of the boundary. A `FRAME_NUM` write inside a
+  cycle therefore leaves the ranging flag with the old numbering, and the result of that
+  grant is dropped and counted in `CNT_RANGING`. No test covers it.
 - The reference model and the window tests take readings of window rules that the
   specification leaves open. The window grant goes after the report grants that start
   before it, so that the map stays in start order when extra report slots follow the
@@ -210,7 +211,7 @@ a test, a probe or by reasoning.
   held commit applies. A ranging head whose ONU sleeps is taken off the queue, and the
   next head waits for the next cycle. A lost `EQD_FIFO` post raises no event 7. The
   fields of an `EQD_FIFO` read with the valid bit clear are not checked, and the design
-  returns nonzero ones. A ranging grant to ONU 255 reads like a discovery grant, a
+  returns them as zero. A ranging grant to ONU 255 reads like a discovery grant, a
   window of the least length that runs into the next frame has a grant that ends past
   the frame end, and with `REPORT` 0 a window grant has size 0. No test covers these three.
 - The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
@@ -257,8 +258,8 @@ a test, a probe or by reasoning.
 - Only 22 of the 30 mutants are in the table. `gd_cfg` has one row, and `gd_out`,
   `gd_cal` and `gd_burst` two each, because M008, M020 and M026 did not build and the
   lines of M007, M011 and M013 are gone (M013's went with the report region of the map
-  assembly). No draw has refilled these units yet, and the quiet-window unit is not
-  built.
+  assembly). No draw has refilled these units yet, and none has drawn rows for the
+  quiet-window unit.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
