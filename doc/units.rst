@@ -456,11 +456,12 @@ frame a cycle, with only the taken and covered bits of the frames left to check.
 the boundary, and ``win_spill_o`` keeps the last cycle's value through the boundary
 cycle so that ``gd_cfg`` judges the held commit by it.
 
-A ranging window placed by the engine sends a mark to the delay RAM, which goes ahead
-of a result in that cycle. A result accepted while the port is off, or for an ONU out of
+A ranging window placed by the engine sends a mark to the delay RAM in the next cycle,
+and ``rng_ready_o`` is low in that cycle so that the mark takes the read port. A result accepted while the port is off, or for an ONU out of
 range, goes down the same pipeline and leaves as a drop, so that at most one delay
 event leaves a cycle. A result that reads the ONU written in the cycle before takes the
-written word, because the RAM returns the old word in the cycle of a write.
+written word, because the RAM returns the old word in the cycle of a write. While
+``EQD_FIFO`` is empty, ``eqd_head_o`` is zero, since the FIFO storage is not cleared.
 
 gd_hint
 -------
