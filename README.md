@@ -301,10 +301,9 @@ a test, a probe or by reasoning.
   the 22 mutant rows took 1,229 s, mostly in the nine builds of the top-level harness for
   the rows that a top-level test kills. A 2-core machine will take longer.
 - No test answers a write that changes a table entry or a shadow port register in the
-  boundary cycle of its port, where the entry goes to the next commit. Both cases of
-  `commit_during_table_command` answer after the boundary and rewrite an entry with its
-  own value, so the test shows that the commit applies at the boundary, not which commit
-  takes the entry.
+  boundary cycle of its port, where the entry goes to the next commit.
+  `commit_during_table_command` rewrites an entry with its own value, so it shows that
+  the commit applies at the boundary, not which commit takes the entry.
 - The committed-version check of the harness takes the refusal of a commit from the
   reference model, so a refusal that both get wrong in the same way is not caught there.
   `COMMIT` and `CNT_REFUSED` are still read back against the model.
