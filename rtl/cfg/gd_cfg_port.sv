@@ -158,6 +158,8 @@ module gd_cfg_port
     poll_size: 8'(ResetPoll >> PollSizeLsb),
     stale_limit: 4'(ResetStale >> StaleLimitLsb),
     report_words: 8'(ResetReport >> ReportWordsLsb),
+    discovery_period: '0,
+    window_len: '0,
     sync_tolerance: 4'(ResetSync >> SyncToleranceLsb),
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
