@@ -682,6 +682,7 @@ module gd_est
   logic unused_inputs;
 
   assign unused_inputs = ^{port_cfg_i.profile, port_cfg_i.snapshot_offset, port_cfg_i.report_words,
+                           port_cfg_i.discovery_period, port_cfg_i.window_len,
                            port_cfg_i.sync_tolerance, port_cfg_i.nominal_period,
                            frame_evt_i.frame_start, frame_evt_i.deadline,
                            onu_copy_i.entry.calendar, onu_copy_i.entry.report_alloc,
