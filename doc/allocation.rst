@@ -156,7 +156,8 @@ For each valid est entry with dynamic timing whose ONU is valid and awake, the j
 forms the demand ``d`` from the copy of the demand state that it reads. Awake means
 awake at the boundary snapshot as the power states are settled there (see *Power
 states* in *Gerygone-DBA interface specification*). The entries of a sleeping ONU are
-not work items, and the gather leaves their active bits and every field unchanged.
+not work items, and the gather leaves every field of them unchanged. It may park them
+(see *Active-alloc bitmap*).
 
 * Status-reported (``est_mode = 0``). The report counts when ``rep_valid = 1`` and the
   age ``(F - rep_frame) mod 256`` is at most the stale limit. Then
@@ -410,19 +411,45 @@ before the next snapshot, after the write-back, must give the same grants.
 A job that is skipped for want of a burst builder context (see *Cycle without a job* in
 *Gerygone-DBA interface specification*) has no gather, no fill and no write-back. Its
 epoch change, commit copy and sweep take place as at every boundary, and its active
-bits, history, credits, ``last_grant_epoch`` and ``poll_pending`` keep their values.
+and parked bits, history, credits, ``last_grant_epoch`` and ``poll_pending`` keep their
+values.
 
 Active-alloc bitmap
 -------------------
 
-Each port keeps one active bit per alloc entry. Records, the sweep and the commit copy
-set bits as stated above, and only the job's gather clears them. The gather visits only
-entries whose bit is set. It clears the bit of a visited entry that is not a work item,
-has zero demand in its live copy as well as in the copy it read, and received no record,
-sweep mark or commit copy between the gather's read and the clear. A set and a clear of
-one bit in one cycle leave the bit set. An entry whose bit is clear has no fixed words,
-no demand and no pending poll, so it is not a work item, and the grants of every job
-equal those of a gather that visits every entry.
+Each port keeps one active bit and one parked bit per alloc entry, and no entry has
+both set. Records, the sweep and the commit copy set active bits as stated above, and a
+set also clears the entry's parked bit. Only the job's gather clears active bits, and it
+visits only entries whose active bit is set.
+
+An entry is idle when it is not valid with dynamic timing, or when it has no fixed
+words, zero demand in its live copy as well as in the copy the gather read, and no
+pending poll. The gather handles each entry that it visits as follows.
+
+=====================================  ===============================================
+Entry                                  Outcome
+=====================================  ===============================================
+Idle                                   Active bit cleared
+Not idle, ONU sleeping in the job      Parked: active bit cleared, parked bit set
+Not idle, ONU awake in the job         Active bit kept
+=====================================  ===============================================
+
+An entry that received a record, sweep mark or commit copy between the gather's read
+and the clear keeps its active bit and is not parked. A set and a clear or park of one
+entry in one cycle leave its active bit set and its parked bit clear.
+
+The parked entries return at the start of a gather. When an ONU of the port that was
+asleep at the port's last gather is awake at this one, every parked bit moves to the
+active bitmap before the walk begins. A wake, a command to the awake state and a commit
+copy that makes a sleeping ONU not provisioned all return them this way. A commit that
+raises the stale limit sets every active bit and clears every parked bit.
+
+An entry whose active bit is clear is therefore idle or parked. An idle entry is not a
+work item. A parked entry's ONU has been asleep at every gather since the entry was
+parked, because its waking would have returned the entry, so it is not a work item
+either. The grants of every job equal those of a gather that visits every entry. The
+entries of a sleeping ONU cost one read each when it falls asleep, and one more at the
+first gather after any ONU of the port wakes, instead of one at every job.
 
 Frame assembly
 --------------

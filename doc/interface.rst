@@ -804,8 +804,8 @@ Allocation and calendar grants of sleeping ONUs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The allocation job of a cycle leaves out every ONU that is sleeping at the boundary
-snapshot: its alloc entries are not work items, and their demand, credit, active bits
-and pending polls keep their values. No command can put an ONU to sleep inside a cycle,
+snapshot: its alloc entries are not work items, and their demand, credit and pending
+polls keep their values. No command can put an ONU to sleep inside a cycle,
 so a job never covers an ONU that sleeps in one of its frames. The due calendar grants
 of an ONU that is sleeping in the frame are dropped at assembly, and its slot stays
 reserved and empty, without moving any other grant.

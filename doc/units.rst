@@ -110,23 +110,27 @@ gd_est
 ------
 
 ``gd_est`` holds the est entries of the port in two single-port RAMs, one for even and
-one for odd alloc indices, the active ONU valid, profile and calendar bits in flops,
-the active-alloc bitmap in flops, and the port epoch. It applies records, markers,
-commit copies, the poll sweep and write-backs as *Gerygone-DBA allocation and packing*
-states. After a boundary marker it takes the commit copies until ``copy_done_i``, runs
-the sweep, and raises ``gather_ready_o`` until ``gather_start_i`` when the boundary
-posted a job. ``gd_burst`` tells it so with ``job_open_i`` in the boundary cycle, and the
-flag waits with the snapshot event for its marker. After a marker that is not a boundary
-it runs the sweep alone. The sweep starts once ``gd_pwr`` has settled the frame
-(``pwr_frame_ready_i``) and marks polls only for ONUs whose bit of ``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the
-traffic update of each record, taken with the record when it enters the apply pipeline.
+one for odd alloc indices, the active ONU valid, profile and calendar bits in flops, the
+active-alloc and parked-alloc bitmaps in flops, and the port epoch. It applies records,
+markers, commit copies, the poll sweep and write-backs as *Gerygone-DBA allocation and
+packing* states. After a boundary marker it takes the commit copies until
+``copy_done_i``, runs the sweep, and raises ``gather_ready_o`` until ``gather_start_i``
+when the boundary posted a job. ``gd_burst`` tells it so with ``job_open_i`` in the
+boundary cycle, and the flag waits with the snapshot event for its marker. After a
+marker that is not a boundary it runs the sweep alone. The sweep starts once ``gd_pwr``
+has settled the frame (``pwr_frame_ready_i``) and marks polls only for ONUs whose bit of
+``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the traffic
+update of each record, taken with the record when it enters the apply pipeline.
 
-On ``gather_start_i`` it walks each half's bitmap from the job's rotation start, reads
-each entry whose bit is set, forms its demand, clears bits as the bitmap rule allows,
-and sends every work item on lane 0 (even) or lane 1 (odd) of ``gather_item_o``, each
-lane in work-list order. ``gather_done_o[h]`` pulses once lane h has sent its last item,
-or once the walk of half h found none. The item's ``demand`` is ``d`` in payload words.
-It applies ``hist_wb_i`` write-backs with the job's epoch.
+On ``gather_start_i`` it first returns the parked bits to the active bitmap when a bit
+of ``onu_gather_i`` that was 0 at the last ``gather_start_i`` is 1, and keeps
+``onu_gather_i`` for the next gather. It then walks each half's active bitmap from the
+job's rotation start, reads each entry whose bit is set, forms its demand, clears and
+parks bits as the bitmap rule allows, and sends every work item on lane 0 (even) or
+lane 1 (odd) of ``gather_item_o``, each lane in work-list order. ``gather_done_o[h]``
+pulses once lane h has sent its last item, or once the walk of half h found none. The item's
+``demand`` is ``d`` in payload words. It applies ``hist_wb_i`` write-backs with the
+job's epoch.
 
 ``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
 once it has applied the commit copy of the port's last boundary. A read takes a cycle in

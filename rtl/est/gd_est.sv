@@ -91,8 +91,11 @@ module gd_est
   logic         [            NUM_ONUS-1:0] onu_valid_q;
   profile_idx_t [            NUM_ONUS-1:0] onu_profile_q;
 
-  // Active-alloc bitmap, one word per half
+  // Active-alloc and parked-alloc bitmaps, one word per half
   logic         [                Half-1:0] bitmap_q         [2];
+  logic         [                Half-1:0] parked_q         [2];
+  logic         [            NUM_ONUS-1:0] gather_last_q;
+  logic                                    unpark;
 
   // Update pipeline
   est_op_t                                 op;
@@ -116,6 +119,7 @@ module gd_est
   logic         [                     1:0] lane_read;
   logic         [                PosW-1:0] lane_read_pos    [2];
   logic         [                     1:0] lane_clear;
+  logic         [                     1:0] lane_park;
   logic         [                PosW-1:0] lane_clear_pos   [2];
   logic         [                     1:0] lane_set;
   est_entry_t   [                     1:0] ram_rdata;
@@ -547,6 +551,19 @@ module gd_est
 
   assign pwr_gen_rsp_gen_o = ram_rdata[pwr_rsp_half_q].gen;
 
+  // Return the parked entries at the start of a gather when an ONU of the port has woken since
+  // the last one. Each parked entry was read while its ONU slept, so its ONU cannot be awake in
+  // this job without a rising gather bit.
+  assign unpark = gather_start_i && ((onu_gather_i & ~gather_last_q) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_last_q <= '1;
+    end else if (gather_start_i) begin
+      gather_last_q <= onu_gather_i;
+    end
+  end
+
   // Rotation start of the job
   always_comb begin
     for (int b = 0; b < PosW; b++) begin
@@ -562,6 +579,7 @@ module gd_est
     est_entry_t            ram_wdata;
     logic       [Half-1:0] set_bits;
     logic       [Half-1:0] clear_bits;
+    logic       [Half-1:0] park_bits;
 
     // Share the single port: the initialization, the update reads and writes, and the gather
     // reads never meet in one cycle
@@ -623,6 +641,7 @@ module gd_est
       .set_i           (lane_set[h]),
       .set_pos_i       (apply_set_pos),
       .clear_o         (lane_clear[h]),
+      .park_o          (lane_park[h]),
       .clear_pos_o     (lane_clear_pos[h]),
       .onu_valid_i     (onu_valid_q),
       .onu_gather_i    (onu_gather_i),
@@ -638,25 +657,35 @@ module gd_est
       .done_o          (gather_done_o[h])
     );
 
-    // Update the bitmap, a set winning over a clear of the same bit
+    // Update the bitmaps, a set winning over a clear or a park of the same bit
     always_comb begin
       set_bits   = '0;
       clear_bits = '0;
+      park_bits  = '0;
       if (lane_set[h]) begin
         set_bits[apply_set_pos] = 1'b1;
       end
       if (lane_clear[h]) begin
         clear_bits[lane_clear_pos[h]] = 1'b1;
       end
+      if (lane_park[h]) begin
+        park_bits[lane_clear_pos[h]] = 1'b1;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bitmap_q[h] <= '0;
+        parked_q[h] <= '0;
       end else if (rearm) begin
         bitmap_q[h] <= '1;
+        parked_q[h] <= '0;
+      end else if (unpark) begin
+        bitmap_q[h] <= bitmap_q[h] | parked_q[h] | set_bits;
+        parked_q[h] <= '0;
       end else begin
         bitmap_q[h] <= (bitmap_q[h] & ~clear_bits) | set_bits;
+        parked_q[h] <= (parked_q[h] | park_bits) & ~set_bits;
       end
     end
 
@@ -670,6 +699,8 @@ module gd_est
                        pwr_take && (pwr_half == h[0])
                        }, clk_i, rst_ni)
     `GD_ASSERT(a_lane_read_alone, lane_read[h] |-> !apply_inflight[h], clk_i, rst_ni)
+    `GD_ASSERT(a_park_clears, lane_park[h] |-> lane_clear[h], clk_i, rst_ni)
+    `GD_ASSERT(a_park_apart, (bitmap_q[h] & parked_q[h]) == '0, clk_i, rst_ni)
   end
 
   // Events
@@ -722,6 +753,7 @@ module gd_est
   `GD_ASSERT(a_copy_done_once, copy_done_i |-> !copy_done_q, clk_i, rst_ni)
   `GD_ASSERT(a_copy_after_marker, sla_copy_ready_o |-> boundary_q, clk_i, rst_ni)
   `GD_ASSERT(a_rearm_idle, rearm |-> (lane_active == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_unpark_idle, unpark |-> (lane_active == '0) && !rearm, clk_i, rst_ni)
   `GD_ASSERT(a_poll_range,
              (state_q == EstSweep) |-> (port_cfg_i.poll_interval_log2 inside {[4'd3 : 4'd7]}),
              clk_i, rst_ni)

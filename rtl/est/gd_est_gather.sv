@@ -27,6 +27,7 @@ module gd_est_gather
   input  logic                        set_i,
   input  logic         [    PosW-1:0] set_pos_i,
   output logic                        clear_o,
+  output logic                        park_o,
   output logic         [    PosW-1:0] clear_pos_o,
   input  logic         [NUM_ONUS-1:0] onu_valid_i,
   input  logic         [NUM_ONUS-1:0] onu_gather_i,
@@ -275,8 +276,10 @@ module gd_est_gather
                       ((side.fixed == '0) && (read_demand == '0) && (live_demand == '0) &&
                        !side.poll_pending);
 
-  // The entries of a sleeping ONU keep their bits, so that they are read again once it wakes
-  assign clear_o = stage_valid_q[G5] && idle_entry && !stage_touched_q[G5] && side.onu_awake;
+  // Park the other entries of a sleeping ONU instead of clearing them, so that later walks pass
+  // them until an ONU of the port wakes and the parked bits return
+  assign clear_o = stage_valid_q[G5] && !stage_touched_q[G5] && (idle_entry || !side.onu_awake);
+  assign park_o = clear_o && !idle_entry;
   assign clear_pos_o = stage_pos_q[G5];
 
   always_comb begin
@@ -318,6 +321,7 @@ module gd_est_gather
 
   // Lane checks
   `GD_ASSERT(a_push_room, push |-> push_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_park_asleep, park_o |-> !side.onu_awake && !work, clk_i, rst_ni)
   `GD_ASSERT(a_start_idle, start_i |-> (state_q == LaneIdle), clk_i, rst_ni)
   `GD_ASSERT(a_no_set_on_read, read_o |-> !set_i, clk_i, rst_ni)
   `GD_ASSERT(a_read_in_run, read_o |-> (state_q == LaneRun) && !apply_inflight_i, clk_i, rst_ni)
