@@ -447,9 +447,10 @@ raises the stale limit sets every active bit and clears every parked bit.
 An entry whose active bit is clear is therefore idle or parked. An idle entry is not a
 work item. A parked entry's ONU has been asleep at every gather since the entry was
 parked, because its waking would have returned the entry, so it is not a work item
-either. The grants of every job equal those of a gather that visits every entry. The
-entries of a sleeping ONU cost one read each when it falls asleep, and one more at the
-first gather after any ONU of the port wakes, instead of one at every job.
+either. The grants of every job equal those of a gather that visits every entry. An
+entry of a sleeping ONU costs one read when the ONU falls asleep. A parked entry costs
+one more read at the first gather after any ONU of the port wakes, instead of one at
+every job.
 
 Frame assembly
 --------------

@@ -121,11 +121,11 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 38 tests of `make test-top` and in `wake_latency_long`, in `overload_long`, `activity` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 38 tests of `make test-top` and in `wake_latency_long`, `activity` and `activity_asleep`, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
-| Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`), on the previous release |
-| Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`), on the previous release |
-| Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`), on the previous release |
+| Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
+| Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
+| Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.01% (0.89 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.94 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
@@ -134,7 +134,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,379 wakes (862 granted in the frame they named, 1,517 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
-| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | not met: 31.25. Allocator enable 4.28% and burst builder enable 0.35% of cycles | `make accept` (`activity_asleep`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the nine units built | each killed or proved equivalent, at most two waived | 16 killed, 4 proved equivalent with eqy, 2 waived, of 22 | `make mutants` |
@@ -199,15 +199,19 @@ a test, a probe or by reasoning.
 - The quiet-window unit is not built. Ranging results are dropped and counted in
   `CNT_RANGING`, `RANGE_CMD` and `EQD_FIFO` store nothing, windows take no room, and
   commit refusal reason 3 never occurs. DR-13, DR-14 and R2-2 wait for it.
-- The acceptance run `activity_asleep` fails its table read target. With 224 of 256 ONUs
-  of each port asleep it counts 31.25 table reads per active alloc per frame, above 4,
-  against 3.25 in `activity`. The difference is 896 reads a port a frame, one for each
-  alloc of a sleeping ONU. Those allocs keep their active bits while they sleep, as
-  *Allocation and calendar grants of sleeping ONUs* states, so a gather that reads every
-  entry whose bit is set reads them at every job. The enable targets still hold (4.28%
-  and 0.35% of cycles). A fix would park such entries in a second bitmap at the gather
-  and return them to the active bitmap when any ONU of the port wakes, so that a
-  sleeping ONU costs one read when it falls asleep.
+- The gather returns every parked entry of a port at the first job after any ONU of the
+  port wakes, not only the entries of the ONU that woke, and parks again those whose
+  ONUs still sleep. Only entries with fixed words, demand or a pending poll are parked,
+  since idle entries are cleared. With 223 sleeping ONUs of 4 such allocs each and the
+  32 active allocs of `activity_asleep`, a wake costs that job's gather 892 more reads,
+  so a port with one wake in fewer than about 38 frames goes over 4 table reads per
+  active alloc per frame, and a port with a wake at every boundary reads about as often
+  as it did before parking. These figures are worked out, not measured, since no run
+  counts the table reads with wakes. Parked bitmaps split by ONU would return fewer
+  entries, at the cost of one more bitmap per split.
+- The parked bitmap and the kept awake bits of the last gather add 1,280 flip-flops to
+  each port's `gd_est` at full size and 320 in the layout build. The synthesis tables
+  above were made before they were added.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
@@ -323,12 +327,13 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Of the acceptance runs, only `wake_latency_long`, `activity_asleep`,
-  `activity_calendar` and `uc6_reprovision` were run on this release. `overload_long`,
-  `activity`, `uc4_fronthaul`, `fairness_a`, `fairness_b`, `dr3_idle_poll`,
+- Of the acceptance runs, only `wake_latency_long`, `activity`, `activity_asleep`,
+  `activity_calendar` and `uc6_reprovision` were run on this release, and
+  `uc6_reprovision` before the gather parked the entries of sleeping ONUs. `overload_long`,
+  `uc4_fronthaul`, `fairness_a`, `fairness_b`, `dr3_idle_poll`,
   `dr12_fec_packed_long`, `main_full_long` and `epoch_wrap` were not, and their rows in
-  the results table are from earlier releases: `overload_long`, `activity` and
-  `uc4_fronthaul` from the previous release, `main_full_long` from before the previous
+  the results table are from earlier releases: `overload_long` and `uc4_fronthaul` from
+  the previous release, `main_full_long` from before the previous
   release's allocator, calendar and hazard changes (0 mismatches, smallest margin 24,432
   cycles), `epoch_wrap` on those allocator and hazard changes alone (600 maps, 0
   mismatches), and `fairness_a` and `fairness_b` before the previous release's size
