@@ -215,6 +215,10 @@ def draw(args):
     if unknown:
         print("mutants: error: %s is not a unit with RTL" % " ".join(unknown))
         return 1
+    absent = [f for f in args.files or [] if not (ROOT / f).is_file()]
+    if absent:
+        print("mutants: error: %s is not a file of the tree" % " ".join(absent))
+        return 1
     drawn = [u for u in units if not args.units or u in args.units]
     print("mutants: drawing for %s from the lines of %s" % (" ".join(drawn), " ".join(units)))
     make_random_source()
@@ -235,7 +239,7 @@ def draw(args):
     added = 0
     for entry in shuffled:
         unit, file, line = entry.split("\t")
-        if unit not in drawn or (file, line) in used:
+        if unit not in drawn or (file, line) in used or (args.files and file not in args.files):
             continue
         lines = cache.setdefault(file, (ROOT / file).read_text().splitlines())
         if (file, lines[int(line) - 1].strip()) in gone:
@@ -486,6 +490,7 @@ def main():
     sub = parser.add_subparsers(dest="mode", required=True)
     drawer = sub.add_parser("draw", help="append rows for units that have fewer than three")
     drawer.add_argument("--units", nargs="*", help="units that get rows, all with RTL when absent")
+    drawer.add_argument("--files", nargs="*", help="files that new rows may take lines from, all of the units when absent")
     runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
