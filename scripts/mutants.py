@@ -389,9 +389,13 @@ class Runner:
             proof = make(tree, ["mutants-equivalence", "MUTANT_EQY=" + target.partition(":")[2],
                                 "MUTANT_GOLD=" + str(ROOT)], log, deadline, self.build_jobs)
             return "equivalent" if proof == 0 else "timeout" if proof == "timeout" else "not-proved"
-        built = make(tree, [build_target(target)], log, deadline, self.build_jobs)
+        bench = build_target(target)
+        built = make(tree, [bench], log, deadline, self.build_jobs)
+        if built == "timeout":
+            return "timeout"
+        # Blame the fault for a failed build only when the unchanged RTL builds, so that prune keeps the row
         if built != 0:
-            return "timeout" if built == "timeout" else "build-error"
+            return "no-bench" if self.once(("build", bench), lambda: self.base_build(bench)) is None else "build-error"
         baseline = self.once(("test", target), lambda: self.base_test(target))
         if baseline != "ok":
             return baseline
