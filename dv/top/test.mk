@@ -15,7 +15,7 @@ TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1
 	rate_switch_mid_cycle deleted_alloc_record power_states wake_latency dr6_calendar_sleep reset_asleep
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
 	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
-	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held dr4_wake_all r2_5_sleepers \
+	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held sla_write_held dr4_wake_all r2_5_sleepers \
 	r2_6_calendar_wake dr1_wake_edges
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists

@@ -1,6 +1,7 @@
 // Reprovisioning in service
 
 #include <algorithm>
+#include <iterator>
 #include <map>
 #include <set>
 
@@ -581,9 +582,90 @@ TB_TEST(test_deleted_alloc_record, "deleted_alloc_record", 703) {
   check_all_held(env, 0);
 }
 
+namespace {
+
+constexpr int kMarkedAllocs = 16;
+
+// Cycles of one table command, from the later of its address and data to its response
+struct TableCommand {
+  uint64_t boundary = 0;
+  uint64_t taken = 0;
+  uint64_t response = 0;
+
+  uint64_t latency() const { return response - taken; }
+};
+
+void select_entry(Env& env, int port, int table, int index, const EntryWords& words) {
+  for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
+  env.write(kRegTblSel, static_cast<uint32_t>(table) | (static_cast<uint32_t>(port) << 8) |
+                            (static_cast<uint32_t>(index) << 16));
+}
+
+TableCommand finish_command(const AxilOpPtr& op, const char* what) {
+  TableCommand command;
+  command.taken = std::max(op->addr_cycle, op->data_cycle);
+  command.response = op->resp_cycle;
+  if (op->resp != kRespOkay) rep().error("%s: response %u", what, op->resp);
+  return command;
+}
+
+// Write one entry while no copy runs
+TableCommand command_outside_copy(Env& env, int port, int table, int index, const EntryWords& words) {
+  select_entry(env, port, table, index, words);
+  AxilOpPtr op = env.axil().post_write(kRegTblCmd, 2);
+  env.wait_until([&] { return op->done; }, 10000, "a table command");
+  TableCommand command = finish_command(op, "a table command outside a copy");
+  rep().info("table command outside a copy: %llu cycles", static_cast<unsigned long long>(command.latency()));
+  return command;
+}
+
+// Write one entry in the boundary cycle of a port 0 commit that copies the first marked allocs
+TableCommand command_in_copy(Env& env, const PortBook& book, int port, int table, int index,
+                             const EntryWords& words, const char* what) {
+  AxilOpPtr op;
+  uint64_t boundary = 0;
+  env.set_snap_hook([&](int snap_port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (snap_port != 0 || !info.commit_applied || op) return;
+    boundary = event.cycle;
+    op = env.axil().post_write(kRegTblCmd, 2);
+  });
+  wait_after_snapshot(env, 0);
+  int marked = 0;
+  for (const auto& entry : book.allocs) {
+    if (marked++ == kMarkedAllocs) break;
+    env.provision_alloc(0, entry.second);
+  }
+  env.commit(0);
+  select_entry(env, port, table, index, words);
+  env.wait_until([&] { return op && op->done; }, 3 * kNominalPeriod, what);
+  env.set_snap_hook(nullptr);
+  TableCommand command = finish_command(op, what);
+  command.boundary = boundary;
+  rep().info("%s: boundary %llu, command taken %llu, response %llu (%llu cycles)", what,
+             static_cast<unsigned long long>(command.boundary), static_cast<unsigned long long>(command.taken),
+             static_cast<unsigned long long>(command.response),
+             static_cast<unsigned long long>(command.latency()));
+  return command;
+}
+
+// A command of port 0 during its own copy is answered after the copy
+void check_held(const TableCommand& held, uint64_t base) {
+  const uint64_t copy_floor = held.boundary + kMarkedAllocs + kCalEntries;
+  if (held.response <= copy_floor) {
+    rep().error("port 0: the response came in cycle %llu, before the copy of %d marked entries and %d "
+                "calendar entries could end (cycle %llu)", static_cast<unsigned long long>(held.response),
+                kMarkedAllocs, kCalEntries, static_cast<unsigned long long>(copy_floor));
+  }
+  if (held.latency() <= base + kCalEntries) {
+    rep().error("port 0: a command during its own copy took %llu cycles, %llu outside a copy",
+                static_cast<unsigned long long>(held.latency()), static_cast<unsigned long long>(base));
+  }
+}
+
+}  // namespace
+
 // A table write during the commit copy of its port is held, one of another port is not
 TB_TEST(test_table_write_held, "table_write_held", 704) {
-  constexpr int kMarked = 16;
   env.set_watchdog(60 * 2 * kNominalPeriod);
   env.reset();
   std::array<PortBook, 2> books;
@@ -593,46 +675,10 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
   run_frames(env, 4, "warm-up");
   fast_axil(env);
 
-  // Post a table command in the boundary cycle of a port 0 commit and time its response
-  AxilOpPtr op;
-  uint64_t applied_at = 0;
-  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
-    if (port != 0 || !info.commit_applied || op) return;
-    applied_at = event.cycle;
-    op = env.axil().post_write(kRegTblCmd, 2);
-  });
-  auto timed_command = [&](int port, int table, int index, const EntryWords& words, const char* what) {
-    wait_after_snapshot(env, 0);
-    op.reset();
-    applied_at = 0;
-    int marked = 0;
-    for (const auto& entry : books[0].allocs) {
-      if (marked++ == kMarked) break;
-      env.provision_alloc(0, entry.second);
-    }
-    env.commit(0);
-    for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), words[i]);
-    env.write(kRegTblSel, static_cast<uint32_t>(table) | (static_cast<uint32_t>(port) << 8) |
-                              (static_cast<uint32_t>(index) << 16));
-    env.wait_until([&] { return op && op->done; }, 3 * kNominalPeriod, what);
-    const uint64_t accepted = std::max(op->addr_cycle, op->data_cycle);
-    rep().info("%s: boundary %llu, command taken %llu, response %llu (%llu cycles)", what,
-               static_cast<unsigned long long>(applied_at), static_cast<unsigned long long>(accepted),
-               static_cast<unsigned long long>(op->resp_cycle),
-               static_cast<unsigned long long>(op->resp_cycle - accepted));
-    if (op->resp != kRespOkay) rep().error("%s: response %u", what, op->resp);
-    return op->resp_cycle - accepted;
-  };
-
   // Latency of a command outside any copy
   const OnuSpec& changed = books[0].onus.begin()->second;
   EntryWords same = onu_words({true, changed.profile, false, changed.report_alloc, 0, 0, 0});
-  for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), same[i]);
-  env.write(kRegTblSel, 1u | (static_cast<uint32_t>(changed.onu) << 16));
-  AxilOpPtr plain = env.axil().post_write(kRegTblCmd, 2);
-  env.wait_until([&] { return plain->done; }, 10000, "a table command");
-  const uint64_t base = plain->resp_cycle - std::max(plain->addr_cycle, plain->data_cycle);
-  rep().info("table command outside a copy: %llu cycles", static_cast<unsigned long long>(base));
+  const uint64_t base = command_outside_copy(env, 0, 1, changed.onu, same).latency();
 
   // Port 0: change the profile of one ONU during its copy
   const uint8_t old_profile = changed.profile;
@@ -646,33 +692,24 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
     }
   });
   const EntryWords moved = onu_words({true, new_profile, false, changed.report_alloc, 0, 0, 0});
-  const uint64_t held = timed_command(0, 1, changed.onu, moved, "port 0 ONU write during the port 0 copy");
-  const uint64_t held_at = op->resp_cycle;
-  const uint64_t copy_floor = applied_at + kMarked + kCalEntries;
-  if (op->resp_cycle <= copy_floor) {
-    rep().error("port 0: the response came in cycle %llu, before the copy of %d marked entries and %d "
-                "calendar entries could end (cycle %llu)", static_cast<unsigned long long>(op->resp_cycle),
-                kMarked, kCalEntries, static_cast<unsigned long long>(copy_floor));
-  }
+  const TableCommand held =
+      command_in_copy(env, books[0], 0, 1, changed.onu, moved, "port 0 ONU write during the port 0 copy");
+  check_held(held, base);
 
   // Port 1: a command during the port 0 copy is not held
   const AllocSpec& other = books[1].allocs.begin()->second;
   const EntryWords words = sla_words({true, other.alloc_id, static_cast<uint32_t>(other.onu), other.elig,
                                       other.est_mode, 0, other.fixed, other.weight, other.assured,
                                       other.maximum});
-  const uint64_t free_run = timed_command(1, 0, other.index, words, "port 1 SLA write during the port 0 copy");
-  if (free_run > base + 2) {
+  const TableCommand free_run =
+      command_in_copy(env, books[0], 1, 0, other.index, words, "port 1 SLA write during the port 0 copy");
+  if (free_run.latency() > base + 2) {
     rep().error("port 1: a command during the port 0 copy took %llu cycles, %llu outside a copy",
-                static_cast<unsigned long long>(free_run), static_cast<unsigned long long>(base));
+                static_cast<unsigned long long>(free_run.latency()), static_cast<unsigned long long>(base));
   }
-  const uint64_t second_commit = applied_at;
-  if (held <= base + kCalEntries) {
-    rep().error("port 0: a command during its own copy took %llu cycles, %llu outside a copy",
-                static_cast<unsigned long long>(held), static_cast<unsigned long long>(base));
-  }
+  const uint64_t second_commit = free_run.boundary;
 
   // The held write went to the second commit, not the first
-  env.set_snap_hook(nullptr);
   run_frames(env, 2, "second commit in use");
   env.set_map_hook(nullptr);
   uint64_t old_maps = 0;
@@ -683,7 +720,7 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
     if (entry.second.size() != 1 || *entry.second.begin() != want) {
       rep().error("port 0: map ending in cycle %llu grants ONU %d profile %u, expected %u (held write "
                   "answered %llu, second commit %llu)", static_cast<unsigned long long>(entry.first),
-                  changed.onu, *entry.second.begin(), want, static_cast<unsigned long long>(held_at),
+                  changed.onu, *entry.second.begin(), want, static_cast<unsigned long long>(held.response),
                   static_cast<unsigned long long>(second_commit));
     }
     ++(after ? new_maps : old_maps);
@@ -698,6 +735,46 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
     check_commit_count(env, p);
     check_all_held(env, p);
   }
+}
+
+// An SLA write during the commit copy of its own port is held and waits for the next commit
+TB_TEST(test_sla_write_held, "sla_write_held", 706) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  std::set<int> reserved;
+  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 4, "warm-up");
+  fast_axil(env);
+
+  // Take the last alloc that the copy marks, and rewrite it unchanged to time a command
+  auto last = book.allocs.begin();
+  std::advance(last, std::min<size_t>(kMarkedAllocs, book.allocs.size()) - 1);
+  AllocSpec changed = last->second;
+  const auto entry_of = [](const AllocSpec& a) {
+    return sla_words({true, a.alloc_id, static_cast<uint32_t>(a.onu), a.elig, a.est_mode, 0, a.fixed, a.weight,
+                      a.assured, a.maximum});
+  };
+  const uint64_t base = command_outside_copy(env, 0, 0, changed.index, entry_of(changed)).latency();
+
+  // Raise its fixed words during the port 0 copy
+  const uint32_t old_fixed = changed.fixed;
+  changed.fixed = old_fixed + 500;
+  changed.maximum = std::max(changed.maximum, changed.fixed + changed.assured);
+  rep().info("port 0: alloc %d fixed words %u to %u", changed.index, old_fixed, changed.fixed);
+  const TableCommand held = command_in_copy(env, book, 0, 0, changed.index, entry_of(changed),
+                                            "port 0 SLA write during the port 0 copy");
+  check_held(held, base);
+  run_frames(env, 2, "first commit in use");
+
+  // Compare the maps of the next commit, which puts the held entry in use, with the model
+  wait_after_snapshot(env, 0);
+  env.commit(0);
+  run_frames(env, 3, "second commit in use");
+  normal_axil(env);
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+  check_all_held(env, 0);
 }
 
 // A commit is applied at its boundary while a table command of the port is still in progress
