@@ -609,6 +609,18 @@ TableCommand finish_command(const AxilOpPtr& op, const char* what) {
   return command;
 }
 
+// Reset, provision port 0 at N = 1 and run it for four frames
+PortBook warm_up_port(Env& env) {
+  env.set_watchdog(40 * 2 * kNominalPeriod);
+  env.reset();
+  std::set<int> reserved;
+  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 4, "warm-up");
+  fast_axil(env);
+  return book;
+}
+
 // Write one entry while no copy runs
 TableCommand command_outside_copy(Env& env, int port, int table, int index, const EntryWords& words) {
   select_entry(env, port, table, index, words);
@@ -739,13 +751,7 @@ TB_TEST(test_table_write_held, "table_write_held", 704) {
 
 // An SLA write during the commit copy of its own port is held and waits for the next commit
 TB_TEST(test_sla_write_held, "sla_write_held", 706) {
-  env.set_watchdog(40 * 2 * kNominalPeriod);
-  env.reset();
-  std::set<int> reserved;
-  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 4, "warm-up");
-  fast_axil(env);
+  PortBook book = warm_up_port(env);
 
   // Take the last alloc that the copy marks, and rewrite it unchanged to time a command
   auto last = book.allocs.begin();
@@ -779,13 +785,7 @@ TB_TEST(test_sla_write_held, "sla_write_held", 706) {
 
 // A commit is applied at its boundary while a table command of the port is still in progress
 TB_TEST(test_commit_during_table_command, "commit_during_table_command", 705) {
-  env.set_watchdog(40 * 2 * kNominalPeriod);
-  env.reset();
-  std::set<int> reserved;
-  PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 4, "warm-up");
-  fast_axil(env);
+  PortBook book = warm_up_port(env);
 
   uint64_t applied_at = 0;
   env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
