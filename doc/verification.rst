@@ -159,6 +159,7 @@ Test                                What it covers
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
+``sla_write_held``                  An SLA write of port 0 posted in the boundary cycle of a port 0 commit, to the last of the 16 allocs that the copy takes, which raises the alloc's fixed words by 500. It is answered only after the copy, and the maps match the model until the next commit puts the new entry in use.
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases. Listed for ``make test-top-hazard``.
 ==================================  ==============================================================
 
@@ -251,7 +252,8 @@ units are taken in the order ``gd_cfg``, ``gd_out``, ``gd_rpt``, ``gd_est``, ``g
 second one after it get two control lines and one data line, and the others one control
 line and two data lines, so that 15 of the 30 rows are control. ``make mutants-draw``
 draws for every built unit that is short of rows, and ``MUTANT_DRAW_ARGS="--units
-gd_hint"`` limits the new rows to the units named. The table is committed before any
+gd_hint"`` limits the new rows to the units named. ``--files`` limits them further to the
+lines of the files named, in the same shuffled order. The table is committed before any
 run. A row leaves it only when its fault does not build or its line is gone, and such
 rows are kept in ``dv/mutants/pruned.tsv`` so that a later draw, which only adds rows,
 does not take the same line again.
@@ -261,7 +263,8 @@ target of its row, eight rows at a time on an 8-core machine (fewer with fewer c
 never more than the 12 GB memory budget allows at 1.5 GB a row). ``MUTANT_ARGS`` passes
 ``--ids``, ``--jobs`` and ``--build-jobs`` to the script. The unchanged RTL is built once per
 bench and each target is run on it once. A row whose target fails on the unchanged RTL is
-not scored.
+not scored, and a row whose bench does not build from the unchanged RTL either counts as
+``no-bench``, not as a build error, so that a prune keeps it.
 
 Each row finds its line by its old text, so edits elsewhere in the file do not move it.
 The match ignores only the spaces at the start and end of the line. A line whose inner
@@ -278,7 +281,7 @@ mutants`` after ``make lint test elab``.
 ================================  ============================================================
 Target                            What the row runs
 ================================  ============================================================
-``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it (also ``test-hint``).
+``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it (also ``test-hint``, ``test-cal`` and ``test-pwr``).
 ``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``).
 ``test-top``                      Both groups of top-level tests.
 ``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
