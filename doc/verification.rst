@@ -159,7 +159,7 @@ Test                                What it covers
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
-``sla_write_held``                  An SLA write of port 0 posted in the boundary cycle of a port 0 commit, to the last of the 16 allocs that the copy takes, which raises the alloc's fixed words by 500. It is answered only after the copy, and the maps match the model until the next commit puts the new entry in use.
+``sla_write_held``                  An SLA write of port 0 posted in the boundary cycle of a port 0 commit, to the last of the 16 allocs that the copy takes, which raises the alloc's fixed words by 500. It is answered only after the copy, and every map matches the model, which puts the new entry in use at the next commit.
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases. Listed for ``make test-top-hazard``.
 ==================================  ==============================================================
 
@@ -298,8 +298,14 @@ aligned spacing. M013 left it when the report region replaced the map assembly's
 last-read flag. The draw now steps the value of a case line instead. The hint intake has
 M021 to M023, the calendar M024 and M025 and the power unit M027 to M029, each from one
 draw that was committed before its rows ran. M026, the calendar's third row, made a
-comparison constant, which lint rejects, so it did not build and was pruned. ``gd_cfg``,
-``gd_out``, ``gd_cal`` and ``gd_burst`` are short of rows until a draw for them.
+comparison constant, which lint rejects, so it did not build and was pruned.
+
+A later draw for ``gd_cfg``, ``gd_out`` and ``gd_cal``, limited with ``--files`` to
+``gd_cfg_axil``, ``gd_cfg_marks``, ``gd_cfg_shadow``, ``gd_cfg_tables``, ``gd_cal_walk``
+and the files of ``gd_out``, gave M030 to M033 and was committed before its rows ran.
+M032 gave the idle state of the map emitter the encoding of another state, which does not
+build, so it was pruned, and a second draw for ``gd_out`` gave M034. ``gd_burst`` is
+still one row short, and ``gd_qwin`` has no rows because it is not built.
 
 The results below are from the ``make mutants`` of one ``.ci/run`` in a clean clone of
 this release on an 8-core machine, eight rows at a time, which took 1,229 s for the 22
@@ -332,6 +338,32 @@ M027   gd_pwr    data     killed            42  ``test-pwr``
 M028   gd_pwr    control  killed            35  ``test-pwr``
 M029   gd_pwr    control  killed            27  ``test-pwr``
 =====  ========  =======  ==========  ========  ===========================================
+
+The four rows of the later draw ran on their own with ``scripts/mutants.py run --ids M030
+M031 M033 M034 --jobs 2 --build-jobs 1``, which took 993 s, and all four were killed. They
+ran on the RTL of this release without the package change for quiet windows, because the
+top-level harness and ``test-cal`` do not build with that change until ``gd_cfg_port`` and
+``gd_cal_walk`` take up its new port settings. None of the four lines differs between the
+two.
+
+=====  ========  =======  ==========  ========  ===========================================
+Row    Unit      Class    Result      Time (s)  Caught by
+=====  ========  =======  ==========  ========  ===========================================
+M030   gd_cfg    control  killed           347  ``test-cal``
+M031   gd_cfg    data     killed           956  ``axil_access``
+M033   gd_cal    control  killed           156  ``test-cal``
+M034   gd_out    data     killed           489  ``frame_timing``
+=====  ========  =======  ==========  ========  ===========================================
+
+M030 leaves the write response of the register port low, and the configuration bench of
+``test-cal`` stops at cycle 5,068 with no write response. M033 inverts the issue condition
+of the calendar walk and trips the assertion ``a_grants_apart`` of ``gd_cal_walk``. M034
+loads the count of frames left in a cycle two too high, and in ``frame_timing`` the map of
+frame 2 of port 0 is not complete at its deadline. M031 clears the SLA access flag of the
+table unit. It survived ``test-cal``, and it also survived ``sla_write_held``, which was
+written for it. In that test the write during the copy was held for 303 cycles against 142
+outside a copy, and every map matched the model. ``axil_access`` kills it, because an SLA
+entry read back through ``TBL_DATA`` holds other data than the entry written.
 
 M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
 tests. M022, the default of the drop reason, trips the assertion ``a_one_outcome`` of

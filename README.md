@@ -137,7 +137,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | not met: 31.25. Allocator enable 4.28% and burst builder enable 0.35% of cycles | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Mutants of the nine units built | each killed or proved equivalent, at most two waived | 16 killed, 4 proved equivalent with eqy, 2 waived, of 22 | `make mutants` |
+| Mutants of the nine units built | each killed or proved equivalent, at most two waived | 20 killed, 4 proved equivalent with eqy, 2 waived, of 26. The 22 older rows are from the CI run of this release, and M030, M031, M033 and M034 were killed in a run of their own (993 s), on the RTL of this release without the package change for quiet windows | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the previous release gave 240,021 cells, with 78,946 in `gd_alloc` and 66,330 in
@@ -240,11 +240,12 @@ a test, a probe or by reasoning.
   18-bit add and compare steps in one cycle. Both are timed only before placement.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- Only 22 of the 30 mutants are in the table. `gd_cfg` has one row, and `gd_out`,
-  `gd_cal` and `gd_burst` two each, because M008, M020 and M026 did not build and the
-  lines of M007, M011 and M013 are gone (M013's went with the report region of the map
-  assembly). No draw has refilled these units yet, and the quiet-window unit is not
-  built.
+- Only 26 of the 30 mutants are in the table. `gd_burst` has two rows, because M013's
+  line went with the report region of the map assembly and no draw has refilled the unit
+  yet, and the quiet-window unit, which is not built, has none. M008, M020, M026 and
+  M032 did not build and the lines of M007, M011 and M013 are gone. M032 gave the idle
+  state of the map emitter the encoding of another state, and M034 was drawn in its
+  place.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
