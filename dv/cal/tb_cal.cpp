@@ -107,14 +107,14 @@ class Bench {
   }
 
   void put_cfg() {
-    top->port_cfg_i[0] = top->port_cfg_i[1] = top->port_cfg_i[2] = top->port_cfg_i[3] = 0;
+    for (int w = 0; w < 5; w++) top->port_cfg_i[w] = 0;
     for (int r = 0; r < 3; r++) {
-      const unsigned base = 61 + 17 * unsigned(r);
+      const unsigned base = 93 + 17 * unsigned(r);
       set_bits(top->port_cfg_i, base, 8, profiles[r].guard);
       set_bits(top->port_cfg_i, base + 8, 8, profiles[r].preamble);
       set_bits(top->port_cfg_i, base + 16, 1, profiles[r].fec);
     }
-    set_bits(top->port_cfg_i, 114, 2, 2);
+    set_bits(top->port_cfg_i, 146, 2, 2);
   }
 
   // Answer each generation read in the cycle after it is taken
