@@ -211,9 +211,9 @@ a test, a probe or by reasoning.
   entries, at the cost of one more bitmap per split.
 - The allocs of the sleeping ONUs of `activity_asleep` have no fixed words, demand or
   pending poll, so that run clears their entries and parks none. A copy of the design
-  with park counters showed parking and returns in `power_states`, `wake_latency`,
-  `dr4_wake_all` and `r2_5_sleepers`, whose grants match the model, but no run measures
-  table reads with parked entries.
+  with park counters showed parked entries in `power_states`, `wake_latency`,
+  `dr4_wake_all` and `r2_5_sleepers`, and their return in the first three, whose grants
+  match the model, but no run measures table reads with parked entries.
 - The parked bitmap and the kept awake bits of the last gather add 1,280 flip-flops to
   each port's `gd_est` at full size and 320 in the layout build. The synthesis tables
   above were made before they were added.
