@@ -121,7 +121,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 38 tests of `make test-top` and in `wake_latency_long`, in `overload_long`, `activity` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 39 tests of `make test-top` and in `wake_latency_long`, in `overload_long`, `activity` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`), on the previous release |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.27% per port | `make accept` (`activity`), on the previous release |
