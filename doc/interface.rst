@@ -464,7 +464,7 @@ Offset   Name               Access  Reset    Fields
 0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
 0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake)
 0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
-0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. Holds 8 entries.
+0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
 =======  =================  ======  =======  =========================================================================
 
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
@@ -571,7 +571,7 @@ Code  Refusal reason
 ====  ==========================================================================
 
 A commit meets reason 3 before the check of reasons 1 and 2. It is not refused but
-held: it stays pending, ``COMMIT`` [7:4] reads 3 while [1] keeps its value, and it is
+held: it stays pending, ``COMMIT`` [7:4] reads 3 until the next hold or refusal while [1] keeps its value, and it is
 not counted in ``CNT_REFUSED`` and raises no event. It is judged again at the next
 boundary. The hold keeps a commit from putting a due calendar slot, a new rate or a new
 frame length under a window that is already open, and *Quiet windows* keeps the wait
@@ -910,7 +910,9 @@ The port keeps a discovery countdown ``c``, 0 after reset. At each cycle boundar
 discovery window is due in that frame when ``c`` is 0, and ``c`` becomes ``D - 1`` when
 it was 0 and ``c - 1`` otherwise. While ``D`` or ``L`` is 0 or the port is off, no
 discovery window is due and ``c`` stays 0. The head of the ranging queue is due in the
-first frame of every cycle.
+first frame of every cycle. A ``RANGE_CMD`` request takes part at a boundary when its
+write response was first valid in a cycle before the boundary cycle, as a power command
+does at a snapshot.
 
 Placement
 ^^^^^^^^^
@@ -926,6 +928,7 @@ In frame ``F + j`` the window starts at ``w = b(j) + rp(j)``, the end of the pla
 report region, and ends at ``w + Lw``. It fits without more when ``w + Lw <= FL``. It
 may instead run ``s = w + Lw - FL`` words into the next frame when all of these hold:
 
+* the window grant ends in its own frame, ``w + OH0 + wire0(REPORT) <= FL``;
 * no calendar slot that is due in the next frame starts before ``s``. A slot is due
   when its ONU has a used entry that is due in that frame, whatever its size, so the
   slots of low-latency entries are due in every frame. The active calendar of this
@@ -938,7 +941,8 @@ A window that fits nowhere in the cycle is skipped. A skipped discovery window s
 no grant. A skipped ranging window stays at the head of the queue for the next cycle.
 Each skip is counted in ``CNT_WIN_SKIP``, sets ``STATUS`` [9] and raises port event 7.
 A ranging request whose ONU is provisioned and sleeping as settled at the boundary is
-taken off the queue without a window and counted the same way. Each placed window is
+taken off the queue without a window and counted the same way, and the next request
+waits for the next boundary. Each placed window is
 counted in ``CNT_WIN_OPEN``, and in ``CNT_WIN_MOVED`` as well when ``j`` differs from
 ``n``. The ranging window is the one moved when a discovery window takes its frame.
 
@@ -975,7 +979,7 @@ A ranging result on ``rpt`` whose ONU has the flag set with the same frame bits 
 applied: the equalization delay becomes ``eqd + offset`` (offset signed), held to 0 to
 ``2^20 - 1``, the flag clears, and ``{ONU, new delay}`` is posted to ``EQD_FIFO`` with
 port event 7. When ``EQD_FIFO`` holds 8 entries, the delay is still updated, the post is
-lost, counted in ``CNT_EQD_LOST`` and sets ``STATUS`` [10]. A ranging result that does
+lost, counted in ``CNT_EQD_LOST`` and sets ``STATUS`` [10] without port event 7. A ranging result that does
 not match, or that arrives while the port is off, is dropped, counted in
 ``CNT_RANGING`` and sets ``STATUS`` [8] with port event 6. A new ranging grant to an ONU
 replaces the frame bits of the one before.

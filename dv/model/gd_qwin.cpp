@@ -49,8 +49,9 @@ PlaceResult place_windows(const PlaceInput& in) {
       if (end > frame_len) {
         spill = end - frame_len;
 
-        // Keep due calendar slots of the next frame clear
-        bool clear = true;
+        // Keep the window grant in its frame and due calendar slots of the next frame clear
+        const uint32_t least = in.cfg.overhead(0) + wire_words(in.cfg.report_words, in.cfg.profile[0].fec);
+        bool clear = start + least <= frame_len;
         for (const auto& slot : in.slots) {
           if (slot.second[j + 1] && slot.first < spill) clear = false;
         }

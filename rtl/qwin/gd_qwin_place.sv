@@ -196,6 +196,7 @@ module gd_qwin_place
   words_t     [Frames-1:0] due_next_q;
   words_t     [Frames-1:0] spill_words;
   logic       [Frames-1:0] fit_q;
+  logic       [Frames-1:0] grant_end_ok_q;
   words_t     [Frames-1:0] over_q;
   logic       [Frames-1:0] due_clear_q;
   words_t     [Frames-1:0] next_start_q;
@@ -233,10 +234,14 @@ module gd_qwin_place
         planned_q[k]  <= rep_end_i[k] - plan_start_o[k];
         due_next_q[k] <= cal_due_i[residue];
 
+        // Keep the window grant inside its own frame
+        grant_end_ok_q[k] <= (end_words_t'(rep_end_i[k]) + end_words_t'(slot_words[0]) <=
+                              end_words_t'(frame_len_q));
+
         fit_q[k]        <= (end_q[k] <= end_words_t'(frame_len_q));
         over_q[k]       <= spill_words[k];
         due_clear_q[k]  <= (end_q[k] > end_words_t'(frame_len_q)) &&
-                           (spill_words[k] <= due_next_q[k]);
+                           (spill_words[k] <= due_next_q[k]) && grant_end_ok_q[k];
         next_start_q[k] <= (spill_words[k] > cal_start_i[0]) ? spill_words[k] : cal_start_i[0];
 
         next_end_q[k] <= words_t'(next_end);

@@ -202,18 +202,10 @@ a test, a probe or by reasoning.
   due calendar slots from the frame number of the boundary. A `FRAME_NUM` write inside a
   cycle therefore leaves the ranging flag with the old numbering, and the result of that
   grant is dropped and counted in `CNT_RANGING`. No test covers it.
-- The reference model and the window tests take readings of window rules that the
-  specification leaves open. The window grant goes after the report grants that start
-  before it, so that the map stays in start order when extra report slots follow the
-  window. A commit or `RANGE_CMD` write counts at a boundary when its response came
-  before the snapshot cycle, and a window may run into the next cycle only when no
-  commit write response has come by the boundary cycle. `COMMIT` [7:4] keeps 3 after a
-  held commit applies. A ranging head whose ONU sleeps is taken off the queue, and the
-  next head waits for the next cycle. A lost `EQD_FIFO` post raises no event 7. The
-  fields of an `EQD_FIFO` read with the valid bit clear are not checked, and the design
-  returns them as zero. A ranging grant to ONU 255 reads like a discovery grant, a
-  window of the least length that runs into the next frame has a grant that ends past
-  the frame end, and with `REPORT` 0 a window grant has size 0. No test covers these three.
+- A ranging grant to ONU 255 carries the same ONU and tag as a discovery grant, so a
+  framer tells the two apart only by the window unit's state, and with `REPORT` 0 a
+  window grant has size 0. No test covers either. The harness checks only the valid
+  bit of an `EQD_FIFO` read that finds the FIFO empty.
 - The gather returns every parked entry of a port at the first job after any ONU of the
   port wakes, not only the entries of the ONU that woke, and parks again those whose
   ONUs still sleep. Only entries with fixed words, demand or a pending poll are parked,
