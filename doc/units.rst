@@ -68,7 +68,7 @@ fails when, for some ONU, the sum over its periodic entries less the last one in
 order exceeds 256, which is the same as the rule on every periodic entry.
 
 A ``TBL_CMD`` write that can change the check of its port, a calendar write or a write
-to a port with a used calendar entry, runs the check with the new entry read in place
+to a port with a valid calendar entry, runs the check with the new entry read in place
 of the shadow entry, and its response waits for that check. The entry is stored in the
 cycle in which the response is valid. When a boundary of the port falls in that cycle,
 the entry is stored after the copies of that boundary, so that it goes to the next
@@ -87,9 +87,9 @@ pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` 
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
 A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
-when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` and, when
-``eqd_valid_i`` is high, pulses ``eqd_pop_o`` in the cycle in which the read data is
-taken. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
+when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
+set when ``eqd_valid_i`` is high, and then pulses ``eqd_pop_o`` in the cycle in which
+the read data is taken. It returns 0 when ``eqd_valid_i`` is low. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
 held at a boundary where ``win_spill_i`` is high. The hold comes before the check of
 reasons 1 and 2, sets ``COMMIT`` [7:4] to 3, and leaves ``COMMIT`` [1],
 ``CNT_REFUSED`` and the interrupt events alone.

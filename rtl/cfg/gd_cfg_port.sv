@@ -533,9 +533,11 @@ module gd_cfg_port
         rd_data_o[PwrStateTimerLsb+:PwrStateTimerW] = pwr_status_i.left;
       end
       OffEqdFifo: begin
-        rd_data_o[EqdFifoValidLsb]             = eqd_valid_i;
-        rd_data_o[EqdFifoOnuLsb+:EqdFifoOnuW]  = eqd_head_i.onu;
-        rd_data_o[EqdFifoEqdLsb+:EqdFifoEqdW]  = eqd_head_i.eqd;
+        if (eqd_valid_i) begin
+          rd_data_o[EqdFifoValidLsb]            = 1'b1;
+          rd_data_o[EqdFifoOnuLsb+:EqdFifoOnuW] = eqd_head_i.onu;
+          rd_data_o[EqdFifoEqdLsb+:EqdFifoEqdW] = eqd_head_i.eqd;
+        end
       end
       default:      rd_data_o = '0;
     endcase
