@@ -2,7 +2,7 @@
 
 ALLOC_TB_DIR := build/alloc-tb
 ALLOC_TB_SRCS := dv/alloc/tb_alloc.cpp dv/model/gd_job.cpp dv/model/gd_model.cpp dv/model/gd_cal.cpp \
-	dv/model/gd_pwr.cpp
+	dv/model/gd_pwr.cpp dv/model/gd_qwin.cpp
 ALLOC_TB_HDRS := dv/alloc/alloc_scenarios.h dv/model/gd_model.h dv/alloc/tb_alloc.vlt
 ALLOC_RTL_FLIST := rtl/alloc/gd_alloc.f
 ALLOC_RTL_FILES := rtl/gd_pkg.sv $(LINT_WAIVERS) $(wildcard rtl/alloc/*.sv rtl/alloc/*.f rtl/lib/*.sv rtl/lib/*.svh rtl/lib/*.f)

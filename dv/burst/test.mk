@@ -2,7 +2,7 @@
 
 BURST_TB_DIR := build/burst-tb
 BURST_TB_SRCS := dv/burst/tb_burst.cpp dv/burst/burst_tests.cpp dv/model/gd_job.cpp dv/model/gd_model.cpp dv/model/gd_cal.cpp \
-	dv/model/gd_pwr.cpp
+	dv/model/gd_pwr.cpp dv/model/gd_qwin.cpp
 BURST_TB_HDRS := dv/burst/burst_bench.h dv/model/gd_model.h dv/burst/tb_burst.vlt
 BURST_RTL_FLIST := rtl/burst/gd_burst.f
 BURST_RTL_FILES := rtl/gd_pkg.sv $(LINT_WAIVERS) $(LIB_FLIST) \
