@@ -84,8 +84,8 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
 // far enough to saturate the delay
 void OnuPort::answer_ranging(const GrantDesc& grant, uint32_t frame, uint64_t due) {
   ++ranging_.grants;
-  const uint32_t pick = ranging_errors_ ? rng_.below(20) : rng_.below(10);
-  int32_t offset = static_cast<int32_t>(rng_.below(4001)) - 2000;
+  const uint32_t pick = ranging_offset_ ? 0 : ranging_errors_ ? rng_.below(20) : rng_.below(10);
+  int32_t offset = ranging_offset_ ? *ranging_offset_ : static_cast<int32_t>(rng_.below(4001)) - 2000;
   uint32_t onu = grant.onu;
   uint32_t result_frame = frame;
   if (pick == 10 || pick == 11) offset = pick == 10 ? 0x7FFFF : -0x80000;

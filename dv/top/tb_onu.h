@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <optional>
 #include <vector>
 
 #include "tb_common.h"
@@ -55,6 +56,8 @@ class OnuPort {
   void set_respond(bool respond) { respond_ = respond; }
   void set_filter(Filter filter) { filter_ = std::move(filter); }
   void set_ranging_errors(bool on) { ranging_errors_ = on; }
+  // Same offset in every ranging answer, none for random answers
+  void set_ranging_offset(std::optional<int32_t> offset) { ranging_offset_ = offset; }
   const RangingFigures& ranging() const { return ranging_; }
   void add_words(int index, uint64_t words);
 
@@ -87,6 +90,7 @@ class OnuPort {
   bool respond_ = true;
   Filter filter_;
   bool ranging_errors_ = true;
+  std::optional<int32_t> ranging_offset_;
   RangingFigures ranging_;
   std::array<uint64_t, kOnus> eqd_{};
   std::vector<AllocSource> sources_;

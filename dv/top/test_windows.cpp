@@ -1,6 +1,9 @@
 // Quiet window and ranging tests
 
 #include <algorithm>
+#include <iterator>
+#include <optional>
+#include <vector>
 
 #include "tb_cal.h"
 #include "tb_plan.h"
@@ -423,6 +426,39 @@ TB_TEST(test_eqd_overflow, "eqd_overflow", 808) {
   rep().info("CNT_EQD_LOST %u, %u entries read from EQD_FIFO", lost, entries);
   if (lost == 0 || entries != gd::kEqdFifoDepth) rep().error("EQD_FIFO did not overflow as expected");
   ranging_figures(env, 0);
+  final_checks(env, {0});
+}
+
+// Ranging results that take the delays of four ONUs past the largest value and then below zero
+TB_TEST(test_eqd_saturate, "eqd_saturate", 812) {
+  env.set_watchdog(80 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.onus = 16;
+  shape.discovery_period = 0;
+  shape.window_words = 1000;
+  const WindowPort port = start_window_port(env, agent, 0, shape);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+
+  // Step every delay up three times and down three times, so that each end is held twice
+  static const int32_t kSteps[] = {0x7FFFF, 0x7FFFF, 0x7FFFF, -0x80000, -0x80000, -0x80000};
+  std::vector<int> onus;
+  for (int i = 0; i < 4; ++i) onus.push_back(port.plan.onus[i].onu);
+  uint32_t entries = 0;
+  for (int32_t step : kSteps) {
+    env.onus(0).set_ranging_offset(step);
+    range_quiet(env, 0, onus);
+    run_frames(env, 6, "ranging with one offset");
+    entries += env.drain_eqd(0);
+    rep().info("offset %d: %u EQD_FIFO entries read so far", step, entries);
+  }
+  env.onus(0).set_ranging_offset(std::nullopt);
+  ranging_figures(env, 0);
+  const uint32_t expected = static_cast<uint32_t>(onus.size() * std::size(kSteps));
+  if (entries != expected) rep().error("%u EQD_FIFO entries read, %u ranging results sent", entries, expected);
   final_checks(env, {0});
 }
 
