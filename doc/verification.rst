@@ -187,6 +187,7 @@ Test                        What it covers
 ``hint_window``             Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
 ``ranging_traffic``         Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
 ``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
+``eqd_saturate``            Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
 ``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
 ``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
 ==========================  ==============================================================

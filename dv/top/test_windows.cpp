@@ -443,7 +443,7 @@ TB_TEST(test_eqd_saturate, "eqd_saturate", 812) {
   run_frames(env, 3, "lock");
   settle_commit(env, 0);
 
-  // Step every delay up three times and down three times, so that each end is held twice
+  // Step every delay up three times and down three times, past each end of its range
   static const int32_t kSteps[] = {0x7FFFF, 0x7FFFF, 0x7FFFF, -0x80000, -0x80000, -0x80000};
   std::vector<int> onus;
   for (int i = 0; i < 4; ++i) onus.push_back(port.plan.onus[i].onu);
