@@ -103,12 +103,13 @@ Findings
      - A window spilling into the next frame covered the report slot that a wake needed.
      - minor
      - In a spill frame the report region follows the window.
-     - Windows are not built yet.
+     - ``dr13_window_wakes`` (top), a 1.5-frame window with wakes around the frame it runs into
    * - DR-14
      - A spilling window was placed before a commit that adds a due slot in that frame.
      - minor
-     - Such a commit waits until the window has closed.
-     - Windows are not built yet.
+     - Every commit waits while a window runs into its boundary frame (reason 3), and no
+       window of that cycle runs into the next one, so the wait is one cycle at most.
+     - ``dr14_commit_window`` and ``rate_switch_window`` (top)
    * - DR-15
      - The deadline used the nominal period, and an early sync never re-locked.
      - minor
@@ -143,10 +144,11 @@ Second reading
    * - R2-2
      - A discovery window shortened at a due slot still invites replies that land on the
        live burst after it.
-     - not built yet
+     - fixed
      - A window is never shortened. It moves to the first place where its full length is
        free, and is skipped and counted when there is none.
-     - Windows are not built yet.
+     - ``r2_2_window_skip`` (top), ``uc5_windows`` (top) and ``uc5_windows_long``
+       (``make accept``)
    * - R2-3
      - A sync edge one cycle after the port started a frame on its own timing starts a
        second frame.
