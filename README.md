@@ -53,6 +53,13 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
   frame's best-effort and then non-assured grants, with their history corrected. One
   wake intake serves every port, one request a cycle, with the snapshot rule applied at
   acceptance.
+- Quiet windows per port: a discovery window every programmed number of frames and a
+  ranging window for each ONU queued through `RANGE_CMD`, placed at the cycle boundary
+  after the report region. A window is never shortened. It moves to a later frame of the
+  cycle, or is skipped and counted, and it may run into the next frame only over
+  calendar slots that are not due there, with that frame's report region after it. A
+  commit waits one cycle while a window runs into its boundary frame. Ranging results
+  update a per-ONU equalization delay, which is posted to `EQD_FIFO` with an interrupt.
 - Shadow SLA, ONU and calendar tables with a commit at the DBA-cycle boundary and a
   generation count in every tag, so late records of a deleted alloc are dropped.
 - Deadline tracking with truncation markers that cover every missed map, merged while
@@ -91,8 +98,8 @@ configuration (`syn/config.mk`) and one set of timing constraints
 (`syn/constraints.sdc`, a 2,353 ps clock). `GD_BUILD` picks the build (`full` or
 `pnr`) and `GD_UNIT` the module that is the layout top. Synthesis keeps `gd_cfg`,
 `gd_alloc`, `gd_hint`, the wake intake and every port's `gd_rpt`, `gd_est`, `gd_cal`,
-`gd_pwr`, `gd_qwin`, `gd_burst` and `gd_out` as modules of their own, so that each unit is counted apart and can be laid out alone. After
-synthesis, `syn/report.tcl` counts the cells, flip-flops and macros under each unit
+`gd_pwr`, `gd_qwin`, `gd_burst` and `gd_out` as modules of their own, so that each
+unit is counted apart and can be laid out alone. After synthesis, `syn/report.tcl` counts the cells, flip-flops and macros under each unit
 instance and times the netlist at the slow corner, and writes both to `gd_units.txt`
 and `gd_paths.txt` in the run's report folder. It gives the data paths apart from the
 reset recovery checks, because the reset net is not buffered before layout. The cell
@@ -112,9 +119,8 @@ The weight reciprocal of the commit copy stays a constant table of 256 entries, 
 per quotient bit with the beat carried beside it, which takes more than the table.
 
 `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`, `gd_alloc`,
-`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt` or `gd_out`, with port 0's
-parameters) with the same
-configuration and constraints, so that no layout run has to hold the whole block.
+`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt` or `gd_out`,
+with port 0's parameters) with the same configuration and constraints, so that no layout run has to hold the whole block.
 
 ## Measured results
 
