@@ -362,8 +362,16 @@ A later draw for ``gd_cfg``, ``gd_out`` and ``gd_cal``, limited with ``--files``
 ``gd_cfg_axil``, ``gd_cfg_marks``, ``gd_cfg_shadow``, ``gd_cfg_tables``, ``gd_cal_walk``
 and the files of ``gd_out``, gave M030 to M033 and was committed before its rows ran.
 M032 gave the idle state of the map emitter the encoding of another state, which does not
-build, so it was pruned, and a second draw for ``gd_out`` gave M034. ``gd_burst`` is
-still one row short, and ``gd_qwin`` has no rows because it is not built.
+build, so it was pruned, and a second draw for ``gd_out`` gave M034.
+
+Once the window unit was built, a draw for ``gd_burst`` and ``gd_qwin`` gave M035 to M038
+and was committed before its rows ran. M037 gave the count state of the window placement
+the encoding of another state. Verilator's lint of the faulty copy rejects the
+overlapping enumeration value, so the row was moved to ``dv/mutants/pruned.tsv`` by hand
+without a run of the script, and a second draw for ``gd_qwin`` gave M039. The old text
+of M031 now occurs twice in ``gd_cfg_tables``, so the script no longer finds its line. It
+was pruned, and a draw for ``gd_cfg`` limited to the same four files gave M040. The
+table now holds 30 rows, three for each of the ten units.
 
 The results below are from the ``make mutants`` of one ``.ci/run`` in a clean clone of
 this release on an 8-core machine, eight rows at a time, which took 1,229 s for the 22
@@ -422,6 +430,48 @@ table unit. It survived ``test-cal``, and it also survived ``sla_write_held``, w
 written for it. In that test the write during the copy was held for 303 cycles against 142
 outside a copy, and every map matched the model. ``axil_access`` kills it, because an SLA
 entry read back through ``TBL_DATA`` holds other data than the entry written.
+
+The rows of the draws for ``gd_burst``, ``gd_qwin`` and ``gd_cfg`` ran with
+``scripts/mutants.py run --ids`` on the RTL of this release. The first run took M035,
+M036, M038 and M039, two rows at a time with one compile job each, in 2,062 s. M035
+counted as ``no-bench`` in it, because the burst bench did not link the window model
+that the reference model now calls, and it ran again on its own once the bench linked
+it. M038 survived ``ranging_traffic`` in 1,342 s and ran again on its own against
+``eqd_saturate``, which was written for it, with two compile jobs. M040 ran on its own
+with two compile jobs. A row's time includes the build of its faulty copy and, for the
+first row of each bench in a run, also the build and run of the unchanged RTL.
+
+=====  ========  =======  ==========  ========  ===========================================
+Row    Unit      Class    Result      Time (s)  Caught by
+=====  ========  =======  ==========  ========  ===========================================
+M035   gd_burst  control  killed           172  ``test-burst-small``
+M036   gd_qwin   control  killed         1,244  ``dr14_commit_window``
+M038   gd_qwin   data     killed         1,031  ``eqd_saturate``
+M039   gd_qwin   data     survived         817  none, see below
+M040   gd_cfg    data     killed           252  ``test-cal``
+=====  ========  =======  ==========  ========  ===========================================
+
+M035 inverts the empty-count test of the burst assembly, and the assertion
+``a_entry_frame`` of ``gd_burst_dyn`` fails in the first job of ``single_onu``. M036 sets
+the moved-window event of the placement where the RTL clears it, and ``CNT_WIN_MOVED`` of
+port 0 reads 1 where the model gives 0. M038 changes a value of the new equalization
+delay from all ones to zero. In ``ranging_traffic`` port 0 got 4 results of the largest
+or smallest offset. Each ONU's delay starts from 0 after reset, so one result of the
+largest offset takes it only to 524,287, and a delay passes the upper end of its range
+only after two such results with no smaller one between them. In the third round of
+``eqd_saturate`` ``EQD_FIFO`` shows delays of 0 where the model holds 1,048,575.
+M040 clears ``cal_ok`` of the table unit where the RTL sets it, and the configuration
+bench of ``test-cal`` fails at cycle 1,862 because the write of calendar entry 0 is
+refused.
+
+M039 sets ``count_k_q`` of the window placement to all ones where the RTL sets it to
+zero, and it survived ``uc5_windows``, in which 41 windows opened on the four ports, 5
+of them moved, 17 were skipped, and all 64 maps matched the model. An eqy run on
+``gd_qwin_place`` alone proved 483 of its 484 partitions, and PDR found the partition of
+the register itself unequal.
+A second run that left ``count_k_q`` and the placement state unmatched had 23 partitions
+that PDR found unequal with their inputs free when it was stopped, and those were not
+analysed. No test or proof covers the row yet, and the README lists it as a known issue.
 
 M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
 tests. M022, the default of the drop reason, trips the assertion ``a_one_outcome`` of

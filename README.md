@@ -139,7 +139,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Mutants of the nine units built | each killed or proved equivalent, at most two waived | 20 killed, 4 proved equivalent with eqy, 2 waived, of 26. The 22 older rows are from the CI run of this release, and M030, M031, M033 and M034 were killed in a run of their own (993 s), on the RTL of this release without the package change for quiet windows | `make mutants`, `scripts/mutants.py run --ids` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent with eqy, 2 waived and 1 survived (M039), of 30. The 22 older rows are from the CI run of this release, and M030, M033 and M034 were killed in a run of their own (993 s), on the RTL of this release without the package change for quiet windows. M035 to M040 ran on the RTL of this release, M036 and M039 in a run of 2,062 s, and M035 (172 s), M038 (1,031 s) and M040 (252 s) each in a run of its own. Of the 30 rows, 15 older ones now find their line at another line number, and they were not run again | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the previous release gave 240,021 cells, with 78,946 in `gd_alloc` and 66,330 in
@@ -259,12 +259,20 @@ a test, a probe or by reasoning.
   18-bit add and compare steps in one cycle. Both are timed only before placement.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
-- Only 26 of the 30 mutants are in the table. `gd_burst` has two rows, because M013's
-  line went with the report region of the map assembly and no draw has refilled the unit
-  yet, and the quiet-window unit has none yet. M008, M020, M026 and
-  M032 did not build and the lines of M007, M011 and M013 are gone. M032 gave the idle
-  state of the map emitter the encoding of another state, and M034 was drawn in its
-  place.
+- The mutant table holds 30 rows, three for each unit. M008, M020, M026, M032 and M037 did
+  not build, and the lines of M007, M011, M013 and M031 are gone (M031's text now occurs
+  twice in its file). M032 and M037 each gave a state the encoding of another state. M034,
+  M039 and M040 were drawn in place of M032, M037 and M031. M037 was pruned on Verilator's
+  lint of its faulty copy rather than on a run of the script.
+- M039 (the value that `count_k_q` of the window placement is set to, stepped from zero to
+  all ones) survives `uc5_windows` and has no killing test or proof, so `make mutants` fails
+  on it. An eqy run on `gd_qwin_place` alone found only the register's own partition
+  unequal, and a run that left the register and the placement state unmatched had 23
+  partitions that PDR found unequal with free inputs when it was stopped, and those were
+  not analysed.
+- The 30 rows have not run together in one `make mutants` on this release. Fifteen older
+  rows now find their line at another line number than the one in the table, and they
+  were not run again after the RTL around them changed.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
