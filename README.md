@@ -259,6 +259,10 @@ a test, a probe or by reasoning.
   18-bit add and compare steps in one cycle. Both are timed only before placement.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
   the line, branch and cover-point figures exist yet.
+- `test-alloc` fails on this release. Its benches did not link the window model that the
+  reference model calls, so they did not build. With the model linked, 59 of the 60 tests
+  of `test-alloc-two` fail, with fill words below the model's (for example 0 against 270
+  in `all-fit`), and the cause was not analysed. The `full` and `pnr` benches were not run.
 - The mutant table holds 30 rows, three for each unit. M008, M020, M026, M032 and M037 did
   not build, and the lines of M007, M011, M013 and M031 are gone (M031's text now occurs
   twice in its file). M032 and M037 each gave a state the encoding of another state. M034,
