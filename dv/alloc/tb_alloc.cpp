@@ -41,8 +41,8 @@ constexpr unsigned kItemW = 126 + kCreditW;
 constexpr unsigned kRecW = 65 + kCreditW;
 constexpr unsigned kSummaryW = 41;
 constexpr unsigned kEvtW = 52;
-constexpr unsigned kCfgW = 116;
-constexpr unsigned kPortEvtW = 10;
+constexpr unsigned kCfgW = 148;
+constexpr unsigned kPortEvtW = 15;
 constexpr unsigned kPortEvtOvercommit = 3;
 
 // Bit access on narrow and wide Verilator signals
@@ -167,19 +167,21 @@ void put_cfg(Vgd_alloc& top, int port, const PortCfg& cfg) {
   const unsigned base = unsigned(port) * kCfgW;
   set_bits(top.port_cfg_i, base + 0, 17, cfg.nominal_period);
   set_bits(top.port_cfg_i, base + 17, 4, cfg.sync_tolerance);
-  set_bits(top.port_cfg_i, base + 21, 8, 0);
-  set_bits(top.port_cfg_i, base + 29, 4, cfg.stale_limit);
-  set_bits(top.port_cfg_i, base + 33, 8, cfg.poll_size);
-  set_bits(top.port_cfg_i, base + 41, 4, cfg.poll_interval_log2);
-  set_bits(top.port_cfg_i, base + 45, 16, cfg.snapshot_offset);
+  set_bits(top.port_cfg_i, base + 21, 16, cfg.discovery_words);
+  set_bits(top.port_cfg_i, base + 37, 16, cfg.discovery_period);
+  set_bits(top.port_cfg_i, base + 53, 8, 0);
+  set_bits(top.port_cfg_i, base + 61, 4, cfg.stale_limit);
+  set_bits(top.port_cfg_i, base + 65, 8, cfg.poll_size);
+  set_bits(top.port_cfg_i, base + 73, 4, cfg.poll_interval_log2);
+  set_bits(top.port_cfg_i, base + 77, 16, cfg.snapshot_offset);
   for (int r = 0; r < kNumProfiles; r++) {
-    const unsigned pb = base + 61 + 17 * unsigned(r);
+    const unsigned pb = base + 93 + 17 * unsigned(r);
     set_bits(top.port_cfg_i, pb + 0, 8, cfg.profile[r].guard);
     set_bits(top.port_cfg_i, pb + 8, 8, cfg.profile[r].preamble);
     set_bits(top.port_cfg_i, pb + 16, 1, cfg.profile[r].fec);
   }
-  set_bits(top.port_cfg_i, base + 112, 2, cfg.cycle_len);
-  set_bits(top.port_cfg_i, base + 114, 2, cfg.rate);
+  set_bits(top.port_cfg_i, base + 144, 2, cfg.cycle_len);
+  set_bits(top.port_cfg_i, base + 146, 2, cfg.rate);
 }
 
 void put_dyn(Vgd_alloc& top, int port, const std::array<uint16_t, kMaxCycleFrames>& dyn) {
