@@ -447,7 +447,7 @@ Row    Unit      Class    Result      Time (s)  Caught by
 M035   gd_burst  control  killed           172  ``test-burst-small``
 M036   gd_qwin   control  killed         1,244  ``dr14_commit_window``
 M038   gd_qwin   data     killed         1,031  ``eqd_saturate``
-M039   gd_qwin   data     survived         817  none, see below
+M039   gd_qwin   data     equivalent          see below
 M040   gd_cfg    data     killed           252  ``test-cal``
 =====  ========  =======  ==========  ========  ===========================================
 
@@ -464,14 +464,18 @@ M040 clears ``cal_ok`` of the table unit where the RTL sets it, and the configur
 bench of ``test-cal`` fails at cycle 1,862 because the write of calendar entry 0 is
 refused.
 
-M039 sets ``count_k_q`` of the window placement to all ones where the RTL sets it to
-zero, and it survived ``uc5_windows``, in which 41 windows opened on the four ports, 5
-of them moved, 17 were skipped, and all 64 maps matched the model. An eqy run on
-``gd_qwin_place`` alone proved 483 of its 484 partitions, and PDR found the partition of
-the register itself unequal.
-A second run that left ``count_k_q`` and the placement state unmatched had 23 partitions
-that PDR found unequal with their inputs free when it was stopped, and those were not
-analysed. No test or proof covers the row yet, and the README lists it as a known issue.
+M039 sets the reset value of ``count_k_q`` of the window placement to all ones. It
+survived ``uc5_windows``, in which 41 windows opened on the four ports, 5 of them moved,
+17 were skipped, and all 64 maps matched the model. The count is loaded with 0 in the
+cycle that leaves the wait state, and only the count state reads it, so the fault cannot
+reach an output. ``dv/mutants/M039.eqy`` proves it equivalent. It keeps the count, the
+placement state and the nets decoded from that state unmatched, so that every partition
+holds the whole state machine, and PDR proves all 469 partitions (6.5 minutes with three
+eqy jobs, 1,001 s of process time). Two earlier scripts failed. One matched the decoded
+nets, which then entered the state machine's partitions as free inputs, and one left
+every internal signal unmatched, which made PDR run on the whole unit for each output bit
+and was stopped. The same script run against the count's load in the wait state stepped
+the same way, which does change the outputs, CONTROL_RESULT.
 
 M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
 tests. M022, the default of the drop reason, trips the assertion ``a_one_outcome`` of

@@ -1,0 +1,55 @@
+# M039: the reset value of the frame count of the discovery countdown
+# The count is loaded with 0 in the cycle that leaves the wait state, and only the count
+# state reads it, which is entered from the wait state alone. The placement state is
+# decoded into named nets, so the proof keeps the count, the placement state and the
+# nets decoded from them unmatched. Each partition then holds the whole state machine,
+# and PDR proves it, which needs no bound on the wait for a report plan. The same script
+# fails on the count's load in the wait state stepped the same way, which is no
+# equivalent.
+
+[gold]
+read_slang -D SYNTHESIS --top gd_qwin_place -I @GOLD@/rtl/lib @GOLD@/rtl/gd_pkg.sv @GOLD@/rtl/pwr/gd_pwr_slot.sv @GOLD@/rtl/qwin/gd_qwin_place.sv
+prep -top gd_qwin_place
+memory_map
+opt_clean
+
+[gate]
+read_slang -D SYNTHESIS --top gd_qwin_place -I @GATE@/rtl/lib @GATE@/rtl/gd_pkg.sv @GATE@/rtl/pwr/gd_pwr_slot.sv @GATE@/rtl/qwin/gd_qwin_place.sv
+prep -top gd_qwin_place
+memory_map
+opt_clean
+
+# Keep the placement control in every partition
+[match gd_qwin_place]
+gold-nomatch count_k_q
+gate-nomatch count_k_q
+gold-nomatch state_q
+gate-nomatch state_q
+gold-nomatch prep_q
+gate-nomatch prep_q
+gold-nomatch search_q
+gate-nomatch search_q
+gold-nomatch cand_q
+gate-nomatch cand_q
+gold-nomatch take
+gate-nomatch take
+gold-nomatch prep
+gate-nomatch prep
+gold-nomatch searching
+gate-nomatch searching
+gold-nomatch place
+gate-nomatch place
+gold-nomatch skip
+gate-nomatch skip
+gold-nomatch cand*
+gate-nomatch cand*
+gold-nomatch discover_any
+gate-nomatch discover_any
+gold-nomatch due_frame
+gate-nomatch due_frame
+gold-nomatch range_due
+gate-nomatch range_due
+
+[strategy pdr]
+use sby
+engine abc pdr

@@ -129,7 +129,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 38 tests of `make test-top` and in `wake_latency_long`, `activity` and `activity_asleep`, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -138,48 +138,48 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`), on the previous release |
-| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied. | `make accept` (`uc6_reprovision`) |
-| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,379 wakes (862 granted in the frame they named, 1,517 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
+| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied, on this release before the window grant was kept inside its frame | `make accept` (`uc6_reprovision`) |
+| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,355 wakes (862 granted in the frame they named, 1,493 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
+| Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,772 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`) |
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
-| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent with eqy, 2 waived and 1 survived (M039), of 30. The 22 older rows are from the CI run of this release, and M030, M033 and M034 were killed in a run of their own (993 s), on the RTL of this release without the package change for quiet windows. M035 to M040 ran on the RTL of this release, M036 and M039 in a run of 2,062 s, and M035 (172 s), M038 (1,031 s) and M040 (252 s) each in a run of its own. Of the 30 rows, 15 older ones now find their line at another line number, and they were not run again | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
-the previous release gave 240,021 cells, with 78,946 in `gd_alloc` and 66,330 in
-`gd_cal`, and no power unit.
+the previous release gave 197,854 cells, without the window unit and the parked bitmap.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 21,220 | 3,425 | 7 |
-| `gd_alloc` | 49,707 | 8,603 | 11 |
-| `gd_hint` | 9,258 | 254 | 0 |
-| wake intake | 217 | 40 | 0 |
-| `gd_est` | 41,617 | 6,296 | 20 |
-| `gd_cal` | 20,223 | 3,289 | 11 |
-| `gd_pwr` | 14,322 | 2,073 | 2 |
-| `gd_burst` | 36,228 | 6,432 | 16 |
-| `gd_rpt` | 983 | 158 | 1 |
-| `gd_out` | 4,029 | 565 | 0 |
-| top-level glue | 50 | 2 | 0 |
-| total | 197,854 | 31,137 | 68 |
+| `gd_cfg` | 23,176 | 3,648 | 7 |
+| `gd_alloc` | 49,278 | 8,593 | 11 |
+| `gd_hint` | 9,242 | 254 | 0 |
+| wake intake | 208 | 40 | 0 |
+| `gd_est` | 43,749 | 6,616 | 20 |
+| `gd_cal` | 21,061 | 3,605 | 11 |
+| `gd_pwr` | 14,167 | 2,009 | 2 |
+| `gd_qwin` | 11,207 | 1,265 | 1 |
+| `gd_burst` | 40,200 | 7,091 | 16 |
+| `gd_rpt` | 1,141 | 160 | 1 |
+| `gd_out` | 4,034 | 565 | 0 |
+| top-level glue | 72 | 2 | 0 |
+| total | 217,535 | 33,848 | 69 |
 
 Every unit of the layout build is below 60,000 cells, which one layout run holds in
-about 18 GB. Each level histogram of `gd_alloc` sits in one register file, which took
-the unit from 78,946 cells to below 50,000. `gd_cal` keeps its sort slots and its alloc
-fields in two register files. Of its 3,289 flip-flops, 1,984 hold the alloc-ID, maximum
-and low-latency bit of each entry, which `gd_hint` compares with a hint in one cycle.
-`gd_burst` grew by about 16,000 cells with the report region, the pass over each
-frame's entries and the trims. The worst data-path setup slack at the slow (WC) corner
-is +727.5 ps at the 2,353 ps clock, with ideal clocks and no wire load, from the read
-pointer of the power unit's report list to the extra-slot register of the map assembly.
+about 18 GB. Each level histogram of `gd_alloc` sits in one register file, and `gd_cal`
+keeps its sort slots and its alloc fields in two register files. Of the calendar's 3,605
+flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
+`gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
+register file. The worst data-path setup slack at the slow (WC) corner is +668.3 ps at
+the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
+power unit's report list to the write enable of the burst assembly's report slot file.
 
 The full-size build after `make synth` is below, each port's units summed. It was run
-on the previous release, with the calendar and the hint intake but before the
+on an earlier release, with the calendar and the hint intake but before the
 allocator's histograms and the calendar moved into register files and before the power
-unit was added, and has not been run since.
+and window units were added, and has not been run since.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
@@ -261,22 +261,27 @@ a test, a probe or by reasoning.
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
-  the line, branch and cover-point figures exist yet.
-- `test-alloc` fails on this release. Its benches did not link the window model that the
-  reference model calls, so they did not build. With the model linked, 59 of the 60 tests
-  of `test-alloc-two` fail, with fill words below the model's (for example 0 against 270
-  in `all-fit`), and the cause was not analysed. The `full` and `pnr` benches were not run.
+  the line, branch and cover-point figures exist yet. Every unit now runs at the top
+  level, so both belong in CI, which still runs only `lint`, `test`, `elab` and
+  `mutants`.
+- A ranging grant gives its ONU a second burst in the frame when the ONU also has a
+  calendar, report or dynamic grant there. The burst bench leaves window grants out of
+  its one-burst-per-ONU check, and no rule keeps a ranged ONU out of the other regions.
+- `dr13_window_wakes` sends its wakes at random times, not aimed at the frame that a
+  window runs into, so it does not show how many wakes of such a frame were served
+  there. On port 0 of `uc5_windows` (a discovery window in every frame, N = 1) every
+  ranging request is skipped, so ranging there is not exercised. The tests write
+  `RANGE_CMD` and read `EQD_FIFO` away from snapshots, so a queue-full or FIFO race at a
+  boundary is not tested.
+- The allocator takes `ds(k)` when its job starts, and the burst builder takes the
+  regions of the job's own cycle. A job that starts after the port's next boundary is
+  allocated with the next cycle's regions, so it could be shortened at packing. No rule
+  bounds the job start, and no test makes a job start that late.
 - The mutant table holds 30 rows, three for each unit. M008, M020, M026, M032 and M037 did
   not build, and the lines of M007, M011, M013 and M031 are gone (M031's text now occurs
   twice in its file). M032 and M037 each gave a state the encoding of another state. M034,
   M039 and M040 were drawn in place of M032, M037 and M031. M037 was pruned on Verilator's
   lint of its faulty copy rather than on a run of the script.
-- M039 (the value that `count_k_q` of the window placement is set to, stepped from zero to
-  all ones) survives `uc5_windows` and has no killing test or proof, so `make mutants` fails
-  on it. An eqy run on `gd_qwin_place` alone found only the register's own partition
-  unequal, and a run that left the register and the placement state unmatched had 23
-  partitions that PDR found unequal with free inputs when it was stopped, and those were
-  not analysed.
 - The 30 rows have not run together in one `make mutants` on this release. Fifteen older
   rows now find their line at another line number than the one in the table, and they
   were not run again after the RTL around them changed.
@@ -313,9 +318,9 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- The full-size build was last synthesized on the previous release (815,054 cells,
+- The full-size build was last synthesized on an earlier release (815,054 cells,
   +820.2 ps at the slow corner), before the allocator's histograms and the calendar
-  moved into register files and before the power unit was added. `make synth` was not
+  moved into register files and before the power and window units were added. `make synth` was not
   run on this release.
 - `make pnr` was not run, so no unit has been laid out. Timing is measured only before
   placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
@@ -350,9 +355,10 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Of the acceptance runs, only `wake_latency_long`, `activity`, `activity_asleep`,
-  `activity_calendar` and `uc6_reprovision` were run on this release, and
-  `uc6_reprovision` before the gather parked the entries of sleeping ONUs. `overload_long`,
+- Of the acceptance runs, only `uc5_windows_long`, `wake_latency_long`, `activity`,
+  `activity_asleep`, `activity_calendar` and `uc6_reprovision` were run on this release,
+  `activity_calendar` before the window unit was merged and `uc6_reprovision` before the
+  window grant was kept inside its frame. `overload_long`,
   `uc4_fronthaul`, `fairness_a`, `fairness_b`, `dr3_idle_poll`,
   `dr12_fec_packed_long`, `main_full_long` and `epoch_wrap` were not, and their rows in
   the results table are from earlier releases: `overload_long` and `uc4_fronthaul` from
