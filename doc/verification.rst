@@ -475,7 +475,7 @@ eqy jobs, 1,001 s of process time). Two earlier scripts failed. One matched the 
 nets, which then entered the state machine's partitions as free inputs, and one left
 every internal signal unmatched, which made PDR run on the whole unit for each output bit
 and was stopped. The same script run against the count's load in the wait state stepped
-the same way, which does change the outputs, CONTROL_RESULT.
+the same way, which does change the outputs, fails on 88 of its 469 partitions.
 
 M021 and M023 fail the reason check of ``test-hint-four``, and M023 five more of its
 tests. M022, the default of the drop reason, trips the assertion ``a_one_outcome`` of
