@@ -374,35 +374,46 @@ was pruned, and a draw for ``gd_cfg`` limited to the same four files gave M040. 
 table now holds 30 rows, three for each of the ten units.
 
 The results below are from the ``make mutants`` of one ``.ci/run`` in a clean clone of
-this release on an 8-core machine, eight rows at a time, which took 1,229 s for the 22
-rows, and every row passed. A row's time includes the build of its faulty copy, and for
-the first row of each bench also the build and run of the unchanged RTL.
+this release on an 8-core machine, eight rows at a time, which took 2,758 s for the 30
+rows. Every row passed except M001, which survived ``calendar_check`` after the table
+unit's writes moved to the cycle of their response. Its target is now ``test-cal``, whose
+configuration bench fails the assertion ``a_one_shadow_write`` of ``gd_cfg_port`` on it,
+in a run of its own (238 s). A row's time includes the build of its faulty copy, and
+for the first row of each bench also the build and run of the unchanged RTL.
 
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M001   gd_cfg    control  killed         1,107  ``calendar_check``
-M002   gd_alloc  control  killed           115  ``test-alloc-two``
-M003   gd_est    data     killed         1,114  ``main_small``
-M004   gd_est    control  killed         1,087  ``main_small``
+M001   gd_cfg    control  killed           238  ``test-cal``
+M002   gd_alloc  control  killed           143  ``test-alloc-two``
+M003   gd_est    data     killed         1,712  ``main_small``
+M004   gd_est    control  killed         1,676  ``main_small``
 M006   gd_burst  data     waived             0  none, see below
-M009   gd_burst  data     killed           224  ``test-burst-small``
+M009   gd_burst  data     killed           322  ``test-burst-small``
 M010   gd_alloc  control  waived             0  none, see below
-M012   gd_alloc  data     equivalent        27  eqy, ``dv/mutants/M012.eqy``
-M014   gd_out    data     killed         1,099  ``main_full``
-M015   gd_out    control  killed         1,087  ``main_small``
-M016   gd_rpt    control  killed         1,035  ``axil_access``
-M017   gd_rpt    data     killed           948  ``axil_access``
-M018   gd_rpt    control  killed           863  ``main_small``
-M019   gd_est    data     equivalent       126  eqy, ``dv/mutants/M019.eqy``
-M021   gd_hint   control  killed            32  ``test-hint-four``
+M012   gd_alloc  data     equivalent        34  eqy, ``dv/mutants/M012.eqy``
+M014   gd_out    data     killed         1,685  ``main_full``
+M015   gd_out    control  killed         1,676  ``main_small``
+M016   gd_rpt    control  killed         1,608  ``axil_access``
+M017   gd_rpt    data     killed         1,500  ``axil_access``
+M018   gd_rpt    control  killed         1,354  ``main_small``
+M019   gd_est    data     equivalent       231  eqy, ``dv/mutants/M019.eqy``
+M021   gd_hint   control  killed            35  ``test-hint-four``
 M022   gd_hint   data     killed            28  ``test-hint-four``
-M023   gd_hint   data     killed            28  ``test-hint-four``
-M024   gd_cal    control  equivalent       135  eqy, ``dv/mutants/M024.eqy``
-M025   gd_cal    data     equivalent       133  eqy, ``dv/mutants/M025.eqy``
-M027   gd_pwr    data     killed            42  ``test-pwr``
-M028   gd_pwr    control  killed            35  ``test-pwr``
-M029   gd_pwr    control  killed            27  ``test-pwr``
+M023   gd_hint   data     killed            30  ``test-hint-four``
+M024   gd_cal    control  equivalent       446  eqy, ``dv/mutants/M024.eqy``
+M025   gd_cal    data     equivalent       453  eqy, ``dv/mutants/M025.eqy``
+M027   gd_pwr    data     killed            60  ``test-pwr``
+M028   gd_pwr    control  killed            54  ``test-pwr``
+M029   gd_pwr    control  killed            35  ``test-pwr``
+M030   gd_cfg    control  killed           440  ``test-cal``
+M033   gd_cal    control  killed           434  ``test-cal``
+M034   gd_out    data     killed           816  ``frame_timing``
+M035   gd_burst  control  killed            92  ``test-burst-small``
+M036   gd_qwin   control  killed           807  ``dr14_commit_window``
+M038   gd_qwin   data     killed           927  ``eqd_saturate``
+M039   gd_qwin   data     equivalent       557  eqy, ``dv/mutants/M039.eqy``
+M040   gd_cfg    data     killed           102  ``test-cal``
 =====  ========  =======  ==========  ========  ===========================================
 
 The four rows of the later draw ran on their own with ``scripts/mutants.py run --ids M030
@@ -486,7 +497,8 @@ the calendar check at commit and the marker that closes a map which never starte
 test reached either. ``calendar_check`` (a commit refused for reason 2 when a 1,000-word
 fixed-interval alloc sits ahead of another of the same ONU, and applied when the second
 alloc belongs to another ONU) and ``truncation_markers`` (a framer that holds ``tready``
-low across two deadlines) were added to ``make test`` and kill them.
+low across two deadlines) were added to ``make test`` and killed them then. M001 now
+survives ``calendar_check`` and goes to ``test-cal``, as the results above state.
 
 Two rows are waived, the most allowed, and the README lists both as a known issue. M006
 sets the payload flag of the cut size unit of the packer while the unit takes no request.

@@ -146,7 +146,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent with eqy, 2 waived and 1 survived (M039), of 30. The 22 older rows are from the CI run of this release, and M030, M033 and M034 were killed in a run of their own (993 s), on the RTL of this release without the package change for quiet windows. M035 to M040 ran on the RTL of this release, M036 and M039 in a run of 2,062 s, and M035 (172 s), M038 (1,031 s) and M040 (252 s) each in a run of its own. Of the 30 rows, 15 older ones now find their line at another line number, and they were not run again | `make mutants`, `scripts/mutants.py run --ids` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the previous release gave 197,854 cells, without the window unit and the parked bitmap.
@@ -282,9 +282,6 @@ a test, a probe or by reasoning.
   twice in its file). M032 and M037 each gave a state the encoding of another state. M034,
   M039 and M040 were drawn in place of M032, M037 and M031. M037 was pruned on Verilator's
   lint of its faulty copy rather than on a run of the script.
-- The 30 rows have not run together in one `make mutants` on this release. Fifteen older
-  rows now find their line at another line number than the one in the table, and they
-  were not run again after the RTL around them changed.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
@@ -334,10 +331,12 @@ a test, a probe or by reasoning.
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release. The allocator benches have no
   such option.
-- CI runs `make lint test elab mutants`. `.ci/run` took 3,082 s in a clean clone of this
-  release on an 8-core machine that other jobs shared, above the half-hour aim. Of that,
-  the 22 mutant rows took 1,229 s, mostly in the nine builds of the top-level harness for
-  the rows that a top-level test kills. A 2-core machine will take longer.
+- CI runs `make lint test elab mutants`. `.ci/run` took about 92 minutes in a clean
+  clone of this release on an 8-core machine, far above the half-hour aim, and the 30
+  mutant rows took 2,758 s of it, mostly in the builds of the top-level harness for the
+  rows that a top-level test kills, one compile job each. That run failed only on M001,
+  whose target then moved to `test-cal`. The whole `.ci/run` was not repeated after that
+  change. A 2-core machine will take longer.
 - No test answers a write that changes a table entry or a shadow port register in the
   boundary cycle of its port, where the entry goes to the next commit.
   `commit_during_table_command` rewrites an entry with its own value, so it shows that
