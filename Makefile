@@ -8,6 +8,7 @@ SHELL := /bin/bash
 # Tools
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR := /tmp
@@ -19,6 +20,8 @@ RTL_FLIST := rtl/gd_top.f
 LIB_FLIST := rtl/lib/gd_lib.f
 MACRO_SIM_FLIST := rtl/lib/sim/gd_macros_sim.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
+FORMAT_FLAGS := rtl/verible.flags
+RTL_SOURCES = $(sort $(shell find rtl -name '*.sv' -o -name '*.svh'))
 MACRO_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib) \
   $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile*.lib))
 MEMORY_MAX_BITS := 4096
@@ -50,7 +53,7 @@ PNR_TARGET :=
 -include $(sort $(wildcard dv/*/test.mk))
 -include syn/syn.mk
 
-.PHONY: help lint test elab coverage formal mutants synth pnr clean tools-lint tools-elab
+.PHONY: help lint test elab coverage formal mutants synth pnr clean tools-lint tools-elab lint-format format
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -71,9 +74,24 @@ tools-lint:
 tools-elab:
 	@$(call require_tool,$(YOSYS))
 
-# Lint every build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: $(words $(BUILDS)) builds passed, 0 failed"
+# Lint every build with Verilator and slang, and check the format of every RTL file
+lint: lint-format $(addprefix lint-,$(BUILDS))
+	@echo "lint: $(words $(BUILDS)) builds and the format check passed, 0 failed"
+
+lint-format:
+	@$(call require_tool,$(VERIBLE_FORMAT))
+	@test -f $(FORMAT_FLAGS) || { echo "error: $(FORMAT_FLAGS) is missing" >&2; exit 1; }
+	@echo "lint: checking the format of $(words $(RTL_SOURCES)) RTL files with $(FORMAT_FLAGS)"
+	@bad=0; for file in $(RTL_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 \
+	    || { echo "lint: $$file differs from the formatter's output"; bad=$$((bad + 1)); }; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "lint: $$bad files need make format" >&2; exit 1; fi
+
+# Format every RTL file in place
+format:
+	@$(call require_tool,$(VERIBLE_FORMAT))
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
 
 $(addprefix lint-,$(BUILDS)): lint-%: $(RTL_FLIST) tools-lint
 	@mkdir -p $(BUILD_DIR)/lint/$*

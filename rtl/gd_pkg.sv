@@ -93,7 +93,7 @@ package gd_pkg;
   } elig_e;
 
   typedef enum logic {
-    EstStatus = 1'b0,
+    EstStatus  = 1'b0,
     EstTraffic = 1'b1
   } est_mode_e;
 
@@ -122,10 +122,10 @@ package gd_pkg;
   } desc_type_e;
 
   typedef enum logic [1:0] {
-    GrantDynamic = 2'd0,
+    GrantDynamic  = 2'd0,
     GrantCalendar = 2'd1,
-    GrantReport = 2'd2,
-    GrantWindow = 2'd3
+    GrantReport   = 2'd2,
+    GrantWindow   = 2'd3
   } grant_kind_e;
 
   // Allocation record, deframer to block
@@ -141,22 +141,22 @@ package gd_pkg;
 
   // Ranging result, deframer to block
   typedef struct packed {
-    desc_type_e      dtype;
-    onu_t            onu;
-    rec_frame_t      frame;
-    logic [23:0]     reserved;
+    desc_type_e         dtype;
+    onu_t               onu;
+    rec_frame_t         frame;
+    logic [23:0]        reserved;
     logic signed [19:0] offset;
   } ranging_desc_t;
 
   // Mobile scheduling hint
   typedef struct packed {
-    desc_type_e  dtype;
-    port_t       port;
-    logic [1:0]  reserved;
-    alloc_id_t   alloc_id;
-    logic [9:0]  reserved_b;
-    frame_t      target_frame;
-    words_t      size;
+    desc_type_e dtype;
+    port_t      port;
+    logic [1:0] reserved;
+    alloc_id_t  alloc_id;
+    logic [9:0] reserved_b;
+    frame_t     target_frame;
+    words_t     size;
   } hint_desc_t;
 
   // Wake request
@@ -193,14 +193,14 @@ package gd_pkg;
 
   // Truncation marker, closes the maps missed since the previous marker
   typedef struct packed {
-    desc_type_e  dtype;
-    port_t       port;
-    logic [1:0]  reserved;
-    frame_t      frame;
-    count_t      grants_sent;
-    logic [6:0]  reserved_b;
-    logic        no_job;
-    count_t      maps_missed;
+    desc_type_e dtype;
+    port_t      port;
+    logic [1:0] reserved;
+    frame_t     frame;
+    count_t     grants_sent;
+    logic [6:0] reserved_b;
+    logic       no_job;
+    count_t     maps_missed;
   } map_trunc_t;
 
   // Burst profile, one of three per port
@@ -212,18 +212,18 @@ package gd_pkg;
 
   // Active port configuration, copied at each cycle boundary commit
   typedef struct packed {
-    rate_e      rate;
-    cycle_len_e cycle_len;
+    rate_e                      rate;
+    cycle_len_e                 cycle_len;
     profile_t [NumProfiles-1:0] profile;
-    words_t     snapshot_offset;
-    logic [3:0] poll_interval_log2;
-    logic [7:0] poll_size;
-    logic [3:0] stale_limit;
-    logic [7:0] report_words;
-    words_t     discovery_period;
-    words_t     window_len;
-    logic [3:0] sync_tolerance;
-    period_t    nominal_period;
+    words_t                     snapshot_offset;
+    logic [3:0]                 poll_interval_log2;
+    logic [7:0]                 poll_size;
+    logic [3:0]                 stale_limit;
+    logic [7:0]                 report_words;
+    words_t                     discovery_period;
+    words_t                     window_len;
+    logic [3:0]                 sync_tolerance;
+    period_t                    nominal_period;
   } port_cfg_t;
 
   // Shadow and active SLA entry
@@ -360,8 +360,8 @@ package gd_pkg;
 
   // Ranging result, gd_rpt to gd_qwin
   typedef struct packed {
-    onu_t              onu;
-    rec_frame_t        frame;
+    onu_t                   onu;
+    rec_frame_t             frame;
     logic signed [EqdW-1:0] offset;
   } rng_result_t;
 
@@ -425,13 +425,13 @@ package gd_pkg;
 
   // Frame events from gd_out to the units of its port
   typedef struct packed {
-    logic       frame_start;
-    logic       snapshot;
-    logic       boundary;
-    logic       deadline;
-    frame_t     map_frame;
-    epoch_t     epoch;
-    count_t     cycle_count;
+    logic   frame_start;
+    logic   snapshot;
+    logic   boundary;
+    logic   deadline;
+    frame_t map_frame;
+    epoch_t epoch;
+    count_t cycle_count;
   } frame_evt_t;
 
   // Allocation record after ingest checks, gd_rpt to gd_est
@@ -483,12 +483,12 @@ package gd_pkg;
 
   // History and credit write-back, gd_burst to gd_est
   typedef struct packed {
-    alloc_idx_t index;
-    frame_t     first_frame;
-    cycle_len_e cycle_len;
+    alloc_idx_t                  index;
+    frame_t                      first_frame;
+    cycle_len_e                  cycle_len;
     words_t [MaxCycleFrames-1:0] packed_words;
-    credit_t    credit;
-    logic       credit_write;
+    credit_t                     credit;
+    logic                        credit_write;
   } hist_wb_t;
 
   // Per-port event pulses counted in gd_cfg
@@ -522,8 +522,8 @@ package gd_pkg;
   // Frames per DBA cycle
   function automatic logic [2:0] cycle_frames(cycle_len_e len);
     unique case (len)
-      Cycle2: return 3'd2;
-      Cycle4: return 3'd4;
+      Cycle2:  return 3'd2;
+      Cycle4:  return 3'd4;
       default: return 3'd1;
     endcase
   endfunction

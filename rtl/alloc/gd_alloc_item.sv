@@ -70,48 +70,48 @@ module gd_alloc_item
   } scale_side_t;
 
   // Stage 0 accepted item
-  logic                        valid0_q;
-  gather_item_t                item0_q;
+  logic                          valid0_q;
+  gather_item_t                  item0_q;
 
   // Stage 1 fixed words taken off
-  logic                        valid1_q;
-  carry_t                      item1_q;
-  logic signed   [  DiffW-1:0] after_fixed_q;
-  logic signed   [  DiffW-1:0] room_q;
-  sla_words_t                  poll_cap_q;
+  logic                          valid1_q;
+  carry_t                        item1_q;
+  logic signed   [    DiffW-1:0] after_fixed_q;
+  logic signed   [    DiffW-1:0] room_q;
+  sla_words_t                    poll_cap_q;
 
   // Stage 2 assured words taken off
-  logic                        valid2_q;
-  carry_t                      item2_q;
-  sla_words_t                  rest_q;
-  logic signed   [  DiffW-1:0] after_assured_q;
-  sla_words_t                  limit_q;
-  sla_words_t                  poll_cap2_q;
-  wire_words_t                 rest_d;
-  logic signed   [  DiffW-1:0] room_assured;
+  logic                          valid2_q;
+  carry_t                        item2_q;
+  sla_words_t                    rest_q;
+  logic signed   [    DiffW-1:0] after_assured_q;
+  sla_words_t                    limit_q;
+  sla_words_t                    poll_cap2_q;
+  wire_words_t                   rest_d;
+  logic signed   [    DiffW-1:0] room_assured;
 
   // Stage 3 parts
-  logic                        valid3_q;
-  carry_t                      item3_q;
-  sla_words_t                  assured_part_q;
-  sla_words_t                  fill_want_q;
-  sla_words_t                  poll_cap3_q;
-  sla_words_t                  assured_part_d;
-  wire_words_t                 over_assured;
-  sla_words_t                  fill_want_d;
+  logic                          valid3_q;
+  carry_t                        item3_q;
+  sla_words_t                    assured_part_q;
+  sla_words_t                    fill_want_q;
+  sla_words_t                    poll_cap3_q;
+  sla_words_t                    assured_part_d;
+  wire_words_t                   over_assured;
+  sla_words_t                    fill_want_d;
 
   // Stage 4 poll, membership and conversion inputs
-  logic                        valid4_q;
-  sla_words_t                  fixed4_q;
-  sla_words_t                  assured4_q;
-  sla_words_t                  variable4_q;
-  logic                        fec4_q;
-  convert_side_t               side4_q;
-  sla_words_t                  poll_d;
-  logic                        poll_due;
-  fill_e                       fill_d;
-  convert_side_t               side4_d;
-  park_t                       park_d;
+  logic                          valid4_q;
+  sla_words_t                    fixed4_q;
+  sla_words_t                    assured4_q;
+  sla_words_t                    variable4_q;
+  logic                          fec4_q;
+  convert_side_t                 side4_q;
+  sla_words_t                    poll_d;
+  logic                          poll_due;
+  fill_e                         fill_d;
+  convert_side_t                 side4_d;
+  park_t                         park_d;
 
   // Parked entries
   logic          [ParkAddrW-1:0] park_write_q;
@@ -119,46 +119,46 @@ module gd_alloc_item
   park_t                         park_rdata;
 
   // Wire conversions
-  logic                        wire_valid;
-  wire_words_t                 wire_fixed;
-  wire_words_t                 wire_assured;
-  wire_words_t                 wire_variable;
-  convert_side_t               wire_side;
-  logic                        unused_valid_fixed;
-  logic                        unused_valid_assured;
-  logic                        unused_side_fixed;
-  logic                        unused_side_assured;
-  logic          [        2:0] wire_busy;
+  logic                          wire_valid;
+  wire_words_t                   wire_fixed;
+  wire_words_t                   wire_assured;
+  wire_words_t                   wire_variable;
+  convert_side_t                 wire_side;
+  logic                          unused_valid_fixed;
+  logic                          unused_valid_assured;
+  logic                          unused_side_fixed;
+  logic                          unused_side_assured;
+  logic          [          2:0] wire_busy;
 
   // Stage 9 guaranteed words and want
-  logic                        valid9_q;
-  recip_t                      recip9_q;
-  scale_side_t                 side9_q;
-  scale_side_t                 side9_d;
+  logic                          valid9_q;
+  recip_t                        recip9_q;
+  scale_side_t                   side9_q;
+  scale_side_t                   side9_d;
 
   // Scaled want
-  logic                        scale_valid;
-  logic                        scale_busy;
-  logic          [ScaledW-1:0] scaled;
-  scale_side_t                 scale_side;
+  logic                          scale_valid;
+  logic                          scale_busy;
+  logic          [  ScaledW-1:0] scaled;
+  scale_side_t                   scale_side;
 
   // Stage 15 exponent
-  logic                        valid15_q;
-  logic          [ScaledW-1:0] scaled15_q;
-  logic          [   ExpW-1:0] exp15_q;
-  scale_side_t                 side15_q;
-  logic          [   ExpW-1:0] exp_d;
+  logic                          valid15_q;
+  logic          [  ScaledW-1:0] scaled15_q;
+  logic          [     ExpW-1:0] exp15_q;
+  scale_side_t                   side15_q;
+  logic          [     ExpW-1:0] exp_d;
 
   // Stage 16 bin and sub-bin
-  logic                        valid16_q;
-  logic                        work16_q;
-  work_t                       entry16_q;
-  wire_words_t                 guaranteed16_q;
-  logic          [   BinW+1:0] mantissa;
-  logic signed   [   ExpW+1:0] bin_raw;
-  logic          [   BinW-1:0] bin_d;
-  logic          [   BinW-1:0] sub_bin_d;
-  work_t                       entry16_d;
+  logic                          valid16_q;
+  logic                          work16_q;
+  work_t                         entry16_q;
+  wire_words_t                   guaranteed16_q;
+  logic          [     BinW+1:0] mantissa;
+  logic signed   [     ExpW+1:0] bin_raw;
+  logic          [     BinW-1:0] bin_d;
+  logic          [     BinW-1:0] sub_bin_d;
+  work_t                         entry16_d;
 
   // Advance the valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,19 +262,19 @@ module gd_alloc_item
 
   // Build the work entry
   always_comb begin
-    park_d.index   = item3_q.index;
-    park_d.gen     = item3_q.gen;
-    park_d.onu     = item3_q.onu;
+    park_d.index = item3_q.index;
+    park_d.gen = item3_q.gen;
+    park_d.onu = item3_q.onu;
     park_d.profile = item3_q.profile;
-    park_d.fec     = profile_fec(item3_q.profile);
-    park_d.base    = item3_q.fixed + assured_part_q + poll_d;
-    park_d.weight  = item3_q.weight;
-    park_d.credit  = item3_q.credit;
+    park_d.fec = profile_fec(item3_q.profile);
+    park_d.base = item3_q.fixed + assured_part_q + poll_d;
+    park_d.weight = item3_q.weight;
+    park_d.credit = item3_q.credit;
     park_d.work    = (item3_q.fixed != '0) | (assured_part_q != '0) | (fill_want_q != '0) |
                      (poll_d != '0);
-    side4_d.fill   = fill_d;
-    side4_d.recip  = item3_q.recip;
-    side4_d.poll   = poll_due & (poll_cap3_q != '0);
+    side4_d.fill = fill_d;
+    side4_d.recip = item3_q.recip;
+    side4_d.poll = poll_due & (poll_cap3_q != '0);
   end
 
   always_ff @(posedge clk_i) begin

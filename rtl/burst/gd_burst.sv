@@ -136,14 +136,14 @@ module gd_burst
                         map_read | hist_wb_valid_o | map_tvalid_o | rep_grant_valid_i |
                         hist_trim_valid_o;
 
-  assign live       = tail_q - head_q;
-  assign pending    = tail_q - job_q;
-  assign head_idx   = head_q[CtxW-1:0];
-  assign job_idx    = job_q[CtxW-1:0];
-  assign tail_idx   = tail_q[CtxW-1:0];
+  assign live = tail_q - head_q;
+  assign pending = tail_q - job_q;
+  assign head_idx = head_q[CtxW-1:0];
+  assign job_idx = job_q[CtxW-1:0];
+  assign tail_idx = tail_q[CtxW-1:0];
   assign newest_idx = tail_idx - 1'b1;
-  assign job_ctx    = ctx_q[job_idx];
-  assign head_ctx   = ctx_q[head_idx];
+  assign job_ctx = ctx_q[job_idx];
+  assign head_ctx = ctx_q[head_idx];
 
   // Rotation start of the cycle's ONU walk
   always_comb begin
@@ -155,8 +155,8 @@ module gd_burst
   // Open a context at each boundary that finds one free, and skip the cycle otherwise. No job
   // is posted for a skipped cycle, so a port whose maps are not drained cannot hold up the
   // allocator.
-  assign open_cycle = frame_evt_i.snapshot & frame_evt_i.boundary & (live != PtrW'(CtxDepth));
-  assign skip_cycle = frame_evt_i.snapshot & frame_evt_i.boundary & (live == PtrW'(CtxDepth));
+  assign open_cycle   = frame_evt_i.snapshot & frame_evt_i.boundary & (live != PtrW'(CtxDepth));
+  assign skip_cycle   = frame_evt_i.snapshot & frame_evt_i.boundary & (live == PtrW'(CtxDepth));
 
   // Record the frame of every later snapshot of an open cycle
   assign add_snapshot = frame_evt_i.snapshot & ~frame_evt_i.boundary & (live != '0) & ~skipped_q;
@@ -180,7 +180,7 @@ module gd_burst
     end
   end
 
-  assign job_open_o      = open_cycle;
+  assign job_open_o = open_cycle;
   assign cycle_skipped_o = skipped_q;
 
   // Pass over cycles that post no job

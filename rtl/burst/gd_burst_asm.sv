@@ -320,8 +320,9 @@ module gd_burst_asm
   asm_state_e after_rep;
   asm_state_e after_win;
 
-  assign after_header = (cal_count_q != '0) ? StCalOut :
-                        after_beat(rep_first != '0, win.present, dyn_count != '0);
+  assign after_header = (cal_count_q != '0) ? StCalOut : after_beat(
+    rep_first != '0, win.present, dyn_count != '0
+  );
   assign after_cal = after_beat(rep_push_q != '0, win_left_q, dyn_count != '0);
   assign after_rep = after_beat(1'b0, win_left_q, dyn_count != '0);
   assign after_win = after_beat(rep_extra != '0, 1'b0, dyn_count != '0);

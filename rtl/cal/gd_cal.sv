@@ -29,9 +29,9 @@ module gd_cal
   input  gen_t       gen_rsp_gen_i,
 
   // Dynamic region start of every frame of the cycle
-  output words_t [MaxCycleFrames-1:0] dyn_start_o,
-  output logic                        dyn_ready_o,
-  output cal_due_t                    cal_due_o,
+  output words_t   [MaxCycleFrames-1:0] dyn_start_o,
+  output logic                          dyn_ready_o,
+  output cal_due_t                      cal_due_o,
 
   // Hint intake
   output cal_ll_t     [CalEntries-1:0] ll_view_o,

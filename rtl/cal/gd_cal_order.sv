@@ -79,7 +79,7 @@ module gd_cal_order
     end
     load_slot.entry = load_entry_i.index;
     load_slot.profile = load_entry_i.profile;
-    load_slot.phase   = load_entry_i.phase;
+    load_slot.phase = load_entry_i.phase;
     load_slot.size    = (load_entry_i.cal_class == CalLowLatency) ? load_entry_i.max_size :
                                                                     load_entry_i.fixed_size;
   end
@@ -376,11 +376,11 @@ module gd_cal_order
   // Note the first due slot of each frame residue, the slots coming in anchor order
   localparam int unsigned ResidueW = $clog2(CalDueResidues);
 
-  words_t                      anchor;
-  words_t                      anchor_q;
-  logic [CalEntryPhaseW-1:0]   due_mask;
-  logic [CalDueResidues-1:0]   due_found_q;
-  cal_due_t                    cal_due_q;
+  words_t                        anchor;
+  words_t                        anchor_q;
+  logic     [CalEntryPhaseW-1:0] due_mask;
+  logic     [CalDueResidues-1:0] due_found_q;
+  cal_due_t                      cal_due_q;
 
   assign anchor   = slot_first ? words_t'(cursor_q) : anchor_q;
   assign due_mask = CalEntryPhaseW'((1 << wire_side.slot.rank.interval) - 1);

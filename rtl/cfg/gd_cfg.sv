@@ -199,30 +199,30 @@ module gd_cfg
   );
 
   // Table command engine
-  logic        [NUM_PORTS-1:0] tbl_hold;
-  logic        [NUM_PORTS-1:0] tbl_over;
-  table_e                      tbl_over_table;
-  logic        [NUM_PORTS-1:0] tbl_over_cal_valid;
-  logic        [NUM_PORTS-1:0] tbl_lock;
-  logic        [NUM_PORTS-1:0] tbl_check_dirty;
-  logic        [NUM_PORTS-1:0] tbl_check_relevant;
-  logic        [NUM_PORTS-1:0] cal_any_valid;
-  logic        [NUM_PORTS-1:0] tbl_sla_req;
-  logic                        tbl_sla_write;
-  logic        [ SlaAddrW-1:0] tbl_sla_addr;
-  sla_entry_t                  tbl_sla_wdata;
-  sla_entry_t  [NUM_PORTS-1:0] sla_rdata;
-  logic        [NUM_PORTS-1:0] tbl_onu_req;
-  logic                        tbl_onu_write;
-  logic        [ OnuAddrW-1:0] tbl_onu_addr;
-  onu_shadow_t                 tbl_onu_wdata;
-  onu_shadow_t [NUM_PORTS-1:0] onu_rdata;
-  logic        [NUM_PORTS-1:0] tbl_cal_write;
-  cal_idx_t                    tbl_cal_index;
-  cal_entry_t                  tbl_cal_wdata;
-  cal_entry_t  [NUM_PORTS-1:0] cal_rdata;
+  logic        [               NUM_PORTS-1:0] tbl_hold;
+  logic        [               NUM_PORTS-1:0] tbl_over;
+  table_e                                     tbl_over_table;
+  logic        [               NUM_PORTS-1:0] tbl_over_cal_valid;
+  logic        [               NUM_PORTS-1:0] tbl_lock;
+  logic        [               NUM_PORTS-1:0] tbl_check_dirty;
+  logic        [               NUM_PORTS-1:0] tbl_check_relevant;
+  logic        [               NUM_PORTS-1:0] cal_any_valid;
+  logic        [               NUM_PORTS-1:0] tbl_sla_req;
+  logic                                       tbl_sla_write;
+  logic        [                SlaAddrW-1:0] tbl_sla_addr;
+  sla_entry_t                                 tbl_sla_wdata;
+  sla_entry_t  [               NUM_PORTS-1:0] sla_rdata;
+  logic        [               NUM_PORTS-1:0] tbl_onu_req;
+  logic                                       tbl_onu_write;
+  logic        [                OnuAddrW-1:0] tbl_onu_addr;
+  onu_shadow_t                                tbl_onu_wdata;
+  onu_shadow_t [               NUM_PORTS-1:0] onu_rdata;
+  logic        [               NUM_PORTS-1:0] tbl_cal_write;
+  cal_idx_t                                   tbl_cal_index;
+  cal_entry_t                                 tbl_cal_wdata;
+  cal_entry_t  [               NUM_PORTS-1:0] cal_rdata;
 
-  logic [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
+  logic        [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
 
   gd_cfg_tables #(
     .NUM_PORTS (NUM_PORTS),

@@ -66,9 +66,7 @@ package gd_cfg_pkg;
   } cal_entry_t;
 
   // Shadow ONU entry
-  typedef struct packed {
-    onu_entry_t entry;
-  } onu_shadow_t;
+  typedef struct packed {onu_entry_t entry;} onu_shadow_t;
 
   // Burst overhead and start movement limits
   localparam int unsigned OverheadW = 9;

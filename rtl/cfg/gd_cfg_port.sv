@@ -136,13 +136,13 @@ module gd_cfg_port
   logic write_range_cmd;
   logic [NumProfiles-1:0] write_profile;
 
-  assign write_commit    = do_write & (wr_offset_i == OffCommit);
-  assign write_frame     = do_write & (wr_offset_i == OffFrameNum);
-  assign write_sync      = do_write & (wr_offset_i == OffSync);
-  assign write_status    = do_write & (wr_offset_i == OffPortStatus);
-  assign write_margin    = do_write & (wr_offset_i == OffMinMargin);
+  assign write_commit = do_write & (wr_offset_i == OffCommit);
+  assign write_frame = do_write & (wr_offset_i == OffFrameNum);
+  assign write_sync = do_write & (wr_offset_i == OffSync);
+  assign write_status = do_write & (wr_offset_i == OffPortStatus);
+  assign write_margin = do_write & (wr_offset_i == OffMinMargin);
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
-  assign write_pwr_cmd   = do_write & (wr_offset_i == OffPwrCmd);
+  assign write_pwr_cmd = do_write & (wr_offset_i == OffPwrCmd);
   assign write_range_cmd = do_write & (wr_offset_i == OffRangeCmd);
 
   assign write_shadow = do_write & ((wr_offset_i == OffPortCtrl) ||
@@ -172,42 +172,42 @@ module gd_cfg_port
     nominal_period: period_t'(ResetSync >> SyncPeriodLsb)
   };
 
-  port_cfg_t shadow_q;
-  port_cfg_t active_q;
-  port_cfg_t shadow_written;
-  onu_t      pwr_select_q;
+  port_cfg_t       shadow_q;
+  port_cfg_t       active_q;
+  port_cfg_t       shadow_written;
+  onu_t            pwr_select_q;
 
   // Pending shadow write
-  logic       pend_q;
-  logic       pend_wait_q;
-  logic [7:0] pend_offset_q;
-  data_t      pend_data_q;
-  logic       store;
+  logic            pend_q;
+  logic            pend_wait_q;
+  logic      [7:0] pend_offset_q;
+  data_t           pend_data_q;
+  logic            store;
 
   // Commit state
-  logic      request_q;
-  logic      pending_q;
-  logic      refused_q;
-  reason_t   reason_q;
-  count_t    applied_q;
-  logic      done_evt_q;
-  logic      refused_evt_q;
-  logic      copy_start_q;
-  logic      copy_apply_q;
+  logic            request_q;
+  logic            pending_q;
+  logic            refused_q;
+  reason_t         reason_q;
+  count_t          applied_q;
+  logic            done_evt_q;
+  logic            refused_evt_q;
+  logic            copy_start_q;
+  logic            copy_apply_q;
 
-  logic      take;
-  logic      spill;
-  logic      hold;
-  logic      fit_fail;
-  logic      jitter_fail;
-  logic      apply;
-  logic      refuse;
-  region_t   frame_region;
-  region_t   judged_region_q;
-  logic      judged_jitter_ok_q;
-  region_t   judged_region;
-  logic      judged_jitter_ok;
-  logic      judge_kept;
+  logic            take;
+  logic            spill;
+  logic            hold;
+  logic            fit_fail;
+  logic            jitter_fail;
+  logic            apply;
+  logic            refuse;
+  region_t         frame_region;
+  region_t         judged_region_q;
+  logic            judged_jitter_ok_q;
+  region_t         judged_region;
+  logic            judged_jitter_ok;
+  logic            judge_kept;
 
   // Keep the check result of the shadow state that answered writes have made. While a table
   // command or a shadow register write waits for its check or its store, the check's
@@ -228,14 +228,14 @@ module gd_cfg_port
 
   // Decide the commit at the boundary. A commit stays pending under a window that runs into
   // the new cycle, and while the previous copy still runs.
-  assign frame_region = region_t'(frame_words(shadow_q.rate));
-  assign take         = boundary_i & pending_q;
-  assign spill        = take & win_spill_i;
-  assign hold         = win_spill_i | copy_busy_i | copy_start_q;
-  assign fit_fail     = (shadow_q.rate != RateOff) && (judged_region > frame_region);
-  assign jitter_fail  = ~judged_jitter_ok;
-  assign refuse       = take & ~hold & (fit_fail | jitter_fail);
-  assign apply        = take & ~hold & ~refuse;
+  assign frame_region     = region_t'(frame_words(shadow_q.rate));
+  assign take             = boundary_i & pending_q;
+  assign spill            = take & win_spill_i;
+  assign hold             = win_spill_i | copy_busy_i | copy_start_q;
+  assign fit_fail         = (shadow_q.rate != RateOff) && (judged_region > frame_region);
+  assign jitter_fail      = ~judged_jitter_ok;
+  assign refuse           = take & ~hold & (fit_fail | jitter_fail);
+  assign apply            = take & ~hold & ~refuse;
 
   // Store a shadow register write in the cycle in which its response is valid, so that a
   // boundary in that cycle does not copy it. A profile write that waits for the region check
@@ -265,7 +265,7 @@ module gd_cfg_port
     shadow_written = shadow_q;
     unique case (pend_offset_q)
       OffPortCtrl: begin
-        shadow_written.rate      = rate_e'(PortCtrlRateW'(pend_data_q >> PortCtrlRateLsb));
+        shadow_written.rate = rate_e'(PortCtrlRateW'(pend_data_q >> PortCtrlRateLsb));
         shadow_written.cycle_len =
             cycle_len_e'(PortCtrlCycleLenW'(pend_data_q >> PortCtrlCycleLenLsb));
       end
@@ -277,13 +277,13 @@ module gd_cfg_port
         shadow_written.poll_interval_log2 = PollIntervalW'(pend_data_q >> PollIntervalLsb);
         shadow_written.poll_size          = 8'(pend_data_q >> PollSizeLsb);
       end
-      OffStale: shadow_written.stale_limit = StaleLimitW'(pend_data_q >> StaleLimitLsb);
+      OffStale:    shadow_written.stale_limit = StaleLimitW'(pend_data_q >> StaleLimitLsb);
       OffDiscovery: begin
         shadow_written.discovery_period = words_t'(pend_data_q >> DiscoveryPeriodLsb);
         shadow_written.window_len       = words_t'(pend_data_q >> DiscoveryWindowLsb);
       end
-      OffReport: shadow_written.report_words = ReportWordsW'(pend_data_q >> ReportWordsLsb);
-      default: ;
+      OffReport:   shadow_written.report_words = ReportWordsW'(pend_data_q >> ReportWordsLsb);
+      default:     ;
     endcase
   end
 
@@ -315,21 +315,21 @@ module gd_cfg_port
     end
   end
 
-  assign port_cfg_o       = active_q;
-  assign pwr_sel_o        = pwr_select_q;
+  assign port_cfg_o        = active_q;
+  assign pwr_sel_o         = pwr_select_q;
 
   // Pass a power command on in the cycle before its write response
-  assign pwr_cmd_o.onu    = onu_t'(cmd_onu);
-  assign pwr_cmd_o.state  = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
-  assign pwr_cmd_valid_o  = write_pwr_cmd;
+  assign pwr_cmd_o.onu     = onu_t'(cmd_onu);
+  assign pwr_cmd_o.state   = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
+  assign pwr_cmd_valid_o   = write_pwr_cmd;
 
   // Queue a ranging request in the cycle before its write response
   assign range_cmd_o       = onu_t'(range_onu);
   assign range_cmd_valid_o = write_range_cmd;
 
   // Pop the equalization delay head that a read returns
-  assign eqd_pop_o = rd_en_i & (rd_offset_i == OffEqdFifo) & eqd_valid_i;
-  assign shadow_profile_o = pend_q ? shadow_written.profile : shadow_q.profile;
+  assign eqd_pop_o         = rd_en_i & (rd_offset_i == OffEqdFifo) & eqd_valid_i;
+  assign shadow_profile_o  = pend_q ? shadow_written.profile : shadow_q.profile;
 
   // Make a request pending from the cycle after its response is first valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -368,7 +368,7 @@ module gd_cfg_port
 
   assign copy_start_o     = copy_start_q;
   assign commit_pending_o = pending_q;
-  assign copy_apply_o = copy_apply_q;
+  assign copy_apply_o     = copy_apply_q;
 
   // Merge the commit events into the port events
   port_evt_t evt;

@@ -169,8 +169,9 @@ module gd_fifo #(
 
     // Buffer checks
     `GD_ASSERT(a_buf_bound, buffer_count_q + 2'(pending_q) <= 2'(BufferDepth), clk_i, rst_ni)
-    `GD_ASSERT(a_primed, (ram_count_q != '0) |-> (buffer_count_q + 2'(pending_q) == 2'(BufferDepth)),
-               clk_i, rst_ni)
+    `GD_ASSERT(a_primed,
+               (ram_count_q != '0) |-> (buffer_count_q + 2'(pending_q) == 2'(BufferDepth)), clk_i,
+               rst_ni)
     `GD_ASSERT(a_count_sum, count_q == held_count, clk_i, rst_ni)
     `GD_ASSERT(a_head_shown, (count_q != '0) |-> out_valid_o, clk_i, rst_ni)
   end

@@ -49,21 +49,21 @@ package gd_macro_pkg;
   } ram_macro_e;
 
   localparam macro_shape_t RamShapes[NumRamMacros] = '{
-      '{depth: 64, width: 21, size_x: 551, size_y: 1120},
-      '{depth: 64, width: 25, size_x: 1311, size_y: 600},
-      '{depth: 64, width: 28, size_x: 1463, size_y: 600},
-      '{depth: 64, width: 256, size_x: 3325, size_y: 4680},
-      '{depth: 128, width: 64, size_x: 1672, size_y: 2160},
-      '{depth: 256, width: 32, size_x: 836, size_y: 4200},
-      '{depth: 256, width: 34, size_x: 893, size_y: 4200},
-      '{depth: 256, width: 256, size_x: 3325, size_y: 8400},
-      '{depth: 2048, width: 39, size_x: 2033, size_y: 16660},
-      '{depth: 256, width: 64, size_x: 1672, size_y: 4200},
-      '{depth: 256, width: 128, size_x: 1672, size_y: 8400},
-      '{depth: 512, width: 8, size_x: 418, size_y: 4200},
-      '{depth: 32, width: 46, size_x: 608, size_y: 1120},
-      '{depth: 64, width: 20, size_x: 532, size_y: 1120},
-      '{depth: 64, width: 22, size_x: 589, size_y: 1120}
+    '{depth: 64, width: 21, size_x: 551, size_y: 1120},
+    '{depth: 64, width: 25, size_x: 1311, size_y: 600},
+    '{depth: 64, width: 28, size_x: 1463, size_y: 600},
+    '{depth: 64, width: 256, size_x: 3325, size_y: 4680},
+    '{depth: 128, width: 64, size_x: 1672, size_y: 2160},
+    '{depth: 256, width: 32, size_x: 836, size_y: 4200},
+    '{depth: 256, width: 34, size_x: 893, size_y: 4200},
+    '{depth: 256, width: 256, size_x: 3325, size_y: 8400},
+    '{depth: 2048, width: 39, size_x: 2033, size_y: 16660},
+    '{depth: 256, width: 64, size_x: 1672, size_y: 4200},
+    '{depth: 256, width: 128, size_x: 1672, size_y: 8400},
+    '{depth: 512, width: 8, size_x: 418, size_y: 4200},
+    '{depth: 32, width: 46, size_x: 608, size_y: 1120},
+    '{depth: 64, width: 20, size_x: 532, size_y: 1120},
+    '{depth: 64, width: 22, size_x: 589, size_y: 1120}
   };
 
   // Two-port register files
@@ -76,9 +76,9 @@ package gd_macro_pkg;
   } regfile_macro_e;
 
   localparam macro_shape_t RegfileShapes[NumRegfileMacros] = '{
-      '{depth: 32, width: 46, size_x: 608, size_y: 1680},
-      '{depth: 64, width: 64, size_x: 836, size_y: 2800},
-      '{depth: 128, width: 64, size_x: 836, size_y: 3360}
+    '{depth: 32, width: 46, size_x: 608, size_y: 1680},
+    '{depth: 64, width: 64, size_x: 836, size_y: 2800},
+    '{depth: 128, width: 64, size_x: 836, size_y: 3360}
   };
 
   // Price a tiling by the placed area of its macros and their overhead

@@ -47,10 +47,10 @@ module gd_qwin_eqd
 
   // Operation in the read stage
   typedef struct packed {
-    logic              mark;
-    logic              drop;
-    onu_idx_t          onu;
-    rec_frame_t        frame;
+    logic                   mark;
+    logic                   drop;
+    onu_idx_t               onu;
+    rec_frame_t             frame;
     logic signed [EqdW-1:0] offset;
   } delay_op_t;
 
@@ -190,10 +190,10 @@ module gd_qwin_eqd
   end
 
   // Post the new delay
-  logic      post_ready;
-  logic [$clog2(EqdDepth+1)-1:0] eqd_count;
-  eqd_post_t                     eqd_fifo_head;
-  eqd_post_t post;
+  logic                               post_ready;
+  logic      [$clog2(EqdDepth+1)-1:0] eqd_count;
+  eqd_post_t                          eqd_fifo_head;
+  eqd_post_t                          post;
 
   assign post.onu = onu_t'(op_q.onu);
   assign post.eqd = eqd_new;

@@ -68,9 +68,9 @@ module gd_qwin_place
   } place_state_e;
 
   // Window length, the report slot of profile 0 at least
-  logic [WordW:0] slot_words[NumProfiles];
-  words_t         overhead0;
-  words_t         window_len;
+  logic   [WordW:0] slot_words [NumProfiles];
+  words_t           overhead0;
+  words_t           window_len;
 
   gd_pwr_slot u_slot (
     .port_cfg_i  (port_cfg_i),
@@ -83,22 +83,22 @@ module gd_qwin_place
                       port_cfg_i.window_len : words_t'(slot_words[0]);
 
   // Settings of the cycle, taken once the report plan is known
-  place_state_e state_q;
-  logic         commit_sample_q;
-  logic         commit_hold_q;
-  frame_t       first_frame_q;
-  logic   [2:0] frames_q;
-  words_t       frame_len_q;
-  words_t       window_len_q;
-  words_t       overhead_q;
-  logic   [7:0] report_q;
-  logic         windows_on_q;
-  words_t       period_q;
-  logic         take;
-  logic   [1:0] prep_q;
-  frame_idx_t   due_frame;
-  logic         place;
-  logic         skip;
+  place_state_e       state_q;
+  logic               commit_sample_q;
+  logic               commit_hold_q;
+  frame_t             first_frame_q;
+  logic         [2:0] frames_q;
+  words_t             frame_len_q;
+  words_t             window_len_q;
+  words_t             overhead_q;
+  logic         [7:0] report_q;
+  logic               windows_on_q;
+  words_t             period_q;
+  logic               take;
+  logic         [1:0] prep_q;
+  frame_idx_t         due_frame;
+  logic               place;
+  logic               skip;
 
   assign take = (state_q == PlaceWait) && rep_ready_i;
 
@@ -142,10 +142,10 @@ module gd_qwin_place
   end
 
   // Count down to the discovery windows, one frame of the cycle a cycle
-  logic       [2:0] count_k_q;
-  words_t           countdown_q;
-  logic             discover_on;
-  logic [Frames-1:0] discover_due_q;
+  logic   [       2:0] count_k_q;
+  words_t              countdown_q;
+  logic                discover_on;
+  logic   [Frames-1:0] discover_due_q;
 
   assign discover_on = windows_on_q && (period_q != '0);
 
@@ -207,16 +207,16 @@ module gd_qwin_place
   assign prep = (state_q == PlacePrep);
 
   for (genvar k = 0; k < Frames; k++) begin : g_judge
-    logic [ResidueW-1:0] residue;
-    end_words_t          next_end;
-    logic                next_fits;
+    logic       [ResidueW-1:0] residue;
+    end_words_t                next_end;
+    logic                      next_fits;
 
     assign residue        = ResidueW'(first_frame_q + frame_t'(k + 1));
     assign spill_words[k] = words_t'(end_q[k] - end_words_t'(frame_len_q));
 
     // Check the next frame, in this cycle or the next one
     if (k + 1 < Frames) begin : g_next
-      assign next_end  = end_words_t'(next_start_q[k]) + end_words_t'(planned_q[k+1]);
+      assign next_end = end_words_t'(next_start_q[k]) + end_words_t'(planned_q[k+1]);
       assign next_fits = (3'(k + 1) < frames_q) ? (next_end <= end_words_t'(frame_len_q)) :
                                                   ((over_q[k] <= frame_len_q) && !commit_hold_q);
     end else begin : g_last
@@ -229,17 +229,17 @@ module gd_qwin_place
 
     always_ff @(posedge clk_i) begin
       if (prep) begin
-        w_q[k]        <= rep_end_i[k];
-        end_q[k]      <= end_words_t'(rep_end_i[k]) + end_words_t'(window_len_q);
-        planned_q[k]  <= rep_end_i[k] - plan_start_o[k];
+        w_q[k] <= rep_end_i[k];
+        end_q[k] <= end_words_t'(rep_end_i[k]) + end_words_t'(window_len_q);
+        planned_q[k] <= rep_end_i[k] - plan_start_o[k];
         due_next_q[k] <= cal_due_i[residue];
 
         // Keep the window grant inside its own frame
         grant_end_ok_q[k] <= (end_words_t'(rep_end_i[k]) + end_words_t'(slot_words[0]) <=
                               end_words_t'(frame_len_q));
 
-        fit_q[k]        <= (end_q[k] <= end_words_t'(frame_len_q));
-        over_q[k]       <= spill_words[k];
+        fit_q[k] <= (end_q[k] <= end_words_t'(frame_len_q));
+        over_q[k] <= spill_words[k];
         due_clear_q[k]  <= (end_q[k] > end_words_t'(frame_len_q)) &&
                            (spill_words[k] <= due_next_q[k]) && grant_end_ok_q[k];
         next_start_q[k] <= (spill_words[k] > cal_start_i[0]) ? spill_words[k] : cal_start_i[0];
@@ -251,21 +251,21 @@ module gd_qwin_place
   end
 
   // Search the frames of one window, one candidate a cycle
-  logic       search_q;
-  frame_idx_t cand_q;
-  frame_idx_t cand;
-  frame_idx_t cand_next;
-  logic       cand_last;
-  logic [Frames-1:0] start_taken_q;
-  logic [Frames-1:0] covered_q;
-  logic       cand_free;
-  logic       next_free;
-  logic       cand_fits;
-  logic       cand_ok;
-  logic       searching;
-  logic       discover_any;
-  logic       range_due;
-  logic       head_asleep;
+  logic                    search_q;
+  frame_idx_t              cand_q;
+  frame_idx_t              cand;
+  frame_idx_t              cand_next;
+  logic                    cand_last;
+  logic       [Frames-1:0] start_taken_q;
+  logic       [Frames-1:0] covered_q;
+  logic                    cand_free;
+  logic                    next_free;
+  logic                    cand_fits;
+  logic                    cand_ok;
+  logic                    searching;
+  logic                    discover_any;
+  logic                    range_due;
+  logic                    head_asleep;
 
   always_comb begin
     due_frame = '0;
@@ -277,35 +277,35 @@ module gd_qwin_place
   end
 
   assign discover_any = (discover_due_q != '0);
-  assign range_due    = windows_on_q && head_valid_i;
-  assign head_asleep  = !onu_awake_i[OnuIdxW'(head_onu_i)];
+  assign range_due = windows_on_q && head_valid_i;
+  assign head_asleep = !onu_awake_i[OnuIdxW'(head_onu_i)];
   assign searching    = ((state_q == PlaceDiscover) && discover_any) ||
                         ((state_q == PlaceRange) && range_due && !head_asleep);
 
-  assign cand      = search_q ? cand_q : ((state_q == PlaceDiscover) ? due_frame : '0);
+  assign cand = search_q ? cand_q : ((state_q == PlaceDiscover) ? due_frame : '0);
   assign cand_next = cand + 1'b1;
   assign cand_last = (3'(cand) + 3'd1 >= frames_q);
   assign cand_free = !start_taken_q[cand] && !covered_q[cand];
   assign next_free = cand_last || (!start_taken_q[cand_next] && !covered_q[cand_next]);
   assign cand_fits = fit_q[cand] || (spill_ok_q[cand] && next_free);
-  assign cand_ok   = cand_free && cand_fits;
-  assign place     = searching && cand_ok;
-  assign skip      = searching && !cand_ok && cand_last;
+  assign cand_ok = cand_free && cand_fits;
+  assign place = searching && cand_ok;
+  assign skip = searching && !cand_ok && cand_last;
 
   // Step the placement
-  logic ready_q;
-  logic spill_new_q;
+  logic   ready_q;
+  logic   spill_new_q;
   words_t spill_new_words_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= PlaceIdle;
-      prep_q          <= '0;
-      search_q        <= 1'b0;
-      cand_q          <= '0;
-      ready_q         <= 1'b0;
-      spill_q         <= 1'b0;
-      spill_words_q   <= '0;
+      state_q       <= PlaceIdle;
+      prep_q        <= '0;
+      search_q      <= 1'b0;
+      cand_q        <= '0;
+      ready_q       <= 1'b0;
+      spill_q       <= 1'b0;
+      spill_words_q <= '0;
     end else begin
       unique case (state_q)
         PlaceIdle: begin
@@ -338,9 +338,9 @@ module gd_qwin_place
           search_q <= searching && !place && !skip;
           cand_q   <= cand_next;
           if (!searching || place || skip) begin
-            state_q       <= PlaceIdle;
-            ready_q       <= 1'b1;
-            spill_q       <= spill_new_q || (place && !fit_q[cand] && cand_last);
+            state_q <= PlaceIdle;
+            ready_q <= 1'b1;
+            spill_q <= spill_new_q || (place && !fit_q[cand] && cand_last);
             spill_words_q <= (place && !fit_q[cand] && cand_last) ? over_q[cand] :
                                                                    spill_new_words_q;
           end
@@ -348,9 +348,9 @@ module gd_qwin_place
         default: state_q <= PlaceIdle;
       endcase
       if (frame_evt_i.snapshot && frame_evt_i.boundary) begin
-        state_q         <= PlaceWait;
-        ready_q         <= 1'b0;
-        search_q        <= 1'b0;
+        state_q  <= PlaceWait;
+        ready_q  <= 1'b0;
+        search_q <= 1'b0;
       end
     end
   end
@@ -375,13 +375,13 @@ module gd_qwin_place
       spill_new_q       <= 1'b0;
       spill_new_words_q <= '0;
     end else if (place) begin
-      start_taken_q[cand]            <= 1'b1;
-      win_plan_o[cand].present       <= 1'b1;
-      win_plan_o[cand].discovery     <= (state_q == PlaceDiscover);
-      win_plan_o[cand].onu           <= (state_q == PlaceDiscover) ? '1 : head_onu_i;
-      win_plan_o[cand].start         <= w_q[cand] + overhead_q;
-      win_plan_o[cand].size          <= words_t'(report_q);
-      dyn_start_o[cand]              <= fit_q[cand] ? words_t'(end_q[cand]) : frame_len_q;
+      start_taken_q[cand]        <= 1'b1;
+      win_plan_o[cand].present   <= 1'b1;
+      win_plan_o[cand].discovery <= (state_q == PlaceDiscover);
+      win_plan_o[cand].onu       <= (state_q == PlaceDiscover) ? '1 : head_onu_i;
+      win_plan_o[cand].start     <= w_q[cand] + overhead_q;
+      win_plan_o[cand].size      <= words_t'(report_q);
+      dyn_start_o[cand]          <= fit_q[cand] ? words_t'(end_q[cand]) : frame_len_q;
       if (!fit_q[cand] && !cand_last) begin
         covered_q[cand_next]   <= 1'b1;
         rep_start_o[cand_next] <= next_start_q[cand];
@@ -395,7 +395,7 @@ module gd_qwin_place
   end
 
   // Take the ranging head off the queue when it is placed or asleep
-  assign head_pop_o   = (state_q == PlaceRange) && range_due && (head_asleep || place);
+  assign head_pop_o = (state_q == PlaceRange) && range_due && (head_asleep || place);
 
   // Register the mark, so that the ranging stream's ready comes from a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin

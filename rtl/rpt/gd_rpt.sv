@@ -7,21 +7,21 @@ module gd_rpt
 #(
   parameter int unsigned PORT = 0
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              init_done_i,
-  input  port_cfg_t         port_cfg_i,
-  input  frame_evt_t        frame_evt_i,
-  input  logic       [63:0] rpt_tdata_i,
-  input  logic              rpt_tvalid_i,
-  output logic              rpt_tready_o,
-  output est_rec_t          est_rec_o,
-  output logic              est_rec_valid_o,
-  input  logic              est_rec_ready_i,
-  output rng_result_t       rng_o,
-  output logic              rng_valid_o,
-  input  logic              rng_ready_i,
-  output port_evt_t         port_evt_o
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  logic               init_done_i,
+  input  port_cfg_t          port_cfg_i,
+  input  frame_evt_t         frame_evt_i,
+  input  logic        [63:0] rpt_tdata_i,
+  input  logic               rpt_tvalid_i,
+  output logic               rpt_tready_o,
+  output est_rec_t           est_rec_o,
+  output logic               est_rec_valid_o,
+  input  logic               est_rec_ready_i,
+  output rng_result_t        rng_o,
+  output logic               rng_valid_o,
+  input  logic               rng_ready_i,
+  output port_evt_t          port_evt_o
 );
 
   localparam int unsigned FifoDepth = 64;
@@ -37,16 +37,16 @@ module gd_rpt
 
   // Classify the beat. Records of a port whose rate is off go on as well, and gd_est drops and
   // counts them, so that one unit raises every bad-tag event.
-  rec_desc_t desc;
-  logic      accept;
-  logic      is_record;
-  logic      is_ranging;
-  logic      keep;
+  rec_desc_t     desc;
+  logic          accept;
+  logic          is_record;
+  logic          is_ranging;
+  logic          keep;
   ranging_desc_t rng_desc;
   rng_result_t   rng_beat;
 
-  assign desc       = rec_desc_t'(rpt_tdata_i);
-  assign rng_desc   = ranging_desc_t'(rpt_tdata_i);
+  assign desc     = rec_desc_t'(rpt_tdata_i);
+  assign rng_desc = ranging_desc_t'(rpt_tdata_i);
 
   always_comb begin
     rng_beat.onu    = rng_desc.onu;
@@ -125,11 +125,11 @@ module gd_rpt
   logic send_marker;
   logic head_payload;
 
-  assign send_marker     = head.marker && !marker_sent_q;
-  assign head_payload    = head.record || head.ranging;
+  assign send_marker = head.marker && !marker_sent_q;
+  assign head_payload = head.record || head.ranging;
   assign est_rec_valid_o = head_valid && (send_marker || head.record);
-  assign rng_valid_o     = head_valid && !send_marker && head.ranging;
-  assign rng_o           = rng_result_t'(head.rec[$bits(rng_result_t)-1:0]);
+  assign rng_valid_o = head_valid && !send_marker && head.ranging;
+  assign rng_o = rng_result_t'(head.rec[$bits(rng_result_t)-1:0]);
   assign pop             = head_valid && (send_marker ? est_rec_ready_i && !head_payload :
                                           head.ranging ? rng_ready_i : est_rec_ready_i);
 

@@ -3,37 +3,37 @@
 module gd_top
   import gd_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 4,
-  parameter int unsigned NUM_ONUS = 256,
+  parameter int unsigned NUM_PORTS  = 4,
+  parameter int unsigned NUM_ONUS   = 256,
   parameter int unsigned NUM_ALLOCS = 1024,
   parameter int unsigned EPOCH_BITS = EpochW
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [15:0]                s_axil_awaddr_i,
-  input  logic [2:0]                 s_axil_awprot_i,
-  input  logic                       s_axil_awvalid_i,
-  output logic                       s_axil_awready_o,
-  input  logic [31:0]                s_axil_wdata_i,
-  input  logic [3:0]                 s_axil_wstrb_i,
-  input  logic                       s_axil_wvalid_i,
-  output logic                       s_axil_wready_o,
-  output logic [1:0]                 s_axil_bresp_o,
-  output logic                       s_axil_bvalid_o,
-  input  logic                       s_axil_bready_i,
-  input  logic [15:0]                s_axil_araddr_i,
-  input  logic [2:0]                 s_axil_arprot_i,
-  input  logic                       s_axil_arvalid_i,
-  output logic                       s_axil_arready_o,
-  output logic [31:0]                s_axil_rdata_o,
-  output logic [1:0]                 s_axil_rresp_o,
-  output logic                       s_axil_rvalid_o,
-  input  logic                       s_axil_rready_i,
+  input  logic [15:0] s_axil_awaddr_i,
+  input  logic [ 2:0] s_axil_awprot_i,
+  input  logic        s_axil_awvalid_i,
+  output logic        s_axil_awready_o,
+  input  logic [31:0] s_axil_wdata_i,
+  input  logic [ 3:0] s_axil_wstrb_i,
+  input  logic        s_axil_wvalid_i,
+  output logic        s_axil_wready_o,
+  output logic [ 1:0] s_axil_bresp_o,
+  output logic        s_axil_bvalid_o,
+  input  logic        s_axil_bready_i,
+  input  logic [15:0] s_axil_araddr_i,
+  input  logic [ 2:0] s_axil_arprot_i,
+  input  logic        s_axil_arvalid_i,
+  output logic        s_axil_arready_o,
+  output logic [31:0] s_axil_rdata_o,
+  output logic [ 1:0] s_axil_rresp_o,
+  output logic        s_axil_rvalid_o,
+  input  logic        s_axil_rready_i,
 
-  output logic                       irq_o,
+  output logic irq_o,
 
-  input  logic [NUM_PORTS-1:0]       frame_sync_i,
+  input logic [NUM_PORTS-1:0] frame_sync_i,
 
   input  logic [NUM_PORTS-1:0][63:0] rpt_tdata_i,
   input  logic [NUM_PORTS-1:0]       rpt_tvalid_i,
@@ -44,13 +44,13 @@ module gd_top
   input  logic [NUM_PORTS-1:0]       gnt_tready_i,
   output logic [NUM_PORTS-1:0]       gnt_tlast_o,
 
-  input  logic [63:0]                hint_tdata_i,
-  input  logic                       hint_tvalid_i,
-  output logic                       hint_tready_o,
+  input  logic [63:0] hint_tdata_i,
+  input  logic        hint_tvalid_i,
+  output logic        hint_tready_o,
 
-  input  logic [63:0]                wake_tdata_i,
-  input  logic                       wake_tvalid_i,
-  output logic                       wake_tready_o
+  input  logic [63:0] wake_tdata_i,
+  input  logic        wake_tvalid_i,
+  output logic        wake_tready_o
 );
 
   // Reset release
@@ -63,152 +63,152 @@ module gd_top
   );
 
   // Configuration to ports
-  port_cfg_t    [NUM_PORTS-1:0] port_cfg;
-  logic         [NUM_PORTS-1:0] frame_load;
-  frame_t                       frame_load_value;
-  frame_t       [NUM_PORTS-1:0] frame_num;
-  logic         [NUM_PORTS-1:0] init_done_est;
-  logic         [NUM_PORTS-1:0] init_done_cal;
-  logic         [NUM_PORTS-1:0] init_done_qwin;
-  logic                         init_done_cfg;
-  logic                         init_done;
+  port_cfg_t    [NUM_PORTS-1:0]                 port_cfg;
+  logic         [NUM_PORTS-1:0]                 frame_load;
+  frame_t                                       frame_load_value;
+  frame_t       [NUM_PORTS-1:0]                 frame_num;
+  logic         [NUM_PORTS-1:0]                 init_done_est;
+  logic         [NUM_PORTS-1:0]                 init_done_cal;
+  logic         [NUM_PORTS-1:0]                 init_done_qwin;
+  logic                                         init_done_cfg;
+  logic                                         init_done;
 
   // Per-port status to configuration
-  port_evt_t    [NUM_PORTS-1:0] evt_rpt;
-  port_evt_t    [NUM_PORTS-1:0] evt_est;
-  port_evt_t    [NUM_PORTS-1:0] evt_alloc;
-  port_evt_t    [NUM_PORTS-1:0] evt_burst;
-  port_evt_t    [NUM_PORTS-1:0] evt_out;
-  port_evt_t    [NUM_PORTS-1:0] evt_qwin;
-  port_evt_t    [NUM_PORTS-1:0] port_evt;
-  logic         [NUM_PORTS-1:0] sync_locked;
-  period_t      [NUM_PORTS-1:0] sync_period;
-  period_t      [NUM_PORTS-1:0] map_end;
-  period_t      [NUM_PORTS-1:0] min_margin;
-  logic         [NUM_PORTS-1:0] min_margin_clear;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_rpt;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_est;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_alloc;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_burst;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_out;
+  port_evt_t    [NUM_PORTS-1:0]                 evt_qwin;
+  port_evt_t    [NUM_PORTS-1:0]                 port_evt;
+  logic         [NUM_PORTS-1:0]                 sync_locked;
+  period_t      [NUM_PORTS-1:0]                 sync_period;
+  period_t      [NUM_PORTS-1:0]                 map_end;
+  period_t      [NUM_PORTS-1:0]                 min_margin;
+  logic         [NUM_PORTS-1:0]                 min_margin_clear;
 
   // Frame events
-  frame_evt_t   [NUM_PORTS-1:0] frame_evt;
-  frame_evt_t   [NUM_PORTS-1:0] job_evt;
-  logic         [NUM_PORTS-1:0] job_open;
-  logic         [NUM_PORTS-1:0] cycle_skipped;
+  frame_evt_t   [NUM_PORTS-1:0]                 frame_evt;
+  frame_evt_t   [NUM_PORTS-1:0]                 job_evt;
+  logic         [NUM_PORTS-1:0]                 job_open;
+  logic         [NUM_PORTS-1:0]                 cycle_skipped;
 
   // Commit copies
-  sla_copy_t    [NUM_PORTS-1:0] sla_copy;
-  logic         [NUM_PORTS-1:0] sla_copy_valid;
-  logic         [NUM_PORTS-1:0] sla_copy_ready;
-  onu_copy_t    [NUM_PORTS-1:0] onu_copy;
-  logic         [NUM_PORTS-1:0] onu_copy_valid;
-  logic         [NUM_PORTS-1:0] onu_copy_ready;
-  logic         [NUM_PORTS-1:0] copy_done;
-  logic         [NUM_PORTS-1:0] cal_copy_start;
-  cal_copy_t    [NUM_PORTS-1:0] cal_copy;
-  logic         [NUM_PORTS-1:0] cal_copy_valid;
-  logic         [NUM_PORTS-1:0] cal_copy_ready;
-  logic         [NUM_PORTS-1:0] cal_copy_done;
+  sla_copy_t    [NUM_PORTS-1:0]                 sla_copy;
+  logic         [NUM_PORTS-1:0]                 sla_copy_valid;
+  logic         [NUM_PORTS-1:0]                 sla_copy_ready;
+  onu_copy_t    [NUM_PORTS-1:0]                 onu_copy;
+  logic         [NUM_PORTS-1:0]                 onu_copy_valid;
+  logic         [NUM_PORTS-1:0]                 onu_copy_ready;
+  logic         [NUM_PORTS-1:0]                 copy_done;
+  logic         [NUM_PORTS-1:0]                 cal_copy_start;
+  cal_copy_t    [NUM_PORTS-1:0]                 cal_copy;
+  logic         [NUM_PORTS-1:0]                 cal_copy_valid;
+  logic         [NUM_PORTS-1:0]                 cal_copy_ready;
+  logic         [NUM_PORTS-1:0]                 cal_copy_done;
 
   // Calendar to estimation, allocator, burst builder and hint intake
-  logic         [NUM_PORTS-1:0] gen_req_valid;
-  alloc_idx_t   [NUM_PORTS-1:0] gen_req_index;
-  logic         [NUM_PORTS-1:0] gen_req_ready;
-  logic         [NUM_PORTS-1:0] gen_rsp_valid;
-  gen_t         [NUM_PORTS-1:0] gen_rsp_gen;
-  logic         [NUM_PORTS-1:0] dyn_ready;
-  logic         [NUM_PORTS-1:0] gather_ready_est;
-  cal_grant_t   [NUM_PORTS-1:0] cal_grant;
-  logic         [NUM_PORTS-1:0] cal_grant_valid;
-  logic         [NUM_PORTS-1:0] cal_grant_ready;
+  logic         [NUM_PORTS-1:0]                 gen_req_valid;
+  alloc_idx_t   [NUM_PORTS-1:0]                 gen_req_index;
+  logic         [NUM_PORTS-1:0]                 gen_req_ready;
+  logic         [NUM_PORTS-1:0]                 gen_rsp_valid;
+  gen_t         [NUM_PORTS-1:0]                 gen_rsp_gen;
+  logic         [NUM_PORTS-1:0]                 dyn_ready;
+  logic         [NUM_PORTS-1:0]                 gather_ready_est;
+  cal_grant_t   [NUM_PORTS-1:0]                 cal_grant;
+  logic         [NUM_PORTS-1:0]                 cal_grant_valid;
+  logic         [NUM_PORTS-1:0]                 cal_grant_ready;
   cal_ll_t      [NUM_PORTS-1:0][CalEntries-1:0] ll_view;
-  logic         [NUM_PORTS-1:0] cal_copy_busy;
-  logic         [NUM_PORTS-1:0] hint_stale;
-  hint_write_t  [NUM_PORTS-1:0] hint_write;
-  logic         [NUM_PORTS-1:0] hint_write_valid;
-  dyn_starts_t  [NUM_PORTS-1:0] cal_start;
-  logic         [NUM_PORTS-1:0] cal_ready;
-  cal_due_t     [NUM_PORTS-1:0] cal_due;
+  logic         [NUM_PORTS-1:0]                 cal_copy_busy;
+  logic         [NUM_PORTS-1:0]                 hint_stale;
+  hint_write_t  [NUM_PORTS-1:0]                 hint_write;
+  logic         [NUM_PORTS-1:0]                 hint_write_valid;
+  dyn_starts_t  [NUM_PORTS-1:0]                 cal_start;
+  logic         [NUM_PORTS-1:0]                 cal_ready;
+  cal_due_t     [NUM_PORTS-1:0]                 cal_due;
 
   // Ingest to estimation
-  est_rec_t     [NUM_PORTS-1:0] est_rec;
-  logic         [NUM_PORTS-1:0] est_rec_valid;
-  logic         [NUM_PORTS-1:0] est_rec_ready;
+  est_rec_t     [NUM_PORTS-1:0]                 est_rec;
+  logic         [NUM_PORTS-1:0]                 est_rec_valid;
+  logic         [NUM_PORTS-1:0]                 est_rec_ready;
 
   // Estimation to allocator
-  logic         [NUM_PORTS-1:0]       gather_ready;
-  logic         [NUM_PORTS-1:0]       gather_start;
-  gather_item_t [NUM_PORTS-1:0][1:0]  gather_item;
-  logic         [NUM_PORTS-1:0][1:0]  gather_item_valid;
-  logic         [NUM_PORTS-1:0][1:0]  gather_item_ready;
-  logic         [NUM_PORTS-1:0][1:0]  gather_done;
+  logic         [NUM_PORTS-1:0]                 gather_ready;
+  logic         [NUM_PORTS-1:0]                 gather_start;
+  gather_item_t [NUM_PORTS-1:0][           1:0] gather_item;
+  logic         [NUM_PORTS-1:0][           1:0] gather_item_valid;
+  logic         [NUM_PORTS-1:0][           1:0] gather_item_ready;
+  logic         [NUM_PORTS-1:0][           1:0] gather_done;
 
   // Allocator to burst builder
-  grant_rec_t   [NUM_PORTS-1:0][1:0]  grant_rec;
-  logic         [NUM_PORTS-1:0][1:0]  grant_rec_valid;
-  logic         [NUM_PORTS-1:0]       grant_rec_ready;
-  logic         [NUM_PORTS-1:0]       grant_job_last;
-  job_summary_t [NUM_PORTS-1:0]       grant_summary;
+  grant_rec_t   [NUM_PORTS-1:0][           1:0] grant_rec;
+  logic         [NUM_PORTS-1:0][           1:0] grant_rec_valid;
+  logic         [NUM_PORTS-1:0]                 grant_rec_ready;
+  logic         [NUM_PORTS-1:0]                 grant_job_last;
+  job_summary_t [NUM_PORTS-1:0]                 grant_summary;
 
   // Burst builder to estimation
-  hist_wb_t     [NUM_PORTS-1:0] hist_wb;
-  logic         [NUM_PORTS-1:0] hist_wb_valid;
-  logic         [NUM_PORTS-1:0] hist_wb_ready;
+  hist_wb_t     [NUM_PORTS-1:0]                 hist_wb;
+  logic         [NUM_PORTS-1:0]                 hist_wb_valid;
+  logic         [NUM_PORTS-1:0]                 hist_wb_ready;
 
   // Region starts of the frames of a cycle
-  dyn_starts_t  [NUM_PORTS-1:0] plan_start;
-  logic         [NUM_PORTS-1:0] plan_ready;
-  dyn_starts_t  [NUM_PORTS-1:0] rep_end;
-  logic         [NUM_PORTS-1:0] rep_ready;
-  dyn_starts_t  [NUM_PORTS-1:0] rep_start;
-  dyn_starts_t  [NUM_PORTS-1:0] dyn_start;
+  dyn_starts_t  [NUM_PORTS-1:0]                 plan_start;
+  logic         [NUM_PORTS-1:0]                 plan_ready;
+  dyn_starts_t  [NUM_PORTS-1:0]                 rep_end;
+  logic         [NUM_PORTS-1:0]                 rep_ready;
+  dyn_starts_t  [NUM_PORTS-1:0]                 rep_start;
+  dyn_starts_t  [NUM_PORTS-1:0]                 dyn_start;
 
   // Windows and ranging
-  win_plan_t    [NUM_PORTS-1:0] win_plan;
-  logic         [NUM_PORTS-1:0] win_spill;
-  logic         [NUM_PORTS-1:0] commit_pending;
-  onu_t         [NUM_PORTS-1:0] range_cmd;
-  logic         [NUM_PORTS-1:0] range_cmd_valid;
-  logic         [NUM_PORTS-1:0] range_full;
-  eqd_post_t    [NUM_PORTS-1:0] eqd_head;
-  logic         [NUM_PORTS-1:0] eqd_valid;
-  logic         [NUM_PORTS-1:0] eqd_pop;
-  rng_result_t  [NUM_PORTS-1:0] rng;
-  logic         [NUM_PORTS-1:0] rng_valid;
-  logic         [NUM_PORTS-1:0] rng_ready;
+  win_plan_t    [NUM_PORTS-1:0]                 win_plan;
+  logic         [NUM_PORTS-1:0]                 win_spill;
+  logic         [NUM_PORTS-1:0]                 commit_pending;
+  onu_t         [NUM_PORTS-1:0]                 range_cmd;
+  logic         [NUM_PORTS-1:0]                 range_cmd_valid;
+  logic         [NUM_PORTS-1:0]                 range_full;
+  eqd_post_t    [NUM_PORTS-1:0]                 eqd_head;
+  logic         [NUM_PORTS-1:0]                 eqd_valid;
+  logic         [NUM_PORTS-1:0]                 eqd_pop;
+  rng_result_t  [NUM_PORTS-1:0]                 rng;
+  logic         [NUM_PORTS-1:0]                 rng_valid;
+  logic         [NUM_PORTS-1:0]                 rng_ready;
 
   // Power states
-  pwr_cmd_t     [NUM_PORTS-1:0]               pwr_cmd;
-  logic         [NUM_PORTS-1:0]               pwr_cmd_valid;
-  onu_t         [NUM_PORTS-1:0]               pwr_sel;
-  pwr_status_t  [NUM_PORTS-1:0]               pwr_status;
-  wake_req_t                                  wake_req;
-  logic         [NUM_PORTS-1:0]               wake_req_valid;
-  logic         [NUM_PORTS-1:0]               wake_drop;
-  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_awake;
-  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_gather;
-  logic         [NUM_PORTS-1:0]               pwr_frame_ready;
-  logic         [NUM_PORTS-1:0][NUM_ONUS-1:0] onu_burst;
-  logic         [NUM_PORTS-1:0]               onu_burst_valid;
-  rep_grant_t   [NUM_PORTS-1:0]               rep_grant;
-  logic         [NUM_PORTS-1:0]               rep_grant_valid;
-  logic         [NUM_PORTS-1:0]               rep_grant_ready;
-  hist_trim_t   [NUM_PORTS-1:0]               hist_trim;
-  logic         [NUM_PORTS-1:0]               hist_trim_valid;
-  logic         [NUM_PORTS-1:0]               hist_trim_ready;
-  alloc_idx_t   [NUM_PORTS-1:0]               pwr_gen_req_index;
-  logic         [NUM_PORTS-1:0]               pwr_gen_req_valid;
-  logic         [NUM_PORTS-1:0]               pwr_gen_req_ready;
-  gen_t         [NUM_PORTS-1:0]               pwr_gen_rsp_gen;
-  logic         [NUM_PORTS-1:0]               pwr_gen_rsp_valid;
+  pwr_cmd_t     [NUM_PORTS-1:0]                 pwr_cmd;
+  logic         [NUM_PORTS-1:0]                 pwr_cmd_valid;
+  onu_t         [NUM_PORTS-1:0]                 pwr_sel;
+  pwr_status_t  [NUM_PORTS-1:0]                 pwr_status;
+  wake_req_t                                    wake_req;
+  logic         [NUM_PORTS-1:0]                 wake_req_valid;
+  logic         [NUM_PORTS-1:0]                 wake_drop;
+  logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_awake;
+  logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_gather;
+  logic         [NUM_PORTS-1:0]                 pwr_frame_ready;
+  logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_burst;
+  logic         [NUM_PORTS-1:0]                 onu_burst_valid;
+  rep_grant_t   [NUM_PORTS-1:0]                 rep_grant;
+  logic         [NUM_PORTS-1:0]                 rep_grant_valid;
+  logic         [NUM_PORTS-1:0]                 rep_grant_ready;
+  hist_trim_t   [NUM_PORTS-1:0]                 hist_trim;
+  logic         [NUM_PORTS-1:0]                 hist_trim_valid;
+  logic         [NUM_PORTS-1:0]                 hist_trim_ready;
+  alloc_idx_t   [NUM_PORTS-1:0]                 pwr_gen_req_index;
+  logic         [NUM_PORTS-1:0]                 pwr_gen_req_valid;
+  logic         [NUM_PORTS-1:0]                 pwr_gen_req_ready;
+  gen_t         [NUM_PORTS-1:0]                 pwr_gen_rsp_gen;
+  logic         [NUM_PORTS-1:0]                 pwr_gen_rsp_valid;
 
   // Burst builder to output
-  logic         [NUM_PORTS-1:0][63:0] map_tdata;
-  logic         [NUM_PORTS-1:0]       map_tvalid;
-  logic         [NUM_PORTS-1:0]       map_tready;
-  logic         [NUM_PORTS-1:0]       map_tlast;
+  logic         [NUM_PORTS-1:0][          63:0] map_tdata;
+  logic         [NUM_PORTS-1:0]                 map_tvalid;
+  logic         [NUM_PORTS-1:0]                 map_tready;
+  logic         [NUM_PORTS-1:0]                 map_tlast;
 
   // Hint intake state
   logic         [NUM_PORTS-1:0]                 port_on;
-  logic         [4:0]                           hint_evt;
-  logic         [1:0]                           wake_evt;
+  logic         [          4:0]                 hint_evt;
+  logic         [          1:0]                 wake_evt;
 
   assign init_done = init_done_cfg & (&init_done_est) & (&init_done_cal) & (&init_done_qwin);
 
@@ -428,21 +428,21 @@ module gd_top
     gd_rpt #(
       .PORT(p)
     ) u_rpt (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .init_done_i  (init_done),
-      .port_cfg_i   (port_cfg[p]),
-      .frame_evt_i  (frame_evt[p]),
-      .rpt_tdata_i  (rpt_tdata_i[p]),
-      .rpt_tvalid_i (rpt_tvalid_i[p]),
-      .rpt_tready_o (rpt_tready_o[p]),
-      .est_rec_o    (est_rec[p]),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .init_done_i    (init_done),
+      .port_cfg_i     (port_cfg[p]),
+      .frame_evt_i    (frame_evt[p]),
+      .rpt_tdata_i    (rpt_tdata_i[p]),
+      .rpt_tvalid_i   (rpt_tvalid_i[p]),
+      .rpt_tready_o   (rpt_tready_o[p]),
+      .est_rec_o      (est_rec[p]),
       .est_rec_valid_o(est_rec_valid[p]),
       .est_rec_ready_i(est_rec_ready[p]),
       .rng_o          (rng[p]),
       .rng_valid_o    (rng_valid[p]),
       .rng_ready_i    (rng_ready[p]),
-      .port_evt_o   (evt_rpt[p])
+      .port_evt_o     (evt_rpt[p])
     );
 
     // Demand estimation
