@@ -444,6 +444,7 @@ void Bench::check_frame(bool boundary) {
     for (int i = 0; i < 4; ++i) tick();
     const Onu& u = model_.onu[o];
     bool pending = u.cmd;
+    if (!top_->status_valid_o) error("cycle %lu: ONU %d status not valid after the walk", (unsigned long)cycle_, o);
     for (const auto& c : cmd_queue_) pending |= (c.second.first == o);
     if (top_->status_state_o != uint32_t(u.state) || top_->status_aware_o != (u.state != kAwake && u.aware) ||
         top_->status_left_o != u.left || top_->status_woken_o != u.woken ||

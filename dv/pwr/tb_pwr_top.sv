@@ -40,6 +40,7 @@ module tb_pwr_top
   output logic        status_woken_o,
   output logic        status_pending_o,
   output logic [15:0] status_left_o,
+  output logic        status_valid_o,
 
   // Wake stream of a two-port block, port 0 served
   input  logic [63:0] wake_tdata_i,
@@ -155,6 +156,7 @@ module tb_pwr_top
     .pwr_cmd_valid_i  (cmd_valid_i),
     .pwr_sel_i        (sel_i),
     .pwr_status_o     (pwr_status),
+    .pwr_status_valid_o(status_valid_o),
     .wake_req_i       (wake_req),
     .wake_req_valid_i (wake_req_valid[0]),
     .wake_drop_o      (wake_drop),

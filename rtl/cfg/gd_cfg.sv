@@ -55,6 +55,7 @@ module gd_cfg
   output logic        [NUM_PORTS-1:0] pwr_cmd_valid_o,
   output onu_t        [NUM_PORTS-1:0] pwr_sel_o,
   input  pwr_status_t [NUM_PORTS-1:0] pwr_status_i,
+  input  logic        [NUM_PORTS-1:0] pwr_status_valid_i,
 
   output onu_t      [NUM_PORTS-1:0] range_cmd_o,
   output logic      [NUM_PORTS-1:0] range_cmd_valid_o,
@@ -102,11 +103,25 @@ module gd_cfg
                     (wr_addr[15:2] == gd_reg_pkg::RegTblCmd[15:2]) |
                     (wr_addr[15:4] == gd_reg_pkg::RegTblData0[15:4]);
 
+  // Hold a PWR_STATE read while its port settles the power states of a snapshot
+  logic rd_pwr_hold;
+
+  always_comb begin
+    rd_pwr_hold = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((32'(rd_addr[15:8]) == p + 1) && (rd_addr[7:2] == gd_reg_pkg::OffPwrState[7:2]) &&
+          !pwr_status_valid_i[p]) begin
+        rd_pwr_hold = 1'b1;
+      end
+    end
+  end
+
   gd_cfg_axil u_axil (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .enable_i        (init_done_i),
     .wr_hold_i       (wr_table & tbl_busy),
+    .rd_hold_i       (rd_pwr_hold),
     .s_axil_awaddr_i (s_axil_awaddr_i),
     .s_axil_awvalid_i(s_axil_awvalid_i),
     .s_axil_awready_o(s_axil_awready_o),

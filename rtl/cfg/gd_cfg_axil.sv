@@ -9,6 +9,7 @@ module gd_cfg_axil
   input logic rst_ni,
   input logic enable_i,
   input logic wr_hold_i,
+  input logic rd_hold_i,
 
   input  addr_t       s_axil_awaddr_i,
   input  logic        s_axil_awvalid_i,
@@ -134,7 +135,7 @@ module gd_cfg_axil
   assign s_axil_arready_o = enable_i & ~ar_full_q;
   assign ar_take          = s_axil_arvalid_i & s_axil_arready_o;
   assign r_take           = r_valid_q & s_axil_rready_i;
-  assign rd_start_o       = ar_full_q & ~r_valid_q;
+  assign rd_start_o       = ar_full_q & ~r_valid_q & ~rd_hold_i;
   assign rd_addr_o        = ar_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -94,8 +94,16 @@ module gd_est
   // Active-alloc and parked-alloc bitmaps, one word per half
   logic         [                Half-1:0] bitmap_q         [2];
   logic         [                Half-1:0] parked_q         [2];
-  logic         [            NUM_ONUS-1:0] gather_last_q;
-  logic                                    unpark;
+
+  // Parked lists
+  logic                                    copy_hit_q;
+  logic                                    return_all;
+  logic                                    lane_start;
+  logic                                    park_busy;
+  logic         [                     1:0] park_push;
+  logic         [                     1:0] park_ret;
+  logic         [                PosW-1:0] park_ret_pos     [2];
+  logic         [             OnuIdxW-1:0] lane_park_onu    [2];
 
   // Update pipeline
   est_op_t                                 op;
@@ -159,7 +167,7 @@ module gd_est
   logic job_pending;
 
   assign head_marker = est_rec_valid_i && est_rec_i.marker;
-  assign job_pending = gather_ready_q || (lane_active != '0);
+  assign job_pending = gather_ready_q || park_busy || (lane_active != '0);
   assign marker_take = (state_q == EstRun) && head_marker && !job_pending;
 
   // Sweep length
@@ -551,18 +559,39 @@ module gd_est
 
   assign pwr_gen_rsp_gen_o = ram_rdata[pwr_rsp_half_q].gen;
 
-  // Return the parked entries at the start of a gather when an ONU of the port has woken since
-  // the last one. Each parked entry was read while its ONU slept, so its ONU cannot be awake in
-  // this job without a rising gather bit.
-  assign unpark = gather_start_i && ((onu_gather_i & ~gather_last_q) != '0);
+  // Return every parked entry at the next gather when a commit copy writes one, since its ONU
+  // may have changed while the entry stays in the list of the old ONU
+  assign return_all = gather_start_i && copy_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gather_last_q <= '1;
-    end else if (gather_start_i) begin
-      gather_last_q <= onu_gather_i;
+      copy_hit_q <= 1'b0;
+    end else if (rearm || return_all) begin
+      copy_hit_q <= 1'b0;
+    end else if (sla_copy_ready_o && parked_q[sla_copy_i.index[0]][sla_copy_i.index[PosW:1]]) begin
+      copy_hit_q <= 1'b1;
     end
   end
+
+  // Return the parked entries of the ONUs that woke since the last gather, then start the lanes
+  gd_est_park #(
+    .NUM_ONUS  (NUM_ONUS),
+    .NUM_ALLOCS(NUM_ALLOCS)
+  ) u_park (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (gather_start_i),
+    .all_i       (copy_hit_q),
+    .clear_i     (rearm || return_all),
+    .onu_gather_i(onu_gather_i),
+    .push_i      (park_push),
+    .push_pos_i  (lane_clear_pos),
+    .push_onu_i  (lane_park_onu),
+    .ret_o       (park_ret),
+    .ret_pos_o   (park_ret_pos),
+    .busy_o      (park_busy),
+    .done_o      (lane_start)
+  );
 
   // Rotation start of the job
   always_comb begin
@@ -580,6 +609,7 @@ module gd_est
     logic       [Half-1:0] set_bits;
     logic       [Half-1:0] clear_bits;
     logic       [Half-1:0] park_bits;
+    logic       [Half-1:0] ret_bits;
 
     // Share the single port: the initialization, the update reads and writes, and the gather
     // reads never meet in one cycle
@@ -629,7 +659,7 @@ module gd_est
     ) u_gather (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (gather_start_i),
+      .start_i         (lane_start),
       .rot_i           (rot),
       .job_epoch_i     (job_epoch_q),
       .job_frame_i     (job_frame_q[RecFrameW-1:0]),
@@ -642,6 +672,7 @@ module gd_est
       .set_pos_i       (apply_set_pos),
       .clear_o         (lane_clear[h]),
       .park_o          (lane_park[h]),
+      .park_onu_o      (lane_park_onu[h]),
       .clear_pos_o     (lane_clear_pos[h]),
       .onu_valid_i     (onu_valid_q),
       .onu_gather_i    (onu_gather_i),
@@ -657,19 +688,28 @@ module gd_est
       .done_o          (gather_done_o[h])
     );
 
+    // List a parked entry once. A set of the same bit in that cycle keeps the entry active and
+    // unlisted, and an entry that is listed already stays in its list.
+    assign park_push[h] = lane_park[h] && !parked_q[h][lane_clear_pos[h]] &&
+                          !(lane_set[h] && (apply_set_pos == lane_clear_pos[h]));
+
     // Update the bitmaps, a set winning over a clear or a park of the same bit
     always_comb begin
       set_bits   = '0;
       clear_bits = '0;
       park_bits  = '0;
+      ret_bits   = '0;
       if (lane_set[h]) begin
         set_bits[apply_set_pos] = 1'b1;
       end
       if (lane_clear[h]) begin
         clear_bits[lane_clear_pos[h]] = 1'b1;
       end
-      if (lane_park[h]) begin
+      if (park_push[h]) begin
         park_bits[lane_clear_pos[h]] = 1'b1;
+      end
+      if (park_ret[h]) begin
+        ret_bits[park_ret_pos[h]] = 1'b1;
       end
     end
 
@@ -680,12 +720,12 @@ module gd_est
       end else if (rearm) begin
         bitmap_q[h] <= '1;
         parked_q[h] <= '0;
-      end else if (unpark) begin
+      end else if (return_all) begin
         bitmap_q[h] <= bitmap_q[h] | parked_q[h] | set_bits;
         parked_q[h] <= '0;
       end else begin
-        bitmap_q[h] <= (bitmap_q[h] & ~clear_bits) | set_bits;
-        parked_q[h] <= (parked_q[h] | park_bits) & ~set_bits;
+        bitmap_q[h] <= (bitmap_q[h] & ~clear_bits) | set_bits | ret_bits;
+        parked_q[h] <= (parked_q[h] | park_bits) & ~ret_bits;
       end
     end
 
@@ -700,7 +740,8 @@ module gd_est
                        }, clk_i, rst_ni)
     `GD_ASSERT(a_lane_read_alone, lane_read[h] |-> !apply_inflight[h], clk_i, rst_ni)
     `GD_ASSERT(a_park_clears, lane_park[h] |-> lane_clear[h], clk_i, rst_ni)
-    `GD_ASSERT(a_park_apart, (bitmap_q[h] & parked_q[h]) == '0, clk_i, rst_ni)
+    `GD_ASSERT(a_return_listed, park_ret[h] |-> parked_q[h][park_ret_pos[h]], clk_i, rst_ni)
+    `GD_ASSERT(a_return_alone, park_ret[h] |-> !lane_clear[h] && !lane_park[h], clk_i, rst_ni)
   end
 
   // Events
@@ -754,7 +795,8 @@ module gd_est
   `GD_ASSERT(a_copy_done_once, copy_done_i |-> !copy_done_q, clk_i, rst_ni)
   `GD_ASSERT(a_copy_after_marker, sla_copy_ready_o |-> boundary_q, clk_i, rst_ni)
   `GD_ASSERT(a_rearm_idle, rearm |-> (lane_active == '0), clk_i, rst_ni)
-  `GD_ASSERT(a_unpark_idle, unpark |-> (lane_active == '0) && !rearm, clk_i, rst_ni)
+  `GD_ASSERT(a_return_idle, park_busy |-> (lane_active == '0) && !rearm, clk_i, rst_ni)
+  `GD_ASSERT(a_lane_start_once, lane_start |-> (lane_active == '0), clk_i, rst_ni)
   `GD_ASSERT(a_poll_range,
              (state_q == EstSweep) |-> (port_cfg_i.poll_interval_log2 inside {[4'd3 : 4'd7]}),
              clk_i, rst_ni)

@@ -11,7 +11,8 @@ module gd_est_gather
   parameter int unsigned EPOCH_BITS = EpochW,
   parameter int unsigned LANE = 0,
   localparam int unsigned Half = NUM_ALLOCS / 2,
-  localparam int unsigned PosW = $clog2(Half)
+  localparam int unsigned PosW = $clog2(Half),
+  localparam int unsigned OnuIdxW = $clog2(NUM_ONUS)
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -28,6 +29,7 @@ module gd_est_gather
   input  logic         [    PosW-1:0] set_pos_i,
   output logic                        clear_o,
   output logic                        park_o,
+  output logic         [ OnuIdxW-1:0] park_onu_o,
   output logic         [    PosW-1:0] clear_pos_o,
   input  logic         [NUM_ONUS-1:0] onu_valid_i,
   input  logic         [NUM_ONUS-1:0] onu_gather_i,
@@ -43,7 +45,6 @@ module gd_est_gather
   output logic                        done_o
 );
 
-  localparam int unsigned OnuIdxW = $clog2(NUM_ONUS);
   localparam int unsigned Stages = 5;
   localparam epoch_t EpochMask = epoch_mask(EPOCH_BITS);
   localparam int unsigned FifoDepth = 16;
@@ -281,6 +282,7 @@ module gd_est_gather
   assign clear_o = stage_valid_q[G5] && !stage_touched_q[G5] && (idle_entry || !side.onu_awake);
   assign park_o = clear_o && !idle_entry;
   assign clear_pos_o = stage_pos_q[G5];
+  assign park_onu_o = side.onu[OnuIdxW-1:0];
 
   always_comb begin
     item.index        = alloc_idx_t'({stage_pos_q[G5], LANE[0]});

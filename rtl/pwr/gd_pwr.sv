@@ -23,6 +23,7 @@ module gd_pwr
   input  logic        pwr_cmd_valid_i,
   input  onu_t        pwr_sel_i,
   output pwr_status_t pwr_status_o,
+  output logic        pwr_status_valid_o,
 
   // Wake intake
   input  wake_req_t wake_req_i,
@@ -83,6 +84,7 @@ module gd_pwr
   logic        [      NUM_ONUS-1:0]               woken_q;
   logic        [      NUM_ONUS-1:0]               aware_q;
   logic        [      NUM_ONUS-1:0]               gather_q;
+  logic        [      NUM_ONUS-1:0]               woken_settled_q;
 
   // Pending commands and wakes, live and as captured at the snapshot
   logic        [      NUM_ONUS-1:0]               cmd_live_q;
@@ -417,6 +419,7 @@ module gd_pwr
       woken_q         <= '0;
       aware_q         <= '0;
       gather_q        <= '1;
+      woken_settled_q <= '0;
       cmd_live_q      <= '0;
       cmd_state_q     <= '0;
       cmd_new_q       <= '0;
@@ -485,6 +488,11 @@ module gd_pwr
       // Keep the awake bits of the boundary for the gather
       if (walk_end && boundary_q) begin
         gather_q <= ~sleeping_q;
+      end
+
+      // Keep the woken flags as settled for PWR_STATE, since the frame's grants clear them later
+      if (walk_end) begin
+        woken_settled_q <= woken_q;
       end
     end
   end
@@ -571,18 +579,37 @@ module gd_pwr
     .wdata_i(onu_copy_i.entry)
   );
 
-  // Read the selected ONU for PWR_STATE whenever the walk leaves the timer RAM free
+  // Read the selected ONU for PWR_STATE whenever the walk leaves the timer RAM free. The value
+  // is valid once it was read after the walk of the last snapshot, for the ONU still selected.
+  logic settled;
+  logic status_settled_q;
+  onu_t status_sel_q;
+  logic status_ready_q;
+  onu_t status_out_sel_q;
+
+  assign settled = (settle_q == SettleIdle);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_read_q <= 1'b0;
-      status_onu_q  <= '0;
-      status_ok_q   <= 1'b0;
-      pwr_status_o  <= '0;
+      status_read_q    <= 1'b0;
+      status_onu_q     <= '0;
+      status_ok_q      <= 1'b0;
+      status_settled_q <= 1'b0;
+      status_sel_q     <= '0;
+      status_ready_q   <= 1'b0;
+      status_out_sel_q <= '0;
+      pwr_status_o     <= '0;
     end else begin
       status_read_q <= timer_read && !pick_take;
       if (timer_read && !pick_take) begin
-        status_onu_q <= onu_idx_t'(pwr_sel_i);
-        status_ok_q  <= sel_ok;
+        status_onu_q     <= onu_idx_t'(pwr_sel_i);
+        status_ok_q      <= sel_ok;
+        status_settled_q <= settled;
+        status_sel_q     <= pwr_sel_i;
+      end
+      status_ready_q <= status_read_q && status_settled_q && settled;
+      if (status_read_q) begin
+        status_out_sel_q <= status_sel_q;
       end
       if (status_read_q && !status_ok_q) begin
         pwr_status_o <= '{state: PwrAwake, default: '0};
@@ -590,11 +617,13 @@ module gd_pwr
         pwr_status_o.state       <= sleeping_q[status_onu_q] ? timer_rdata.state : PwrAwake;
         pwr_status_o.aware       <= sleeping_q[status_onu_q] && timer_rdata.aware;
         pwr_status_o.left        <= sleeping_q[status_onu_q] ? timer_rdata.left : '0;
-        pwr_status_o.woken       <= woken_q[status_onu_q];
+        pwr_status_o.woken       <= woken_settled_q[status_onu_q];
         pwr_status_o.cmd_pending <= cmd_live_q[status_onu_q];
       end
     end
   end
+
+  assign pwr_status_valid_o = status_ready_q && settled && (status_out_sel_q == pwr_sel_i);
 
   // Report list of each map
   gd_pwr_rep #(
@@ -627,7 +656,7 @@ module gd_pwr
   // Unused fields
   logic unused_inputs;
 
-  assign unused_inputs = ^{frame_evt_i.frame_start, pwr_sel_i, frame_evt_i.deadline, frame_evt_i.map_frame,
+  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.map_frame,
                            frame_evt_i.cycle_count, onu_copy_i.entry.calendar};
 
   // Parameter checks

@@ -179,6 +179,7 @@ module gd_top
   logic         [NUM_PORTS-1:0]                 pwr_cmd_valid;
   onu_t         [NUM_PORTS-1:0]                 pwr_sel;
   pwr_status_t  [NUM_PORTS-1:0]                 pwr_status;
+  logic         [NUM_PORTS-1:0]                 pwr_status_valid;
   wake_req_t                                    wake_req;
   logic         [NUM_PORTS-1:0]                 wake_req_valid;
   logic         [NUM_PORTS-1:0]                 wake_drop;
@@ -258,6 +259,7 @@ module gd_top
     .pwr_cmd_valid_o   (pwr_cmd_valid),
     .pwr_sel_o         (pwr_sel),
     .pwr_status_i      (pwr_status),
+    .pwr_status_valid_i(pwr_status_valid),
     .range_cmd_o       (range_cmd),
     .range_cmd_valid_o (range_cmd_valid),
     .range_full_i      (range_full),
@@ -500,38 +502,39 @@ module gd_top
       .NUM_ONUS  (NUM_ONUS),
       .NUM_ALLOCS(NUM_ALLOCS)
     ) u_pwr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .port_cfg_i       (port_cfg[p]),
-      .frame_evt_i      (frame_evt[p]),
-      .onu_copy_i       (onu_copy[p]),
-      .onu_copy_valid_i (onu_copy_valid[p] & onu_copy_ready[p]),
-      .copy_done_i      (copy_done[p]),
-      .pwr_cmd_i        (pwr_cmd[p]),
-      .pwr_cmd_valid_i  (pwr_cmd_valid[p]),
-      .pwr_sel_i        (pwr_sel[p]),
-      .pwr_status_o     (pwr_status[p]),
-      .wake_req_i       (wake_req),
-      .wake_req_valid_i (wake_req_valid[p]),
-      .wake_drop_o      (wake_drop[p]),
-      .cal_start_i      (plan_start[p]),
-      .cal_ready_i      (plan_ready[p]),
-      .dyn_start_o      (rep_end[p]),
-      .dyn_ready_o      (rep_ready[p]),
-      .rep_start_i      (rep_start[p]),
-      .onu_awake_o      (onu_awake[p]),
-      .onu_gather_o     (onu_gather[p]),
-      .pwr_frame_ready_o(pwr_frame_ready[p]),
-      .onu_burst_i      (onu_burst[p]),
-      .onu_burst_valid_i(onu_burst_valid[p]),
-      .rep_grant_o      (rep_grant[p]),
-      .rep_grant_valid_o(rep_grant_valid[p]),
-      .rep_grant_ready_i(rep_grant_ready[p]),
-      .gen_req_index_o  (pwr_gen_req_index[p]),
-      .gen_req_valid_o  (pwr_gen_req_valid[p]),
-      .gen_req_ready_i  (pwr_gen_req_ready[p]),
-      .gen_rsp_gen_i    (pwr_gen_rsp_gen[p]),
-      .gen_rsp_valid_i  (pwr_gen_rsp_valid[p])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .port_cfg_i        (port_cfg[p]),
+      .frame_evt_i       (frame_evt[p]),
+      .onu_copy_i        (onu_copy[p]),
+      .onu_copy_valid_i  (onu_copy_valid[p] & onu_copy_ready[p]),
+      .copy_done_i       (copy_done[p]),
+      .pwr_cmd_i         (pwr_cmd[p]),
+      .pwr_cmd_valid_i   (pwr_cmd_valid[p]),
+      .pwr_sel_i         (pwr_sel[p]),
+      .pwr_status_o      (pwr_status[p]),
+      .pwr_status_valid_o(pwr_status_valid[p]),
+      .wake_req_i        (wake_req),
+      .wake_req_valid_i  (wake_req_valid[p]),
+      .wake_drop_o       (wake_drop[p]),
+      .cal_start_i       (plan_start[p]),
+      .cal_ready_i       (plan_ready[p]),
+      .dyn_start_o       (rep_end[p]),
+      .dyn_ready_o       (rep_ready[p]),
+      .rep_start_i       (rep_start[p]),
+      .onu_awake_o       (onu_awake[p]),
+      .onu_gather_o      (onu_gather[p]),
+      .pwr_frame_ready_o (pwr_frame_ready[p]),
+      .onu_burst_i       (onu_burst[p]),
+      .onu_burst_valid_i (onu_burst_valid[p]),
+      .rep_grant_o       (rep_grant[p]),
+      .rep_grant_valid_o (rep_grant_valid[p]),
+      .rep_grant_ready_i (rep_grant_ready[p]),
+      .gen_req_index_o   (pwr_gen_req_index[p]),
+      .gen_req_valid_o   (pwr_gen_req_valid[p]),
+      .gen_req_ready_i   (pwr_gen_req_ready[p]),
+      .gen_rsp_gen_i     (pwr_gen_rsp_gen[p]),
+      .gen_rsp_valid_i   (pwr_gen_rsp_valid[p])
     );
 
     // Grouping, packing and frame assembly
