@@ -417,10 +417,10 @@ values.
 Active-alloc bitmap
 -------------------
 
-Each port keeps one active bit and one parked bit per alloc entry, and no entry has
-both set. Records, the sweep and the commit copy set active bits as stated above, and a
-set also clears the entry's parked bit. Only the job's gather clears active bits, and it
-visits only entries whose active bit is set.
+Each port keeps one active bit and one parked bit per alloc entry. An entry whose
+parked bit is set is in the parked list of one ONU. Records, the sweep and the commit
+copy set active bits as stated above, and a set leaves the parked bit as it is. Only the
+job's gather clears active bits, and it visits only entries whose active bit is set.
 
 An entry is idle when it is not valid with dynamic timing, or when it has no fixed
 words, zero demand in its live copy as well as in the copy the gather read, and no
@@ -430,27 +430,34 @@ pending poll. The gather handles each entry that it visits as follows.
 Entry                                  Outcome
 =====================================  ===============================================
 Idle                                   Active bit cleared
-Not idle, ONU sleeping in the job      Parked: active bit cleared, parked bit set
+Not idle, ONU sleeping in the job      Parked: active bit cleared, and when the parked
+                                       bit is clear, parked bit set and the entry put
+                                       in its ONU's list
 Not idle, ONU awake in the job         Active bit kept
 =====================================  ===============================================
 
 An entry that received a record, sweep mark or commit copy between the gather's read
 and the clear keeps its active bit and is not parked. A set and a clear or park of one
-entry in one cycle leave its active bit set and its parked bit clear.
+entry in one cycle leave its active bit set, and the entry is not put in a list.
 
-The parked entries return at the start of a gather. When an ONU of the port that was
-asleep at the port's last gather is awake at this one, every parked bit moves to the
-active bitmap before the walk begins. A wake, a command to the awake state and a commit
-copy that makes a sleeping ONU not provisioned all return them this way. A commit that
-raises the stale limit sets every active bit and clears every parked bit.
+The parked entries of an ONU return at the start of a gather. When an ONU of the port
+that was asleep at the port's last gather is awake at this one, each entry of its list
+gets its active bit set and its parked bit cleared before the walk of the gather
+begins, and the list is emptied. A wake, a command to the awake state and a commit copy
+that makes a sleeping ONU not provisioned all return the entries this way. A commit
+copy that writes an entry whose parked bit is set may have moved the entry to another
+ONU, so the next gather returns every parked entry of the port instead. A commit that
+raises the stale limit sets every active bit, clears every parked bit and empties every
+list.
 
 An entry whose active bit is clear is therefore idle or parked. An idle entry is not a
 work item. A parked entry's ONU has been asleep at every gather since the entry was
 parked, because its waking would have returned the entry, so it is not a work item
 either. The grants of every job equal those of a gather that visits every entry. An
-entry of a sleeping ONU costs one read when the ONU falls asleep. A parked entry costs
-one more read at the first gather after any ONU of the port wakes, instead of one at
-every job.
+entry of a sleeping ONU costs one read when the ONU falls asleep and one more read at
+the first gather after that ONU wakes. An entry that is set while it is parked, for
+example by a late record, costs one read at the next gather, which clears its active
+bit again and leaves it in its list.
 
 Frame assembly
 --------------

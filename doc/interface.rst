@@ -462,7 +462,7 @@ Offset   Name               Access  Reset    Fields
 0x6C     ``CNT_WIN_SKIP``   RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
 0x70     ``CNT_EQD_LOST``   RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
 0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
-0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake)
+0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
 0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
 0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
 =======  =================  ======  =======  =========================================================================
@@ -470,6 +470,10 @@ Offset   Name               Access  Reset    Fields
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
 interval outside 3 to 7, or to ``STALE`` with a limit outside 1 to 8 gets SLVERR and
 changes nothing.
+
+A read of ``PWR_STATE`` whose address is accepted while the port settles the power
+states of a snapshot is answered when the settling has finished, so that every field
+comes from one snapshot. *Power states* gives the rule and the longest wait.
 
 Tables
 ------
@@ -606,6 +610,9 @@ Wake request accepted in the last cycle before a snapshot   The ONU is awake fro
 Wake request and a commit copy that removes its ONU         The wake is judged after the copy, so it is dropped and counted.
 Commit pending while a window runs into the next cycle      Held at that boundary (reason 3). No window of the new cycle runs into the cycle after it.
 Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
+``PWR_STATE`` read accepted in the cycle before a snapshot  Answered at once with the state settled at the snapshot before.
+``PWR_STATE`` read accepted while its snapshot settles      Answered when the settling has finished, every field of that snapshot and [12] as pending at the answer.
+``PWR_CMD`` written while settling, then ``PWR_STATE``      The read shows the command pending. The settling does not clear it.
 ``EQD_FIFO`` read and a post in the same cycle              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
 Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
 ==========================================================  ===========================================================================
@@ -796,7 +803,18 @@ S(f), or whose index is at or above ``NUM_ONUS``, is dropped in step 1, counted 
 ``WAKE_DROP`` and raises global event 6. A wake request accepted while its port is off
 is dropped, counted and raised the same way at acceptance. The states of a port whose
 rate is off are not settled, and its pending commands and wake requests wait.
-``PWR_STATE`` reads the state as settled at the last snapshot.
+
+``PWR_STATE`` shows the selected ONU's state, aware phase, frames left and woken flag
+as settled at the last snapshot. An ONU that is woken therefore reads woken until the
+next snapshot, even when a grant in the frame ends its woken state. Bit [12] shows
+whether a command for the ONU is pending when the read is answered. The port settles
+the states of a snapshot from the snapshot cycle until it has visited every ONU that
+the snapshot changes, one ONU a cycle. The visits start 3 cycles after the snapshot,
+and at a boundary once the commit copy of the port has ended and the calendar region
+of the new cycle is known. A read whose address is accepted from the snapshot cycle
+until the settling has finished is answered when it has finished, at most
+``NUM_ONUS + 8`` cycles (264 at full size) after the visits start. A read accepted
+before the snapshot cycle is answered at once with the states of the snapshot before.
 
 A woken ONU stops being woken after the first frame in which it has a calendar grant
 or a dynamic grant, and when it enters a sleep state.

@@ -85,7 +85,9 @@ result, and it is applied or refused at that boundary.
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
-response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU.
+response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU. A read
+of ``PWR_STATE`` is held before it starts while ``pwr_status_valid_i`` of its port is
+low.
 A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
 when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
 set when ``eqd_valid_i`` is high, and then pulses ``eqd_pop_o`` in the cycle in which
@@ -152,7 +154,7 @@ gd_est
 
 ``gd_est`` holds the est entries of the port in two single-port RAMs, one for even and
 one for odd alloc indices, the active ONU valid, profile and calendar bits in flops, the
-active-alloc and parked-alloc bitmaps in flops, and the port epoch. It applies records,
+active-alloc and parked-alloc bitmaps in flops, the parked lists, and the port epoch. It applies records,
 markers, commit copies, the poll sweep and write-backs as *Gerygone-DBA allocation and
 packing* states. After a boundary marker it takes the commit copies until
 ``copy_done_i``, runs the sweep, and raises ``gather_ready_o`` until ``gather_start_i``
@@ -163,8 +165,8 @@ has settled the frame (``pwr_frame_ready_i``) and marks polls only for ONUs whos
 ``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the traffic
 update of each record, taken with the record when it enters the apply pipeline.
 
-On ``gather_start_i`` it first returns the parked bits to the active bitmap when a bit
-of ``onu_gather_i`` that was 0 at the last ``gather_start_i`` is 1, and keeps
+On ``gather_start_i`` it first returns the parked entries of every ONU whose bit of
+``onu_gather_i`` was 0 at the last ``gather_start_i`` and is 1 now, and keeps
 ``onu_gather_i`` for the next gather. It then walks each half's active bitmap from the
 job's rotation start, reads each entry whose bit is set, forms its demand, clears and
 parks bits as the bitmap rule allows, and sends every work item on lane 0 (even) or
@@ -172,6 +174,60 @@ lane 1 (odd) of ``gather_item_o``, each lane in work-list order. ``gather_done_o
 pulses once lane h has sent its last item, or once the walk of half h found none. The item's
 ``demand`` is ``d`` in payload words. It applies ``hist_wb_i`` write-backs with the
 job's epoch.
+
+Parked lists
+~~~~~~~~~~~~
+
+Each half keeps one singly linked list of parked entries per ONU. A head RAM holds the
+position of the first entry of each ONU's list, a link RAM holds for each entry the
+position of the next one with a valid bit that ends the list, and a flop bit per ONU
+marks a list that is not empty. An entry goes into a list only when its parked bit is
+clear, so it is in at most one list, and it leaves only when the whole list is walked
+or emptied. A set of an entry that is parked does not take it out of its list.
+
+A park puts the entry at the front of its ONU's list in two cycles. The head is read
+in the cycle of the park, and in the next cycle the old head is written into the
+entry's link word and the entry becomes the head. A park of the same ONU in the cycle
+before wrote the head while it was read, so its position is taken instead of the read
+data. Each lane parks at most one entry a cycle into its own half's lists, so the two
+lanes never share a RAM.
+
+The return walk runs between ``gather_start_i`` and the start of the lanes. It visits
+the woken ONUs that have a list in ascending order. For each, it reads the heads of both
+halves in one cycle and then follows both lists at one entry a cycle, each link read
+giving the address of the next, setting the active bit and clearing the parked bit of
+each entry. It moves to the next ONU in the cycle after both lists have ended. With
+``W`` woken ONUs that have parked entries and ``L(o)`` the longer of the two lists of ONU
+``o``, the lanes start at most ``W + sum L(o) + 6`` cycles after ``gather_start_i``,
+and never later than ``NUM_ONUS + NUM_ALLOCS + 6`` cycles (1,286 at full size). That
+worst case needs every ONU of the port to wake at one boundary with every entry parked.
+The walk delays the gather by that much, which is small against the release margin of
+the overload runs, and the gather then reads the returned entries once. A
+job without a woken ONU that has parked entries starts its lanes in the cycle of
+``gather_start_i``. The markers of later snapshots wait while the walk runs, as they
+wait for the gather, and no record, sweep mark or copy meets a park or a return on the
+RAMs, since the lists are separate from the est entries.
+
+A commit copy of an entry whose parked bit is set marks the port. The next gather then
+returns every parked entry at once and empties every list, as a commit that raises the
+stale limit does, because the copy may have moved the entry to another ONU.
+
+The parked lists cost the following at full size (256 ONUs, 1,024 allocs) and in the
+layout build (64 ONUs, 256 allocs).
+
+======================  ==============================  ==============================
+Store                   Full size                       Layout build
+======================  ==============================  ==============================
+Link RAMs               2 x 512 words x 10 bits, macro  2 x 128 words x 8 bits, macro
+Head RAMs               2 x 256 words x 9 bits, macro   2 x 64 words x 7 bits, flops
+List bits               512 flops                       128 flops
+Woken ONU set and walk  about 400 flops                 about 200 flops
+Park pipelines          about 70 flops                  about 60 flops
+======================  ==============================  ==============================
+
+The parked bitmap of 1,024 flops and the gather bits of the last gather (256 flops) are
+kept from the earlier design. The figures are counted from the RTL, and no synthesis
+has been run since the lists were added.
 
 ``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
 once it has applied the commit copy of the port's last boundary. A read takes a cycle in
@@ -332,6 +388,7 @@ Command bitmaps     pending command and its state    flops, live and captured co
 Wake bitmaps        pending wake                     flops, live and captured copy
 Plan bitmaps        planned slot in frame ``k``      flops, one per frame of a cycle
 Gather bitmap       awake bits of the last boundary  flops
+Settled woken       woken flags at the walk's end    flops
 ==================  ===============================  =================================
 
 Settling a frame
@@ -362,8 +419,12 @@ bits and a command written before the snapshot. Its captured wake is dropped and
 counted when the walk reaches it.
 
 ``pwr_status_o`` is read from the timer RAM in cycles in which the walk leaves the
-read port free, two cycles after ``pwr_sel_i`` changes. During a walk it holds the
-value read before the walk started.
+read port free, two cycles after ``pwr_sel_i`` changes, with the woken flag from the
+settled woken bitmap, which takes the woken bitmap when a walk ends, and the pending
+bit from the live command bitmap. ``pwr_status_valid_o`` is high when the value was
+read after the last walk ended, for the ONU that ``pwr_sel_i`` still selects, and no
+walk is waiting or running. It is low from the cycle after a snapshot until two cycles
+after its walk has ended.
 
 Report list
 ~~~~~~~~~~~

@@ -155,6 +155,8 @@ Test                        What it covers
 ``r2_6_calendar_wake``      A woken calendar ONU gets report grants only until its first calendar grant, three times at N = 1 and N = 4.
 ``reset_asleep``            Reset under traffic with ONUs asleep, a wake offered from the first cycle after reset, then sleep and wake again.
 ``dr1_wake_edges``          Wakes accepted at S-2, S-1, S and S+1, every second round behind a queue of 36 other wakes.
+``pwr_state_walk``          ``PWR_STATE`` reads of a sleeping ONU at N = 4 with 192 of 256 ONUs asleep, their address accepted 0 to 300 cycles after a snapshot, and 0 to 30 cycles after a boundary with a commit, some after a command written during the walk. Each read is compared with the model's settled state, and the reads that wait are counted and their wait checked against ``NUM_ONUS + 11`` cycles from the snapshot.
+``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
 ==========================  ==============================================================
 
 ==========================  ==============================================================
@@ -224,7 +226,11 @@ double-precision water-filling or one word, whichever is larger, with allocs of 
 words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
-same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_calendar``
+same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_wakes``
+(the same with every alloc of the 224 sleeping ONUs holding fixed words, so that the
+gather parks them, one wake a frame on every port and each woken ONU sent back to sleep
+after 3 frames, with the allocs of a woken ONU counted as active while it is awake, and
+the parked and returned entries and list reads printed), ``activity_calendar``
 (the same with 16 calendar ONUs of 4 entries each on every port and about 30 active
 dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),

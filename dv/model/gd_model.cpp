@@ -881,6 +881,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
 
   // Settle the power states, then plan the report regions of a new cycle
   if (state.active.rate != 0) settle_power(port, info.boundary);
+  for (PwrOnu& pwr : state.pwr) pwr.woken_settled = pwr.woken;
   if (info.boundary) {
     state.cycle_first = map_frame;
     plan_reports(port, state.carry);

@@ -453,6 +453,8 @@ struct PwrOnu {
   bool aware = false;
   uint32_t left = 0;
   bool woken = false;
+  // Woken flag as settled at the last snapshot, before the frame's grants end it
+  bool woken_settled = false;
   int cmd = -1;
   bool wake = false;
 

@@ -29,7 +29,7 @@ void step_timer(PwrOnu& pwr, const OnuEntry& onu) {
 uint32_t pwr_state_word(int onu, const PwrOnu& pwr) {
   const uint32_t left = pwr.sleeping() ? std::min<uint32_t>(pwr.left, 0xFFFF) : 0;
   return uint32_t(onu & 0xFF) | (uint32_t(pwr.state & 3) << 8) | (uint32_t(pwr.aware) << 10) |
-         (uint32_t(pwr.woken) << 11) | (uint32_t(pwr.cmd >= 0) << 12) | (left << 16);
+         (uint32_t(pwr.woken_settled) << 11) | (uint32_t(pwr.cmd >= 0) << 12) | (left << 16);
 }
 
 FrameAssembly assemble_reports(const PortCfg& cfg, uint32_t dyn_start, const std::vector<ReportWant>& wants,
