@@ -109,21 +109,24 @@ void apply_plan(Env& env, int port, const PortPlan& plan) {
   normal_axil(env);
 }
 
+// Print the maps and grants of every port every 10 frames and after the last one
+static void frame_progress(Env& env, const char* what, uint64_t f, uint64_t frames) {
+  if (f % 10 != 0 && f != frames) return;
+  std::string line;
+  for (int p = 0; p < kPorts; ++p) {
+    const FramerStats& s = env.framer(p).stats();
+    line += strf(" p%d %llu maps %llu grants", p, static_cast<unsigned long long>(s.maps),
+                 static_cast<unsigned long long>(s.grants));
+  }
+  rep().info("%s: frame %llu of %llu,%s, min margin %lld", what, static_cast<unsigned long long>(f),
+             static_cast<unsigned long long>(frames), line.c_str(),
+             env.min_margin() == ~0ULL ? -1LL : static_cast<long long>(env.min_margin()));
+}
+
 void run_frames(Env& env, uint64_t frames, const char* what) {
   for (uint64_t f = 1; f <= frames; ++f) {
     env.run(kNominalPeriod);
-    if (f % 10 == 0 || f == frames) {
-      std::string line;
-      for (int p = 0; p < kPorts; ++p) {
-        const FramerStats& s = env.framer(p).stats();
-        line += strf(" p%d %llu maps %llu grants", p, static_cast<unsigned long long>(s.maps),
-                     static_cast<unsigned long long>(s.grants));
-      }
-      rep().info("%s: frame %llu of %llu,%s, min margin %lld", what,
-                 static_cast<unsigned long long>(f), static_cast<unsigned long long>(frames),
-                 line.c_str(),
-                 env.min_margin() == ~0ULL ? -1LL : static_cast<long long>(env.min_margin()));
-    }
+    frame_progress(env, what, f, frames);
   }
 }
 
@@ -149,16 +152,27 @@ void final_checks(Env& env, const std::vector<int>& ports) {
 
 // Measure enable activity and table reads over frames, per active alloc of every port
 void measure_activity(Env& env, uint64_t frames, double active_allocs) {
+  measure_activity(env, frames, [&] { return active_allocs; });
+}
+
+void measure_activity(Env& env, uint64_t frames, const std::function<double()>& frame_allocs) {
   std::string reason;
   const bool probes = env.probes().resolve(env.context(), reason);
   if (!probes) rep().error("activity probes cannot be read: %s", reason.c_str());
   env.probes().clear();
   env.enable_probes(probes);
   const uint64_t begin = env.cycle();
-  run_frames(env, frames, "measure");
+  double alloc_frames = 0.0;
+  for (uint64_t f = 1; f <= frames; ++f) {
+    env.run(kNominalPeriod);
+    alloc_frames += frame_allocs();
+    frame_progress(env, "measure", f, frames);
+  }
   env.enable_probes(false);
   const double cycles = static_cast<double>(env.cycle() - begin);
+  const double active_allocs = alloc_frames / static_cast<double>(frames);
   const double per_port = active_allocs / kPorts;
+  rep().info("active allocs: %.2f per frame over the ports", active_allocs);
   for (const ProbeValue& value : env.probes().values()) {
     if (value.kind == ProbeKind::kActiveCycles) {
       const double share = 100.0 * static_cast<double>(value.total) / cycles;
@@ -173,6 +187,14 @@ void measure_activity(Env& env, uint64_t frames, double active_allocs) {
         static_cast<double>(env.probes().total("est_read")) / (active_allocs * static_cast<double>(frames));
     rep().info("table reads: %.2f per active alloc per frame", per_alloc);
     if (per_alloc > 4.0) rep().error("table reads %.2f per active alloc per frame, above 4", per_alloc);
+  }
+  if (probes && env.probes().has("park_push")) {
+    const double link_reads = static_cast<double>(env.probes().total("list_read"));
+    rep().info("parked entries: %llu parked, %llu returned by a wake, %.0f list reads (%.3f per active alloc "
+               "per frame)",
+               static_cast<unsigned long long>(env.probes().total("park_push")),
+               static_cast<unsigned long long>(env.probes().total("park_return")), link_reads,
+               link_reads / (active_allocs * static_cast<double>(frames)));
   }
 }
 

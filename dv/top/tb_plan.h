@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "tb_env.h"
@@ -52,5 +53,8 @@ void final_checks(Env& env, const std::vector<int>& ports);
 
 // Measure enable activity and table reads over frames, per active alloc of every port
 void measure_activity(Env& env, uint64_t frames, double active_allocs);
+
+// The same, with the active allocs of each frame counted by a hook called after every frame
+void measure_activity(Env& env, uint64_t frames, const std::function<double()>& frame_allocs);
 
 }  // namespace tb

@@ -24,7 +24,8 @@ struct ProbeSpec {
   const char* scope;
 };
 
-// Probe table: allocator enable, burst builder enables and est table reads per port
+// Probe table: allocator enable, burst builder enables, est table reads, and the parked entries
+// and list reads of each port
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
@@ -41,6 +42,22 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram"},
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram"},
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram"},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[0].u_est"},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[1].u_est"},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[2].u_est"},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[3].u_est"},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[0].u_est"},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[1].u_est"},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[2].u_est"},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[3].u_est"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[0].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[1].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[0].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[1].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[0].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link"},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link"},
   };
   return table;
 }

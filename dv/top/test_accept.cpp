@@ -6,6 +6,7 @@
 #include <set>
 
 #include "tb_plan.h"
+#include "tb_power.h"
 #include "tb_report.h"
 #include "tb_test.h"
 
@@ -823,5 +824,96 @@ static void activity(Env& env, const TestArgs& args, bool sleepers) {
 TB_TEST(test_activity, "activity", 531) { activity(env, args, false); }
 
 TB_TEST(test_activity_asleep, "activity_asleep", 532) { activity(env, args, true); }
+
+// Enable activity and table reads with 224 ONUs of each port asleep on busy allocs, which the
+// gather parks, and one wake a frame on every port, each woken ONU sent back to sleep a few frames
+// later. The allocs of a woken ONU count as active while it is awake.
+static void activity_wakes(Env& env, uint64_t warm_frames, uint64_t frames) {
+  constexpr int kAllocsPerOnu = 4;
+  constexpr uint64_t kAwakeFrames = 3;
+  env.set_watchdog((warm_frames + frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  for (int p = 0; p < kPorts; ++p) {
+    PortPlan plan = dense_plan(env, p, 256, kAllocsPerOnu, 0, static_cast<uint16_t>(10000 + 5000 * p), 20, false);
+    plan.setup.poll_log2 = 7;
+    plan.setup.poll_words = 4;
+
+    // Keep fixed words on every alloc of a sleeping ONU, so that the gather parks it
+    for (AllocSpec& a : plan.allocs) {
+      const bool active = (a.index % 32 == 0);
+      const bool sleeper = (a.onu % 8 != 0);
+      a.rate = active ? 300 : 0;
+      if (!active && !sleeper) a.fixed = 0;
+    }
+    for (OnuSpec& onu : plan.onus) {
+      onu.sleep_frames = 100;
+      onu.aware_frames = 1;
+    }
+    apply_plan(env, p, plan);
+    fast_axil(env);
+    for (const OnuSpec& onu : plan.onus) {
+      if (onu.onu % 8 != 0) power_command(env, p, onu.onu, 2);
+    }
+    normal_axil(env);
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 13001 * p, kNominalPeriod);
+  run_frames(env, warm_frames, "warm-up");
+  for (int p = 0; p < kPorts; ++p) {
+    rep().info("port %d: %llu of 256 ONUs asleep", p,
+               static_cast<unsigned long long>(env.model().sleeping_count(p)));
+  }
+
+  // After each frame: count the active allocs, send ONUs awake for a few frames back to sleep and
+  // offer one wake for the next frame on every port
+  WakeTracker tracker(env);
+  std::map<int, uint64_t> awake_frames[kPorts];
+  uint64_t wakes = 0;
+  uint64_t resleeps = 0;
+  auto frame_allocs = [&]() {
+    double allocs = 0.0;
+    fast_axil(env);
+    for (int p = 0; p < kPorts; ++p) {
+      std::vector<int> sleeping;
+      allocs += 32.0;
+      for (int onu = 0; onu < 256; ++onu) {
+        if (onu % 8 == 0) continue;
+        const gd::PwrOnu& pwr = env.model().power(p, onu);
+        if (pwr.sleeping()) {
+          awake_frames[p].erase(onu);
+          if (!tracker.outstanding(p, onu)) sleeping.push_back(onu);
+          continue;
+        }
+        allocs += kAllocsPerOnu;
+        if (++awake_frames[p][onu] == kAwakeFrames && pwr.cmd < 0) {
+          power_command(env, p, onu, 2);
+          ++resleeps;
+        }
+      }
+      if (!sleeping.empty()) {
+        const int onu = sleeping[env.rng().below(static_cast<uint32_t>(sleeping.size()))];
+        tracker.offer(p, onu, env.cycle() + env.rng().below(kNominalPeriod));
+        ++wakes;
+      }
+    }
+    normal_axil(env);
+    return allocs;
+  };
+  measure_activity(env, frames, frame_allocs);
+  rep().info("%llu wakes offered, %llu ONUs sent back to sleep", static_cast<unsigned long long>(wakes),
+             static_cast<unsigned long long>(resleeps));
+  if (env.probes().total("park_push") == 0 || env.probes().total("park_return") == 0) {
+    rep().error("no entry was parked or returned while measuring, so the run does not test parking");
+  }
+  run_frames(env, 3, "drain");
+  tracker.check_overdue(2);
+  tracker.report("wakes");
+  final_checks(env, all_ports());
+}
+
+TB_TEST(test_activity_wakes, "activity_wakes", 533) { activity_wakes(env, scaled(8, args), scaled(24, args)); }
+
+TB_TEST(test_activity_wakes_short, "activity_wakes_short", 534) {
+  activity_wakes(env, scaled(4, args), scaled(6, args));
+}
 
 }  // namespace tb

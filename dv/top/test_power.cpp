@@ -1,6 +1,7 @@
 // Power state, wake and report grant tests
 
 #include <algorithm>
+#include <map>
 #include <set>
 
 #include "tb_plan.h"
@@ -787,6 +788,161 @@ TB_TEST(test_dr1_wake_edges, "dr1_wake_edges", 709) {
   tracker.check_overdue(2);
   tracker.report("edge wakes");
   final_checks(env, ports);
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// PWR_STATE read while the power states of a snapshot settle: right at the snapshot, in the
+// walk and at a boundary with a commit, every field compared with the model's settled state
+TB_TEST(test_pwr_state_walk, "pwr_state_walk", 710) {
+  static const uint64_t kOffsets[] = {0, 1, 2, 4, 30, 90, 150, 220, 300};
+  constexpr size_t kOffsetCount = sizeof(kOffsets) / sizeof(kOffsets[0]);
+  constexpr uint64_t kWalkBound = kOnus + 11;
+  const uint64_t rounds = scaled(14, args);
+  env.set_watchdog((rounds * 3 + 40) * 2 * kNominalPeriod);
+  env.reset();
+  PowerShape shape;
+  shape.cycle_code = 2;
+  shape.snapshot_offset = 5000;
+  shape.onus = kOnus;
+  shape.allocs_per_onu = 1;
+  shape.load = 0.6;
+  shape.sleep_min = 0;
+  shape.sleep_max = 4;
+  shape.aware_max = 3;
+  const PortPlan plan = start_power_port(env, 0, shape);
+  const std::vector<int> onus = onus_of(plan);
+
+  // Count the snapshots of port 0 to know which one is a boundary
+  uint64_t snapshots = 0;
+  uint64_t last_boundary = 0;
+  std::map<uint64_t, bool> boundary_at;
+  env.set_frame_hook([&](const FrameEvent& event) {
+    if (event.port != 0 || !event.snapshot) return;
+    ++snapshots;
+    if (event.boundary) last_boundary = snapshots;
+    boundary_at[event.cycle] = event.boundary;
+  });
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+
+  // Put three ONUs of four to sleep, so that each walk visits most of the port
+  std::vector<int> sleepers;
+  for (size_t i = 0; i < onus.size(); ++i) {
+    if (i % 4 != 0) sleepers.push_back(onus[i]);
+  }
+  sleep_onus(env, 0, sleepers, 0);
+  run_frames(env, 5, "enter the states");
+  rep().info("port 0: %s", state_census(env, 0).c_str());
+
+  uint64_t held = 0;
+  uint64_t held_first = 0;
+  uint64_t held_boundary = 0;
+  uint64_t held_commit = 0;
+  uint64_t held_pending = 0;
+  uint64_t longest = 0;
+  uint64_t longest_commit = 0;
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const uint64_t offset = kOffsets[round % kOffsetCount];
+    const bool commit = round >= kOffsetCount;
+    const bool late_command = round % 4 == 1;
+    wait_quiet(env, 0);
+
+    // Aim at a boundary in the commit rounds, whose walk waits for the commit copy
+    if (commit) {
+      while (snapshots - last_boundary != 3) {
+        env.run(kNominalPeriod);
+        wait_quiet(env, 0);
+      }
+      env.commit(0);
+    }
+
+    // Wake some sleepers and command some ONUs before the snapshot, then select one ONU
+    fast_axil(env);
+    for (int i = 0; i < 6; ++i) {
+      const int onu = onus[env.rng().below(static_cast<uint32_t>(onus.size()))];
+      if (env.rng().chance(0.5)) {
+        env.wake().push(wake_beat(0, onu));
+      } else {
+        power_command(env, 0, onu, env.rng().range(0, 3));
+      }
+    }
+    const int onu = sleepers[env.rng().below(static_cast<uint32_t>(sleepers.size()))];
+    env.write(port_reg(0, kPortPwrState), static_cast<uint32_t>(onu));
+    const uint64_t snap = env.timer(0).next_snapshot_estimate();
+
+    // A command written after the snapshot stays pending through the walk
+    if (late_command && offset >= 30) {
+      env.wait_until([&] { return env.cycle() > snap + 2; }, 2 * kNominalPeriod, "the snapshot");
+      power_command(env, 0, onu, env.rng().range(1, 3));
+    }
+
+    // Read PWR_STATE with its address accepted at the chosen cycle of the walk
+    env.wait_until([&] { return env.cycle() >= snap + offset; }, 2 * kNominalPeriod, "the read cycle");
+    AxilOpPtr op = env.axil().post_read(port_reg(0, kPortPwrState));
+    env.wait_until([&] { return op->done || op->aborted; }, 4 * kNominalPeriod, "the PWR_STATE answer");
+    normal_axil(env);
+    const uint64_t last = env.timer(0).last_snapshot();
+    const bool boundary = boundary_at.count(last) && boundary_at[last];
+    const int64_t at = static_cast<int64_t>(op->addr_cycle) - static_cast<int64_t>(last);
+    const uint64_t wait = op->resp_cycle - op->addr_cycle;
+    uint32_t expected = 0;
+    int resp = 0;
+    env.model().reg_read(port_reg(0, kPortPwrState), op->addr_cycle, expected, resp);
+    rep().info("round %llu: ONU %d, read accepted at S%+lld%s%s%s, answered %llu cycles later: 0x%08x, model 0x%08x",
+               static_cast<unsigned long long>(round), onu, static_cast<long long>(at),
+               boundary ? " of a boundary" : "", boundary && commit ? " with a commit" : "",
+               late_command && offset >= 30 ? " after a late command" : "",
+               static_cast<unsigned long long>(wait), op->rdata, expected);
+    if (at < 0) {
+      rep().error("round %llu: the read was accepted %lld cycles before the snapshot, so it tests no walk",
+                  static_cast<unsigned long long>(round), static_cast<long long>(-at));
+    }
+    if (op->rdata != expected || op->resp != resp) {
+      rep().error("round %llu: PWR_STATE of ONU %d read 0x%08x resp %u, model 0x%08x resp %d",
+                  static_cast<unsigned long long>(round), onu, op->rdata, op->resp, expected, resp);
+    }
+
+    // Tell the held reads by their wait, which is 2 cycles for a read that is answered at once
+    if (wait > 3) {
+      ++held;
+      held_first += at == 0;
+      held_boundary += boundary;
+      held_commit += boundary && commit;
+      held_pending += (expected >> 12) & 1;
+      if (boundary && commit) {
+        longest_commit = std::max(longest_commit, wait);
+      } else if (!boundary) {
+        longest = std::max(longest, wait + static_cast<uint64_t>(at));
+      }
+    }
+
+    // Read three more ONUs after the walk
+    for (int i = 0; i < 3; ++i) {
+      read_power_state(env, 0, onus[env.rng().below(static_cast<uint32_t>(onus.size()))]);
+    }
+  }
+  env.set_frame_hook(nullptr);
+  rep().info("%llu of %llu reads held for the walk: %llu accepted in the snapshot cycle, %llu at a boundary, "
+             "%llu at a boundary with a commit, %llu with a command pending",
+             static_cast<unsigned long long>(held), static_cast<unsigned long long>(rounds),
+             static_cast<unsigned long long>(held_first), static_cast<unsigned long long>(held_boundary),
+             static_cast<unsigned long long>(held_commit), static_cast<unsigned long long>(held_pending));
+  rep().info("longest answer %llu cycles after a snapshot that is not a boundary (bound %llu), "
+             "%llu cycles after the read at a boundary with a commit",
+             static_cast<unsigned long long>(longest), static_cast<unsigned long long>(kWalkBound),
+             static_cast<unsigned long long>(longest_commit));
+  if (longest > kWalkBound) {
+    rep().error("a held read was answered %llu cycles after its snapshot, above %llu",
+                static_cast<unsigned long long>(longest), static_cast<unsigned long long>(kWalkBound));
+  }
+  if (held_first == 0 || held_commit == 0 || held == held_boundary) {
+    rep().error("the rounds did not hold a read at the snapshot, at a boundary with a commit and in "
+                "another walk");
+  }
+  final_checks(env, {0});
 }
 
 }  // namespace tb
