@@ -175,14 +175,19 @@ pulses once lane h has sent its last item, or once the walk of half h found none
 ``demand`` is ``d`` in payload words. It applies ``hist_wb_i`` write-backs with the
 job's epoch.
 
+``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
+once it has applied the commit copy of the port's last boundary. A read takes a cycle in
+which its RAM half has no other access, and the response follows one cycle later. A read
+that has waited four cycles holds new updates of its half until it is served.
+
 Parked lists
 ~~~~~~~~~~~~
 
 Each half keeps one singly linked list of parked entries per ONU. A head RAM holds the
 position of the first entry of each ONU's list, a link RAM holds for each entry the
-position of the next one with a valid bit that ends the list, and a flop bit per ONU
-marks a list that is not empty. An entry goes into a list only when its parked bit is
-clear, so it is in at most one list, and it leaves only when the whole list is walked
+position of the next one with a valid bit that ends the list, and a flop bit per ONU and
+half marks a list that is not empty. An entry goes into a list only when its parked bit
+is clear, so it is in at most one list, and it leaves only when the whole list is walked
 or emptied. A set of an entry that is parked does not take it out of its list.
 
 A park puts the entry at the front of its ONU's list in two cycles. The head is read
@@ -228,11 +233,6 @@ Park pipelines          about 70 flops                  about 60 flops
 The parked bitmap of 1,024 flops and the gather bits of the last gather (256 flops) are
 kept from the earlier design. The figures are counted from the RTL, and no synthesis
 has been run since the lists were added.
-
-``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
-once it has applied the commit copy of the port's last boundary. A read takes a cycle in
-which its RAM half has no other access, and the response follows one cycle later. A read
-that has waited four cycles holds new updates of its half until it is served.
 
 gd_alloc
 --------

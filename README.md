@@ -129,7 +129,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `activity_wakes`, `activity_wakes_short` and `pwr_state_walk` on this release, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -144,6 +144,8 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
+| `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
@@ -212,24 +214,19 @@ a test, a probe or by reasoning.
   framer tells the two apart only by the window unit's state, and with `REPORT` 0 a
   window grant has size 0. No test covers either. The harness checks only the valid
   bit of an `EQD_FIFO` read that finds the FIFO empty.
-- The gather returns every parked entry of a port at the first job after any ONU of the
-  port wakes, not only the entries of the ONU that woke, and parks again those whose
-  ONUs still sleep. Only entries with fixed words, demand or a pending poll are parked,
-  since idle entries are cleared. With 223 sleeping ONUs of 4 such allocs each and the
-  32 active allocs of `activity_asleep`, a wake costs that job's gather 892 more reads,
-  so a port with one wake in fewer than about 38 frames goes over 4 table reads per
-  active alloc per frame, and a port with a wake at every boundary reads about as often
-  as it did before parking. These figures are worked out, not measured, since no run
-  counts the table reads with wakes. Parked bitmaps split by ONU would return fewer
-  entries, at the cost of one more bitmap per split.
-- The allocs of the sleeping ONUs of `activity_asleep` have no fixed words, demand or
-  pending poll, so that run clears their entries and parks none. A copy of the design
-  with park counters showed parked entries in `power_states`, `wake_latency`,
-  `dr4_wake_all` and `r2_5_sleepers`, and their return in the first three, whose grants
-  match the model, but no run measures table reads with parked entries.
-- The parked bitmap and the kept awake bits of the last gather add 1,280 flip-flops to
-  each port's `gd_est` at full size and 320 in the layout build. The synthesis tables
-  above were made before they were added.
+- The parked lists add to each port's `gd_est` two link RAMs of 512 words of 10 bits,
+  two head RAMs of 256 words of 9 bits and about 1,000 flip-flops at full size, on top
+  of the parked bitmap and the kept gather bits (1,280 flip-flops). The figures are
+  counted from the RTL. The synthesis tables above were made before any of them were
+  added.
+- A commit copy that writes a parked entry makes the next gather return every parked
+  entry of the port, because the entry may have moved to another ONU while it stays in
+  the list of the old one. Such a gather reads every parked entry again, as every wake
+  did before the lists. No run counts the table reads of commits with parked entries.
+- The return walk of a gather runs before the lanes start and takes one cycle per woken
+  ONU with parked entries and one per entry of its longer list. Its bound of
+  `NUM_ONUS + NUM_ALLOCS + 6` cycles is worked out from the RTL, and no test wakes every
+  ONU of a port with every entry parked.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
@@ -241,10 +238,11 @@ a test, a probe or by reasoning.
   at the first ONU whose slot does not fit, so no later ONU with a smaller slot is
   planned. A trim of frame F of a cycle is taken off the history after the write-back
   of that cycle, which the rule that the slot must still hold the frame needs.
-- `PWR_STATE` shows the state, phase and frames left of the previous snapshot until the
-  power unit's walk of a snapshot has passed the ONU, while its woken and pending bits
-  are already those of the new snapshot. At a boundary with a commit this lasts through
-  the commit copy.
+- The harness compares a `PWR_STATE` read with the model when the read completes. A read
+  whose address is accepted in the cycle before a snapshot is answered with the earlier
+  state, which the model no longer holds by then, so `pwr_state_walk` aims its reads at
+  the snapshot cycle and later and the other tests read away from snapshots. No test
+  writes a `PWR_CMD` between the address of a held read and its answer.
 - A wake request for an ONU at or above `NUM_ONUS` is dropped and counted at acceptance,
   not in step 1 of the snapshot, and the drops of all ports pass one counter, so a drop
   is counted a few cycles after the snapshot that judged it.
