@@ -129,7 +129,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `activity_wakes`, `activity_wakes_short` and `pwr_state_walk` on this release, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` before the parked lists, 13 of which were run again on this release together with `activity_wakes_short` and `pwr_state_walk`, in `uc5_windows_long`, `wake_latency_long` and `uc6_reprovision` before the parked lists, in `activity`, `activity_asleep` and `activity_wakes` on this release, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
