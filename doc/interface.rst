@@ -192,10 +192,21 @@ Bits     Field            Meaning
 57:56    profile          Burst profile of the ONU, 0 to 2.
 55       burst_first      This grant opens a burst. Guard, preamble and delimiter precede it.
 54       report_request   The ONU is asked for a buffer occupancy report in this allocation.
-53:40    tag              Tag of the alloc entry. A discovery grant carries tag 0x3FFF.
+53:40    tag              Tag of the alloc entry. A window grant carries its window field here.
 39:32    onu              ONU index. A discovery grant carries 0xFF.
 31:16    start            Word offset in the frame where the allocation's payload starts.
 15:0     size             Payload words of the allocation.
+=======  ===============  ==================================================================
+
+In a window grant (kind 3), bits 53:40 hold the window field in place of a tag. A framer
+tells a ranging grant from a discovery grant by bit 53 alone. A discovery grant carries
+ONU 0xFF, and a ranging grant carries its ONU.
+
+=======  ===============  ==================================================================
+Bits     Field            Meaning
+=======  ===============  ==================================================================
+53       ranging          1 in the grant of a ranging window, 0 in the grant of a discovery window.
+52:40    reserved
 =======  ===============  ==================================================================
 
 Truncation marker (type 0xE), the last beat of one or more maps that missed their
@@ -443,7 +454,7 @@ Offset   Name               Access  Reset    Fields
 0x20     ``POLL``           shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
 0x24     ``STALE``          shadow  6        [3:0] stale limit in frames (1 to 8)
 0x28     ``DISCOVERY``      shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
-0x2C     ``REPORT``         shadow  4        [7:0] report grant words
+0x2C     ``REPORT``         shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
 0x30     ``STATUS``         RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost. RO level: [16] locked
 0x34     ``PERIOD``         RO      53,125   [16:0] measured period P
 0x38     ``MAP_END``        RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
@@ -468,8 +479,8 @@ Offset   Name               Access  Reset    Fields
 =======  =================  ======  =======  =========================================================================
 
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
-interval outside 3 to 7, or to ``STALE`` with a limit outside 1 to 8 gets SLVERR and
-changes nothing.
+interval outside 3 to 7, to ``STALE`` with a limit outside 1 to 8, or to ``REPORT`` with
+``Wg`` of 0 gets SLVERR and changes nothing.
 
 Tables
 ------
@@ -608,6 +619,7 @@ Commit pending while a window runs into the next cycle      Held at that boundar
 Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
 ``EQD_FIFO`` read and a post in the same cycle              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
 Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
+``FRAME_NUM`` write between a window placement and its map  The ranging flag takes the frame of the map header, so the write is followed and the result matches.
 ==========================================================  ===========================================================================
 
 Demand, allocation and packing
@@ -811,6 +823,19 @@ so a job never covers an ONU that sleeps in one of its frames. The due calendar 
 of an ONU that is sleeping in the frame are dropped at assembly, and its slot stays
 reserved and empty, without moving any other grant.
 
+Ranged ONUs
+~~~~~~~~~~~
+
+An ONU whose ranging window is placed at a cycle boundary is *ranged* in that cycle.
+The allocation job of the cycle leaves the ranged ONU out as it leaves out a sleeping
+ONU. Its alloc entries are not work items, and their demand, credit and pending polls
+keep their values. The entries are not parked or cleared for this, so they stay in the
+active bitmap. In the frame of the window start, the due calendar grants of the ranged
+ONU are dropped at assembly with its slot kept reserved and empty, as for a sleeping
+ONU, and it gets no report grant. A woken ONU stays woken. The ranging grant is
+therefore the only burst of the ranged ONU in the frame of its window. In the other
+frames of the cycle it gets calendar and report grants as usual.
+
 Report grants
 ~~~~~~~~~~~~~
 
@@ -822,9 +847,11 @@ one report grant when
 * it is sleeping and in its aware phase in frame ``f``, or
 * it is woken and has no calendar grant and no dynamic grant in frame ``f``.
 
+A ranged ONU gets no report grant in the frame of its window start (see *Ranged ONUs*).
 A calendar ONU gets its report grant in the report region like a dynamic ONU, and only
-in frames in which it has no calendar grant, so no ONU ever has two bursts in a frame.
-With ``REPORT`` 0 no report grant is given and no room is planned.
+in frames in which it has no calendar grant, so no ONU ever has two bursts in a frame,
+window grants included. With ``REPORT`` [7:0] of 0 no report grant is given and no room
+is planned. Window grants do not depend on that field.
 
 Report region
 ~~~~~~~~~~~~~
@@ -897,9 +924,10 @@ Quiet windows
 A quiet window is a span of the upstream timeline in which no grant is sent except the
 one window grant at its start, so that ONUs whose distance is not yet known can answer
 in it. A *discovery* window invites every unregistered ONU. A *ranging* window asks one
-ONU queued with ``RANGE_CMD``. Both have the length ``Lw = max(L, OH0 + wire0(REPORT))``,
-where ``L`` is ``DISCOVERY`` [31:16] and ``OH0`` and ``wire0`` are the overhead and the
-wire size of burst profile 0. No window opens while ``L`` is 0 or the port is off.
+ONU queued with ``RANGE_CMD``. Both have the length ``Lw = max(L, OH0 + wire0(Wg))``,
+where ``L`` is ``DISCOVERY`` [31:16], ``Wg`` is the window grant words of ``REPORT``
+[15:8], and ``OH0`` and ``wire0`` are the overhead and the wire size of burst profile 0.
+No window opens while ``L`` is 0 or the port is off.
 
 Windows due
 ^^^^^^^^^^^
@@ -928,7 +956,7 @@ In frame ``F + j`` the window starts at ``w = b(j) + rp(j)``, the end of the pla
 report region, and ends at ``w + Lw``. It fits without more when ``w + Lw <= FL``. It
 may instead run ``s = w + Lw - FL`` words into the next frame when all of these hold:
 
-* the window grant ends in its own frame, ``w + OH0 + wire0(REPORT) <= FL``;
+* the window grant ends in its own frame, ``w + OH0 + wire0(Wg) <= FL``;
 * no calendar slot that is due in the next frame starts before ``s``. A slot is due
   when its ONU has a used entry that is due in that frame, whatever its size, so the
   slots of low-latency entries are due in every frame. The active calendar of this
@@ -964,9 +992,11 @@ Window grants
 Each placed window sends one grant of kind 3 in the map of its frame ``F + j``, after
 the planned report grants and before the extra report slots and the dynamic grants, so
 that the grants stay in ascending ``start`` order. It has profile 0, ``burst_first`` 1,
-``report_request`` 0, tag 0x3FFF, ``start = w + OH0`` and ``size`` the ``REPORT`` words.
-A discovery grant carries ONU 0xFF, and a ranging grant carries its ONU. The map of a
-frame that a window runs into carries nothing for the window. No other grant of either
+``report_request`` 0, ``start = w + OH0`` and ``size = Wg``, whatever ``REPORT`` [7:0]
+is, 0 included. Its window field (see *Descriptor formats*) has ``ranging`` 1 for a
+ranging window and 0 for a discovery window, with the reserved bits 0. A discovery grant
+carries ONU 0xFF, and a ranging grant carries its ONU. The map of a frame that a window
+runs into carries nothing for the window. No other grant of either
 frame has a word in ``[w, w + Lw)`` of the timeline. Firmware keeps profile 0 as the
 profile of discovery and ranging.
 
@@ -974,8 +1004,13 @@ Ranging results
 ^^^^^^^^^^^^^^^
 
 The port keeps, per ONU, an equalization delay of 20 bits (0 after reset) and a flag
-with the frame bits 7:0 of the ONU's last ranging grant, set when its window is placed.
-A ranging result on ``rpt`` whose ONU has the flag set with the same frame bits is
+with the frame bits 7:0 of the ONU's last ranging grant. The flag is set when the header
+of the map that carries the ranging grant is built, and it takes bits 7:0 of the
+``frame`` field of that header. It therefore follows a ``FRAME_NUM`` write made before
+the header, and a write after the header does not change it. Until the header is built
+the flag keeps what it held. A header is built also for a map that is later missed at
+its deadline, and no flag is set for a map that is never built, as in a cycle without a
+job. A ranging result on ``rpt`` whose ONU has the flag set with the same frame bits is
 applied: the equalization delay becomes ``eqd + offset`` (offset signed), held to 0 to
 ``2^20 - 1``, the flag clears, and ``{ONU, new delay}`` is posted to ``EQD_FIFO`` with
 port event 7. When ``EQD_FIFO`` holds 8 entries, the delay is still updated, the post is

@@ -81,7 +81,9 @@ write waits for its check or its store, the commit of a boundary is judged by th
 result, and it is applied or refused at that boundary.
 
 ``sla_copy_t.recip`` is
-``floor(2^17 / weight)`` from a constant table. A ``FRAME_NUM`` write gives a
+``floor(2^17 / weight)`` from a constant table. ``REPORT`` [15:8] is carried in
+``port_cfg_t.window_words``, and a write that sets it to 0 gets SLVERR like the other
+range checks of the port registers. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
@@ -170,7 +172,10 @@ job's rotation start, reads each entry whose bit is set, forms its demand, clear
 parks bits as the bitmap rule allows, and sends every work item on lane 0 (even) or
 lane 1 (odd) of ``gather_item_o``, each lane in work-list order. ``gather_done_o[h]``
 pulses once lane h has sent its last item, or once the walk of half h found none. The item's
-``demand`` is ``d`` in payload words. It applies ``hist_wb_i`` write-backs with the
+``demand`` is ``d`` in payload words. While ``ranged_i`` is high, an entry whose ONU is
+``ranged_onu_i`` gives no work item, and its bit is neither cleared nor parked for that
+reason. ``gd_qwin`` holds both from its window placement until the next boundary, and
+the gather starts only after the placement. It applies ``hist_wb_i`` write-backs with the
 job's epoch.
 
 ``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
@@ -214,9 +219,17 @@ packs with the regions of its own cycle. Packing and assembly read them from the
 report grants, the window grant of the frame, the extra report slots and the dynamic
 grants in that order, which is ascending ``start`` order because the extra slots lie
 behind the window. The window grant has kind 3, profile 0, ``burst_first`` 1,
-``report_request`` 0, tag 0x3FFF and the ONU, ``start`` and ``size`` of ``win_plan_i``, and
-it counts in ``grant_count``. A frame with ``ds(k) = FL``, which a window fills to its end,
+``report_request`` 0, the window field with ``ranging`` set when the plan's
+``discovery`` bit is clear, and the ONU, ``start`` and ``size`` of ``win_plan_i``, and it
+counts in ``grant_count``. A frame with ``ds(k) = FL``, which a window fills to its end,
 gets no dynamic grant and no extra report slot. Packing passes over it to the next frame.
+
+In a frame whose plan holds a ranging window, the calendar grants of the ranging ONU are
+dropped like those of a sleeping ONU, and its beat on ``rep_grant_i`` is taken and
+dropped, so that its planned slot stays empty and it takes no extra slot. Its bit of
+``onu_burst_o`` stays 0, so a woken ONU stays woken. In the cycle after such a map's
+header enters the output buffer, ``rng_mark_o`` gives ``gd_qwin`` the ONU and bits 7:0 of
+the header's frame with a ``rng_mark_valid_o`` pulse.
 
 gd_cal
 ------
@@ -411,6 +424,8 @@ Port                      Dir  Type                 Meaning
 ``dyn_ready_o``           out  logic                Windows placed, the allocation job may start
 ``win_plan_o``            out  ``win_plan_t``       Window grant of each frame of the cycle, to ``gd_burst``
 ``win_spill_o``           out  logic                A window of this cycle runs into the next cycle
+``ranged_o``              out  logic                A ranging window is placed in this cycle, for ``ranged_onu_o``
+``rng_mark_i``            in   ``rng_mark_t``       ONU and frame bits of a ranging grant's map header, with ``rng_mark_valid_i``
 ``range_cmd_i``           in   ``onu_t``            ``RANGE_CMD`` write, with ``range_cmd_valid_i``
 ``range_full_o``          out  logic                The ranging queue holds 8 ONUs
 ``rng_i``                 in   ``rng_result_t``     Ranging result, valid/ready stream from ``gd_rpt``
@@ -424,21 +439,26 @@ into the cycle, and ``plan_ready_o`` follows ``cal_ready_i``. Once ``rep_ready_i
 high after a boundary, a placement engine takes the due windows one at a time and
 tries one frame a cycle, as *Quiet windows* in *Gerygone-DBA interface specification*
 states, then drives the regions, the window plan and ``win_spill_o`` with
-``dyn_ready_o`` until the next boundary. ``gd_cfg`` holds a commit while ``win_spill_o``
+``dyn_ready_o`` until the next boundary. ``ranged_o`` and ``ranged_onu_o`` name the ONU of
+the placed ranging window over the same time. ``gd_cfg`` holds a commit while ``win_spill_o``
 was high at the boundary. ``gd_burst`` sends the window grant of frame ``k`` after the
 planned report grants of its map and ahead of its extra report slots.
 
 The delay RAM holds one word per ONU: the equalization delay, the ranging flag and the
 frame bits of the last ranging grant. It is a ``gd_ram_1r1w`` cleared by an
-initialization sweep after reset. A placed ranging window writes the flag and frame of
+initialization sweep after reset. A mark from ``gd_burst`` writes the flag and frame of
 its ONU. A ranging result reads the word, and one cycle later the update is written
 and posted. The ranging queue and ``EQD_FIFO`` are ``gd_fifo`` instances of 8 entries.
+The window length and the spill check take the wire size of the window grant words
+``Wg`` with the FEC setting of profile 0, from the settings of the cycle.
 
 ==================  ==========================================  ===========================
 Store               Contents                                    Written by
 ==================  ==========================================  ===========================
 Delay RAM           20-bit delay, ranging flag and frame bits   The sweep, the ranging
                     7:0 of the last ranging grant, by ONU       marks and the results
+Ranged flops        valid bit and ONU of the ranging window     The placement engine
+                    of the cycle
 Ranging queue       ONUs of ``RANGE_CMD`` writes, 8 entries     ``gd_cfg``
 ``EQD_FIFO``        ONU and new delay, 8 entries                Applied results
 Frame flops         ``w``, ``w + Lw``, ``rp``, the spill and    The judge stages, once
@@ -460,8 +480,8 @@ frame a cycle, with only the taken and covered bits of the frames left to check.
 the boundary, and ``win_spill_o`` keeps the last cycle's value through the boundary
 cycle so that ``gd_cfg`` judges the held commit by it.
 
-A ranging window placed by the engine sends a mark to the delay RAM in the next cycle,
-and ``rng_ready_o`` is low in that cycle so that the mark takes the read port. A result accepted while the port is off, or for an ONU out of
+A mark from ``gd_burst`` comes from a flop and takes the delay RAM's read port in its
+cycle, and ``rng_ready_o`` is low in that cycle. A result accepted while the port is off, or for an ONU out of
 range, goes down the same pipeline and leaves as a drop, so that at most one delay
 event leaves a cycle. A result that reads the ONU written in the cycle before takes the
 written word, because the RAM returns the old word in the cycle of a write. While
