@@ -210,8 +210,10 @@ package gd_pkg;
     logic [7:0] guard;
   } profile_t;
 
-  // Active port configuration, copied at each cycle boundary commit
+  // Active port configuration, copied at each cycle boundary commit. The window grant words
+  // lead, so that the fields below keep the bit positions that the unit benches drive.
   typedef struct packed {
+    logic [7:0]                 window_words;
     rate_e                      rate;
     cycle_len_e                 cycle_len;
     profile_t [NumProfiles-1:0] profile;
@@ -382,7 +384,17 @@ package gd_pkg;
 
   typedef win_grant_t [MaxCycleFrames-1:0] win_plan_t;
 
-  localparam tag_t WindowTag = '{gen: '1, index: '1};
+  // Window field of a window grant, in place of the tag
+  typedef struct packed {
+    logic        ranging;
+    logic [12:0] reserved;
+  } win_field_t;
+
+  // Ranging grant of a built map header, gd_burst to gd_qwin
+  typedef struct packed {
+    onu_t       onu;
+    rec_frame_t frame;
+  } rng_mark_t;
 
   // Power command of one ONU, gd_cfg to gd_pwr
   typedef struct packed {

@@ -74,7 +74,7 @@ package gd_reg_pkg;
   localparam logic [31:0] ResetSync = 32'h0800CF85;
   localparam logic [31:0] ResetPoll = 32'h00000407;
   localparam logic [31:0] ResetStale = 32'h00000006;
-  localparam logic [31:0] ResetReport = 32'h00000004;
+  localparam logic [31:0] ResetReport = 32'h00000404;
   localparam logic [31:0] ResetPeriod = 32'h0000CF85;
   localparam logic [31:0] ResetMinMargin = 32'h0001FFFF;
 
@@ -133,6 +133,8 @@ package gd_reg_pkg;
   localparam int unsigned DiscoveryWindowW = 16;
   localparam int unsigned ReportWordsLsb = 0;
   localparam int unsigned ReportWordsW = 8;
+  localparam int unsigned ReportWindowLsb = 8;
+  localparam int unsigned ReportWindowW = 8;
   localparam int unsigned PortStatusSyncMissingLsb = 0;
   localparam int unsigned PortStatusSyncMissingW = 1;
   localparam int unsigned PortStatusSyncRelockLsb = 1;

@@ -47,7 +47,7 @@ PORT_REGS = [
     ("POLL", 0x20, 0x0407, [("INTERVAL", 0, 4), ("SIZE", 8, 8)]),
     ("STALE", 0x24, 6, [("LIMIT", 0, 4)]),
     ("DISCOVERY", 0x28, 0, [("PERIOD", 0, 16), ("WINDOW", 16, 16)]),
-    ("REPORT", 0x2C, 4, [("WORDS", 0, 8)]),
+    ("REPORT", 0x2C, 0x0404, [("WORDS", 0, 8), ("WINDOW", 8, 8)]),
     ("PORT_STATUS", 0x30, 0, [("SYNC_MISSING", 0, 1), ("SYNC_RELOCK", 1, 1),
                               ("DEADLINE_MISS", 2, 1), ("OVERCOMMIT", 3, 1),
                               ("BURST_SHORTENED", 4, 1), ("COMMIT_REFUSED", 5, 1),

@@ -53,6 +53,10 @@ module gd_burst
   output logic       hist_trim_valid_o,
   input  logic       hist_trim_ready_i,
 
+  // Ranging grant of each built map header
+  output rng_mark_t rng_mark_o,
+  output logic      rng_mark_valid_o,
+
   // Maps to the output unit
   output logic [63:0] map_tdata_o,
   output logic        map_tvalid_o,
@@ -353,6 +357,8 @@ module gd_burst
     .hist_trim_o        (hist_trim_o),
     .hist_trim_valid_o  (hist_trim_valid_o),
     .hist_trim_ready_i  (hist_trim_ready_i),
+    .rng_mark_o         (rng_mark_o),
+    .rng_mark_valid_o   (rng_mark_valid_o),
     .map_tdata_o        (map_tdata_o),
     .map_tvalid_o       (map_tvalid_o),
     .map_tready_i       (map_tready_i),

@@ -60,6 +60,10 @@ module gd_burst_asm
   output logic       hist_trim_valid_o,
   input  logic       hist_trim_ready_i,
 
+  // Ranging grant of each built map header
+  output rng_mark_t rng_mark_o,
+  output logic      rng_mark_valid_o,
+
   // Map stream
   output logic [63:0] map_tdata_o,
   output logic        map_tvalid_o,
@@ -128,8 +132,17 @@ module gd_burst_asm
   assign all_sent  = (map_q >= head_frames_i);
   assign dyn_count = head_count_i[map_idx];
 
-  // Keep the calendar grants of awake ONUs until the header is out
+  // Window grant of the map, and its ranged ONU
+  win_grant_t win;
+  logic       ranged;
+
+  assign win    = head_win_plan_i[map_idx];
+  assign ranged = win.present && !win.discovery;
+
+  // Keep the calendar grants of awake ONUs until the header is out. The ranged ONU of the
+  // window's frame loses its calendar grants like a sleeping ONU.
   logic                       cal_take;
+  logic                       cal_ranged;
   logic                       cal_keep;
   logic                       cal_push;
   logic                       cal_pop;
@@ -141,7 +154,8 @@ module gd_burst_asm
 
   assign cal_grant_ready_o = (state_q == StCal) && cal_in_ready;
   assign cal_take          = cal_grant_valid_i && cal_grant_ready_o;
-  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]];
+  assign cal_ranged        = ranged && (cal_grant_i.onu == win.onu);
+  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]] && !cal_ranged;
   assign cal_push          = cal_take && !cal_grant_i.last && cal_keep;
 
   gd_fifo #(
@@ -238,6 +252,8 @@ module gd_burst_asm
     .profiles_i       (head_profiles_i),
     .report_words_i   (head_report_words_i),
     .dyn_start_i      (head_dyn_start_i[map_idx]),
+    .skip_valid_i     (ranged),
+    .skip_onu_i       (win.onu),
     .start_i          (map_start),
     .ready_o          (rep_ready),
     .open_i           (state_q == StList),
@@ -269,16 +285,18 @@ module gd_burst_asm
   assign onu_burst_valid_o = (state_q == StBurst);
 
   // Window grant of the map, which goes between the planned and the extra report slots so that
-  // the grants stay in ascending start order
-  win_grant_t              win;
+  // the grants stay in ascending start order. Its window field takes the place of the tag.
+  win_field_t              win_field;
   grant_desc_t             win_desc;
   logic        [OnuIdxW:0] rep_extra;
   logic        [OnuIdxW:0] rep_first;
 
-  assign win         = head_win_plan_i[map_idx];
-  assign rep_extra   = rep_count - rep_planned;
-  assign rep_first   = win.present ? rep_planned : rep_count;
-  assign win_desc    = grant_of(GrantWindow, '0, 1'b1, WindowTag, win.onu, win.start, win.size);
+  assign win_field = '{ranging: !win.discovery, reserved: '0};
+  assign rep_extra = rep_count - rep_planned;
+  assign rep_first = win.present ? rep_planned : rep_count;
+  assign win_desc = grant_of(
+    GrantWindow, '0, 1'b1, tag_t'(win_field), win.onu, win.start, win.size
+  );
 
   // Header of the next map
   assign total_count = 16'(cal_count_q) + 16'(rep_count) + 16'(win.present) + 16'(dyn_count);
@@ -507,6 +525,23 @@ module gd_burst_asm
       rep_push_q  <= rep_push_d;
       win_left_q  <= win_left_d;
       held_q      <= held_q + OutCountW'(reserve) - OutCountW'(pop);
+    end
+  end
+
+  // Mark the ranging grant with the frame of its map header, from a flop so that the ranging
+  // results that the mark holds back see a registered ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rng_mark_valid_o <= 1'b0;
+    end else begin
+      rng_mark_valid_o <= (state_q == StHeader) && room && ranged;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StHeader) && room && ranged) begin
+      rng_mark_o.onu   <= win.onu;
+      rng_mark_o.frame <= rec_frame_t'(header.frame);
     end
   end
 

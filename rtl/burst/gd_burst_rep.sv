@@ -17,6 +17,10 @@ module gd_burst_rep
   input logic     [            7:0] report_words_i,
   input words_t                     dyn_start_i,
 
+  // ONU that gets no report grant in this map
+  input logic skip_valid_i,
+  input onu_t skip_onu_i,
+
   // Start of a map, and the wire size of a report ready
   input  logic start_i,
   output logic ready_o,
@@ -67,6 +71,7 @@ module gd_burst_rep
   wire_calc_t               wire_result;
   logic                     wire_tag;
   logic                     take;
+  logic                     keep;
   profile_t                 prof;
   wire_calc_t               slot_words;
   logic       [   SumW-1:0] slot_end;
@@ -98,6 +103,7 @@ module gd_burst_rep
   // Slot of the beat's ONU, overhead and report on the wire
   assign take = open_i && rep_grant_valid_i && !done_q;
   assign rep_grant_ready_o = open_i && !done_q;
+  assign keep = !rep_grant_i.last && !(skip_valid_i && (rep_grant_i.onu == skip_onu_i));
   assign prof = profile_of(profiles_i, rep_grant_i.profile);
   assign slot_words        = wire_calc_t'(prof.guard) + wire_calc_t'(prof.preamble) +
                              (prof.fec ? report_wire_q : wire_calc_t'(report_words_i));
@@ -106,7 +112,7 @@ module gd_burst_rep
 
   // Keep planned slots from the bottom of the RAM and extra slots from the top
   always_comb begin
-    write = take && !rep_grant_i.last && (rep_grant_i.planned || extra_fits);
+    write = take && keep && (rep_grant_i.planned || extra_fits);
     write_addr         = rep_grant_i.planned ? planned_q[OnuIdxW-1:0] :
                          OnuIdxW'(NUM_ONUS - 1) - extra_q[OnuIdxW-1:0];
     write_slot.profile = rep_grant_i.profile;
@@ -172,11 +178,12 @@ module gd_burst_rep
         report_wire_q <= wire_result;
       end
 
-      // Take extra slots in ONU order until the first that does not fit
+      // Take extra slots in ONU order until the first that does not fit. The ranged ONU's
+      // beat is dropped, and its planned slot stays empty.
       if (take) begin
         if (rep_grant_i.last) begin
           done_q <= 1'b1;
-        end else begin
+        end else if (keep) begin
           seen_q     <= 1'b1;
           last_onu_q <= rep_grant_i.onu;
           if (rep_grant_i.planned) begin

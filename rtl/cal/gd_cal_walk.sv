@@ -404,7 +404,8 @@ module gd_cal_walk
                            port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                            port_cfg_i.stale_limit, port_cfg_i.report_words,
                            port_cfg_i.discovery_period, port_cfg_i.window_len,
-                           port_cfg_i.sync_tolerance, port_cfg_i.nominal_period, entry_i.used,
+                           port_cfg_i.window_words, port_cfg_i.sync_tolerance,
+                           port_cfg_i.nominal_period, entry_i.used,
                            slot.phase, profile.guard,
                            profile.preamble, wire_words[WireW-1:WordW+1]};
 

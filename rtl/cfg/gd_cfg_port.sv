@@ -98,11 +98,13 @@ module gd_cfg_port
   logic [PortCtrlCycleLenW-1:0] ctrl_cycle;
   logic [    PollIntervalW-1:0] poll_interval;
   logic [      StaleLimitW-1:0] stale_limit;
+  logic [    ReportWindowW-1:0] window_words;
 
   assign ctrl_rate     = PortCtrlRateW'(wr_data_i >> PortCtrlRateLsb);
   assign ctrl_cycle    = PortCtrlCycleLenW'(wr_data_i >> PortCtrlCycleLenLsb);
   assign poll_interval = PollIntervalW'(wr_data_i >> PollIntervalLsb);
   assign stale_limit   = StaleLimitW'(wr_data_i >> StaleLimitLsb);
+  assign window_words  = ReportWindowW'(wr_data_i >> ReportWindowLsb);
 
   logic [  PwrCmdOnuW-1:0] cmd_onu;
   logic [RangeCmdOnuW-1:0] range_onu;
@@ -118,6 +120,7 @@ module gd_cfg_port
       OffPortCtrl: rule_error = (ctrl_rate == 2'd3) || (ctrl_cycle == 2'd3);
       OffPoll:     rule_error = (32'(poll_interval) < PollMin) || (32'(poll_interval) > PollMax);
       OffStale:    rule_error = (32'(stale_limit) < StaleMin) || (32'(stale_limit) > StaleMax);
+      OffReport:   rule_error = (window_words == '0);
       default:     rule_error = 1'b0;
     endcase
   end
@@ -158,6 +161,7 @@ module gd_cfg_port
 
   // Shadow and active registers
   localparam port_cfg_t CfgReset = '{
+    window_words: 8'(ResetReport >> ReportWindowLsb),
     rate: RateOff,
     cycle_len: Cycle1,
     profile: '0,
@@ -282,7 +286,10 @@ module gd_cfg_port
         shadow_written.discovery_period = words_t'(pend_data_q >> DiscoveryPeriodLsb);
         shadow_written.window_len       = words_t'(pend_data_q >> DiscoveryWindowLsb);
       end
-      OffReport:   shadow_written.report_words = ReportWordsW'(pend_data_q >> ReportWordsLsb);
+      OffReport: begin
+        shadow_written.report_words = ReportWordsW'(pend_data_q >> ReportWordsLsb);
+        shadow_written.window_words = ReportWindowW'(pend_data_q >> ReportWindowLsb);
+      end
       default:     ;
     endcase
   end
@@ -511,7 +518,10 @@ module gd_cfg_port
         rd_data_o[DiscoveryPeriodLsb+:DiscoveryPeriodW] = shadow_q.discovery_period;
         rd_data_o[DiscoveryWindowLsb+:DiscoveryWindowW] = shadow_q.window_len;
       end
-      OffReport:    rd_data_o[ReportWordsLsb+:ReportWordsW] = shadow_q.report_words;
+      OffReport: begin
+        rd_data_o[ReportWordsLsb+:ReportWordsW]   = shadow_q.report_words;
+        rd_data_o[ReportWindowLsb+:ReportWindowW] = shadow_q.window_words;
+      end
       OffPortStatus: begin
         rd_data_o[StickyBits-1:0]      = status_q;
         rd_data_o[PortStatusLockedLsb] = sync_locked_i;

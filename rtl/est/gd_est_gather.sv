@@ -31,6 +31,8 @@ module gd_est_gather
   output logic         [    PosW-1:0] clear_pos_o,
   input  logic         [NUM_ONUS-1:0] onu_valid_i,
   input  logic         [NUM_ONUS-1:0] onu_gather_i,
+  input  logic                        ranged_i,
+  input  onu_t                        ranged_onu_i,
   input  profile_idx_t [NUM_ONUS-1:0] onu_profile_i,
   output logic                        read_o,
   output logic         [    PosW-1:0] read_pos_o,
@@ -212,6 +214,11 @@ module gd_est_gather
     .live_demand_o(live_demand)
   );
 
+  // Leave out the ranged ONU without clearing or parking its entries
+  logic onu_ranged;
+
+  assign onu_ranged = ranged_i && (sla_q.onu == ranged_onu_i);
+
   // G2 to G3: look up the ONU and carry the SLA fields
   gather_side_t side_d;
   gather_side_t side_q [G3:G5];
@@ -233,7 +240,7 @@ module gd_est_gather
     side_d.credit        = credit_q;
     side_d.poll_pending  = poll_pending_q;
     side_d.dynamic       = sla_q.valid && (sla_q.timing == TimingDynamic);
-    side_d.onu_valid     = onu_in_range && onu_valid_i[sla_q.onu[OnuIdxW-1:0]];
+    side_d.onu_valid     = onu_in_range && onu_valid_i[sla_q.onu[OnuIdxW-1:0]] && !onu_ranged;
     side_d.onu_awake     = !onu_in_range || onu_gather_i[sla_q.onu[OnuIdxW-1:0]];
   end
 

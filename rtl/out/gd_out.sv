@@ -90,7 +90,8 @@ module gd_out
   // Leave the settings that only the allocation path reads
   assign unused_cfg = ^{port_cfg_i.profile, port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                         port_cfg_i.stale_limit, port_cfg_i.report_words,
-                        port_cfg_i.discovery_period, port_cfg_i.window_len};
+                        port_cfg_i.discovery_period, port_cfg_i.window_len,
+                        port_cfg_i.window_words};
 
   // Raise only the events of this unit
   always_comb begin

@@ -235,7 +235,7 @@ module gd_pwr_rep
                           port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                           port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
                           port_cfg_i.nominal_period, port_cfg_i.discovery_period,
-                          port_cfg_i.window_len};
+                          port_cfg_i.window_len, port_cfg_i.window_words};
 
   // List checks
   `GD_ASSERT(a_start_idle, start_i |-> !busy_q, clk_i, rst_ni)

@@ -41,6 +41,6 @@ module gd_pwr_slot
                         port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                         port_cfg_i.stale_limit, port_cfg_i.sync_tolerance,
                         port_cfg_i.nominal_period, port_cfg_i.discovery_period,
-                        port_cfg_i.window_len};
+                        port_cfg_i.window_len, port_cfg_i.window_words};
 
 endmodule

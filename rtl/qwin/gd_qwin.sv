@@ -35,6 +35,12 @@ module gd_qwin
   output win_plan_t   win_plan_o,
   output logic        win_spill_o,
 
+  // ONU of the cycle's ranging window, and the ranging grants of built map headers
+  output logic      ranged_o,
+  output onu_t      ranged_onu_o,
+  input  rng_mark_t rng_mark_i,
+  input  logic      rng_mark_valid_i,
+
   // Ranging requests and results
   input  onu_t        range_cmd_i,
   input  logic        range_cmd_valid_i,
@@ -79,12 +85,9 @@ module gd_qwin
   assign range_full_o = !range_ready;
 
   // Window placement
-  logic       mark_valid;
-  onu_t       mark_onu;
-  rec_frame_t mark_frame;
-  logic       evt_open;
-  logic       evt_moved;
-  logic       evt_skip;
+  logic evt_open;
+  logic evt_moved;
+  logic evt_skip;
 
   gd_qwin_place #(
     .NUM_ONUS(NUM_ONUS)
@@ -105,14 +108,13 @@ module gd_qwin
     .head_valid_i    (head_valid),
     .head_onu_i      (head_onu),
     .head_pop_o      (head_pop),
-    .mark_valid_o    (mark_valid),
-    .mark_onu_o      (mark_onu),
-    .mark_frame_o    (mark_frame),
     .rep_start_o     (rep_start_o),
     .dyn_start_o     (dyn_start_o),
     .dyn_ready_o     (dyn_ready_o),
     .win_plan_o      (win_plan_o),
     .win_spill_o     (win_spill_o),
+    .ranged_o        (ranged_o),
+    .ranged_onu_o    (ranged_onu_o),
     .evt_open_o      (evt_open),
     .evt_moved_o     (evt_moved),
     .evt_skip_o      (evt_skip)
@@ -130,9 +132,9 @@ module gd_qwin
     .rst_ni       (rst_ni),
     .init_done_o  (init_done_o),
     .port_on_i    (port_cfg_i.rate != RateOff),
-    .mark_valid_i (mark_valid),
-    .mark_onu_i   (mark_onu),
-    .mark_frame_i (mark_frame),
+    .mark_valid_i (rng_mark_valid_i),
+    .mark_onu_i   (rng_mark_i.onu),
+    .mark_frame_i (rng_mark_i.frame),
     .rng_i        (rng_i),
     .rng_valid_i  (rng_valid_i),
     .rng_ready_o  (rng_ready_o),
@@ -168,5 +170,7 @@ module gd_qwin
   `GD_ASSERT_KNOWN(a_range_known, range_cmd_valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_pop_known, eqd_pop_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_commit_known, commit_pending_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_mark_known, rng_mark_valid_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN_IF(a_mark_onu_known, rng_mark_i, rng_mark_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -31,17 +31,16 @@ module gd_qwin_place
   input  onu_t head_onu_i,
   output logic head_pop_o,
 
-  // Ranging grant of a placed window
-  output logic       mark_valid_o,
-  output onu_t       mark_onu_o,
-  output rec_frame_t mark_frame_o,
-
   // Regions and windows of the cycle
   output dyn_starts_t rep_start_o,
   output dyn_starts_t dyn_start_o,
   output logic        dyn_ready_o,
   output win_plan_t   win_plan_o,
   output logic        win_spill_o,
+
+  // ONU of the cycle's ranging window
+  output logic ranged_o,
+  output onu_t ranged_onu_o,
 
   output logic evt_open_o,
   output logic evt_moved_o,
@@ -67,20 +66,33 @@ module gd_qwin_place
     PlaceRange    = 3'd5
   } place_state_e;
 
-  // Window length, the report slot of profile 0 at least
-  logic   [WordW:0] slot_words [NumProfiles];
+  // Count the FEC codewords of the window grant, ceil(words / 54) for up to 255 words
+  logic [2:0] codewords;
+
+  always_comb begin
+    codewords = '0;
+    for (int c = 0; c < 5; c++) begin
+      if (32'(port_cfg_i.window_words) > c * FecData) begin
+        codewords = codewords + 1'b1;
+      end
+    end
+  end
+
+  // Window length, the window grant's burst in profile 0 at least
+  logic   [WordW:0] grant_parity;
+  logic   [WordW:0] grant_wire;
+  logic   [WordW:0] grant_slot;
   words_t           overhead0;
   words_t           window_len;
 
-  gd_pwr_slot u_slot (
-    .port_cfg_i  (port_cfg_i),
-    .slot_words_o(slot_words)
-  );
-
+  assign grant_parity = (WordW + 1)'(codewords) * (WordW + 1)'(FecParity);
+  assign grant_wire   = (WordW + 1)'(port_cfg_i.window_words) +
+                        (port_cfg_i.profile[0].fec ? grant_parity : '0);
   assign overhead0  = words_t'(port_cfg_i.profile[0].guard) +
                       words_t'(port_cfg_i.profile[0].preamble);
-  assign window_len = (32'(port_cfg_i.window_len) > 32'(slot_words[0])) ?
-                      port_cfg_i.window_len : words_t'(slot_words[0]);
+  assign grant_slot = (WordW + 1)'(overhead0) + grant_wire;
+  assign window_len = (32'(port_cfg_i.window_len) > 32'(grant_slot)) ?
+                      port_cfg_i.window_len : words_t'(grant_slot);
 
   // Settings of the cycle, taken once the report plan is known
   place_state_e       state_q;
@@ -91,7 +103,8 @@ module gd_qwin_place
   words_t             frame_len_q;
   words_t             window_len_q;
   words_t             overhead_q;
-  logic         [7:0] report_q;
+  words_t             grant_slot_q;
+  logic         [7:0] grant_words_q;
   logic               windows_on_q;
   words_t             period_q;
   logic               take;
@@ -122,7 +135,8 @@ module gd_qwin_place
       frame_len_q   <= '0;
       window_len_q  <= '0;
       overhead_q    <= '0;
-      report_q      <= '0;
+      grant_slot_q  <= '0;
+      grant_words_q <= '0;
       windows_on_q  <= 1'b0;
       period_q      <= '0;
     end else begin
@@ -130,13 +144,14 @@ module gd_qwin_place
         first_frame_q <= frame_evt_i.map_frame;
       end
       if (take) begin
-        frames_q     <= cycle_frames(port_cfg_i.cycle_len);
-        frame_len_q  <= frame_words(port_cfg_i.rate);
-        window_len_q <= window_len;
-        overhead_q   <= overhead0;
-        report_q     <= port_cfg_i.report_words;
-        windows_on_q <= (port_cfg_i.rate != RateOff) && (port_cfg_i.window_len != '0);
-        period_q     <= port_cfg_i.discovery_period;
+        frames_q      <= cycle_frames(port_cfg_i.cycle_len);
+        frame_len_q   <= frame_words(port_cfg_i.rate);
+        window_len_q  <= window_len;
+        overhead_q    <= overhead0;
+        grant_slot_q  <= words_t'(grant_slot);
+        grant_words_q <= port_cfg_i.window_words;
+        windows_on_q  <= (port_cfg_i.rate != RateOff) && (port_cfg_i.window_len != '0);
+        period_q      <= port_cfg_i.discovery_period;
       end
     end
   end
@@ -235,7 +250,7 @@ module gd_qwin_place
         due_next_q[k] <= cal_due_i[residue];
 
         // Keep the window grant inside its own frame
-        grant_end_ok_q[k] <= (end_words_t'(rep_end_i[k]) + end_words_t'(slot_words[0]) <=
+        grant_end_ok_q[k] <= (end_words_t'(rep_end_i[k]) + end_words_t'(grant_slot_q) <=
                               end_words_t'(frame_len_q));
 
         fit_q[k] <= (end_q[k] <= end_words_t'(frame_len_q));
@@ -380,7 +395,7 @@ module gd_qwin_place
       win_plan_o[cand].discovery <= (state_q == PlaceDiscover);
       win_plan_o[cand].onu       <= (state_q == PlaceDiscover) ? '1 : head_onu_i;
       win_plan_o[cand].start     <= w_q[cand] + overhead_q;
-      win_plan_o[cand].size      <= words_t'(report_q);
+      win_plan_o[cand].size      <= words_t'(grant_words_q);
       dyn_start_o[cand]          <= fit_q[cand] ? words_t'(end_q[cand]) : frame_len_q;
       if (!fit_q[cand] && !cand_last) begin
         covered_q[cand_next]   <= 1'b1;
@@ -397,19 +412,16 @@ module gd_qwin_place
   // Take the ranging head off the queue when it is placed or asleep
   assign head_pop_o = (state_q == PlaceRange) && range_due && (head_asleep || place);
 
-  // Register the mark, so that the ranging stream's ready comes from a flop
+  // Keep the ranged ONU of the cycle for the gather and the assembly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_valid_o <= 1'b0;
-    end else begin
-      mark_valid_o <= (state_q == PlaceRange) && place;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == PlaceRange) && place) begin
-      mark_onu_o   <= head_onu_i;
-      mark_frame_o <= rec_frame_t'(first_frame_q + frame_t'(cand));
+      ranged_o     <= 1'b0;
+      ranged_onu_o <= '0;
+    end else if (take) begin
+      ranged_o <= 1'b0;
+    end else if ((state_q == PlaceRange) && place) begin
+      ranged_o     <= 1'b1;
+      ranged_onu_o <= head_onu_i;
     end
   end
 
@@ -431,7 +443,10 @@ module gd_qwin_place
   // Unused inputs
   logic unused_inputs;
 
-  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
+  assign unused_inputs = ^{port_cfg_i.snapshot_offset, port_cfg_i.poll_interval_log2,
+                           port_cfg_i.poll_size, port_cfg_i.stale_limit, port_cfg_i.report_words,
+                           port_cfg_i.sync_tolerance, port_cfg_i.nominal_period,
+                           frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
                            frame_evt_i.cycle_count, next_end_q[Frames-1], planned_q[0],
                            cal_start_i[Frames-1:1]};
 

@@ -163,6 +163,10 @@ module gd_top
   // Windows and ranging
   win_plan_t    [NUM_PORTS-1:0]                 win_plan;
   logic         [NUM_PORTS-1:0]                 win_spill;
+  logic         [NUM_PORTS-1:0]                 ranged;
+  onu_t         [NUM_PORTS-1:0]                 ranged_onu;
+  rng_mark_t    [NUM_PORTS-1:0]                 rng_mark;
+  logic         [NUM_PORTS-1:0]                 rng_mark_valid;
   logic         [NUM_PORTS-1:0]                 commit_pending;
   onu_t         [NUM_PORTS-1:0]                 range_cmd;
   logic         [NUM_PORTS-1:0]                 range_cmd_valid;
@@ -484,6 +488,8 @@ module gd_top
       .pwr_gen_rsp_gen_o  (pwr_gen_rsp_gen[p]),
       .pwr_gen_rsp_valid_o(pwr_gen_rsp_valid[p]),
       .onu_gather_i       (onu_gather[p]),
+      .ranged_i           (ranged[p]),
+      .ranged_onu_i       (ranged_onu[p]),
       .onu_awake_i        (onu_awake[p]),
       .pwr_frame_ready_i  (pwr_frame_ready[p]),
       .hist_trim_i        (hist_trim[p]),
@@ -569,6 +575,8 @@ module gd_top
       .hist_trim_o      (hist_trim[p]),
       .hist_trim_valid_o(hist_trim_valid[p]),
       .hist_trim_ready_i(hist_trim_ready[p]),
+      .rng_mark_o       (rng_mark[p]),
+      .rng_mark_valid_o (rng_mark_valid[p]),
       .map_tdata_o      (map_tdata[p]),
       .map_tvalid_o     (map_tvalid[p]),
       .map_tready_i     (map_tready[p]),
@@ -599,6 +607,10 @@ module gd_top
       .dyn_ready_o      (dyn_ready[p]),
       .win_plan_o       (win_plan[p]),
       .win_spill_o      (win_spill[p]),
+      .ranged_o         (ranged[p]),
+      .ranged_onu_o     (ranged_onu[p]),
+      .rng_mark_i       (rng_mark[p]),
+      .rng_mark_valid_i (rng_mark_valid[p]),
       .range_cmd_i      (range_cmd[p]),
       .range_cmd_valid_i(range_cmd_valid[p]),
       .range_full_o     (range_full[p]),
