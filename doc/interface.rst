@@ -915,8 +915,9 @@ is not 0x4, or whose port is at or above ``NUM_PORTS``, is dropped, counted in
 queue is full. Several wake requests for one ONU that are pending at one snapshot act as
 one. A wake request for an ONU that is awake and not woken only drops its pending
 command. A wake request accepted before S(f) gives the ONU a grant in frame ``f`` (a
-report grant, a calendar grant or a dynamic grant) unless its extra slot does not fit,
-which needs a frame with fewer fill words than the report slots that the frame lacks.
+report grant, a calendar grant, a dynamic grant or, for a ranged ONU in the frame of its
+window, its ranging grant) unless its extra slot does not fit, which needs a frame with
+fewer fill words than the report slots that the frame lacks.
 
 Quiet windows
 ~~~~~~~~~~~~~
