@@ -163,6 +163,7 @@ enum Cover : uint32_t {
   kCoverExtraAfterWindow = 1u << 13,
   kCoverFullExtraDropped = 1u << 14,
   kCoverWindowIn = 1u << 15,
+  kCoverRanged = 1u << 16,
 };
 
 // Returns false when the test has no more cycles

@@ -857,9 +857,18 @@ uint32_t window_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_on
     } else {
       continue;
     }
+    // Half the ranging windows go to an ONU with a calendar or report grant in the frame
+    std::vector<uint8_t> granted(busy.begin(), busy.end());
+    for (const RepEntry& rep : pw.reports) granted.push_back(rep.onu);
     win.present = true;
     win.discovery = rng.chance(0.5);
-    win.onu = win.discovery ? 0xFF : uint8_t(rng.below(uint32_t(kOnus)));
+    if (win.discovery) {
+      win.onu = 0xFF;
+    } else if (!granted.empty() && rng.chance(0.5)) {
+      win.onu = granted[rng.below(uint32_t(granted.size()))];
+    } else {
+      win.onu = uint8_t(rng.below(uint32_t(kOnus)));
+    }
     win.start = uint16_t(start + cfg.overhead(0));
     win.size = plan.report_words;
     win.length = length;
@@ -901,7 +910,8 @@ int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0) {
   timing.pwr_delay_max = 200;
   timing.rep_valid = 0.5;
   timing.trim_ready = 0.5;
-  timing.require = kCoverWindow | kCoverWindowFull | kCoverWindowSpill | kCoverExtraAfterWindow | kCoverWindowIn;
+  timing.require =
+      kCoverWindow | kCoverWindowFull | kCoverWindowSpill | kCoverExtraAfterWindow | kCoverWindowIn | kCoverRanged;
   if (hold_frames) {
     // Records of a job wait behind a held map stream until after the next boundary
     timing.hold_from_frame = 3;

@@ -107,7 +107,9 @@ constexpr uint64_t kCalLast = 1ull << kCalGrantLastBit;
 
 // win_grant_t of one frame
 constexpr unsigned kWinW = 42;
-constexpr uint16_t kWindowTag = 0x3FFF;
+
+// Window field of a window grant in place of its tag, bit 53 of the grant set for ranging
+uint16_t window_field(const WindowPlan& w) { return w.discovery ? 0 : 0x2000; }
 
 uint64_t win_bits(const WindowPlan& w) {
   return uint64_t(w.size) | uint64_t(w.start) << 16 | uint64_t(w.onu) << 32 | uint64_t(w.discovery) << 40 |
@@ -219,6 +221,14 @@ struct ExpMap {
   std::vector<uint32_t> dyn_cut;
 };
 
+// Ranging grant of a built map header, as the window unit is told of it
+struct Mark {
+  uint8_t onu = 0;
+  uint8_t frame = 0;
+  bool operator==(const Mark& o) const { return onu == o.onu && frame == o.frame; }
+  std::string str() const { return "ONU " + std::to_string(onu) + " frame bits " + std::to_string(frame); }
+};
+
 // One job from its boundary to its last map and write-back
 struct Job {
   int id = 0;
@@ -292,6 +302,9 @@ struct Bench::Impl {
   uint64_t reports_sent = 0;
   uint64_t cal_masked = 0;
   uint64_t windows_sent = 0;
+  uint64_t ranged_dropped = 0;
+  uint64_t marks_checked = 0;
+  std::deque<Mark> marks_due;
   uint32_t covered = 0;
 
   void set_awake(const std::vector<uint8_t>& asleep) {
@@ -466,6 +479,12 @@ struct Bench::Impl {
     const std::set<unsigned> asleep(pw.asleep.begin(), pw.asleep.end());
     exp.asleep = pw.asleep;
 
+    // The ONU of a ranging window loses its calendar and report grants in the window's frame
+    const WindowPlan& win = plan.window[size_t(k)];
+    const bool ranging = win.present && !win.discovery;
+    const auto ranged = [&](unsigned onu) { return ranging && onu == win.onu; };
+    if (ranging) marks_due.push_back(Mark{win.onu, uint8_t(frame & 0xFF)});
+
     // Calendar list and the grants kept
     std::vector<GrantDesc> cal;
     for (const CalBeat& c : pw.cal) {
@@ -473,6 +492,11 @@ struct Bench::Impl {
       if (asleep.count(c.onu)) {
         cal_masked++;
         covered |= kCoverMasked;
+        continue;
+      }
+      if (ranged(c.onu)) {
+        ranged_dropped++;
+        covered |= kCoverRanged;
         continue;
       }
       GrantDesc g;
@@ -522,6 +546,11 @@ struct Bench::Impl {
     bool fit = true;
     for (const RepEntry& r : pw.reports) {
       exp.rep_list.push_back(rep_beat(r));
+      if (ranged(r.onu)) {
+        ranged_dropped++;
+        covered |= kCoverRanged;
+        continue;
+      }
       GrantDesc g;
       g.kind = 2;
       g.profile = r.profile;
@@ -551,12 +580,11 @@ struct Bench::Impl {
 
     // Window grant, after the planned slots and before the extra slots behind the window
     std::vector<GrantDesc> window;
-    const WindowPlan& win = plan.window[size_t(k)];
     if (win.present) {
       GrantDesc g;
       g.kind = 3;
       g.burst_first = true;
-      g.tag = kWindowTag;
+      g.tag = window_field(win);
       g.onu = win.discovery ? 0xFF : win.onu;
       g.start = win.start;
       g.size = win.size;
@@ -657,7 +685,7 @@ struct Bench::Impl {
 
       // The window grant opens its window, and no other burst has a word in a quiet span
       if (g.kind == 3) {
-        if (!win.present || g.profile != 0 || !g.burst_first || g.report_request || g.tag != kWindowTag ||
+        if (!win.present || g.profile != 0 || !g.burst_first || g.report_request || g.tag != window_field(win) ||
             g.onu != (win.discovery ? 0xFF : win.onu) || g.start != win.start || g.size != win.size) {
           error("window grant out of place in " + id);
         }
@@ -885,6 +913,8 @@ struct Bench::Impl {
     trims_due.clear();
     trim_held = false;
     pulses_checked = trims_checked = reports_sent = cal_masked = windows_sent = 0;
+    ranged_dropped = marks_checked = 0;
+    marks_due.clear();
     covered = 0;
 
     // Reset with a configuration that no cycle uses
@@ -1140,6 +1170,17 @@ struct Bench::Impl {
           rep_beats.insert(rep_beats.end(), exp.rep_list.begin(), exp.rep_list.end());
         }
       }
+      // Ranging marks in map order, each with the frame of its map header
+      if (top->rng_mark_valid_o) {
+        const Mark mark{uint8_t(top->rng_mark_o >> 8), uint8_t(top->rng_mark_o & 0xFF)};
+        marks_checked++;
+        if (marks_due.empty()) {
+          error("ranging mark with none due: " + mark.str());
+        } else {
+          if (!(mark == marks_due.front())) error("ranging mark " + mark.str() + " expected " + marks_due.front().str());
+          marks_due.pop_front();
+        }
+      }
       if (rep_offering && top->rep_grant_ready_o) {
         rep_beats.pop_front();
         rep_offering = false;
@@ -1255,11 +1296,15 @@ struct Bench::Impl {
                                               "window grant", "window to the frame end",
                                               "window into the next frame", "extra slot behind a window",
                                               "extra slot dropped in a full frame",
-                                              "window of the last cycle in frame 0"};
-    for (unsigned b = 0; b < 16; b++) {
+                                              "window of the last cycle in frame 0",
+                                              "calendar or report grant of a ranged ONU dropped"};
+    for (unsigned b = 0; b < 17; b++) {
       if ((timing.require >> b & 1) && !(covered >> b & 1)) error(std::string("reference case not reached: ") + kCoverNames[b]);
     }
     if (!rep_beats.empty()) error(std::to_string(rep_beats.size()) + " report list beats were never taken");
+    if (!marks_due.empty()) error(std::to_string(marks_due.size()) + " ranging marks never came");
+    std::printf("burst: %s: %" PRIu64 " ranging marks checked, %" PRIu64 " grants of ranged ONUs dropped\n",
+                name.c_str(), marks_checked, ranged_dropped);
     std::printf("burst: %s: %" PRIu64 " burst sets checked, %" PRIu64 " report grants, %" PRIu64
                 " calendar grants masked, %" PRIu64 " history trims, %" PRIu64 " window grants\n",
                 name.c_str(), pulses_checked, reports_sent, cal_masked, trims_checked, windows_sent);
