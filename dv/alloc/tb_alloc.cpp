@@ -41,7 +41,7 @@ constexpr unsigned kItemW = 126 + kCreditW;
 constexpr unsigned kRecW = 65 + kCreditW;
 constexpr unsigned kSummaryW = 41;
 constexpr unsigned kEvtW = 52;
-constexpr unsigned kCfgW = 148;
+constexpr unsigned kCfgW = 156;
 constexpr unsigned kPortEvtW = 15;
 constexpr unsigned kPortEvtOvercommit = 3;
 
