@@ -830,7 +830,7 @@ An ONU whose ranging window is placed at a cycle boundary is *ranged* in that cy
 The allocation job of the cycle leaves the ranged ONU out as it leaves out a sleeping
 ONU. Its alloc entries are not work items, and their demand, credit and pending polls
 keep their values. The entries are not parked or cleared for this, so they stay in the
-active bitmap. In the frame of the window start, the due calendar grants of the ranged
+active bitmap, and the poll sweep marks their polls as for any awake ONU. In the frame of the window start, the due calendar grants of the ranged
 ONU are dropped at assembly with its slot kept reserved and empty, as for a sleeping
 ONU, and it gets no report grant. A woken ONU stays woken. The ranging grant is
 therefore the only burst of the ranged ONU in the frame of its window. In the other
