@@ -13,6 +13,12 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR := /tmp
 
+# Run independent builds and tests side by side, one job per core unless -j is given
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+
 # Design
 TOP := gd_top
 BUILD_DIR := build
@@ -39,11 +45,23 @@ BUILD_FILES_pnr := -f $(MACRO_SIM_FLIST)
 verilator_args = $(addprefix -G,$(BUILD_PARAMS_$(1))) $(addprefix -D,$(BUILD_DEFINES_$(1)))
 slang_args = $(addprefix -G ,$(BUILD_PARAMS_$(1))) $(addprefix -D ,$(BUILD_DEFINES_$(1)))
 
+# Compile the C++ of every Verilator model through ccache when it is installed. Paths under
+# the tree are hashed relative to it, so the copies that make mutants builds reuse the objects
+# of every unchanged file.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Simulation options for test fragments
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique -j 2 $(LINT_WAIVERS)
 
 # Targets added by fragments
 TESTS :=
+TEST_MODELS :=
 COVERAGE_TARGETS :=
 FORMAL_TARGETS :=
 MUTANT_TARGETS :=
@@ -54,10 +72,11 @@ PNR_TARGET :=
 -include syn/syn.mk
 
 .PHONY: help lint test elab coverage formal mutants synth pnr clean tools-lint tools-elab lint-format format
+.PHONY: test-models ci ci-models ci-lint ci-elab ci-formal ci-test ci-mutants ci-coverage
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "Targets: lint test elab coverage formal mutants synth pnr clean"
+	@echo "Targets: lint test elab coverage formal mutants synth pnr ci clean"
 	@echo "Builds checked by lint and elab: $(BUILDS)"
 
 # A check that cannot run fails
@@ -151,6 +170,41 @@ synth: $(SYNTH_TARGET)
 pnr: $(PNR_TARGET)
 	@if [ -z "$(strip $(PNR_TARGET))" ]; then \
 	  echo "error: pnr is not built yet" >&2; exit 1; fi
+
+# Build every model that make test runs
+test-models: $(TEST_MODELS)
+	@echo "test: $(words $(TEST_MODELS)) models built"
+
+# Run the checks of CI side by side under one job limit, and give each one's wall and CPU
+# time. The models of make test are built first, so that test and mutants share them and
+# the compiler cache. Every check runs even when another fails.
+CI_TARGETS ?= lint test elab mutants coverage formal
+CI_DIR := $(BUILD_DIR)/ci
+
+ci-models ci-lint ci-elab ci-formal ci-test ci-mutants ci-coverage: ci-%:
+	@mkdir -p $(CI_DIR)
+	@rm -f $(CI_DIR)/$*.time $(CI_DIR)/$*.cpu
+	@echo "ci: $* started"
+	+@status=0; start=$$(date +%s); \
+	/usr/bin/time -f "%U %S" -o $(CI_DIR)/$*.cpu \
+	  $(MAKE) --no-print-directory $(if $(filter models,$*),test-models,$*) || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	cpu=$$(tail -n 1 $(CI_DIR)/$*.cpu 2>/dev/null | awk '{ printf "%d", $$1 + $$2 }'); \
+	echo "$* $$status $$seconds $${cpu:--}" > $(CI_DIR)/$*.time; \
+	echo "ci: $* $$(test $$status -eq 0 && echo passed || echo FAILED) in $$seconds s"
+
+ci-test ci-mutants: ci-models
+ci-coverage: $(if $(filter test,$(CI_TARGETS)),ci-test,ci-models)
+
+ci: ci-models $(addprefix ci-,$(CI_TARGETS))
+	@failed=0; \
+	printf "ci: %-10s %-7s %8s %8s\n" check result "wall (s)" "CPU (s)"; \
+	for check in models $(CI_TARGETS); do \
+	  read -r name status seconds cpu < $(CI_DIR)/$$check.time || { status=missing; seconds=-; cpu=-; }; \
+	  if [ "$$status" = 0 ]; then result=passed; else result=FAILED; failed=$$((failed + 1)); fi; \
+	  printf "ci: %-10s %-7s %8s %8s\n" $$check $$result $$seconds $$cpu; \
+	done; \
+	test $$failed -eq 0
 
 clean:
 	rm -rf $(BUILD_DIR)

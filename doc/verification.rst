@@ -209,7 +209,10 @@ Test                                What it covers
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
 ==================================  ==============================================================
 
-These run in ``make test``. ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
+These run in ``make test``, each in a process of its own and side by side, one per core.
+Each test writes its log to ``build/top-tb/tests``, a failed test prints the end of its log,
+and ``make test-top`` closes with the count of tests passed and failed.
+``uc4_fronthaul`` (200 frames, ``make accept``) runs the
 fronthaul case at full length, and ``epoch_wrap`` (``make accept``) runs the wrap test of
 the poll sweep for 600 frames on a second harness build with ``EPOCH_BITS = 9``. The
 option ``--model-loopback`` checks the harness against the model alone. In that mode the
@@ -317,12 +320,22 @@ rows are kept in ``dv/mutants/pruned.tsv`` so that a later draw, which only adds
 does not take the same line again.
 
 ``make mutants`` puts each fault into a copy of the RTL under ``build/mutants`` and runs the
-target of its row, eight rows at a time on an 8-core machine (fewer with fewer cores, and
-never more than the 12 GB memory budget allows at 1.5 GB a row). ``MUTANT_ARGS`` passes
-``--ids``, ``--jobs`` and ``--build-jobs`` to the script. The unchanged RTL is built once per
-bench and each target is run on it once. A row whose target fails on the unchanged RTL is
-not scored, and a row whose bench does not build from the unchanged RTL either counts as
-``no-bench``, not as a build error, so that a prune keeps it.
+target of its row, one row per core (never more than the 12 GB memory budget allows at
+1.5 GB a row). Under ``make -j`` each row takes a job slot of make, so the rows share the
+job limit with the other checks. ``MUTANT_ARGS`` passes ``--ids``, ``--jobs``,
+``--build-jobs`` and ``--timeout`` to the script. The unchanged RTL is built once per
+bench, before the first faulty copy of that bench, and each target is run on it once. A
+row whose target fails on the unchanged RTL is not scored, and a row whose bench does not
+build from the unchanged RTL counts as ``no-bench``, not as a build error, so that a prune
+keeps it.
+
+Every Verilator build compiles through ccache when it is installed, with the cache in
+``build/ccache`` and paths taken relative to the tree. A faulty copy therefore compiles
+only the C++ files that its fault changed, and takes every other object, the testbench's
+among them, from the build of the unchanged RTL. ``scripts/mutants.py run --ids M014
+--target test-top:axil_access`` tries rows against another target without changing the
+table or the results, which is how a new target is shown to kill a row before the row
+is changed.
 
 Each row finds its line by its old text, so edits elsewhere in the file do not move it.
 The match ignores only the spaces at the start and end of the line. A line whose inner
@@ -330,18 +343,19 @@ spacing has been realigned therefore counts as gone, and its row is pruned like 
 whose statement was deleted.
 
 A failed assertion or the cycle watchdog of a testbench is a kill. A build error, a
-wall-clock time-out (30 minutes a row) or a line that is gone is not. ``make mutants``
-fails unless every row is killed, proved equivalent or waived, and it also fails when a
-tool that a selected row needs is not on the path, when a waived row is missing from the
-known issues of the README, or when more than two rows are waived. CI runs ``make
-mutants`` after ``make lint test elab``.
+wall-clock time-out (15 minutes a row after the unchanged RTL is built) or a line that is
+gone is not. ``make mutants`` fails unless every row is killed, proved equivalent or
+waived, and it also fails when a tool that a selected row needs is not on the path, when
+a waived row is missing from the known issues of the README, or when more than two rows
+are waived. CI runs ``make mutants`` beside ``make test`` once the models of
+``make test`` are built.
 
 ================================  ============================================================
 Target                            What the row runs
 ================================  ============================================================
 ``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it (also ``test-hint``, ``test-cal`` and ``test-pwr``).
-``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``).
-``test-top``                      Both groups of top-level tests.
+``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``, ``test-cal-cal``, ``test-cal-cfg``, ``test-cal-top``).
+``test-top``                      Every top-level test of ``make test``.
 ``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
 ``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
 ``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.

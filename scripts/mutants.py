@@ -23,7 +23,7 @@ README = ROOT / "README.md"
 SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
           "and the test target of the row must catch it.\n"
-          "# Targets: test-alloc, test-burst, test-hint or test-top; one bench such as test-alloc-two; one top-level test "
+          "# Targets: test-alloc, test-burst, test-hint, test-cal, test-pwr or test-top; one bench such as test-alloc-two or test-cal-cfg; one top-level test "
           "of make test as test-top:NAME; equivalent:FILE for an eqy proof; waived.\n")
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
@@ -263,7 +263,8 @@ def draw(args):
 
 
 # Row targets: a make target of make test, a single bench or a single top-level test
-TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-cal|test-pwr|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-cal(-(cal|cfg|top))?|"
+                    r"test-pwr|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
 
 
 def build_target(target):
@@ -274,7 +275,9 @@ def build_target(target):
     name, _, bench = target.partition("-")[2].partition("-")
     if not bench:
         return name + "-tb"
-    return "build/%s-tb/%s/V%s" % (name, bench, "gd_" + name)
+    # Each calendar bench is named after its own top module
+    top = bench if name == "cal" else name
+    return "build/%s-tb/%s/Vgd_%s" % (name, bench, top)
 
 
 def test_command(target):
@@ -298,10 +301,15 @@ def make_tree(name):
 
 def make(tree, args, log, deadline, build_jobs):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # Share one compiler cache, hashed relative to the tree, so that a copy compiles only what its fault changed
+    env["OBJCACHE"] = env.get("OBJCACHE") or shutil.which("ccache") or ""
+    env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+    env["CCACHE_BASEDIR"] = str(ROOT)
     left = deadline - time.monotonic()
     if left <= 0:
         return "timeout"
-    command = ["make", "-C", str(tree), "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs] + args
+    command = ["make", "-C", str(tree), "-j%d" % build_jobs, "JOBS=%d" % build_jobs,
+               "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs] + args
     with open(log, "a") as out:
         proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
         try:
@@ -320,12 +328,61 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
+class JobServer:
+    """Job slots of the calling make, so that the rows and the other checks of make -j share its limit."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.fifo = None
+        self.fds = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        m = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        if m:
+            try:
+                self.fifo = os.open(m.group(1), os.O_RDWR)
+            except OSError:
+                self.fifo = None
+            return
+        m = re.search(r"--jobserver-(?:auth|fds)=(\d+),(\d+)", flags)
+        if m:
+            fds = int(m.group(1)), int(m.group(2))
+            try:
+                os.fstat(fds[0])
+                os.fstat(fds[1])
+                self.fds = fds
+            except OSError:
+                self.fds = None
+
+    def active(self):
+        return self.fifo is not None or self.fds is not None
+
+    def acquire(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.fifo is not None:
+            return os.read(self.fifo, 1)
+        if self.fds is not None:
+            return os.read(self.fds[0], 1)
+        return None
+
+    def release(self, token):
+        if token is None or not self.active():
+            with self.lock:
+                self.own_free = True
+            return
+        os.write(self.fifo if self.fifo is not None else self.fds[1], token)
+
+
 class Runner:
     """Baselines are built once per bench and run once per target, by the first row that needs them."""
 
-    def __init__(self, timeout, build_jobs):
+    def __init__(self, timeout, build_jobs, slots):
         self.timeout = timeout
         self.build_jobs = build_jobs
+        self.slots = slots
         self.lock = threading.Lock()
         self.cells = {}
 
@@ -344,7 +401,7 @@ class Runner:
     # Unchanged RTL
     def base_build(self, bench):
         tree = make_tree("base-" + bench.replace("/", "-"))
-        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, self.build_jobs)
+        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, cores())
         self.note("baseline %s %s" % (bench, "built" if status == 0 else "did not build"))
         return tree if status == 0 else None
 
@@ -353,17 +410,21 @@ class Runner:
         tree = self.once(("build", bench), lambda: self.base_build(bench))
         if tree is None:
             return "no-bench"
-        log = tree / ("%s.log" % target.replace(":", "-"))
+        log = tree / ("%s.log" % target.replace(":", "-").replace("/", "-"))
         status = make(tree, test_command(target), log, time.monotonic() + self.timeout, self.build_jobs)
         result = "ok" if status == 0 else "timeout" if status == "timeout" else "bench-fails"
         self.note("baseline %s %s" % (target, "passed" if result == "ok" else result))
         return result
 
-    # One row on a copy
+    # One row on a copy, in a job slot of its own
     def row(self, row):
-        start = time.monotonic()
-        status = self.score(row)
-        seconds = int(time.monotonic() - start)
+        token = self.slots.acquire()
+        try:
+            start = time.monotonic()
+            status = self.score(row)
+            seconds = int(time.monotonic() - start)
+        finally:
+            self.slots.release(token)
         self.note("%s %s after %d s (%s)" % (row["id"], status, seconds, row["target"]))
         return row["id"], status, seconds
 
@@ -389,13 +450,16 @@ class Runner:
             proof = make(tree, ["mutants-equivalence", "MUTANT_EQY=" + target.partition(":")[2],
                                 "MUTANT_GOLD=" + str(ROOT)], log, deadline, self.build_jobs)
             return "equivalent" if proof == 0 else "timeout" if proof == "timeout" else "not-proved"
+        # Build the unchanged RTL first, which fills the compiler cache that the faulty copy then uses
         bench = build_target(target)
+        if self.once(("build", bench), lambda: self.base_build(bench)) is None:
+            return "no-bench"
+        deadline = time.monotonic() + self.timeout
         built = make(tree, [bench], log, deadline, self.build_jobs)
         if built == "timeout":
             return "timeout"
-        # Blame the fault for a failed build only when the unchanged RTL builds, so that prune keeps the row
         if built != 0:
-            return "no-bench" if self.once(("build", bench), lambda: self.base_build(bench)) is None else "build-error"
+            return "build-error"
         baseline = self.once(("test", target), lambda: self.base_test(target))
         if baseline != "ok":
             return baseline
@@ -415,9 +479,13 @@ def missing_tools(rows):
     return [tool for tool in tools if not shutil.which(tool)]
 
 
+def cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
+
+
 def default_jobs():
     # Allow about 1.5 GB for each job's build or run, and 12 GB for the whole run
-    return max(1, min(os.cpu_count() or 1, int(12 / 1.5)))
+    return max(1, min(cores(), int(12 / 1.5)))
 
 
 def run(args):
@@ -429,23 +497,38 @@ def run(args):
     if not rows:
         print("mutants: no rows to run")
         return 1
-    jobs = args.jobs or default_jobs()
-    build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // jobs)
+    # Try rows against another target, which changes neither the table nor the results
+    if args.target:
+        if not TARGET.match(args.target):
+            print("mutants: error: %s is not a row target" % args.target)
+            return 1
+        rows = [dict(r, target=args.target) for r in rows]
+    jobs = min(args.jobs or default_jobs(), len(rows))
+    build_jobs = args.build_jobs or max(1, cores() // jobs)
     missing = missing_tools(rows)
     for tool in missing:
         print("mutants: error: %s is not on PATH, so the rows that need it cannot run" % tool)
     if missing:
         return 1
-    print("mutants: %d rows, %d at a time, %d compile jobs each" % (len(rows), jobs, build_jobs), flush=True)
+    slots = JobServer()
+    print("mutants: %d rows, at most %d at a time%s, %d compile jobs each" % (
+        len(rows), jobs, " in the job slots of make" if slots.active() else "", build_jobs), flush=True)
     begin = time.monotonic()
     BUILD.mkdir(parents=True, exist_ok=True)
-    runner = Runner(args.timeout, build_jobs)
+    runner = Runner(args.timeout, build_jobs, slots)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row in rows:
             print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
                                                      row["operator"], row["target"]), flush=True)
         futures = [pool.submit(runner.row, row) for row in rows]
         results = [future.result() for future in futures]
+
+    if args.target:
+        for result in results:
+            print("mutants: %-5s %-12s %5d s against %s" % (result + (args.target,)))
+        print("mutants: %d rows tried in %d s, %d killed" % (
+            len(results), time.monotonic() - begin, sum(r[1] == "killed" for r in results)))
+        return 0 if all(r[1] in ("killed", "equivalent") for r in results) else 1
 
     # Keep the last result of every row
     merged = {}
@@ -498,9 +581,10 @@ def main():
     runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
-    runner.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one build and run")
+    runner.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one build and run")
     runner.add_argument("--jobs", type=int, default=0, help="rows run at once, from the core count when absent")
     runner.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each row, the cores per row when absent")
+    runner.add_argument("--target", help="run the rows against this target instead of their own, to try a new one")
     sub.add_parser("prune", help="drop rows whose last run did not build or whose line is gone")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prune": prune}[args.mode](args) or 0

@@ -21,6 +21,7 @@ ALLOC_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --
 	--top-module gd_alloc -o Vgd_alloc
 
 TESTS += test-alloc
+TEST_MODELS += alloc-tb
 
 .PHONY: test-alloc alloc-tb $(addprefix test-alloc-,$(ALLOC_TB_BUILDS))
 
@@ -43,21 +44,40 @@ alloc-tb: $(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc)
 
 # Run every test of a bench in its own process, so that an assertion stops only its test
 $(addprefix test-alloc-,$(ALLOC_TB_BUILDS)): test-alloc-%: $(ALLOC_TB_DIR)/%/Vgd_alloc
-	@bench=$(ALLOC_TB_DIR)/$*/Vgd_alloc; tests=$$($$bench +list); \
+	@tests=$$($(ALLOC_TB_DIR)/$*/Vgd_alloc +list); \
 	test -n "$$tests" || { echo "error: the $* bench lists no tests" >&2; exit 1; }; \
-	passed=0; failed=""; \
-	for t in $$tests; do \
-	  log=$(ALLOC_TB_DIR)/$*/$$t.log; \
-	  echo "alloc $*: running $$t"; \
-	  if $$bench +verilator+rand+reset+2 +verilator+seed+7 +test=$$t > $$log 2>&1 && grep -q "^PASS $$t$$" $$log; then \
-	    grep -E "^  (long run|dr|random|queue)" $$log | tail -n 3 || true; \
-	    echo "alloc $*: $$t passed"; passed=$$((passed + 1)); \
-	  else \
-	    tail -n 12 $$log; echo "alloc $*: $$t FAILED, log in $$log"; failed="$$failed $$t"; \
-	  fi; \
+	echo "alloc $*: running $$(echo $$tests | wc -w) tests side by side"; \
+	$(MAKE) --no-print-directory alloc-run ALLOC_RUN_BUILD=$* ALLOC_RUN_TESTS="$$tests"
+
+# Tests of one bench, set by the recipe above
+ALLOC_RUN_BUILD :=
+ALLOC_RUN_TESTS :=
+ALLOC_RUN_DIR = $(ALLOC_TB_DIR)/$(ALLOC_RUN_BUILD)
+ALLOC_RUN_RESULTS = $(addprefix $(ALLOC_RUN_DIR)/,$(addsuffix .result,$(ALLOC_RUN_TESTS)))
+
+.PHONY: alloc-run $(ALLOC_RUN_RESULTS)
+
+$(ALLOC_RUN_RESULTS): $(ALLOC_RUN_DIR)/%.result:
+	@rm -f $@
+	@log=$(ALLOC_RUN_DIR)/$*.log; \
+	if $(ALLOC_RUN_DIR)/Vgd_alloc +verilator+rand+reset+2 +verilator+seed+7 +test=$* > $$log 2>&1 \
+	    && grep -q "^PASS $*$$" $$log; then \
+	  grep -E "^  (long run|dr|random|queue)" $$log | tail -n 3 | sed 's/^/alloc $(ALLOC_RUN_BUILD): $*: /' || true; \
+	  echo "alloc $(ALLOC_RUN_BUILD): $* passed"; echo PASS > $@; \
+	else \
+	  tail -n 12 $$log | sed 's/^/alloc $(ALLOC_RUN_BUILD): $*: /'; \
+	  echo "alloc $(ALLOC_RUN_BUILD): $* FAILED, log in $$log"; echo FAIL > $@; \
+	fi
+
+alloc-run: $(ALLOC_RUN_RESULTS)
+	@test -n "$(ALLOC_RUN_BUILD)" || { echo "error: alloc-run needs ALLOC_RUN_BUILD" >&2; exit 1; }
+	@passed=0; failed=""; \
+	for t in $(ALLOC_RUN_TESTS); do \
+	  if [ "$$(cat $(ALLOC_RUN_DIR)/$$t.result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed="$$failed $$t"; fi; \
 	done; \
-	if [ -n "$$failed" ]; then echo "alloc $*: $$passed passed, failed:$$failed"; exit 1; fi; \
-	echo "alloc $*: $$passed passed, 0 failed"
+	if [ -n "$$failed" ]; then echo "alloc $(ALLOC_RUN_BUILD): $$passed passed, failed:$$failed"; exit 1; fi; \
+	echo "alloc $(ALLOC_RUN_BUILD): $$passed passed, 0 failed"
 
 test-alloc: $(addprefix test-alloc-,$(ALLOC_TB_BUILDS))
 	@echo "alloc: every bench passed"

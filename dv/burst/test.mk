@@ -21,6 +21,7 @@ BURST_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --
 	--top-module gd_burst -o Vgd_burst
 
 TESTS += test-burst
+TEST_MODELS += burst-tb
 
 .PHONY: test-burst burst-tb $(addprefix test-burst-,$(BURST_TB_BUILDS))
 

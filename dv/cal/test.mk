@@ -9,8 +9,9 @@ CAL_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-
 CAL_UNIT_FILES := -f $(LIB_FLIST) rtl/gd_pkg.sv rtl/alloc/gd_alloc_wire.sv
 
 TESTS += test-cal
+TEST_MODELS += cal-tb
 
-.PHONY: test-cal cal-tb
+.PHONY: test-cal cal-tb test-cal-cal test-cal-cfg test-cal-top
 
 # The calendar of one port, from its copy to the grant lists of each frame
 $(CAL_TB_DIR)/cal/Vgd_cal: $(CAL_TB_DEPS) dv/cal/tb_cal.cpp
@@ -41,13 +42,18 @@ $(CAL_TB_DIR)/top/Vgd_top: $(CAL_TB_DEPS) dv/cal/tb_top_cal.cpp
 # Build the three calendar benches
 cal-tb: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top
 
-test-cal: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top
-	@echo "cal: running the gd_cal bench"
-	$(CAL_TB_DIR)/cal/Vgd_cal +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
-	  tee $(CAL_TB_DIR)/cal/run.log
-	@echo "cal: running the gd_cfg calendar bench"
-	$(CAL_TB_DIR)/cfg/Vgd_cfg +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
-	  tee $(CAL_TB_DIR)/cfg/run.log
-	@echo "cal: running the one-port gd_top calendar bench"
-	$(CAL_TB_DIR)/top/Vgd_top +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
-	  tee $(CAL_TB_DIR)/top/run.log
+# Run the three calendar benches side by side
+CAL_TB_TITLE_cal := the gd_cal bench
+CAL_TB_TITLE_cfg := the gd_cfg calendar bench
+CAL_TB_TITLE_top := the one-port gd_top calendar bench
+
+test-cal-cal: $(CAL_TB_DIR)/cal/Vgd_cal
+test-cal-cfg: $(CAL_TB_DIR)/cfg/Vgd_cfg
+test-cal-top: $(CAL_TB_DIR)/top/Vgd_top
+
+test-cal-cal test-cal-cfg test-cal-top: test-cal-%:
+	@echo "cal: running $(CAL_TB_TITLE_$*)"
+	$< +verilator+rand+reset+2 +verilator+seed+3 2>&1 | tee $(CAL_TB_DIR)/$*/run.log
+
+test-cal: test-cal-cal test-cal-cfg test-cal-top
+	@echo "cal: every bench passed"

@@ -15,6 +15,7 @@ HINT_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x
 	--top-module gd_hint -o Vgd_hint
 
 TESTS += test-hint
+TEST_MODELS += hint-tb
 
 .PHONY: test-hint hint-tb $(addprefix test-hint-,$(HINT_TB_BUILDS))
 

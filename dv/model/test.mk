@@ -5,6 +5,7 @@ MODEL_TEST_BIN := $(MODEL_TEST_DIR)/test_model
 MODEL_TEST_SRCS := dv/model/test_model.cpp dv/model/gd_job.cpp dv/model/gd_model.cpp dv/model/gd_cal.cpp dv/model/gd_pwr.cpp dv/model/gd_qwin.cpp
 
 TESTS += test-model
+TEST_MODELS += $(MODEL_TEST_BIN)
 
 .PHONY: test-model
 

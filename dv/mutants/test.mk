@@ -11,10 +11,11 @@ MUTANT_TARGETS += mutants-run
 
 .PHONY: mutants-run mutants-draw mutants-prune mutants-top-test mutants-equivalence
 
-# Apply each row to a copy of the RTL under build/mutants and run its test target
+# Apply each row to a copy of the RTL under build/mutants and run its test target, the rows
+# taking job slots of make
 mutants-run:
 	@echo "mutants: running the rows of dv/mutants/mutants.tsv $(MUTANT_ARGS)"
-	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
+	+$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
 
 # Append rows for units with fewer than three, or only for those of MUTANT_DRAW_ARGS="--units ..."
 mutants-draw:
@@ -26,7 +27,7 @@ mutants-prune:
 
 # Run one top-level test of make test with its continuous integration scale
 mutants-top-test:
-	@entry="$(filter $(MUTANT_TOP_TEST) $(MUTANT_TOP_TEST):%,$(TOP_TB_CI_A) $(TOP_TB_CI_B))"; \
+	@entry="$(filter $(MUTANT_TOP_TEST) $(MUTANT_TOP_TEST):%,$(TOP_TB_CI))"; \
 	if [ -z "$(MUTANT_TOP_TEST)" ] || [ -z "$$entry" ]; then \
 	  echo "error: '$(MUTANT_TOP_TEST)' is not a top-level test of make test" >&2; exit 1; fi; \
 	test -x $(TOP_TB_BIN) || { echo "error: $(TOP_TB_BIN) is not built" >&2; exit 1; }; \

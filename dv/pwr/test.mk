@@ -10,6 +10,7 @@ PWR_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-
 	--top-module tb_pwr_top -o Vtb_pwr
 
 TESTS += test-pwr
+TEST_MODELS += pwr-tb
 
 .PHONY: test-pwr pwr-tb
 

@@ -20,6 +20,12 @@ TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12
 	r2_6_calendar_wake dr1_wake_edges hint_window ranging_traffic reset_window rate_switch_window \
 	commit_during_table_command
 
+TOP_TB_CI = $(TOP_TB_CI_A) $(TOP_TB_CI_B)
+TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))
+TOP_TB_TEST_DIR := $(TOP_TB_DIR)/tests
+TOP_TB_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/,$(addsuffix .result,$(TOP_TB_NAMES)))
+TOP_TB_FAIL_LINES := 40
+
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
 TOP_TB_HAZARD :=
@@ -41,8 +47,9 @@ TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
 TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 TESTS += test-top
+TEST_MODELS += top-tb
 
-.PHONY: test-top top-tb top-tb-epoch9 test-top-hazard accept accept-top \
+.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-epoch9 test-top-hazard accept accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
@@ -73,9 +80,29 @@ test-top-hazard: $(TOP_TB_BIN)
 	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
-test-top: $(TOP_TB_BIN)
-	@echo "top: running the top-level tests in two groups"
-	@dv/top/run_tests.sh $(TOP_TB_BIN) "$(TOP_TB_CI_A)" "$(TOP_TB_CI_B)"
+# Run every top-level test of make test in its own process, each with its own log and result
+$(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN)
+	@mkdir -p $(TOP_TB_TEST_DIR)
+	@rm -f $@
+	@entry="$(filter $* $*:%,$(TOP_TB_CI))"; log=$(TOP_TB_TEST_DIR)/$*.log; \
+	echo "top: $$entry started, log in $$log"; \
+	if $(TOP_TB_BIN) $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
+	  echo "top: $$(grep "^PASS $* " $$log)"; echo PASS > $@; \
+	else \
+	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
+	  echo "top: $* FAILED, log in $$log"; echo FAIL > $@; \
+	fi
+
+# Count the results of every test, and fail when any test failed or left no result
+test-top: $(TOP_TB_RUNS)
+	@passed=0; failed=0; failures=""; \
+	for name in $(TOP_TB_NAMES); do \
+	  if [ "$$(cat $(TOP_TB_TEST_DIR)/$$name.result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); failures="$$failures $$name"; fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "top: failed:$$failures"; fi; \
+	echo "top: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 accept: accept-top
 

@@ -73,23 +73,34 @@ timing), `allocation.rst` (demand, allocation and packing to the bit), `units.rs
 
 ## Building and testing
 
-You need Verilator, slang, Yosys, eqy and SymbiYosys with ABC and Bitwuzla, a C++
-compiler and GNU make. The checks that CI runs are
+You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwuzla, a
+C++ compiler, ccache and GNU make. The checks that CI runs are
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests |
-| `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, eight rows at a time, failing on any row that is not killed, proved or waived |
-| `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
-| `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) |
-| `make pnr UNIT=gd_alloc` | layout of one unit of the layout build (not run in CI) |
+`.ci/run` installs the packages, checks the tools and runs these with `make ci`, which
+builds the models of `make test` first, then runs the six checks side by side under one
+job limit and prints the wall and CPU time of each. Make runs independent builds and
+tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
+every Verilator build compiles through ccache (cache in `build/ccache`). The times
+below are from one `.ci/run` in a clean clone of this release on a shared 8-core
+machine, see the known issues.
+
+| Target | What it does | Time in `.ci/run` |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | @LINT@ |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | @ELAB@ |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | @TEST@ |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | @MUTANTS@ |
+| `make coverage` | line, branch and cover-point coverage of `make test` | see below |
+| `make formal` | SymbiYosys proofs of the units | see below |
+| `make ci` | the six checks above, side by side, with the time of each | @CI@ |
+| `make accept` | the long acceptance runs of the top-level harness | not run in CI |
+| `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
+| `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
+| `make pnr UNIT=gd_alloc` | layout of one unit of the layout build | not run in CI |
 
 ## Synthesis and layout
 
