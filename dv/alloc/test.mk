@@ -44,7 +44,7 @@ alloc-tb: $(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc)
 
 # Run every test of a bench in its own process, so that an assertion stops only its test
 $(addprefix test-alloc-,$(ALLOC_TB_BUILDS)): test-alloc-%: $(ALLOC_TB_DIR)/%/Vgd_alloc
-	@tests=$$($(ALLOC_TB_DIR)/$*/Vgd_alloc +list); \
+	@tests=$$(echo $$($(ALLOC_TB_DIR)/$*/Vgd_alloc +list)); \
 	test -n "$$tests" || { echo "error: the $* bench lists no tests" >&2; exit 1; }; \
 	echo "alloc $*: running $$(echo $$tests | wc -w) tests side by side"; \
 	$(MAKE) --no-print-directory alloc-run ALLOC_RUN_BUILD=$* ALLOC_RUN_TESTS="$$tests"
