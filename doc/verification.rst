@@ -361,6 +361,33 @@ Target                            What the row runs
 ``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.
 ================================  ============================================================
 
+Each row runs against the smallest bench that kills it. A faulty copy of the full
+top-level harness takes one to two minutes of compiling when ccache finds the objects of
+the unchanged RTL, but a fault that renumbers Verilator's temporaries throughout the
+model (M015 did) recompiles all of it. The one-port top level of ``test-cal-top`` (16
+ONUs, 64 allocs) builds in a fraction of that time, so the rows that it kills run there.
+Before a row's target was changed, the row was run against the new target with
+``scripts/mutants.py run --ids ... --target ...``, on its own:
+
+=====  ==================  ===========================================================
+Row    New target          How the new target caught it
+=====  ==================  ===========================================================
+M001   ``test-cal-cfg``    The assertion ``a_one_shadow_write`` of ``gd_cfg_port``.
+M030   ``test-cal-cfg``    No write response by cycle 5,068.
+M040   ``test-cal-cfg``    The write of calendar entry 0 refused at cycle 1,862.
+M033   ``test-cal-cal``    The assertion ``a_grants_apart`` of ``gd_cal_walk``.
+M014   ``test-cal-top``    A beat of type 14 on ``gnt`` at cycle 99,613.
+M015   ``test-cal-top``    The assertion ``a_own_start_at_period`` of ``gd_out_timing``.
+M016   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
+M018   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
+M034   ``test-cal-top``    A beat of type 14 on ``gnt`` at cycle 152,738.
+=====  ==================  ===========================================================
+
+M003, M004, M017, M036 and M038 survived ``test-cal-top``, and M003, M004, M014 and M018
+survived ``axil_access``, the shortest top-level test. M003, M004, M017, M036 and M038
+keep their top-level tests, each under a minute of CPU time at its CI scale
+(``eqd_saturate``, the longest, about 60 s).
+
 The six units built first have 15 rows. M005 was pruned before the table was first
 committed, and M008 and M020 left it because their faults did not build (each stepped a
 case label of the reciprocal table into a duplicate). M007 and M011 left it when the
@@ -387,47 +414,48 @@ of M031 now occurs twice in ``gd_cfg_tables``, so the script no longer finds its
 was pruned, and a draw for ``gd_cfg`` limited to the same four files gave M040. The
 table now holds 30 rows, three for each of the ten units.
 
-The results below are from the ``make mutants`` of one ``.ci/run`` in a clean clone of
-this release on an 8-core machine, eight rows at a time, which took 2,758 s for the 30
-rows. Every row passed except M001, which survived ``calendar_check`` after the table
-unit's writes moved to the cycle of their response. Its target is now ``test-cal``, whose
-configuration bench fails the assertion ``a_one_shadow_write`` of ``gd_cfg_port`` on it,
-in a run of its own (238 s). A row's time includes the build of its faulty copy, and
-for the first row of each bench also the build and run of the unchanged RTL.
+The results below are from the ``make mutants`` of the ``.ci/run`` in a clean clone of
+this release that the README's known issues give, on a shared 8-core machine, with the
+rows in the job slots of ``make -j8``. The 30 rows took 1,512 s and every row passed. A
+row's time includes the build of its faulty copy, and for the first row of each bench
+also the build and run of the unchanged RTL. M014, M015, M016, M018 and M034 still ran
+their top-level tests there. They moved to ``test-cal-top`` after that run, and a run of
+those five rows alone on their new target took 141 s (176 s of CPU time), every row
+killed.
 
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M001   gd_cfg    control  killed           238  ``test-cal``
-M002   gd_alloc  control  killed           143  ``test-alloc-two``
-M003   gd_est    data     killed         1,712  ``main_small``
-M004   gd_est    control  killed         1,676  ``main_small``
+M001   gd_cfg    control  killed            13  ``test-cal-cfg``
+M002   gd_alloc  control  killed            37  ``test-alloc-two``
+M003   gd_est    data     killed           103  ``main_small``
+M004   gd_est    control  killed            71  ``main_small``
 M006   gd_burst  data     waived             0  none, see below
-M009   gd_burst  data     killed           322  ``test-burst-small``
+M009   gd_burst  data     killed           223  ``test-burst-small``
 M010   gd_alloc  control  waived             0  none, see below
-M012   gd_alloc  data     equivalent        34  eqy, ``dv/mutants/M012.eqy``
-M014   gd_out    data     killed         1,685  ``main_full``
-M015   gd_out    control  killed         1,676  ``main_small``
-M016   gd_rpt    control  killed         1,608  ``axil_access``
-M017   gd_rpt    data     killed         1,500  ``axil_access``
-M018   gd_rpt    control  killed         1,354  ``main_small``
-M019   gd_est    data     equivalent       231  eqy, ``dv/mutants/M019.eqy``
-M021   gd_hint   control  killed            35  ``test-hint-four``
-M022   gd_hint   data     killed            28  ``test-hint-four``
-M023   gd_hint   data     killed            30  ``test-hint-four``
-M024   gd_cal    control  equivalent       446  eqy, ``dv/mutants/M024.eqy``
-M025   gd_cal    data     equivalent       453  eqy, ``dv/mutants/M025.eqy``
-M027   gd_pwr    data     killed            60  ``test-pwr``
-M028   gd_pwr    control  killed            54  ``test-pwr``
-M029   gd_pwr    control  killed            35  ``test-pwr``
-M030   gd_cfg    control  killed           440  ``test-cal``
-M033   gd_cal    control  killed           434  ``test-cal``
-M034   gd_out    data     killed           816  ``frame_timing``
-M035   gd_burst  control  killed            92  ``test-burst-small``
-M036   gd_qwin   control  killed           807  ``dr14_commit_window``
-M038   gd_qwin   data     killed           927  ``eqd_saturate``
-M039   gd_qwin   data     equivalent       557  eqy, ``dv/mutants/M039.eqy``
-M040   gd_cfg    data     killed           102  ``test-cal``
+M012   gd_alloc  data     equivalent        33  eqy, ``dv/mutants/M012.eqy``
+M014   gd_out    data     killed           103  ``main_full``
+M015   gd_out    control  killed           761  ``main_small``
+M016   gd_rpt    control  killed            65  ``axil_access``
+M017   gd_rpt    data     killed           175  ``axil_access``
+M018   gd_rpt    control  killed            77  ``main_small``
+M019   gd_est    data     equivalent       287  eqy, ``dv/mutants/M019.eqy``
+M021   gd_hint   control  killed            12  ``test-hint-four``
+M022   gd_hint   data     killed             5  ``test-hint-four``
+M023   gd_hint   data     killed             9  ``test-hint-four``
+M024   gd_cal    control  equivalent       548  eqy, ``dv/mutants/M024.eqy``
+M025   gd_cal    data     equivalent       528  eqy, ``dv/mutants/M025.eqy``
+M027   gd_pwr    data     killed            10  ``test-pwr``
+M028   gd_pwr    control  killed             8  ``test-pwr``
+M029   gd_pwr    control  killed             7  ``test-pwr``
+M030   gd_cfg    control  killed            16  ``test-cal-cfg``
+M033   gd_cal    control  killed            11  ``test-cal-cal``
+M034   gd_out    data     killed           169  ``frame_timing``
+M035   gd_burst  control  killed            19  ``test-burst-small``
+M036   gd_qwin   control  killed           147  ``dr14_commit_window``
+M038   gd_qwin   data     killed           328  ``eqd_saturate``
+M039   gd_qwin   data     equivalent       892  eqy, ``dv/mutants/M039.eqy``
+M040   gd_cfg    data     killed            13  ``test-cal-cfg``
 =====  ========  =======  ==========  ========  ===========================================
 
 The four rows of the later draw ran on their own with ``scripts/mutants.py run --ids M030
@@ -512,7 +540,7 @@ test reached either. ``calendar_check`` (a commit refused for reason 2 when a 1,
 fixed-interval alloc sits ahead of another of the same ONU, and applied when the second
 alloc belongs to another ONU) and ``truncation_markers`` (a framer that holds ``tready``
 low across two deadlines) were added to ``make test`` and killed them then. M001 now
-survives ``calendar_check`` and goes to ``test-cal``, as the results above state.
+survives ``calendar_check`` and goes to ``test-cal-cfg``, as the results above state.
 
 Two rows are waived, the most allowed, and the README lists both as a known issue. M006
 sets the payload flag of the cut size unit of the packer while the unit takes no request.

@@ -85,18 +85,19 @@ builds the models of `make test` first, then runs the six checks side by side un
 job limit and prints the wall and CPU time of each. Make runs independent builds and
 tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
 every Verilator build compiles through ccache (cache in `build/ccache`). The times
-below are from one `.ci/run` in a clean clone of this release on a shared 8-core
-machine, see the known issues.
+below are wall and CPU times from one `.ci/run` of `lint test elab mutants` in a clean
+clone of this release, on an 8-core machine that other jobs loaded throughout, so the
+wall times are far longer than on a machine of its own (see the known issues).
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | @LINT@ |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | @ELAB@ |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | @TEST@ |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | @MUTANTS@ |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 128 s (17 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 277 s (27 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 2,829 s (2,294 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 1,515 s (2,842 s CPU) |
 | `make coverage` | line, branch and cover-point coverage of `make test` | see below |
 | `make formal` | SymbiYosys proofs of the units | see below |
-| `make ci` | the six checks above, side by side, with the time of each | @CI@ |
+| `make ci` | the six checks above, side by side, with the time of each | 4,189 s for `lint test elab mutants` (6,108 s CPU), of which 1,360 s (928 s CPU) built the models |
 | `make accept` | the long acceptance runs of the top-level harness | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -157,7 +158,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and M039), 2 waived, of 30, in one `make mutants` of 1,512 s in `.ci/run`. M014, M015, M016, M018 and M034 moved to `test-cal-top` after that run and were killed there in a run of their own | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
 the previous release gave 197,854 cells, without the window unit and the parked bitmap.
@@ -272,9 +273,9 @@ a test, a probe or by reasoning.
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
 - `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
-  the line, branch and cover-point figures exist yet. Every unit now runs at the top
-  level, so both belong in CI, which still runs only `lint`, `test`, `elab` and
-  `mutants`.
+  the line, branch and cover-point figures exist yet. `.ci/run` already runs both with
+  the other four checks, and each fails with "not built yet", so `.ci/run` fails until
+  both are built.
 - A ranging grant gives its ONU a second burst in the frame when the ONU also has a
   calendar, report or dynamic grant there. The burst bench leaves window grants out of
   its one-burst-per-ONU check, and no rule keeps a ranged ONU out of the other regions.
@@ -342,12 +343,21 @@ a test, a probe or by reasoning.
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release. The allocator benches have no
   such option.
-- CI runs `make lint test elab mutants`. `.ci/run` took about 92 minutes in a clean
-  clone of this release on an 8-core machine, far above the half-hour aim, and the 30
-  mutant rows took 2,758 s of it, mostly in the builds of the top-level harness for the
-  rows that a top-level test kills, one compile job each. That run failed only on M001,
-  whose target then moved to `test-cal`. The whole `.ci/run` was not repeated after that
-  change. A 2-core machine will take longer.
+- The half-hour aim for CI on 8 cores and the 100-minute limit on 2 cores are estimated,
+  not measured. `.ci/run` with `lint test elab mutants` took 70 minutes in a clean clone
+  of this release (4,189 s in `make ci`, every check passed), on an 8-core machine whose
+  load average from other jobs stayed about 57. The checks used 6,108 s of CPU time
+  (models 928, lint 17, elab 27, test 2,294, mutants 2,842), which is 13 minutes on 8
+  free cores. With the models first (about 4 minutes) and the longest mutant row, the
+  eqy proof of M039, at about 8 minutes, about 15 minutes are expected on a machine of
+  its own, and 51 minutes on 2 cores from the CPU time alone. A part run under
+  `taskset -c 0,1` on the loaded machine, the unit benches of `make test`, took 844 s
+  for 134 s of CPU time, so no 2-core wall time free of other jobs exists. `coverage`
+  and `formal` are in neither figure. That run still used the top-level targets of M014,
+  M015, M016, M018 and M034, which then moved to `test-cal-top` (176 s of CPU time for
+  the five in a run of their own). On a loaded machine each mutant row, a session of its
+  own, gets a larger share of the cores than the tests of `make test`, so there `test`
+  ends last.
 - No test answers a write that changes a table entry or a shadow port register in the
   boundary cycle of its port, where the entry goes to the next commit.
   `commit_during_table_command` rewrites an entry with its own value, so it shows that
