@@ -350,10 +350,12 @@ a test, a probe or by reasoning.
   (models 928, lint 17, elab 27, test 2,294, mutants 2,842), which is 13 minutes on 8
   free cores. With the models first (about 4 minutes) and the longest mutant row, the
   eqy proof of M039, at about 8 minutes, about 15 minutes are expected on a machine of
-  its own, and 51 minutes on 2 cores from the CPU time alone. A part run under
-  `taskset -c 0,1` on the loaded machine, the unit benches of `make test`, took 844 s
-  for 134 s of CPU time, so no 2-core wall time free of other jobs exists. `coverage`
-  and `formal` are in neither figure. That run still used the top-level targets of M014,
+  its own, and 51 minutes on 2 cores from the CPU time alone. Two parts ran under
+  `taskset -c 0,1` on the shared machine. The unit benches of `make test` took 844 s
+  for 134 s of CPU time (load average about 65), and eight mutant rows (M002, M009,
+  M014, M021, M027, M033, M035 and M040, with the models built) took 131 s for 167 s
+  (load average about 30), 64% of the two cores. At that share the whole run takes
+  about 80 minutes on 2 cores. `coverage` and `formal` are in none of these figures. That run still used the top-level targets of M014,
   M015, M016, M018 and M034, which then moved to `test-cal-top` (176 s of CPU time for
   the five in a run of their own). On a loaded machine each mutant row, a session of its
   own, gets a larger share of the cores than the tests of `make test`, so there `test`
