@@ -354,10 +354,11 @@ a test, a probe or by reasoning.
   `taskset -c 0,1` on the shared machine. The unit benches of `make test` took 844 s
   for 134 s of CPU time (load average about 65), and eight mutant rows (M002, M009,
   M014, M021, M027, M033, M035 and M040, with the models built) took 131 s for 167 s
-  (load average about 30), 64% of the two cores. At that share the whole run takes
-  about 80 minutes on 2 cores. `coverage` and `formal` are in none of these figures. That run still used the top-level targets of M014,
-  M015, M016, M018 and M034, which then moved to `test-cal-top` (176 s of CPU time for
-  the five in a run of their own). On a loaded machine each mutant row, a session of its
+  (load average about 30), 64% of the two cores. At that share the whole run would take
+  about 80 minutes on 2 cores. `coverage` and `formal` are in none of these figures. The
+  clean-clone run still used the top-level targets of M014, M015, M016, M018 and M034,
+  which then moved to `test-cal-top` (176 s of CPU time for the five in a run of their
+  own). On a loaded machine each mutant row, a session of its
   own, gets a larger share of the cores than the tests of `make test`, so there `test`
   ends last.
 - No test answers a write that changes a table entry or a shadow port register in the
