@@ -79,7 +79,11 @@ struct FairTally {
   std::map<uint32_t, double> measured;
   std::map<uint32_t, double> ideal;
   std::map<uint32_t, uint8_t> elig;
+  std::map<uint32_t, int> credit_first;
+  std::map<uint32_t, int> credit_after;
+  std::map<uint32_t, std::vector<uint64_t>> spare_cycles;
   uint64_t cycles = 0;
+  bool closed = false;
 };
 
 // Weighted max-min shares: raise one level over the members in order of want per weight
@@ -192,6 +196,14 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   for (int p = 0; p < kPorts; ++p) residue[p] = ports[p].residue;
   for (int p = 0; p < kPorts; ++p) {
     env.framer(p).set_cycle_listener([&tally, &env, &residue, warm, cycles](int port, const CycleCheck& check) {
+      // Keep the credits that the last checked job wrote back, as the next job reads them
+      if (tally[port].cycles >= cycles && !tally[port].closed) {
+        for (const gd::GatherItem& item : check.items) {
+          const uint32_t tag = (static_cast<uint32_t>(item.gen) << 10) | item.index;
+          tally[port].credit_after[tag] = gd::credit_value(item.credit);
+        }
+        tally[port].closed = true;
+      }
       if (check.cycle_id <= warm || check.overcommit || check.truncated || tally[port].cycles >= cycles) return;
       const gd::PortCfg& cfg = check.cfg;
       const int n = cfg.frames();
@@ -216,6 +228,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
         onus.insert(item.onu);
         guaranteed += pt.fixed + pt.assured + pt.poll;
         parts.push_back({(static_cast<uint32_t>(item.gen) << 10) | item.index, pt});
+        tally[port].credit_first.insert({parts.back().first, gd::credit_value(item.credit)});
       }
       int64_t overhead = 0;
       for (int onu : onus) {
@@ -249,6 +262,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
           t.measured[tags[i]] += granted - base[i];
           t.ideal[tags[i]] += shares[i];
           t.elig[tags[i]] = elig;
+          if (granted > base[i]) t.spare_cycles[tags[i]].push_back(check.cycle_id);
           used_measured += granted - base[i];
         }
         fill_capacity = std::max(0.0, fill_capacity - used_measured);
@@ -285,7 +299,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
   env.wait_until(
       [&] {
         for (int p = 0; p < kPorts; ++p) {
-          if (tally[p].cycles < cycles) return false;
+          if (tally[p].cycles < cycles || !tally[p].closed) return false;
         }
         return true;
       },
@@ -337,6 +351,22 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], u
         rep().info("  worst alloc %u: %.0f words against %.2f, error %.2f words (%.3f%%), %.2f of the "
                    "allowance", e.tag & 0x3FF, e.measured, e.ideal, e.measured - e.ideal,
                    e.ideal > 0 ? 100.0 * std::fabs(e.measured - e.ideal) / e.ideal : 0.0, e.words);
+
+        // Split the error into the credit carried across the run and the shares the allocator counted
+        const auto first = tally[p].credit_first.find(e.tag);
+        const auto after = tally[p].credit_after.find(e.tag);
+        if (first == tally[p].credit_first.end() || after == tally[p].credit_after.end()) {
+          rep().info("    credit of alloc %u not seen at both ends of the run", e.tag & 0x3FF);
+          continue;
+        }
+        const double credit_first = first->second / 256.0;
+        const double credit_after = after->second / 256.0;
+        const double counted = e.measured + credit_after - credit_first;
+        std::string jobs;
+        for (uint64_t cycle : tally[p].spare_cycles[e.tag]) jobs += " " + std::to_string(cycle);
+        rep().info("    credit %.3f words before the first job and %.3f after the last, shares counted "
+                   "%.3f words (%.3f below water-filling), fill words in cycles%s", credit_first,
+                   credit_after, counted, e.ideal - counted, jobs.empty() ? " none" : jobs.c_str());
       }
     }
   }
