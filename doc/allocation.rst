@@ -235,13 +235,15 @@ and ``m = (b + 8) mod 2``.
    ``Wsat = Ws(k*)`` and ``Fabove = Fs(k*)``.
 4. Level. When ``Fabove = 0`` every member is granted as in *All fit*. Otherwise, with
    ``X = Cl - Wsat``, ``z = floor(log2 Fabove)`` and the 18-bit reciprocal
-   ``R = floor(2^(z+17) / Fabove)``, the level with 16 fraction bits is
-   ``L16 = (X * R) >> (z + 1)``. It is kept to 16 significant bits:
-   ``q = sat(bitlen(L16) - 16)`` and ``Lm = L16 >> q``. Sixteen fraction bits keep the
-   level exact to 16 significant bits also when it is below one word, as it is with
-   many allocs of large weight.
+   ``R = floor(2^(z+17) / Fabove)``, the level with 24 fraction bits is
+   ``L24 = ((X * R) << 8) >> (z + 1)``. It is kept to 16 significant bits:
+   ``q = sat(bitlen(L24) - 16)`` and ``Lm = L24 >> q``. The level per unit of weight
+   can be far below one word. With 13 words over a weight of about 50,000, for example,
+   it is about 2^-12, and 16 fraction bits would leave it 5 significant bits and count
+   every share about 5% low. With 24 fraction bits a member's share is exact to within
+   2^-16 words.
 5. Second level. Unless step 4 granted as in *All fit*, one pass over the members finds
-   those that the first level fills, the members with ``w <= ((Lm * wt) << q) >> 16``.
+   those that the first level fills, the members with ``w <= ((Lm * wt) << q) >> 24``.
    ``Wfull`` is the sum of their wants and ``Fopen`` the sum of the weights of the
    others. Step 4 runs again with ``X = Cc - Wfull`` and ``Fabove = Fopen``, and its
    ``Lm`` and ``q`` are the level of the fill. ``Fopen`` is never 0, because the wants
@@ -255,8 +257,8 @@ which the sub-bin width would otherwise hand out one word per member.
 Grant
 ~~~~~
 
-Each member's share with 16 fraction bits is ``s = (Lm * wt) << q``, from a 16 by 16
-multiply, with ``fl = s >> 16`` and the top eight fraction bits ``fr = (s >> 8) mod 256``.
+Each member's share with 24 fraction bits is ``s = (Lm * wt) << q``, from a 16 by 16
+multiply, with ``fl = s >> 24`` and the top eight fraction bits ``fr = (s >> 16) mod 256``.
 A member with ``w <= fl`` is full. Every other member is open, and its floor grant is
 ``fl``. The floor grant of a full member is ``w``.
 
@@ -278,19 +280,27 @@ Rank   Condition                       Meaning
 =====  ==============================  ==========================================
 
 The fill grants in two passes over the work lists, both in the work-list order below.
+An open member is late when an open member of the same fill ahead of it in its pipeline
+has a higher position ``j``. Since each pipeline starts at the job's position ``Rot``,
+the late members are its open members below ``Rot`` whenever it also has an open member
+at ``Rot`` or above.
 
-1. Floor pass. ``F`` is the sum of the floor grants of all members, and ``n0`` to
-   ``n6`` count the open members of ranks 0 to 6. The spare budget is
+1. Floor pass. ``F`` is the sum of the floor grants of all members, ``n0`` to
+   ``n6`` count the open members of ranks 0 to 6, and ``m0`` to ``m7`` count the late
+   open members of ranks 0 to 7. The spare budget is
    ``B = Cc - F``. It holds the fractions of the open members and whatever the level
    leaves below the capacity. ``B`` is never negative, because the second level is at
    most the water-filling level.
 2. Budget split. The spare words are dealt to the ranks in order,
    ``Br = min(B - B0 - ... - B(r-1), nr)`` for ``r`` from 0 to 6, and
-   ``B7 = B - B0 - ... - B6``.
+   ``B7 = B - B0 - ... - B6``. Of the words of rank ``r``, the members that are not late
+   may take ``Er = sat(Br - mr)``, so that the late members of the rank are served
+   first.
 3. Grant pass. The members are taken one at a time, step by step, pipeline 0 before
    pipeline 1 within a step, and both pipelines draw on the one budget. A full member is
-   granted ``g = w`` and its credit becomes 0. An open member of rank ``r`` takes a
-   spare word when ``Br > 0`` at its turn. Then ``Br = Br - 1``, ``g = fl + 1`` and
+   granted ``g = w`` and its credit becomes 0. A late open member of rank ``r`` takes a
+   spare word when ``Br > 0`` at its turn, and one that is not late when ``Er > 0``.
+   Then ``Br = Br - 1``, ``Er = Er - 1`` when the member is not late, ``g = fl + 1`` and
    ``c = clamp(o - 256)``. Otherwise ``g = fl`` and ``c = clamp(o)``, so a member
    refused for lack of budget keeps its whole fraction for a later job.
 
@@ -301,6 +311,13 @@ a word, the most owed first, and ranks 6 and 7 take the words that truncation of
 level and of the fractions leaves. When a fill is short of spare words, the members
 refused are the least owed, so no member's debt grows while others are served ahead of
 it, and each member's grants follow its shares to within about a word.
+
+Within a rank, the late members are served before the others, so the members of a rank
+in one pipeline are served in the order of their positions from position 0, whatever
+the job's start position. Because the start position changes from job to job, a member served early in
+one round of spare words would otherwise often be served late in the next, and when a
+few words a job are shared among hundreds of members, its grants over 64 jobs would
+stray up to one and a half words from its share.
 
 Words of ``B`` that no member takes stay in the fill's capacity. Those of the
 non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only

@@ -535,7 +535,7 @@ class Bench {
              "granted %llu\n",
              f ? "best-effort" : "non-assured", fill.grant.size(), (unsigned long long)caps[f],
              fill.all_fit ? "all fit" : "level search", fill.bin, fill.sub_bin, (unsigned long long)fill.wsat,
-             (unsigned long long)fill.fabove, (unsigned long long)fill.level16, (unsigned long long)fill.total);
+             (unsigned long long)fill.fabove, (unsigned long long)fill.level_fine, (unsigned long long)fill.total);
     }
   }
 

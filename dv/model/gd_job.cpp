@@ -28,15 +28,15 @@ unsigned bit_length(uint64_t value) {
   return result;
 }
 
-// Level with 16 fraction bits for x words over the weight f
-uint64_t level16_of(uint64_t x, uint64_t f) {
+// Level with kLevelFractionBits fraction bits for x words over the weight f
+uint64_t level_of(uint64_t x, uint64_t f) {
   const unsigned z = floor_log2(f);
   const uint64_t r = (uint64_t(1) << (z + 17)) / f;
-  return uint64_t((unsigned __int128)(x)*r >> (z + 1));
+  return uint64_t(((unsigned __int128)(x)*r << (kLevelFractionBits - 16)) >> (z + 1));
 }
 
 // Shift that keeps a level to 16 significant bits
-unsigned level_shift_of(uint64_t l16) { return bit_length(l16) > 16 ? bit_length(l16) - 16 : 0; }
+unsigned level_shift_of(uint64_t level) { return bit_length(level) > 16 ? bit_length(level) - 16 : 0; }
 
 uint64_t bin_edge(int bin) {
   const unsigned e = (bin + 8) >> 1;
@@ -369,15 +369,15 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   }
 
   // Form the first level, then the second level without the members that the first one fills
-  uint64_t l16 = level16_of(level_capacity - wsat, fabove);
-  unsigned q = level_shift_of(l16);
-  uint64_t lm = l16 >> q;
+  uint64_t level_fine = level_of(level_capacity - wsat, fabove);
+  unsigned q = level_shift_of(level_fine);
+  uint64_t lm = level_fine >> q;
   result.first_level_m = lm;
   result.first_level_shift = q;
   uint64_t wfull = 0;
   uint64_t fopen = 0;
   for (const FillMember& member : members) {
-    if (member.want <= ((lm * member.weight) << q) >> 16) {
+    if (member.want <= ((lm * member.weight) << q) >> kLevelFractionBits) {
       wfull += member.want;
     } else {
       fopen += member.weight;
@@ -386,10 +386,10 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   assert(fopen > 0 && wfull <= capacity);
   result.wfull = wfull;
   result.fopen = fopen;
-  l16 = level16_of(capacity - wfull, fopen);
-  q = level_shift_of(l16);
-  lm = l16 >> q;
-  result.level16 = l16;
+  level_fine = level_of(capacity - wfull, fopen);
+  q = level_shift_of(level_fine);
+  lm = level_fine >> q;
+  result.level_fine = level_fine;
   result.level_m = lm;
   result.level_shift = q;
 
@@ -397,11 +397,13 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   std::vector<uint64_t> floor_grant(count);
   std::vector<uint64_t> fraction(count);
   uint64_t floor_sum = 0;
+  int64_t highest[2] = {-1, -1};
+  result.late_member.assign(count, false);
   for (size_t i = 0; i < count; i++) {
     const FillMember& member = members[i];
     const uint64_t s = (lm * member.weight) << q;
-    const uint64_t fl = s >> 16;
-    fraction[i] = (s >> 8) & 255;
+    const uint64_t fl = s >> kLevelFractionBits;
+    fraction[i] = (s >> (kLevelFractionBits - 8)) & 255;
     if (member.want <= fl) {
       floor_grant[i] = member.want;
     } else {
@@ -411,6 +413,11 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
       while (rank < kRanks - 1 && owed < kRankOwed[rank]) rank++;
       result.rank[i] = rank;
       result.open[rank]++;
+      if (int64_t(member.position) < highest[member.lane]) {
+        result.late_member[i] = true;
+        result.late[rank]++;
+      }
+      highest[member.lane] = std::max(highest[member.lane], int64_t(member.position));
     }
     floor_sum += floor_grant[i];
   }
@@ -420,22 +427,25 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
   // Deal the spare budget to the ranks in order, the last rank taking the rest
   const uint64_t budget = capacity - floor_sum;
   uint64_t left[kRanks];
+  uint64_t early_left[kRanks];
   uint64_t dealt = 0;
   for (int r = 0; r < kRanks; r++) {
     left[r] = r == kRanks - 1 ? budget - dealt : std::min<uint64_t>(budget - dealt, result.open[r]);
     dealt += left[r];
     result.rank_budget[r] = left[r];
+    early_left[r] = left[r] - std::min<uint64_t>(left[r], result.late[r]);
   }
   result.budget = budget;
 
-  // Grant pass in step order, spare words while the rank's budget lasts
+  // Grant pass in step order, late members first in each rank's budget
   for (size_t i = 0; i < count; i++) {
     const FillMember& member = members[i];
     const int rank = result.rank[i];
     if (rank < 0) {
       result.grant[i] = member.want;
       result.credit[i] = 0;
-    } else if (left[rank] > 0) {
+    } else if (result.late_member[i] ? left[rank] > 0 : early_left[rank] > 0) {
+      if (!result.late_member[i]) early_left[rank]--;
       left[rank]--;
       result.grant[i] = uint32_t(floor_grant[i] + 1);
       result.credit[i] = credit_pattern(clamp_credit(credit_value(member.credit) + int(fraction[i]) - 256));
@@ -534,6 +544,8 @@ AllocResult alloc_job(const std::vector<GatherItem>& lane0, const std::vector<Ga
       member.weight = items[i]->weight;
       member.recip = items[i]->recip;
       member.credit = items[i]->credit;
+      member.lane = result.lane[i];
+      member.position = items[i]->index >> 1;
       members.push_back(member);
       where.push_back(i);
     }

@@ -349,7 +349,12 @@ struct FillMember {
   uint8_t weight = 0;
   uint32_t recip = 0;
   uint16_t credit = 0;
+  int lane = 0;
+  uint32_t position = 0;
 };
+
+// Fraction bits of a fill level, which is kept to 16 significant bits
+constexpr unsigned kLevelFractionBits = 24;
 
 // Ranks of an open fill member, the spare budget dealt in this order
 constexpr int kRanks = 8;
@@ -366,7 +371,7 @@ struct FillResult {
   uint64_t wsat = 0;
   uint64_t fabove = 0;
   uint64_t level_capacity = 0;
-  uint64_t level16 = 0;
+  uint64_t level_fine = 0;
   uint64_t level_m = 0;
   unsigned level_shift = 0;
   uint64_t total = 0;
@@ -376,6 +381,8 @@ struct FillResult {
   uint64_t fopen = 0;
   std::vector<int> rank;
   std::array<uint32_t, kRanks> open{};
+  std::array<uint32_t, kRanks> late{};
+  std::vector<bool> late_member;
   uint64_t floor_total = 0;
   uint64_t budget = 0;
   std::array<uint64_t, kRanks> rank_budget{};

@@ -143,11 +143,11 @@ void run_scenario(Scenario scen, int jobs, bool verbose) {
       tally_job(tally, grants);
     }
     if (verbose && (job % 16 == 0 || job == jobs - 1)) {
-      printf("  %s job %d: C=%llu G=%llu na %llu/%llu be %llu/%llu level16 %llu budget %llu\n", scen.name.c_str(),
+      printf("  %s job %d: C=%llu G=%llu na %llu/%llu be %llu/%llu level_fine %llu budget %llu\n", scen.name.c_str(),
              job, (unsigned long long)res.capacity, (unsigned long long)res.guaranteed,
              (unsigned long long)res.used_non_assured, (unsigned long long)res.cap_non_assured,
              (unsigned long long)res.used_best_effort, (unsigned long long)res.cap_best_effort,
-             (unsigned long long)res.fill_na.level16, (unsigned long long)res.fill_na.budget);
+             (unsigned long long)res.fill_na.level_fine, (unsigned long long)res.fill_na.budget);
     }
   }
   if (over_capacity) fail(scen.name, std::to_string(over_capacity) + " fills above capacity");
@@ -222,6 +222,29 @@ void test_grant_cases() {
     printf("  %s: bin %d sub-bin %d floor %llu budget %llu,%s\n", gc.name, fill.bin, fill.sub_bin,
            (unsigned long long)fill.floor_total, (unsigned long long)fill.budget, seen.c_str());
     if (bad) fail("grant cases", gc.name);
+  }
+
+  // A late member of a rank is served before the others: one spare word at capacity 10, the third
+  // member at a lower position than the first two of its pipeline, and a fourth in pipeline 1
+  {
+    const int zero[3] = {0, 0, 0};
+    std::vector<FillMember> members = equal_members(zero);
+    members.push_back(members[0]);
+    const uint32_t positions[4] = {5, 7, 2, 1};
+    for (int i = 0; i < 4; i++) {
+      members[i].position = positions[i];
+      members[i].lane = i == 3 ? 1 : 0;
+    }
+    const FillResult late = run_fill(members, 13);
+    const uint32_t grants[4] = {3, 3, 4, 3};
+    std::string seen;
+    bool bad = late.budget != 1 || late.late[6] != 1 || !late.late_member[2] || late.late_member[3];
+    for (int i = 0; i < 4; i++) {
+      bad |= late.grant[i] != grants[i] || late.rank[i] != 6;
+      seen += " g" + std::to_string(late.grant[i]) + " c" + std::to_string(credit_value(late.credit[i]));
+    }
+    printf("  late member first: budget %llu,%s\n", (unsigned long long)late.budget, seen.c_str());
+    if (bad) fail("grant cases", "late member first");
   }
 
   // A fill that is all fit clears every credit

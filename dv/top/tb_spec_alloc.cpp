@@ -11,6 +11,7 @@ namespace {
 
 struct Member {
   uint32_t tag;
+  int lane;
   uint64_t want;
   uint64_t weight;
   uint64_t recip;
@@ -129,16 +130,16 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
   auto level_of = [](uint64_t x, uint64_t weight, uint64_t& q) {
     const uint64_t z = log2_floor(weight);
     const uint64_t r = (1ULL << (z + 17)) / weight;
-    const uint64_t l16 = static_cast<uint64_t>((static_cast<unsigned __int128>(x) * r) >> (z + 1));
-    q = bit_length(l16) > 16 ? bit_length(l16) - 16 : 0;
-    return l16 >> q;
+    const uint64_t l24 = static_cast<uint64_t>(((static_cast<unsigned __int128>(x) * r) << 8) >> (z + 1));
+    q = bit_length(l24) > 16 ? bit_length(l24) - 16 : 0;
+    return l24 >> q;
   };
   uint64_t q = 0;
   uint64_t lm = level_of(level_capacity - wsat, fabove, q);
   uint64_t wfull = 0;
   uint64_t fopen = 0;
   for (const Member& m : members) {
-    const bool full = m.want <= (((lm * m.weight) << q) >> 16);
+    const bool full = m.want <= (((lm * m.weight) << q) >> 24);
     wfull += full ? m.want : 0;
     fopen += full ? 0 : m.weight;
   }
@@ -150,10 +151,13 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
   std::vector<int> rank(members.size(), -1);
   uint64_t floors = 0;
   uint64_t ranked[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  uint64_t ranked_late[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  std::vector<bool> late(members.size(), false);
+  int64_t highest[2] = {-1, -1};
   for (size_t i = 0; i < members.size(); ++i) {
     const uint64_t s = (lm * members[i].weight) << q;
-    const uint64_t fl = s >> 16;
-    owed[i] = members[i].credit + static_cast<int64_t>((s >> 8) & 255);
+    const uint64_t fl = s >> 24;
+    owed[i] = members[i].credit + static_cast<int64_t>((s >> 16) & 255);
     floor[i] = std::min<uint64_t>(fl, members[i].want);
     floors += floor[i];
     if (members[i].want > fl) {
@@ -166,18 +170,26 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
         rank[i] = 7 - static_cast<int>(std::min<int64_t>(owed[i] / 64, 7));
       }
       ++ranked[rank[i]];
+
+      // Late once its pipeline has passed an open member at a higher position
+      const int lane = members[i].lane;
+      const int64_t position = static_cast<int64_t>((members[i].tag & 0x3FF) >> 1);
+      late[i] = position < highest[lane];
+      if (late[i]) ++ranked_late[rank[i]];
+      highest[lane] = std::max(highest[lane], position);
     }
   }
 
-  // Spare words by rank, then one pass in step order
+  // Spare words by rank, the late members of each rank first, then one pass in step order
   const uint64_t spare = capacity - floors;
   uint64_t words[8];
+  uint64_t early_words[8];
   uint64_t unspent = spare;
-  for (int r = 0; r < 7; ++r) {
-    words[r] = std::min(unspent, ranked[r]);
+  for (int r = 0; r < 8; ++r) {
+    words[r] = r < 7 ? std::min(unspent, ranked[r]) : unspent;
     unspent -= words[r];
+    early_words[r] = words[r] > ranked_late[r] ? words[r] - ranked_late[r] : 0;
   }
-  words[7] = unspent;
   for (size_t i = 0; i < members.size(); ++i) {
     Member& m = members[i];
     if (rank[i] < 0) {
@@ -187,7 +199,8 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
     }
     int64_t credit = owed[i];
     m.grant = floor[i];
-    if (words[rank[i]] > 0) {
+    if (late[i] ? words[rank[i]] > 0 : early_words[rank[i]] > 0) {
+      if (!late[i]) --early_words[rank[i]];
       --words[rank[i]];
       ++m.grant;
       credit -= 256;
@@ -213,6 +226,7 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
     const gd::GatherItem* item;
     uint64_t fx, a, fw, poll;
     bool fec;
+    int lane;
   };
   std::vector<Item> items;
   for (size_t step = 0; step < std::max(lane0.size(), lane1.size()); ++step) {
@@ -222,6 +236,7 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
       const gd::GatherItem& g = list[step];
       Item it;
       it.item = &g;
+      it.lane = lane;
       const uint64_t d = std::min<uint64_t>(g.demand, (1u << 19) - 1);
       it.fx = g.fixed;
       it.a = std::min<uint64_t>(d > it.fx ? d - it.fx : 0, g.assured);
@@ -256,6 +271,7 @@ SpecJob spec_job(const std::vector<gd::GatherItem>& lane0, const std::vector<gd:
       if (it.item->elig != elig || it.fw == 0) continue;
       Member m;
       m.tag = (static_cast<uint32_t>(it.item->gen) << 10) | it.item->index;
+      m.lane = it.lane;
       m.want = wire(it.fw, it.fec);
       m.weight = it.item->weight;
       m.recip = it.item->weight ? (1u << 17) / it.item->weight : 0;

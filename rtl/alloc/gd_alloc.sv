@@ -137,6 +137,7 @@ module gd_alloc
   // Spare word budget
   logic         [               1:0]                 request;
   rank_e        [               1:0]                 rank;
+  logic         [               1:0]                 late;
   logic         [               1:0]                 take;
   logic                                              budget_count;
   logic                                              budget_clear;
@@ -579,8 +580,10 @@ module gd_alloc
       .rec_last_o        (rec_last[h]),
       .busy_o            (pass_busy[h]),
       .hist_busy_o       (hist_busy[h]),
+      .late_clear_i      (pass_clear_q),
       .request_o         (request[h]),
       .rank_o            (rank[h]),
+      .late_o            (late[h]),
       .take_i            (take[h])
     );
   end
@@ -605,6 +608,7 @@ module gd_alloc
     .deal_i       (budget_deal),
     .request_i    (request),
     .rank_i       (rank),
+    .late_i       (late),
     .take_o       (take),
     .busy_o       (budget_busy)
   );

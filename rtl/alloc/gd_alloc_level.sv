@@ -23,7 +23,8 @@ module gd_alloc_level
   localparam int unsigned NormExpW = $clog2(NormW);
   localparam int unsigned RemW = NormW + 1;
   localparam int unsigned ProductW = CapW + NormW;
-  localparam int unsigned LevelFullW = ProductW - 1;
+  localparam int unsigned ScaleW = ProductW + LevelFracW - 16;
+  localparam int unsigned LevelFullW = ScaleW - 1;
   localparam int unsigned StepW = $clog2(NormW + 1);
   localparam int unsigned BitLenW = $clog2(LevelFullW + 1);
 
@@ -143,9 +144,9 @@ module gd_alloc_level
           end
         end
 
-        // Drop the reciprocal scale and keep 16 fraction bits
+        // Drop the reciprocal scale and keep the level's fraction bits
         LevelScale: begin
-          scaled_q <= LevelFullW'(product_q >> (32'(exp_q) + 1));
+          scaled_q <= LevelFullW'((ScaleW'(product_q) << (LevelFracW - 16)) >> (32'(exp_q) + 1));
           state_q  <= LevelQuantize;
         end
 
@@ -178,6 +179,7 @@ module gd_alloc_level
   `GD_ASSERT(a_norm_range, (state_q == LevelDivide) |-> norm_q[NormW-1], clk_i, rst_ni)
   `GD_ASSERT_PARAM(a_weight_width, WeightSumW <= NormW)
   `GD_ASSERT_PARAM(a_shift_width, MaxLevelShift < (1 << LevelShiftW))
+  `GD_ASSERT_PARAM(a_fraction_width, (LevelFracW >= 16) && (LevelFullW - LevelW <= MaxLevelShift))
   `GD_ASSERT(a_shift_range, done_o |-> (32'(shift_q) <= MaxLevelShift), clk_i, rst_ni)
 
   // Reciprocal of a normalized weight

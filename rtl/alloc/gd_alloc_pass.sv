@@ -48,8 +48,10 @@ module gd_alloc_pass
   output logic        hist_busy_o,
 
   // Spare word request of an open member and its answer
+  input  logic  late_clear_i,
   output logic  request_o,
   output rank_e rank_o,
+  output logic  late_o,
   input  logic  take_i
 );
 
@@ -201,26 +203,28 @@ module gd_alloc_pass
   gd_alloc_share #(
     .SIDE_W($bits(step_t))
   ) u_share (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .all_fit_i(all_fit_i),
-    .level_i  (level_i),
-    .shift_i  (shift_i),
-    .valid_i  (share_in),
-    .member_i (read2_entry_q.fill == fill_i),
-    .entry_i  (read2_entry_q),
-    .side_i   (read2_step_q),
-    .valid_o  (share_valid),
-    .member_o (share_member),
-    .open_o   (share_open),
-    .grant_o  (share_grant),
-    .credit_o (share_credit),
-    .entry_o  (share_entry),
-    .side_o   (share_step),
-    .busy_o   (share_busy),
-    .request_o(request_o),
-    .rank_o   (rank_o),
-    .take_i   (take_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .all_fit_i   (all_fit_i),
+    .level_i     (level_i),
+    .shift_i     (shift_i),
+    .valid_i     (share_in),
+    .member_i    (read2_entry_q.fill == fill_i),
+    .entry_i     (read2_entry_q),
+    .side_i      (read2_step_q),
+    .valid_o     (share_valid),
+    .member_o    (share_member),
+    .open_o      (share_open),
+    .grant_o     (share_grant),
+    .credit_o    (share_credit),
+    .entry_o     (share_entry),
+    .side_o      (share_step),
+    .busy_o      (share_busy),
+    .late_clear_i(late_clear_i),
+    .request_o   (request_o),
+    .rank_o      (rank_o),
+    .late_o      (late_o),
+    .take_i      (take_i)
   );
 
   // Keep each non-assured grant and credit in its entry for the final pass

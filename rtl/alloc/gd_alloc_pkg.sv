@@ -31,11 +31,11 @@ package gd_alloc_pkg;
   localparam int unsigned ScaledW = WireW + RecipW;
   localparam int unsigned ExpW = $clog2(ScaledW);
 
-  // Fill level with 16 fraction bits, kept to 16 significant bits
+  // Fill level with 24 fraction bits, kept to 16 significant bits
   localparam int unsigned LevelW = 16;
-  localparam int unsigned LevelFracW = 16;
+  localparam int unsigned LevelFracW = 24;
   localparam int unsigned LevelShiftW = 5;
-  localparam int unsigned MaxLevelShift = CapW + RecipW - 1 - LevelW;
+  localparam int unsigned MaxLevelShift = CapW + RecipW - 1 - LevelW + LevelFracW - 16;
   localparam int unsigned ShareProductW = 2 * LevelW;
 
   // Share fraction and signed credit, in 1/256 words

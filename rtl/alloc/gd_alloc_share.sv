@@ -27,8 +27,10 @@ module gd_alloc_share
   output logic                          busy_o,
 
   // Spare word request of an open member, answered in the same cycle
+  input  logic  late_clear_i,
   output logic  request_o,
   output rank_e rank_o,
+  output logic  late_o,
   input  logic  take_i
 );
 
@@ -69,6 +71,10 @@ module gd_alloc_share
   credit_sum_t                     credit_sum;
   logic        [        RankW-1:0] owed_quarters;
   rank_e                           rank_d;
+
+  // Highest position of the pass's open members so far
+  logic                            late_seen_q;
+  alloc_idx_t                      late_highest_q;
 
   // Stage 6 grant and credit
   logic                            out_valid_q;
@@ -148,8 +154,24 @@ module gd_alloc_share
   assign request_o = split_valid_q & split_side_q.member & ~fits;
   assign rank_o    = split_rank_q;
 
+  // Mark a member late once an open member at a higher position has passed in this pipeline
+  assign late_o    = late_seen_q & (split_side_q.entry.index < late_highest_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_seen_q    <= 1'b0;
+      late_highest_q <= '0;
+    end else if (late_clear_i) begin
+      late_seen_q    <= 1'b0;
+      late_highest_q <= '0;
+    end else if (request_o && !late_o) begin
+      late_seen_q    <= 1'b1;
+      late_highest_q <= split_side_q.entry.index;
+    end
+  end
+
   // Grant the floor, one word more when the budget gives one, and charge the credit for it
-  assign charged   = take_i ? split_sum_q - WordFraction : split_sum_q;
+  assign charged = take_i ? split_sum_q - WordFraction : split_sum_q;
 
   always_comb begin
     grant_d  = split_side_q.entry.want;
@@ -200,6 +222,7 @@ module gd_alloc_share
   `GD_ASSERT_PARAM(a_quarter_width, TopRankQuarters < (1 << RankW))
   `GD_ASSERT_KNOWN(a_valid_known, valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_take_known, take_i, clk_i, rst_ni)
+  `GD_ASSERT(a_late_clear_idle, late_clear_i |-> !split_valid_q, clk_i, rst_ni)
   `GD_ASSERT(a_shift_range, valid_i |-> (32'(shift_i) <= MaxLevelShift), clk_i, rst_ni)
   `GD_ASSERT(a_take_on_request, take_i |-> request_o, clk_i, rst_ni)
   `GD_ASSERT(a_rank_ahead, request_o |-> ((rank_o == RankAhead) == (split_sum_q < 0)), clk_i,
