@@ -280,22 +280,22 @@ Rank   Condition                       Meaning
 =====  ==============================  ==========================================
 
 The fill grants in two passes over the work lists, both in the work-list order below.
-An open member is late when an open member of the same fill ahead of it in its pipeline
-has a higher position ``j``. Since each pipeline starts at the job's position ``Rot``,
-the late members are its open members below ``Rot`` whenever it also has an open member
-at ``Rot`` or above.
+An open member of ranks 0 to 6 is late when an open member of the same fill ahead of it
+in its pipeline has a higher position ``j``. Since each pipeline starts at the job's
+position ``Rot``, the late members are its open members below ``Rot`` whenever it also
+has an open member at ``Rot`` or above. A member of rank 7 is never late.
 
 1. Floor pass. ``F`` is the sum of the floor grants of all members, ``n0`` to
-   ``n6`` count the open members of ranks 0 to 6, and ``m0`` to ``m7`` count the late
-   open members of ranks 0 to 7. The spare budget is
+   ``n6`` count the open members of ranks 0 to 6, and ``m0`` to ``m6`` count the late
+   open members of ranks 0 to 6. The spare budget is
    ``B = Cc - F``. It holds the fractions of the open members and whatever the level
    leaves below the capacity. ``B`` is never negative, because the second level is at
    most the water-filling level.
 2. Budget split. The spare words are dealt to the ranks in order,
    ``Br = min(B - B0 - ... - B(r-1), nr)`` for ``r`` from 0 to 6, and
    ``B7 = B - B0 - ... - B6``. Of the words of rank ``r``, the members that are not late
-   may take ``Er = sat(Br - mr)``, so that the late members of the rank are served
-   first.
+   may take ``Er = sat(Br - mr)`` for ``r`` from 0 to 6, so that the late members of the
+   rank are served first, and ``E7 = B7``.
 3. Grant pass. The members are taken one at a time, step by step, pipeline 0 before
    pipeline 1 within a step, and both pipelines draw on the one budget. A full member is
    granted ``g = w`` and its credit becomes 0. A late open member of rank ``r`` takes a
@@ -312,12 +312,14 @@ level and of the fractions leaves. When a fill is short of spare words, the memb
 refused are the least owed, so no member's debt grows while others are served ahead of
 it, and each member's grants follow its shares to within about a word.
 
-Within a rank, the late members are served before the others, so the members of a rank
-in one pipeline are served in the order of their positions from position 0, whatever
-the job's start position. Because the start position changes from job to job, a member served early in
-one round of spare words would otherwise often be served late in the next, and when a
-few words a job are shared among hundreds of members, its grants over 64 jobs would
-stray up to one and a half words from its share.
+Within each of ranks 0 to 6, the late members are served before the others, so the
+members of a rank in one pipeline are served in the order of their positions from
+position 0, whatever the job's start position. Because the start position changes from
+job to job, a member served early in one round of spare words would otherwise often be
+served late in the next, and when a few words a job are shared among hundreds of
+members, its grants over 64 jobs would stray up to one and a half words from its share.
+Rank 7 is dealt in step order, because a fixed order there would give its first member
+a word ahead of its share in every job until its credit reached the clamp.
 
 Words of ``B`` that no member takes stay in the fill's capacity. Those of the
 non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only

@@ -413,7 +413,7 @@ FillResult run_fill(const std::vector<FillMember>& members, uint64_t capacity) {
       while (rank < kRanks - 1 && owed < kRankOwed[rank]) rank++;
       result.rank[i] = rank;
       result.open[rank]++;
-      if (int64_t(member.position) < highest[member.lane]) {
+      if (rank < kRanks - 1 && int64_t(member.position) < highest[member.lane]) {
         result.late_member[i] = true;
         result.late[rank]++;
       }

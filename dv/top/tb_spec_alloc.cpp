@@ -174,7 +174,7 @@ void fill(std::vector<Member>& members, uint64_t capacity) {
       // Late once its pipeline has passed an open member at a higher position
       const int lane = members[i].lane;
       const int64_t position = static_cast<int64_t>((members[i].tag & 0x3FF) >> 1);
-      late[i] = position < highest[lane];
+      late[i] = rank[i] < 7 && position < highest[lane];
       if (late[i]) ++ranked_late[rank[i]];
       highest[lane] = std::max(highest[lane], position);
     }

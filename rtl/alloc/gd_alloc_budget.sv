@@ -32,7 +32,7 @@ module gd_alloc_budget
   localparam int unsigned CountedRanks = NumRanks - 1;
 
   logic [MemberCountW-1:0] count_q      [CountedRanks];
-  logic [MemberCountW-1:0] late_count_q [    NumRanks];
+  logic [MemberCountW-1:0] late_count_q [CountedRanks];
   logic                    split_q;
   logic [       RankW-1:0] split_rank_q;
   logic                    ready_q;
@@ -43,7 +43,6 @@ module gd_alloc_budget
   cap_t                    deal_d;
   cap_t                    rest_d;
   cap_t                    early_d;
-  cap_t                    early_rest_d;
   logic [             1:0] rank_hit     [    NumRanks];
   logic [             1:0] taken        [    NumRanks];
   logic [             1:0] early_taken  [    NumRanks];
@@ -74,18 +73,18 @@ module gd_alloc_budget
     end
   end
 
-  // Count the late members of every rank
+  // Count the late members of every rank but the last, which has none
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned r = 0; r < NumRanks; r++) begin
+      for (int unsigned r = 0; r < CountedRanks; r++) begin
         late_count_q[r] <= '0;
       end
     end else if (count_clear_i) begin
-      for (int unsigned r = 0; r < NumRanks; r++) begin
+      for (int unsigned r = 0; r < CountedRanks; r++) begin
         late_count_q[r] <= '0;
       end
     end else if (count_i) begin
-      for (int unsigned r = 0; r < NumRanks; r++) begin
+      for (int unsigned r = 0; r < CountedRanks; r++) begin
         late_count_q[r] <= late_count_q[r] + MemberCountW'(rank_hit[r][0] & late_i[0]) +
                            MemberCountW'(rank_hit[r][1] & late_i[1]);
       end
@@ -99,13 +98,9 @@ module gd_alloc_budget
 
   // Hold back from the early members the words that the rank's late members can take
   always_comb begin
-    early_d      = '0;
-    early_rest_d = '0;
+    early_d = '0;
     if (deal_d > CapW'(late_count_q[split_rank_q])) begin
       early_d = deal_d - CapW'(late_count_q[split_rank_q]);
-    end
-    if (rest_d > CapW'(late_count_q[NumRanks-1])) begin
-      early_rest_d = rest_d - CapW'(late_count_q[NumRanks-1]);
     end
   end
 
@@ -157,7 +152,7 @@ module gd_alloc_budget
       split_rank_q               <= split_rank_q + 1'b1;
       if (32'(split_rank_q) == CountedRanks - 1) begin
         left_q[NumRanks-1]       <= rest_d;
-        early_left_q[NumRanks-1] <= early_rest_d;
+        early_left_q[NumRanks-1] <= rest_d;
         split_rank_q             <= '0;
         split_q                  <= 1'b0;
         ready_q                  <= 1'b1;
@@ -187,13 +182,17 @@ module gd_alloc_budget
   for (genvar r = 0; r < CountedRanks; r++) begin : g_check_count
     `GD_ASSERT(a_count_no_wrap, count_i |-> (32'(count_q[r]) + 2 < (1 << MemberCountW)), clk_i,
                rst_ni)
+    `GD_ASSERT(a_late_count_no_wrap, count_i |-> (32'(late_count_q[r]) + 2 < (1 << MemberCountW)),
+               clk_i, rst_ni)
+  end
+  for (genvar h = 0; h < 2; h++) begin : g_check_late
+    `GD_ASSERT(a_no_late_ahead, request_i[h] && late_i[h] |-> (rank_i[h] != RankAhead), clk_i,
+               rst_ni)
   end
   for (genvar r = 0; r < NumRanks; r++) begin : g_check
     `GD_ASSERT(a_budget_not_negative, CapW'(taken[r]) <= left_q[r], clk_i, rst_ni)
     `GD_ASSERT(a_early_not_negative, CapW'(early_taken[r]) <= early_left_q[r], clk_i, rst_ni)
     `GD_ASSERT(a_early_within_rank, !split_q |-> (early_left_q[r] <= left_q[r]), clk_i, rst_ni)
-    `GD_ASSERT(a_late_count_no_wrap, count_i |-> (32'(late_count_q[r]) + 2 < (1 << MemberCountW)),
-               clk_i, rst_ni)
   end
 
 endmodule

@@ -75,6 +75,7 @@ module gd_alloc_share
   // Highest position of the pass's open members so far
   logic                            late_seen_q;
   alloc_idx_t                      late_highest_q;
+  logic                            late_position;
 
   // Stage 6 grant and credit
   logic                            out_valid_q;
@@ -150,12 +151,16 @@ module gd_alloc_share
   end
 
   // Ask for a spare word for every open member
-  assign fits      = all_fit_i | split_fits_q;
-  assign request_o = split_valid_q & split_side_q.member & ~fits;
-  assign rank_o    = split_rank_q;
+  assign fits          = all_fit_i | split_fits_q;
+  assign request_o     = split_valid_q & split_side_q.member & ~fits;
+  assign rank_o        = split_rank_q;
 
   // Mark a member late once an open member at a higher position has passed in this pipeline
-  assign late_o    = late_seen_q & (split_side_q.entry.index < late_highest_q);
+  assign late_position = late_seen_q & (split_side_q.entry.index < late_highest_q);
+
+  // Deal the last rank in step order, since a fixed order there would run one member's credit
+  // down to its clamp
+  assign late_o        = late_position & (split_rank_q != RankAhead);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +169,7 @@ module gd_alloc_share
     end else if (late_clear_i) begin
       late_seen_q    <= 1'b0;
       late_highest_q <= '0;
-    end else if (request_o && !late_o) begin
+    end else if (request_o && !late_position) begin
       late_seen_q    <= 1'b1;
       late_highest_q <= split_side_q.entry.index;
     end
