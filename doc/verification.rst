@@ -221,7 +221,9 @@ applied commit, and the calendar checkers see the model's maps and counters.
 ``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
 at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
 double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
-words a cycle and best-effort fills left 2 and 13 words), ``dr12_fec_packed_long``,
+words a cycle and best-effort fills left 2 and 13 words, and for the three worst allocs
+of each fill the credit before the first checked job and after the last, which tells the
+words still owed apart from shares counted short), ``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
 same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_calendar``

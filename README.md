@@ -129,13 +129,13 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` and in `uc5_windows_long`, `wake_latency_long`, `activity`, `activity_asleep` and `uc6_reprovision`, in `overload_long` and `uc4_fronthaul` on the previous release, in `fairness_a` and `fairness_b`, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
-| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, 1.01% (0.89 words) at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.94 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 words each against 3.07 and 3.47, up to 1.47 words short. Worst elsewhere 0.97 words (1.38%) and, in the 2-word residue, 1.00 word. Measured on the allocator and model of this release before the size changes were merged | `make accept` (`fairness_a`, `fairness_b`) |
+| Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, at most 0.95% and 0.72 words at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.99 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`), on the previous release |
 | Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied, on this release before the window grant was kept inside its frame | `make accept` (`uc6_reprovision`) |
@@ -145,7 +145,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
-| Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
+| Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
@@ -227,6 +227,9 @@ a test, a probe or by reasoning.
   with park counters showed parked entries in `power_states`, `wake_latency`,
   `dr4_wake_all` and `r2_5_sleepers`, and their return in the first three, whose grants
   match the model, but no run measures table reads with parked entries.
+- The allocator's 24-bit level fraction and its counts of late members per rank, about
+  280 flip-flops more and wider level and share shifts, were not synthesized. The
+  synthesis tables above are from before them.
 - The parked bitmap and the kept awake bits of the last gather add 1,280 flip-flops to
   each port's `gd_est` at full size and 320 in the layout build. The synthesis tables
   above were made before they were added.
@@ -298,11 +301,16 @@ a test, a probe or by reasoning.
   is kept, so the fault that `truncation_markers` was added to catch is no longer run,
   and a reformatting of the RTL can prune rows in the same way.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
-  240 allocs, 2 allocs got 2 words over 64 cycles against water-filling shares of 3.07
-  and 3.47 words, more than the one word allowed. The maps match the model, so the grant
-  rule causes it. With eight ranks by the words owed, one alloc fewer is outside than
-  with four, and the worst shortfall is the same 1.47 words. In `fairness_a` the 2-word
-  residue at N = 2 reached the one-word allowance exactly.
+  240 allocs of about 0.05 words a cycle each, 2 allocs got 2 and 3 words over 64 cycles
+  against water-filling shares of 3.28 and 4.03 words, 1.28 and 1.03 words short where
+  one is allowed. No word is lost after the grant, since the class total is exact and
+  every alloc's packed words match the allocation document. Each of the two took a spare
+  word in the three warm-up cycles while it was owed less than a tenth of a word, so it
+  began the 64 cycles 0.82 and 0.94 words ahead of its share, and it ended them owed
+  0.38 and 0.02 words. Truncating each share to eight fraction bits counted another 0.08
+  words short. Over any 64 cycles a member's grants can stray from its share by the
+  width of its credit range, about a word, plus what it took before them. In
+  `fairness_a` the 2-word residue at N = 2 reaches the one-word allowance exactly.
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
   its capacity, still gets the spare words that the non-assured fill cannot place. That
   happens only when the non-assured fill has fewer open members than spare words, as
@@ -355,17 +363,17 @@ a test, a probe or by reasoning.
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
 - Of the acceptance runs, only `uc5_windows_long`, `wake_latency_long`, `activity`,
-  `activity_asleep`, `activity_calendar` and `uc6_reprovision` were run on this release,
+  `activity_asleep`, `activity_calendar`, `uc6_reprovision`, `fairness_a` and
+  `fairness_b` were run on this release,
   `activity_calendar` before the window unit was merged and `uc6_reprovision` before the
   window grant was kept inside its frame. `overload_long`,
-  `uc4_fronthaul`, `fairness_a`, `fairness_b`, `dr3_idle_poll`,
+  `uc4_fronthaul`, `dr3_idle_poll`,
   `dr12_fec_packed_long`, `main_full_long` and `epoch_wrap` were not, and their rows in
   the results table are from earlier releases: `overload_long` and `uc4_fronthaul` from
   the previous release, `main_full_long` from before the previous
   release's allocator, calendar and hazard changes (0 mismatches, smallest margin 24,432
-  cycles), `epoch_wrap` on those allocator and hazard changes alone (600 maps, 0
-  mismatches), and `fairness_a` and `fairness_b` before the previous release's size
-  changes.
+  cycles), and `epoch_wrap` on those allocator and hazard changes alone (600 maps, 0
+  mismatches).
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
