@@ -72,7 +72,6 @@ struct PortCfg {
   uint16_t discovery_period = 0;
   uint16_t discovery_words = 0;
   uint8_t report_words = 4;
-  uint8_t window_words = 4;
 
   int frames() const;
   uint32_t frame_words() const;
@@ -509,8 +508,7 @@ constexpr int kStatusEqdLost = 10;
 
 // Window entries
 constexpr uint8_t kDiscoveryOnu = 0xFF;
-constexpr uint16_t kWindowTag = 0x0000;
-constexpr uint16_t kRangingField = 0x2000;
+constexpr uint16_t kWindowTag = 0x3FFF;
 constexpr size_t kRangeQueueDepth = 8;
 constexpr size_t kEqdFifoDepth = 8;
 constexpr uint32_t kEqdMax = (1u << 20) - 1;
@@ -520,7 +518,6 @@ constexpr uint8_t kRefuseWindowOpen = 3;
 // into the next frame
 struct WindowPlace {
   bool valid = false;
-  bool ranging = false;
   uint8_t onu = kDiscoveryOnu;
   uint16_t due_frame = 0;
   uint32_t start = 0;
@@ -771,7 +768,6 @@ class Model {
     std::vector<uint32_t> eqd;
     std::vector<int> range_flag;
     std::deque<uint32_t> eqd_fifo;
-    int ranged_onu = -1;
   };
 
   void apply_event(const Event& event);

@@ -7,7 +7,7 @@
 namespace gd {
 
 uint32_t window_length(const PortCfg& cfg) {
-  const uint32_t least = cfg.overhead(0) + wire_words(cfg.window_words, cfg.profile[0].fec);
+  const uint32_t least = cfg.overhead(0) + wire_words(cfg.report_words, cfg.profile[0].fec);
   return std::max<uint32_t>(cfg.discovery_words, least);
 }
 
@@ -17,10 +17,10 @@ GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window) {
   grant.profile = 0;
   grant.burst_first = true;
   grant.report_request = false;
-  grant.tag = window.ranging ? kRangingField : kWindowTag;
+  grant.tag = kWindowTag;
   grant.onu = window.onu;
   grant.start = uint16_t(window.start + cfg.overhead(0));
-  grant.size = cfg.window_words;
+  grant.size = cfg.report_words;
   return grant;
 }
 
@@ -40,7 +40,7 @@ PlaceResult place_windows(const PlaceInput& in) {
   taken[0] = in.carry > 0;
 
   // Try the frames from the due frame on, and take the first that is free and fits
-  auto place = [&](int due, uint8_t onu, bool ranging) {
+  auto place = [&](int due, uint8_t onu) {
     for (int j = due; j < frames; j++) {
       if (taken[j]) continue;
       const uint32_t start = in.plan_end[j];
@@ -50,7 +50,7 @@ PlaceResult place_windows(const PlaceInput& in) {
         spill = end - frame_len;
 
         // Keep the window grant in its frame and due calendar slots of the next frame clear
-        const uint32_t least = in.cfg.overhead(0) + wire_words(in.cfg.window_words, in.cfg.profile[0].fec);
+        const uint32_t least = in.cfg.overhead(0) + wire_words(in.cfg.report_words, in.cfg.profile[0].fec);
         bool clear = start + least <= frame_len;
         for (const auto& slot : in.slots) {
           if (slot.second[j + 1] && slot.first < spill) clear = false;
@@ -67,7 +67,6 @@ PlaceResult place_windows(const PlaceInput& in) {
       // Take the frame and set the regions of the frames it covers
       WindowPlace& window = out.windows[j];
       window.valid = true;
-      window.ranging = ranging;
       window.onu = onu;
       window.due_frame = uint16_t(due);
       window.start = start;
@@ -92,10 +91,10 @@ PlaceResult place_windows(const PlaceInput& in) {
   };
 
   for (int n = 0; n < frames; n++) {
-    if (in.discovery_due[n]) place(n, kDiscoveryOnu, false);
+    if (in.discovery_due[n]) place(n, kDiscoveryOnu);
   }
   if (in.ranging_onu >= 0) {
-    out.ranging_frame = place(0, uint8_t(in.ranging_onu), true);
+    out.ranging_frame = place(0, uint8_t(in.ranging_onu));
   }
   return out;
 }
@@ -107,7 +106,6 @@ void Model::open_windows(int port, uint64_t cycle) {
   const PortCfg& cfg = state.active;
   const int frames = cfg.frames();
   state.windows.fill(WindowPlace());
-  state.ranged_onu = -1;
   const bool on = cfg.rate != 0 && cfg.discovery_words != 0;
 
   PlaceInput in;
@@ -168,7 +166,7 @@ void Model::open_windows(int port, uint64_t cycle) {
   if (out.skipped) set_status(port, kStatusWindowSkip);
   if (out.ranging_frame >= 0) {
     state.range_queue.pop_front();
-    state.ranged_onu = in.ranging_onu;
+    state.range_flag[in.ranging_onu] = int(uint8_t(state.cycle_first + out.ranging_frame));
   }
 }
 

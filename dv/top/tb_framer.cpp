@@ -336,7 +336,7 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
       burst_onu = -1;
 
       // A discovery grant names no ONU, and a ranging grant never goes to a sleeping ONU
-      if ((g.tag & gd::kRangingField) != 0 && g.onu < power.size() && power[g.onu] != gd::kClassAwake) {
+      if (g.onu != gd::kDiscoveryOnu && g.onu < power.size() && power[g.onu] != gd::kClassAwake) {
         ++stats_.sleep_violations;
         rep().error("port %d frame %u: ranging grant for ONU %u, which sleeps", port_, expected.frame, g.onu);
       }
@@ -456,11 +456,11 @@ void Framer::check_windows(const std::vector<uint64_t>& beats, const ExpectedMap
     ++windows;
     ++stats_.windows;
     if (g.onu == gd::kDiscoveryOnu) ++stats_.discovery_windows;
-    if (g.profile != 0 || !g.burst_first || g.report_request || (g.tag & 0x1FFF) != 0 ||
-        g.size != cfg.window_words) {
+    if (g.profile != 0 || !g.burst_first || g.report_request || g.tag != gd::kWindowTag ||
+        g.size != cfg.report_words) {
       rep().error("port %d frame %u: window grant %s, expected profile 0, burst_first, no report request, "
-                  "window field bits 12:0 clear and %u words", port_, expected.frame,
-                  describe_beat(beats[i]).c_str(), cfg.window_words);
+                  "tag 0x3FFF and %u words", port_, expected.frame, describe_beat(beats[i]).c_str(),
+                  cfg.report_words);
     }
     const int64_t begin = static_cast<int64_t>(g.start) - cfg.overhead(0);
     quiet.push_back({begin, std::min(begin + length, frame_words)});

@@ -282,7 +282,7 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
     window.burst_first = true;
     window.tag = gd::kWindowTag;
     window.onu = gd::kDiscoveryOnu;
-    window.size = window_cfg.window_words;
+    window.size = window_cfg.report_words;
     struct WindowCase {
       const char* what;
       uint32_t window_start;
