@@ -149,6 +149,8 @@ int Model::check_write(const std::vector<PortState>& state, uint32_t sel, uint16
     if ((data & 0xF) < 3 || (data & 0xF) > 7) return kRespSlvErr;
   } else if (offset == kPortStale) {
     if ((data & 0xF) < 1 || (data & 0xF) > 8) return kRespSlvErr;
+  } else if (offset == kPortReport) {
+    if (((data >> 8) & 0xFF) == 0) return kRespSlvErr;
   } else if (offset == kPortPwrCmd || offset == kPortRangeCmd) {
     if (int(data & 0xFF) >= num_onus_) return kRespSlvErr;
   }
@@ -279,6 +281,7 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     cfg.discovery_words = data >> 16;
   } else if (offset == kPortReport) {
     cfg.report_words = data & 0xFF;
+    cfg.window_grant_words = (data >> 8) & 0xFF;
   } else if (offset == kPortPwrCmd) {
     port.pwr[data & 0xFF].cmd = int((data >> 8) & 3);
   } else if (offset == kPortPwrState) {
@@ -389,7 +392,7 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case kPortPoll: data = cfg.poll_interval_log2 | (uint32_t(cfg.poll_size) << 8); return true;
     case kPortStale: data = cfg.stale_limit; return true;
     case kPortDiscovery: data = cfg.discovery_period | (uint32_t(cfg.discovery_words) << 16); return true;
-    case kPortReport: data = cfg.report_words; return true;
+    case kPortReport: data = cfg.report_words | (uint32_t(cfg.window_grant_words) << 8); return true;
     case kPortPwrState: data = pwr_state_word(state.pwr_sel, back.pwr[state.pwr_sel]); return true;
     case 0x40: data = uint32_t(back.counters.bad_tag); return true;
     case 0x44: data = uint32_t(back.counters.bad_type); return true;
@@ -757,7 +760,7 @@ ItemParts Model::entry_parts(int port, int index, uint16_t first_frame, uint32_t
   demand = 0;
   if (!entry.sla.valid || entry.sla.timing != 0) return ItemParts();
   if (entry.sla.onu >= num_onus_ || !state.onu[entry.sla.onu].valid) return ItemParts();
-  if (state.pwr[entry.sla.onu].sleeping()) return ItemParts();
+  if (state.pwr[entry.sla.onu].sleeping() || entry.sla.onu == state.ranged_onu) return ItemParts();
   const DemandState& copy = entry.snap_epoch == state.epoch ? entry.snap : entry.live;
   uint64_t d = 0;
   if (entry.sla.est_mode == 0) {
@@ -1032,12 +1035,13 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
   info.dyn_start = state.dyn_start[k];
   info.cal_region = state.cal.region;
 
-  // Keep the calendar grants of awake ONUs
+  // Keep the calendar grants of awake ONUs, except the ONU ranged in this frame
+  const int ranged = k == state.ranged_frame ? state.ranged_onu : -1;
   const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
   std::vector<GrantDesc> grants;
   std::vector<bool> burst(num_onus_, false);
   for (const GrantDesc& grant : calendar_grants(state.cal, cfg, map_frame, sizes)) {
-    if (state.pwr[grant.onu].sleeping()) continue;
+    if (state.pwr[grant.onu].sleeping() || grant.onu == ranged) continue;
     grants.push_back(grant);
     burst[grant.onu] = true;
   }
@@ -1055,7 +1059,7 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
   for (int i = 0; i < num_onus_ && cfg.report_words != 0; i++) {
     const PwrOnu& pwr = state.pwr[i];
     const OnuEntry& onu = state.onu[i];
-    if (!onu.valid) continue;
+    if (!onu.valid || i == ranged) continue;
     if (!(pwr.power_class() == kClassAware || (pwr.woken && !burst[i]))) continue;
     ReportWant want;
     want.onu = uint8_t(i);
@@ -1075,6 +1079,7 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
   info.window = state.windows[k];
   if (info.window.valid) {
     const GrantDesc window = window_grant(cfg, info.window);
+    if (info.window.ranging) state.range_flag[info.window.onu] = int(uint8_t(map_frame));
     auto at = std::find_if(middle.begin(), middle.end(), [&](const GrantDesc& g) { return g.start > window.start; });
     middle.insert(at, window);
   }

@@ -72,6 +72,7 @@ struct PortCfg {
   uint16_t discovery_period = 0;
   uint16_t discovery_words = 0;
   uint8_t report_words = 4;
+  uint8_t window_grant_words = 4;
 
   int frames() const;
   uint32_t frame_words() const;
@@ -497,9 +498,10 @@ constexpr int kStatusRangingDrop = 8;
 constexpr int kStatusWindowSkip = 9;
 constexpr int kStatusEqdLost = 10;
 
-// Window entries
+// Window entries, the window field of a window grant holding the ranging bit at its top
 constexpr uint8_t kDiscoveryOnu = 0xFF;
-constexpr uint16_t kWindowTag = 0x3FFF;
+constexpr uint16_t kWindowRanging = 0x2000;
+constexpr uint16_t kWindowReserved = 0x1FFF;
 constexpr size_t kRangeQueueDepth = 8;
 constexpr size_t kEqdFifoDepth = 8;
 constexpr uint32_t kEqdMax = (1u << 20) - 1;
@@ -509,6 +511,7 @@ constexpr uint8_t kRefuseWindowOpen = 3;
 // into the next frame
 struct WindowPlace {
   bool valid = false;
+  bool ranging = false;
   uint8_t onu = kDiscoveryOnu;
   uint16_t due_frame = 0;
   uint32_t start = 0;
@@ -516,8 +519,9 @@ struct WindowPlace {
   uint32_t spill = 0;
 };
 
-// Window length Lw of a port configuration
+// Window length Lw of a port configuration, and the words of its window grant burst OH0 + wire0(Wg)
 uint32_t window_length(const PortCfg& cfg);
+uint32_t window_grant_burst(const PortCfg& cfg);
 
 // Window grant of a placed window
 GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window);
@@ -675,6 +679,10 @@ class Model {
   int range_flag(int port, int onu) const { return ports_[port].range_flag[onu]; }
   size_t eqd_fifo(int port) const { return ports_[port].eqd_fifo.size(); }
 
+  // ONU ranged in the current cycle and the frame index of its window, -1 when none
+  int ranged_onu(int port) const { return ports_[port].ranged_onu; }
+  int ranged_frame(int port) const { return ports_[port].ranged_frame; }
+
   // Hint outcomes since the last call, judged at acceptance or dropped at use
   std::vector<HintOutcome> take_hint_outcomes();
   const PortCfg& active_cfg(int port) const { return ports_[port].active; }
@@ -759,6 +767,8 @@ class Model {
     std::vector<uint32_t> eqd;
     std::vector<int> range_flag;
     std::deque<uint32_t> eqd_fifo;
+    int ranged_onu = -1;
+    int ranged_frame = -1;
   };
 
   void apply_event(const Event& event);

@@ -6,10 +6,11 @@
 
 namespace gd {
 
-uint32_t window_length(const PortCfg& cfg) {
-  const uint32_t least = cfg.overhead(0) + wire_words(cfg.report_words, cfg.profile[0].fec);
-  return std::max<uint32_t>(cfg.discovery_words, least);
+uint32_t window_grant_burst(const PortCfg& cfg) {
+  return cfg.overhead(0) + wire_words(cfg.window_grant_words, cfg.profile[0].fec);
 }
+
+uint32_t window_length(const PortCfg& cfg) { return std::max<uint32_t>(cfg.discovery_words, window_grant_burst(cfg)); }
 
 GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window) {
   GrantDesc grant;
@@ -17,10 +18,10 @@ GrantDesc window_grant(const PortCfg& cfg, const WindowPlace& window) {
   grant.profile = 0;
   grant.burst_first = true;
   grant.report_request = false;
-  grant.tag = kWindowTag;
+  grant.tag = window.ranging ? kWindowRanging : 0;
   grant.onu = window.onu;
   grant.start = uint16_t(window.start + cfg.overhead(0));
-  grant.size = cfg.report_words;
+  grant.size = cfg.window_grant_words;
   return grant;
 }
 
@@ -40,7 +41,7 @@ PlaceResult place_windows(const PlaceInput& in) {
   taken[0] = in.carry > 0;
 
   // Try the frames from the due frame on, and take the first that is free and fits
-  auto place = [&](int due, uint8_t onu) {
+  auto place = [&](int due, bool ranging, uint8_t onu) {
     for (int j = due; j < frames; j++) {
       if (taken[j]) continue;
       const uint32_t start = in.plan_end[j];
@@ -50,8 +51,7 @@ PlaceResult place_windows(const PlaceInput& in) {
         spill = end - frame_len;
 
         // Keep the window grant in its frame and due calendar slots of the next frame clear
-        const uint32_t least = in.cfg.overhead(0) + wire_words(in.cfg.report_words, in.cfg.profile[0].fec);
-        bool clear = start + least <= frame_len;
+        bool clear = start + window_grant_burst(in.cfg) <= frame_len;
         for (const auto& slot : in.slots) {
           if (slot.second[j + 1] && slot.first < spill) clear = false;
         }
@@ -67,6 +67,7 @@ PlaceResult place_windows(const PlaceInput& in) {
       // Take the frame and set the regions of the frames it covers
       WindowPlace& window = out.windows[j];
       window.valid = true;
+      window.ranging = ranging;
       window.onu = onu;
       window.due_frame = uint16_t(due);
       window.start = start;
@@ -91,10 +92,10 @@ PlaceResult place_windows(const PlaceInput& in) {
   };
 
   for (int n = 0; n < frames; n++) {
-    if (in.discovery_due[n]) place(n, kDiscoveryOnu);
+    if (in.discovery_due[n]) place(n, false, kDiscoveryOnu);
   }
   if (in.ranging_onu >= 0) {
-    out.ranging_frame = place(0, uint8_t(in.ranging_onu));
+    out.ranging_frame = place(0, true, uint8_t(in.ranging_onu));
   }
   return out;
 }
@@ -106,6 +107,8 @@ void Model::open_windows(int port, uint64_t cycle) {
   const PortCfg& cfg = state.active;
   const int frames = cfg.frames();
   state.windows.fill(WindowPlace());
+  state.ranged_onu = -1;
+  state.ranged_frame = -1;
   const bool on = cfg.rate != 0 && cfg.discovery_words != 0;
 
   PlaceInput in;
@@ -164,9 +167,11 @@ void Model::open_windows(int port, uint64_t cycle) {
   cnt.win_moved = std::min<uint64_t>(cnt.win_moved + out.moved, 0xFFFFFFFFull);
   cnt.win_skip = std::min<uint64_t>(cnt.win_skip + out.skipped, 0xFFFFFFFFull);
   if (out.skipped) set_status(port, kStatusWindowSkip);
+  // Mark the ONU ranged for the cycle. Its flag takes the frame bits when the window's map header is built.
   if (out.ranging_frame >= 0) {
     state.range_queue.pop_front();
-    state.range_flag[in.ranging_onu] = int(uint8_t(state.cycle_first + out.ranging_frame));
+    state.ranged_onu = in.ranging_onu;
+    state.ranged_frame = out.ranging_frame;
   }
 }
 

@@ -1178,7 +1178,7 @@ void test_window_block() {
   printf("  frame 1: window grant kind %u onu 0x%x start %u size %u, carry %u\n", first.kind, first.onu,
          first.start, first.size, model.window_carry(0));
   printf("  frame 2: commit held %d, COMMIT 0x%08x, ds %u\n", info.commit_held, held, second.dyn_start);
-  if (first.kind != 3 || first.onu != 0xFF || first.tag != kWindowTag || first.start != 12 || first.size != 4 ||
+  if (first.kind != 3 || first.onu != 0xFF || first.tag != 0 || first.start != 12 || first.size != 4 ||
       !first.burst_first || first.report_request || model.window_carry(0) != 0 || !info.commit_held ||
       (held & 0xF3) != 0x31 || second.dyn_start != 80) {
     fail(name, "discovery window and commit hold");
@@ -1245,6 +1245,151 @@ void test_window_block() {
   printf("test window block: done\n");
 }
 
+// Window grant field and size, ranging frame bits from the map header, and a ranged ONU left out
+void test_window_review() {
+  printf("test window review: window field, window grant words, ranging frame bits and ranged ONUs\n");
+  const std::string name = "window review";
+  Model model(1, 256, 1024);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto read = [&](uint16_t addr) { return bus.read(addr); };
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    write(0x20, (index << 16) | tbl);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  };
+  auto snap = [&](uint16_t frame) {
+    cycle += 1000;
+    const SnapInfo info = model.snapshot(0, cycle, frame);
+    cycle += 10;
+    return info;
+  };
+  auto grants_of = [&](uint16_t frame) {
+    std::vector<GrantDesc> grants;
+    for (uint64_t beat : model.expected_map(0, frame)) {
+      if ((beat >> 60) == kDescGrant) grants.push_back(GrantDesc::decode(beat));
+    }
+    return grants;
+  };
+  auto result = [&](int onu, int frame, int32_t offset) {
+    cycle += 5;
+    model.rpt_accepted(0, (uint64_t(kDescRanging) << 60) | (uint64_t(onu) << 52) | (uint64_t(frame & 0xFF) << 44) |
+                              (uint32_t(offset) & 0xFFFFF), cycle);
+  };
+  const uint16_t base = 0x100;
+
+  // REPORT resets to 0x0404, and a write with no window grant words is refused
+  const uint32_t reset_value = read(base + 0x2C);
+  cycle += 5;
+  const int refused = model.reg_write(base + 0x2C, 0x0004, cycle);
+  printf("  REPORT reset 0x%04x, write of 0x0004 answered %d, then 0x%04x\n", reset_value, refused,
+         read(base + 0x2C));
+  if (reset_value != 0x0404 || refused != kRespSlvErr || read(base + 0x2C) != 0x0404) fail(name, "REPORT field");
+
+  // 10G at N = 2, discovery in the first frame of every cycle, REPORT 0 with 6 window grant words
+  write(base + 0x00, 2 | (1u << 4));
+  write(base + 0x14, 4 | (8 << 8));
+  write(base + 0x28, 2 | (2000u << 16));
+  write(base + 0x2C, 0x0600);
+  uint32_t words[4];
+  OnuEntry onu;
+  onu.valid = true;
+  onu.calendar = true;
+  onu.report_alloc = 40;
+  onu.encode(words);
+  table(1, 3, words);
+  onu.calendar = false;
+  onu.report_alloc = 50;
+  onu.encode(words);
+  table(1, 5, words);
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 3;
+  sla.alloc_id = 500;
+  sla.maximum = 1;
+  sla.timing = 1;
+  sla.encode(words);
+  table(0, 40, words);
+  sla.onu = 5;
+  sla.alloc_id = 600;
+  sla.fixed = 100;
+  sla.maximum = 1000;
+  sla.timing = 0;
+  sla.encode(words);
+  table(0, 50, words);
+  CalEntry fixed;
+  fixed.valid = true;
+  fixed.alloc = 40;
+  fixed.fixed_size = 20;
+  fixed.encode(words);
+  table(2, 0, words);
+  write(base + 0x04, 1);
+
+  // Range the calendar ONU: its window moves to frame 1, whose number a FRAME_NUM write changes to 40
+  write(base + 0x88, 3);
+  snap(1);
+  const int flag_before = model.range_flag(0, 3);
+  const bool ranged_calendar = model.ranged_onu(0) == 3 && model.ranged_frame(0) == 1;
+  snap(40);
+  const std::vector<GrantDesc> first = grants_of(1);
+  const std::vector<GrantDesc> second = grants_of(40);
+  auto find = [](const std::vector<GrantDesc>& grants, uint8_t kind, uint8_t onu_index) {
+    for (const GrantDesc& g : grants) {
+      if (g.kind == kind && g.onu == onu_index) return g;
+    }
+    GrantDesc none;
+    none.kind = 0xFF;
+    return none;
+  };
+  const GrantDesc discovery = find(first, 3, 0xFF);
+  const GrantDesc ranging = find(second, 3, 3);
+  printf("  frame 1: discovery tag 0x%04x size %u start %u, calendar grant %d; frame 40: ranging tag 0x%04x size %u, "
+         "calendar grant %d, flag %d then %d\n", discovery.tag, discovery.size, discovery.start,
+         find(first, 1, 3).kind == 1, ranging.tag, ranging.size, find(second, 1, 3).kind == 1, flag_before,
+         model.range_flag(0, 3));
+  if (discovery.kind != 3 || discovery.tag != 0 || discovery.size != 6 || discovery.start != 32 + 12 ||
+      ranging.kind != 3 || ranging.tag != kWindowRanging || ranging.size != 6 || !ranged_calendar ||
+      find(first, 1, 3).kind != 1 || find(second, 1, 3).kind != 0xFF || flag_before != -1 ||
+      model.range_flag(0, 3) != 40) {
+    fail(name, "window grants and the ranged calendar ONU");
+  }
+  for (const std::vector<GrantDesc>* grants : {&first, &second}) {
+    for (const GrantDesc& g : *grants) {
+      if (g.kind == 2) fail(name, "report grant with REPORT 0");
+    }
+  }
+
+  // A result for the boundary's numbering is dropped, one for the header's frame is applied
+  result(3, 2, 50);
+  result(3, 40, 70);
+
+  // Range the dynamic ONU: no work item in its cycle, its window in the second frame, then served again
+  write(base + 0x88, 5);
+  snap(41);
+  bool item = false;
+  for (const auto* lane : {&model.last_job(0).lane0, &model.last_job(0).lane1}) {
+    for (const GatherItem& g : *lane) item = item || g.index == 50;
+  }
+  snap(42);
+  const bool dynamic = find(grants_of(41), 0, 5).kind == 0 || find(grants_of(42), 0, 5).kind == 0;
+  const GrantDesc ranged = find(grants_of(42), 3, 5);
+  snap(43);
+  bool served = false;
+  for (const auto* lane : {&model.last_job(0).lane0, &model.last_job(0).lane1}) {
+    for (const GatherItem& g : *lane) served = served || g.index == 50;
+  }
+  const uint32_t dropped = read(base + 0x48);
+  const uint32_t posted = read(base + 0x8C);
+  printf("  ranged dynamic ONU: work item %d, dynamic grant %d, ranging tag 0x%04x, next cycle work item %d; "
+         "CNT_RANGING %u, EQD_FIFO 0x%08x\n", item, dynamic, ranged.tag, served, dropped, posted);
+  if (item || dynamic || ranged.tag != kWindowRanging || !served || find(grants_of(43), 0, 5).kind != 0) {
+    fail(name, "ranged dynamic ONU");
+  }
+  if (dropped != 1 || posted != ((1u << 31) | (3u << 20) | 70)) fail(name, "ranging result of the header frame");
+  printf("test window review: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1280,6 +1425,7 @@ int main(int argc, char** argv) {
   test_power_block();
   test_window_placement();
   test_window_block();
+  test_window_review();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
