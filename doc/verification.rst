@@ -45,14 +45,24 @@ the frame bits of its last ranging grant. At each boundary it holds a commit for
 reason 3 when a window of the last cycle runs into the new one, plans the report regions
 from ``b(k)``, and then places the discovery windows in frame order and the ranging
 window of the queue head, each in the first frame from its due frame that is free and
-where it fits or may run into the next frame. The placement sets ``rs(k)`` and ``ds(k)``,
-so the allocation, the packing and the report slots of the cycle follow it, and the
-window grant goes into the map after the report grants that start before it. Ranging
-results are applied, saturated and posted to ``EQD_FIFO`` at acceptance, and a read of
-``EQD_FIFO`` pops the model's copy. Its self-test places windows worked out by hand (a
-window that fits, spills inside a cycle and into the next, a due slot under a spill, a
-carried window and the moves and skips these cause) and runs a commit hold, ranging
-results that repeat, miss and saturate, and an ``EQD_FIFO`` overflow through the block.
+where it fits or may run into the next frame. The window length and the spill test use
+the window grant words ``Wg`` of ``REPORT`` [15:8]. The placement sets ``rs(k)`` and
+``ds(k)``, so the allocation, the packing and the report slots of the cycle follow it,
+and the window grant goes into the map after the report grants that start before it.
+The window grant carries ``Wg`` words and the window field, with bit 53 set for a
+ranging grant. The ONU of a placed ranging window is ranged for the cycle. The model
+leaves it out of the cycle's gather, drops its calendar grants and its report grant in
+the window's frame, and sets its ranging flag from the frame of the map header that
+carries the grant, when that map is assembled. Ranging results are applied, saturated
+and posted to ``EQD_FIFO`` at acceptance, and a read of ``EQD_FIFO`` pops the model's
+copy. Its self-test places windows worked out by hand (a window that fits, spills
+inside a cycle and into the next, a due slot under a spill, a carried window and the
+moves and skips these cause) and runs a commit hold, ranging results that repeat, miss
+and saturate, and an ``EQD_FIFO`` overflow through the block. It also checks the reset
+value of ``REPORT`` and the refusal of a write whose [15:8] is 0, window grants of
+``Wg`` words with ``REPORT`` [7:0] 0, a ranging grant in a map whose frame was
+renumbered after the boundary with the result for the new number applied, and a ranged
+calendar ONU and a ranged dynamic ONU without their other grants.
 
 Top-level harness
 -----------------
@@ -86,11 +96,16 @@ flags a map held to the wrong version.
 A window checker sees every map of every test. From each window grant (kind 3) it takes
 the window ``[w, w + Lw)`` with ``w = start - OH0`` and checks that no other grant of that
 frame, nor of the next frame where the window runs over, has a word inside it, counting a
-burst's guard, preamble and delimiter. It checks the window grant's fields, and that
-every low-latency calendar grant that the model expects is delivered. The sleep checker
-takes a discovery grant (ONU 0xFF) as one for no ONU and flags a ranging grant to a
-sleeping ONU. The upstream deframer model answers each ranging grant with a ranging
-result at the grant's line position: offsets of up to 2,000 words either way, and now
+burst's guard, preamble and delimiter. It takes the kind of a window grant from bit 53
+of the descriptor alone, and checks that bits 52:40 are 0, that a discovery grant names
+ONU 0xFF, that the size is ``Wg`` and that the kind and ONU are those of the model's
+window. It also checks that every low-latency calendar grant that the model expects is
+delivered. The sleep checker takes a discovery grant as one for no ONU and flags a
+ranging grant to a sleeping ONU, ONU 255 included. A ranging grant counts as its ONU's
+burst in the one-burst-per-ONU check of every test. The wake tracker takes no discovery
+grant as a grant of ONU 255. The upstream deframer model answers each ranging grant,
+told by bit 53, with a ranging result for the frame of the header of the map that
+carried it, at the grant's line position: offsets of up to 2,000 words either way, and now
 and then offsets that saturate the delay at either end, results for a wrong frame or a
 wrong ONU, and repeated results. Firmware reads ``EQD_FIFO`` once no ranging result is
 on its way, and every read is checked against the model.
@@ -190,6 +205,11 @@ Test                        What it covers
 ``eqd_saturate``            Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
 ``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
 ``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
+``window_kind_field``       ONU 255 and ONU 0, both provisioned, are ranged in turn at N = 2 beside a discovery window in the first frame of every cycle. The framer tells the kinds apart by bit 53, and every result is applied and read back from ``EQD_FIFO``.
+``window_grant_words``      ``REPORT`` [7:0] 0 with 9 and then 200 window grant words, discovery windows of 1 and 100 words, ranging, and woken ONUs. No report grant is sent, every window grant has ``Wg`` words, the window length is ``OH0 + wire0(Wg)``, and a ``REPORT`` write with [15:8] 0 is refused and changes nothing.
+``ranging_frame_load``      At N = 4 a ``FRAME_NUM`` load renumbers the frames between the boundary that places a ranging window and its map, and again after its map. Each result is applied and read back from ``EQD_FIFO``, and ``CNT_RANGING`` stays 0.
+``ranged_onu_n1``           Calendar ONUs and dynamic ONUs are ranged in turn at N = 1, every other pair put to sleep and woken just before the boundary, so that the ranged ONU had a calendar grant, dynamic grants or a report grant due in the window's frame. The one-burst check covers the ranging grant.
+``ranged_onu_n4``           The same at N = 4, where a woken ranged ONU also gets report grants in the other frames of its cycle.
 ==========================  ==============================================================
 
 Reprovisioning tests

@@ -167,6 +167,9 @@ inline uint64_t encode_ranging(uint32_t onu, uint32_t frame, int32_t offset) {
          field(static_cast<uint32_t>(offset) & 0xFFFFF, 19, 0);
 }
 
+// Window field of a window grant (kind 3) in the tag bits: bit 53 ranging, bits 52:40 reserved
+constexpr uint32_t kWindowRangingBit = 0x2000;
+
 // Grant fields
 struct GrantDesc {
   uint32_t kind = 0;

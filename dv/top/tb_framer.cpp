@@ -335,10 +335,15 @@ void Framer::check_geometry(const std::vector<uint64_t>& beats, const ExpectedMa
       previous_end = begin + gd::window_length(cfg);
       burst_onu = -1;
 
-      // A discovery grant names no ONU, and a ranging grant never goes to a sleeping ONU
-      if (g.onu != gd::kDiscoveryOnu && g.onu < power.size() && power[g.onu] != gd::kClassAwake) {
+      // A discovery grant is a burst of no ONU. A ranging grant is its ONU's burst, never for a sleeping ONU.
+      if (!(g.tag & gd::kWindowRanging)) continue;
+      if (g.onu < power.size() && power[g.onu] != gd::kClassAwake) {
         ++stats_.sleep_violations;
         rep().error("port %d frame %u: ranging grant for ONU %u, which sleeps", port_, expected.frame, g.onu);
+      }
+      if (!onus.insert(g.onu).second) {
+        rep().error("port %d frame %u: ranging grant of ONU %u after another burst of it in one frame", port_,
+                    expected.frame, g.onu);
       }
       continue;
     }
@@ -453,14 +458,27 @@ void Framer::check_windows(const std::vector<uint64_t>& beats, const ExpectedMap
       spans.push_back({begin, static_cast<int64_t>(g.start) + wire_words(g.size, prof.fec)});
       continue;
     }
+    // Take the kind from the window field alone, and hold it to the model's window of the frame
     ++windows;
     ++stats_.windows;
-    if (g.onu == gd::kDiscoveryOnu) ++stats_.discovery_windows;
-    if (g.profile != 0 || !g.burst_first || g.report_request || g.tag != gd::kWindowTag ||
-        g.size != cfg.report_words) {
+    const bool ranging = (g.tag & gd::kWindowRanging) != 0;
+    if (ranging) {
+      ++stats_.ranging_windows;
+      if (g.onu == gd::kDiscoveryOnu) ++stats_.ranging_onu_ff;
+    } else {
+      ++stats_.discovery_windows;
+    }
+    if (g.profile != 0 || !g.burst_first || g.report_request || (g.tag & gd::kWindowReserved) != 0 ||
+        (!ranging && g.onu != gd::kDiscoveryOnu) || g.size != cfg.window_grant_words) {
       rep().error("port %d frame %u: window grant %s, expected profile 0, burst_first, no report request, "
-                  "tag 0x3FFF and %u words", port_, expected.frame, describe_beat(beats[i]).c_str(),
-                  cfg.report_words);
+                  "window field bits 52:40 zero, ONU 0xFF for discovery and %u words", port_, expected.frame,
+                  describe_beat(beats[i]).c_str(), cfg.window_grant_words);
+    }
+    const gd::WindowPlace& placed = expected.info.window;
+    if (placed.valid && (placed.ranging != ranging || (ranging && placed.onu != g.onu))) {
+      rep().error("port %d frame %u: %s grant for ONU %u, the model places a %s window for ONU %u", port_,
+                  expected.frame, ranging ? "ranging" : "discovery", g.onu, placed.ranging ? "ranging" : "discovery",
+                  placed.onu);
     }
     const int64_t begin = static_cast<int64_t>(g.start) - cfg.overhead(0);
     quiet.push_back({begin, std::min(begin + length, frame_words)});

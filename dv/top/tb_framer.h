@@ -63,6 +63,8 @@ struct FramerStats {
   uint64_t sleep_violations = 0;
   uint64_t windows = 0;
   uint64_t discovery_windows = 0;
+  uint64_t ranging_windows = 0;
+  uint64_t ranging_onu_ff = 0;
   uint64_t spilled_windows = 0;
   uint64_t window_violations = 0;
   uint64_t low_latency_expected = 0;

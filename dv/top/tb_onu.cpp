@@ -52,7 +52,7 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
   for (size_t b = 1; b < beats.size(); ++b) {
     if (bits(beats[b], 63, 60) != kDescGrant) continue;
     const GrantDesc grant = decode_grant(beats[b]);
-    if (grant.kind == 3 && grant.onu != 0xFF) {
+    if (grant.kind == 3 && (grant.tag & kWindowRangingBit) != 0) {
       const uint64_t offset = static_cast<uint64_t>(grant.start) * period / frame_words;
       answer_ranging(grant, frame, cycle + eqd_[grant.onu] + offset);
     }

@@ -117,7 +117,11 @@ void WakeTracker::on_map(int port, const std::vector<uint64_t>& beats) {
   const uint16_t frame = static_cast<uint16_t>(bits(beats[0], 55, 40));
   for (size_t i = 1; i < beats.size(); ++i) {
     if (bits(beats[i], 63, 60) != kDescGrant) continue;
-    const int onu = static_cast<int>(bits(beats[i], 39, 32));
+
+    // Skip discovery grants, which name no ONU
+    const GrantDesc grant = decode_grant(beats[i]);
+    if (grant.kind == 3 && (grant.tag & kWindowRangingBit) == 0) continue;
+    const int onu = static_cast<int>(grant.onu);
     auto it = pending_[port].find(onu);
     if (it == pending_[port].end()) continue;
     const uint16_t distance = static_cast<uint16_t>(frame - it->second.frame);

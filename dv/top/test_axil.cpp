@@ -45,7 +45,7 @@ std::vector<RegValue> reset_values() {
         {kPortSnapshot, 0},     {kPortSync, 53125u | (kResetTolerance << 24)},
         {kPortProfile0, 0},     {kPortProfile0 + 4, 0},    {kPortProfile0 + 8, 0},
         {kPortPoll, 0x0407},    {kPortStale, 6},           {kPortDiscovery, 0},
-        {kPortReport, 4},       {kPortStatus, 0},          {kPortPeriod, 53125},
+        {kPortReport, 0x0404},  {kPortStatus, 0},          {kPortPeriod, 53125},
         {kPortMapEnd, 0},       {kPortMinMargin, 0x1FFFF}, {kPortPwrState, 0},
     };
     for (const RegValue& v : port_values) values.push_back({port_reg(p, v.addr), v.value});
@@ -89,6 +89,8 @@ uint32_t legal_value(Env& env, uint16_t offset, uint32_t mask) {
       return (value & 0xFF00) | (3 + env.rng().below(5));
     case kPortStale:
       return 1 + env.rng().below(8);
+    case kPortReport:
+      return (value & 0xFF) | ((1 + env.rng().below(255)) << 8);
     default:
       return value;
   }
@@ -102,7 +104,7 @@ void rw_readback(Env& env, int rounds) {
   static const RwReg kPort[] = {
       {kPortCtrl, 0x33},          {kPortSnapshot, 0xFFFF},   {kPortProfile0, 0x1FFFF},
       {kPortProfile0 + 4, 0x1FFFF}, {kPortProfile0 + 8, 0x1FFFF}, {kPortPoll, 0xFF0F},
-      {kPortStale, 0xF},          {kPortDiscovery, 0xFFFFFFFF}, {kPortReport, 0xFF},
+      {kPortStale, 0xF},          {kPortDiscovery, 0xFFFFFFFF}, {kPortReport, 0xFFFF},
   };
   for (int round = 0; round < rounds; ++round) {
     for (const RwReg& reg : kGlobal) {
@@ -191,6 +193,13 @@ void error_responses(Env& env) {
       expect_resp("STALE out of range", env.write(port_reg(p, kPortStale), value), kRespSlverr);
     }
     expect_value("STALE after refused writes", env.read(port_reg(p, kPortStale)), 5);
+    env.write(port_reg(p, kPortReport), 0x0906);
+    static const uint32_t kBadReport[] = {0x0000, 0x0004, 0x00FF, 0xFF0000};
+    for (uint32_t value : kBadReport) {
+      expect_resp("REPORT window grant words 0", env.write(port_reg(p, kPortReport), value), kRespSlverr);
+    }
+    expect_value("REPORT after refused writes", env.read(port_reg(p, kPortReport)), 0x0906);
+    env.write(port_reg(p, kPortReport), 0x0404);
   }
 
   // Partial strobes are ignored with OKAY

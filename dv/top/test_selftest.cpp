@@ -280,9 +280,9 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
     GrantDesc window;
     window.kind = 3;
     window.burst_first = true;
-    window.tag = gd::kWindowTag;
+    window.tag = 0;
     window.onu = gd::kDiscoveryOnu;
-    window.size = window_cfg.report_words;
+    window.size = window_cfg.window_grant_words;
     struct WindowCase {
       const char* what;
       uint32_t window_start;
@@ -308,6 +308,51 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
       if (c.dynamic_start) grants.push_back(grant(kOnuA, kAllocA, c.dynamic_start, 100, true));
       const uint64_t errors = feed(framer, window_cfg, frame, cycle, with_header(frame, grants),
                                    with_header(frame, grants), asleep);
+      frame = static_cast<uint16_t>(frame + 1);
+      rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
+                 (errors != 0) == c.flagged ? "as expected" : "WRONG");
+      if ((errors != 0) != c.flagged) rep().error("window case '%s' was %sflagged", c.what, errors ? "" : "not ");
+    }
+
+    // Window field, kind, size, sleep and one-burst cases, with 6 window grant words and REPORT 4
+    window_cfg.window_grant_words = 6;
+    window.start = static_cast<uint16_t>(500 + window_cfg.overhead(0));
+    window.size = 6;
+    GrantDesc ranging = window;
+    ranging.tag = kWindowRangingBit;
+    ranging.onu = 255;
+    struct FieldCase {
+      const char* what;
+      GrantDesc window;
+      bool onu_a_burst;
+      bool onu_asleep;
+      bool flagged;
+    };
+    GrantDesc reserved = window;
+    reserved.tag = 0x1000;
+    GrantDesc named = window;
+    named.onu = 0;
+    GrantDesc report_sized = ranging;
+    report_sized.size = window_cfg.report_words;
+    GrantDesc ranging_a = ranging;
+    ranging_a.onu = kOnuA;
+    const FieldCase kFieldCases[] = {
+        {"discovery grant of 6 words", window, false, false, false},
+        {"ranging grant to ONU 255", ranging, false, false, false},
+        {"ranging grant to ONU 255 asleep", ranging, false, true, true},
+        {"window field bit 52 set", reserved, false, false, true},
+        {"discovery grant naming ONU 0", named, false, false, true},
+        {"window grant of REPORT words", report_sized, false, false, true},
+        {"ranging grant and a burst of its ONU", ranging_a, true, false, true},
+        {"discovery grant and a burst of ONU A", window, true, false, false},
+    };
+    for (const FieldCase& c : kFieldCases) {
+      std::vector<GrantDesc> grants = {c.window};
+      if (c.onu_a_burst) grants.push_back(grant(kOnuA, kAllocA, 1520, 100, true));
+      std::vector<uint8_t> states(kOnus, gd::kClassAwake);
+      if (c.onu_asleep) states[c.window.onu] = gd::kClassAsleep;
+      const uint64_t errors = feed(framer, window_cfg, frame, cycle, with_header(frame, grants),
+                                   with_header(frame, grants), states);
       frame = static_cast<uint16_t>(frame + 1);
       rep().info("%-34s %llu errors, %s", c.what, static_cast<unsigned long long>(errors),
                  (errors != 0) == c.flagged ? "as expected" : "WRONG");
