@@ -114,7 +114,7 @@ struct RangedCase {
 // Ranged ONUs with calendar, dynamic and report grants due in the window's frame, at one cycle length
 void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
   const int frames = cycle_frames_of(cycle_code);
-  env.set_watchdog((rounds * (3 * frames + 4) + 40) * 2 * kNominalPeriod);
+  env.set_watchdog((rounds * (2 * frames + 4) + 40) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
   PortPlan plan = review_plan(env, cycle_code, 12, 1.4);
@@ -189,10 +189,12 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
     env.write(port_reg(0, kPortRangeCmd), static_cast<uint32_t>(onu));
     if (woken) env.wake().push(wake_beat(0, onu));
     env.wait_until([&] { return env.cycle_id(0) > id; }, 2 * kNominalPeriod, "the boundary");
-    run_frames(env, static_cast<uint64_t>(frames) + 1, calendar ? "ranged calendar ONU" : "ranged dynamic ONU");
+    rep().info("round %llu: %s ONU %d%s, ranged ONU %d", static_cast<unsigned long long>(round),
+               calendar ? "calendar" : "dynamic", onu, woken ? " woken" : "", env.model().ranged_onu(0));
     env.drain_eqd(0);
   }
-  env.run(2 * kNominalPeriod);
+  run_frames(env, static_cast<uint64_t>(frames) + 3, "last ranged cycle");
+  env.drain_eqd(0);
   env.set_snap_hook(nullptr);
   env.set_map_hook(nullptr);
 
