@@ -311,7 +311,7 @@ TB_TEST(test_window_grant_words, "window_grant_words", 822) {
   if (gd::window_length(env.model().active_cfg(0)) != short_length) rep().error("the model's window length is not OH0 + Wg");
 
   // Window grant words above the window length
-  env.write(port_reg(0, kPortDiscovery), discovery_word(1, 100));
+  env.write(port_reg(0, kPortDiscovery), discovery_word(2, 100));
   env.write(port_reg(0, kPortReport), 200u << 8);
   env.commit(0);
   settle_commit(env, 0);

@@ -560,7 +560,8 @@ TB_TEST(test_window_model_check, "window_model_check", 811) {
       write(port_reg(0, static_cast<uint16_t>(kPortProfile0 + 4 * i)),
             rng.range(4, 16) | (rng.range(8, 24) << 8) | (rng.below(2) << 16));
     }
-    write(port_reg(0, kPortReport), (rng.chance(0.25) ? 0 : rng.range(2, 8)) | (rng.range(1, 12) << 8));
+    const uint32_t report_words = rng.range(2, 8);
+    write(port_reg(0, kPortReport), (seed % 4 == 0 ? 0 : report_words) | ((1u + static_cast<uint32_t>(seed) % 12) << 8));
     const uint32_t length = std::min<uint32_t>(0xFFFF, rng.range(100, frame_words * 8 / 5));
     write(port_reg(0, kPortDiscovery), discovery_word(static_cast<uint16_t>(rng.range(1, 4)), static_cast<uint16_t>(length)));
 
