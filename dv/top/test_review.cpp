@@ -275,7 +275,7 @@ TB_TEST(test_window_kind_field, "window_kind_field", 821) {
 TB_TEST(test_window_grant_words, "window_grant_words", 822) {
   env.set_watchdog(60 * 2 * kNominalPeriod);
   env.reset();
-  PortPlan plan = review_plan(env, 0, 16, 1.2);
+  PortPlan plan = review_plan(env, 1, 16, 1.2);
   env.write(port_reg(0, kPortDiscovery), discovery_word(2, 1));
   env.write(port_reg(0, kPortReport), 9u << 8);
   apply_plan(env, 0, plan);
@@ -283,6 +283,10 @@ TB_TEST(test_window_grant_words, "window_grant_words", 822) {
   KindCount count;
   env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
     if (port == 0) count_kinds(beats, count);
+  });
+  uint64_t woken = 0;
+  env.set_snap_hook([&](int port, const FrameEvent&, const gd::SnapInfo&) {
+    if (port == 0) woken += env.model().woken_count(0);
   });
 
   // A write with no window grant words changes nothing
@@ -293,18 +297,15 @@ TB_TEST(test_window_grant_words, "window_grant_words", 822) {
   env.commit(0);
   settle_commit(env, 0);
 
-  // Sleep and wake half of the ONUs, which would want report grants, and range a few ONUs
+  // Sleep and wake half of the ONUs, which want report grants in the frames of their cycle without
+  // a dynamic grant, and range a few ONUs
   fast_axil(env);
   for (size_t i = 0; i < plan.onus.size(); i += 2) power_command(env, 0, plan.onus[i].onu, 2);
   normal_axil(env);
   run_frames(env, 3, "ONUs asleep");
-  uint64_t woken = 0;
   for (size_t i = 0; i < plan.onus.size(); i += 2) env.wake().push(wake_beat(0, plan.onus[i].onu));
   range_quiet(env, {plan.onus[1].onu, plan.onus[3].onu});
-  for (int f = 0; f < 6; ++f) {
-    run_frames(env, 1, "woken ONUs and windows of 9 grant words");
-    woken += env.model().woken_count(0);
-  }
+  run_frames(env, 6, "woken ONUs and windows of 9 grant words");
   const uint32_t short_length = env.model().active_cfg(0).overhead(0) + 9;
   rep().info("window length %u words with DISCOVERY length 1 (OH0 + 9 is %u), %llu woken ONU frames",
              gd::window_length(env.model().active_cfg(0)), short_length, static_cast<unsigned long long>(woken));
@@ -319,6 +320,7 @@ TB_TEST(test_window_grant_words, "window_grant_words", 822) {
   run_frames(env, 6, "windows of 200 grant words");
   env.drain_eqd(0);
   env.set_map_hook(nullptr);
+  env.set_snap_hook(nullptr);
   ranging_summary(env, count);
   const FramerStats& s = env.framer(0).stats();
   rep().info("window length %u words at DISCOVERY length 100, %llu windows seen", gd::window_length(env.model().active_cfg(0)),
