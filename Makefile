@@ -42,6 +42,11 @@ slang_args = $(addprefix -G ,$(BUILD_PARAMS_$(1))) $(addprefix -D ,$(BUILD_DEFIN
 # Simulation options for test fragments
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique -j 2 $(LINT_WAIVERS)
 
+# Concurrent checks that the formal proofs share, bound into the units of the simulation builds
+SVA_SOURCES := dv/formal/gd_fv_pkg.sv $(sort $(wildcard dv/formal/*_sva.sv)) \
+  $(sort $(wildcard dv/formal/*_bind.sv))
+SVA_FLAGS := dv/formal/gd_sva.vlt +incdir+dv/formal $(SVA_SOURCES)
+
 # Targets added by fragments
 TESTS :=
 COVERAGE_TARGETS :=

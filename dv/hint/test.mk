@@ -23,13 +23,13 @@ $(HINT_RTL_FLIST):
 	@echo "error: $(HINT_RTL_FLIST) is missing, so gd_hint cannot be tested" >&2
 	@exit 1
 
-$(HINT_TB_DIR)/%/Vgd_hint: $(HINT_RTL_FLIST) $(HINT_RTL_FILES) $(HINT_TB_SRCS)
+$(HINT_TB_DIR)/%/Vgd_hint: $(HINT_RTL_FLIST) $(HINT_RTL_FILES) $(HINT_TB_SRCS) $(SVA_SOURCES)
 	@mkdir -p $(HINT_TB_DIR)/$*
 	@echo "hint: building the $* bench in $(HINT_TB_DIR)/$*"
 	$(VERILATOR) $(HINT_VERILATOR_FLAGS) -Mdir $(HINT_TB_DIR)/$* \
 	  $(addprefix -G,$(HINT_TB_PARAMS_$*)) \
 	  -CFLAGS "-O2 -std=c++17 $(addprefix -DTB_,$(HINT_TB_PARAMS_$*))" \
-	  $(LINT_WAIVERS) dv/hint/tb_hint.vlt +incdir+rtl/lib rtl/gd_pkg.sv -f $(HINT_RTL_FLIST) \
+	  $(LINT_WAIVERS) dv/hint/tb_hint.vlt +incdir+rtl/lib rtl/gd_pkg.sv -f $(HINT_RTL_FLIST) $(SVA_FLAGS) \
 	  $(abspath $(HINT_TB_SRCS)) \
 	  > $(HINT_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(HINT_TB_DIR)/$*/build.log; exit 1; }
 

@@ -53,16 +53,16 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 	  sed -n 's/^ *{"[^"]*", *ProbeKind::[A-Za-z]*, *"\([^"]*\)", *"\([^"]*\)".*/public_flat_rd -module "\1" -var "\2"/p' >> $@
 
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
-		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
+		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
 	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
-		$(LINT_WAIVERS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+		$(LINT_WAIVERS) $(SVA_FLAGS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 $(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
-		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
+		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
 	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
 	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9) -GEPOCH_BITS=9 \
-		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(TOP_TB_PROBES) \
+		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(TOP_TB_PROBES) \
 		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 top-tb: $(TOP_TB_BIN)

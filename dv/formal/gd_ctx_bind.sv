@@ -1,0 +1,13 @@
+// Bind the cycle context checks
+
+bind gd_burst gd_ctx_sva #(
+  .DEPTH(CtxDepth)
+) u_ctx_sva (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .port_cfg_i (port_cfg_i),
+  .open_cycle (open_cycle),
+  .tail_idx   (tail_idx),
+  .cfg_i      ({ctx_q[3].cfg, ctx_q[2].cfg, ctx_q[1].cfg, ctx_q[0].cfg}),
+  .cfg_valid_i({ctx_q[3].cfg_valid, ctx_q[2].cfg_valid, ctx_q[1].cfg_valid, ctx_q[0].cfg_valid})
+);
