@@ -298,6 +298,142 @@ commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep co
 at one boundary, every drop reason, planned slots in each frame of a cycle and one that
 does not fit, and both planned and extra report grants.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` side by side, as many at a
+time as ``nproc`` gives, and prints each proof's result and wall time. A proof that
+fails, stops with an error or ends undecided fails the target. Yosys reads the RTL with
+``read_slang`` and ``SYNTHESIS`` defined, which leaves out the RTL's own assertion
+macros, because ``read_slang`` takes no implication or sequence operators. Every
+property of the proofs is therefore one expression in a checker module of
+``dv/formal``, and the macro ``GD_FV_ASSERT`` writes it as ``a |-> b`` for Verilator and
+as ``!a || b`` for the formal build. The checkers are bound into the RTL units, so the
+proofs and the simulations check the same properties.
+
+Each harness starts in reset and leaves the reset input free after the first cycle,
+so every proof also covers a reset at any cycle, with the checker's own state reset
+with the unit. The order checks follow one tracked word, request or item with a count
+of the items ahead of it. In the formal build the choice of the tracked item is a free
+input, so the proof covers every item, and in simulation the checker tracks the next
+item whenever it holds none.
+
+Proofs
+~~~~~~
+
+==========  =======================================  ============================================================  ===========================
+Proof       Unit and size                            What it proves                                                Engine and depth
+==========  =======================================  ============================================================  ===========================
+fifo-flops  ``gd_fifo``, 4 entries of 8 bits          Every word leaves in push order with its data, once. The      ABC PDR, unbounded
+                                                     count, ``in_ready_o`` and ``out_valid_o`` follow the words
+                                                     held.
+fifo-ram    ``gd_fifo``, 4 entries of 129 bits,      The same for the form with a RAM and a two-entry output       ABC PDR, unbounded
+            the RAM form                             buffer, as simulation builds it.
+rpt         ``gd_rpt``, its 64-entry ingest queue    Every record and ranging result that is kept leaves once, in  RPT_DEPTH
+                                                     order, with its fields, and the marker of every snapshot
+                                                     leaves once, behind every beat accepted before the
+                                                     snapshot cycle and ahead of every later one. No item leaves
+                                                     that was not owed, and the pending marker count never
+                                                     overflows.
+hint        ``gd_hint``, 2 ports                     Every accepted hint has exactly one outcome two cycles        ABC PDR, unbounded
+                                                     later, in order: a store write on its own port with its
+                                                     alloc-ID, target frame and size, or one drop event.
+wake        wake intake ``gd_pwr_wake``, 2 ports     Every accepted wake request has exactly one outcome in the    ABC PDR, unbounded
+            and 4 ONUs                               next cycle: a request to its own port with its ONU and the
+                                                     port's epoch at acceptance, a drop or a type event, as the
+                                                     port, the port's rate and the ONU index give.
+pwr         ``gd_pwr``, 4 ONUs and 8 allocs          Only the transitions of *Power states*: awake to a sleep      PWR_DEPTH
+                                                     state only by a command at a boundary for a provisioned ONU,
+                                                     into its sleep phase with the length of its entry, back to
+                                                     awake only by a wake request or an awake command (or a
+                                                     commit that removes the ONU), a sleep state kept until a
+                                                     command, and a phase change exactly when the phase has run
+                                                     its length. The state changes only in a settle step and is
+                                                     written as settled. The report list of a map names no ONU
+                                                     that is sleeping outside its aware phase in the map's
+                                                     frame, the awake bits are the inverse of the sleeping bits,
+                                                     and the gather bits of a cycle name no sleeping ONU. A walk
+                                                     starts three cycles after a snapshot that is not a boundary,
+                                                     and the frame is settled at most ``NUM_ONUS + 4`` cycles
+                                                     after the walk starts.
+burst       burst assembly ``gd_burst_asm`` with     No two bursts of a map overlap, the guard, preamble and       BURST_DEPTH
+            the map RAM, 4 ONUs and 8 allocs, one    delimiter included. Each burst starts at or after word 0,
+            frame per cycle, frames of at most 255   the grants of one burst are contiguous and of one ONU, no
+            words, the dynamic region only           grant ends past the frame, and every map is a header with
+                                                     exactly ``grant_count`` grants and the last beat on the last.
+ctx         ``gd_burst``, 4 ONUs and 8 allocs         A cycle context takes the port settings of the cycle after    k-induction of depth 5
+                                                     its boundary, in which the boundary's commit is in use, and   with Yices, unbounded
+                                                     keeps them unchanged until it is opened again, so that the
+                                                     packer and the assembly of a cycle read one version.
+==========  =======================================  ============================================================  ===========================
+
+Assumptions
+~~~~~~~~~~~
+
+Each harness keeps the inputs of its unit as the neighbouring units drive them. The
+assumptions that are not written as checks on the driving unit are listed here.
+
+* ``rpt``: snapshots are at least 32 cycles apart, and ``gd_est`` and ``gd_qwin`` each
+  take an offered item within 4 cycles. In the proof the beats that are not tracked
+  carry no payload (only their type), since the unit passes the payload through without
+  reading it. The tracked beat carries any payload.
+* ``pwr``: the frame events come as ``gd_out`` gives them (the epoch counts snapshots and
+  shows the new count in the snapshot cycle, a boundary only with a snapshot), a wake
+  request carries the epoch of the cycle before it arrives, as the wake intake stamps it,
+  commit copies and ``copy_done_i`` come only between a boundary snapshot and the end of
+  the copy, a snapshot comes only once the last frame is settled and its report list and
+  copy have ended, a report list starts only in a settled frame, and a generation
+  response answers a request. Port settings, commands, wakes and burst bits are free.
+* ``burst``: one cycle context at a time, with its settings held until it retires and
+  the packer's pieces written before it is placed. The inputs from ``gd_cal``,
+  ``gd_pwr`` and ``gd_qwin`` and the pieces read from the map RAM are assumed through
+  the contract checker ``gd_asm_in_sva``, which simulation asserts on what those units
+  send: the calendar grants, then the planned report slots, then the window grant, lie
+  in that order without overlap and end before ``ds(k)``, the pieces of the frame lie
+  from ``ds(k)`` without overlap with contiguous bursts inside the frame, the report list
+  is in ascending ONU order, both lists hold their beats until taken, and the awake bits
+  do not change while the calendar list is taken. The proof itself keeps to the
+  dynamic region: the calendar and report lists are empty, no frame has a window, and
+  FEC is off in every profile. Runs with the lists, the window and FEC, with ABC,
+  Yices and Bitwuzla, did not get past a depth of 20 within 10 minutes each.
+* ``ctx``, ``fifo-*``, ``hint`` and ``wake``: every input is free.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A bounded proof covers only the traces of its depth. ``rpt`` at depth RPT_DEPTH covers
+  RPT_COVER. ``pwr`` at depth PWR_DEPTH covers PWR_COVER. ``burst`` at depth BURST_DEPTH
+  covers BURST_COVER.
+* The FIFO proofs are at 4 entries. The 64-entry queue of ``gd_rpt`` is proved only to
+  the depth of its bounded proof, so no proof fills it.
+* ``burst`` proves the assembly of the dynamic grants, not the packer that places
+  them, and not the calendar grants, the planned and extra report slots, the trims and
+  shifts that the extra slots cause, the window grant, FEC sizes or cycles of 2 and 4
+  frames. The packer, the calendar walk, the report plan and the window placement are
+  held to the contracts above in every simulation that builds the unit, and the burst
+  bench and the top-level framer check overlap on every map. The window's extent of
+  ``Lw`` words is checked only by the top-level window checker.
+* ``ctx`` covers the port settings of a context, not its region starts and window plan,
+  which the window unit holds from its placement to the next boundary.
+* ``pwr`` does not cover the report plan's slot positions, ``PWR_STATE`` or the
+  settle at a boundary before the copy and the calendar region are in.
+* No proof covers ``gd_est``, ``gd_alloc``, ``gd_cal``, ``gd_qwin``, ``gd_cfg`` or
+  ``gd_out``.
+
+Checks in simulation
+~~~~~~~~~~~~~~~~~~~~
+
+``SVA_FLAGS`` in the ``Makefile`` adds the checkers and their ``bind`` statements to the
+top-level harness build and to the benches of ``gd_burst``, ``gd_hint`` and ``gd_pwr``, so
+every test of ``make test`` that runs those units runs the same checks, with the
+contracts of ``gd_asm_in_sva`` as assertions. The allocator and calendar benches are
+built without them.
+
+Results
+~~~~~~~
+
+FORMAL_RESULTS
+
 Mutants
 -------
 

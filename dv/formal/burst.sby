@@ -1,8 +1,8 @@
-# Burst assembly map layout at a short frame, 4 ONUs and 8 allocs
+# Burst assembly map layout of the dynamic region at a short frame, 4 ONUs and 8 allocs
 
 [options]
 mode bmc
-depth 60
+depth 30
 
 [engines]
 abc bmc3

@@ -2,7 +2,7 @@
 
 [options]
 mode prove
-depth 3
+depth 5
 
 [engines]
 smtbmc yices

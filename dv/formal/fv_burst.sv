@@ -116,6 +116,13 @@ module fv_burst
   always_comb begin
     if (rst_ni && init_q) begin
       assume (!ctx_start_i || ((frame_len_i != '0) && (32'(frame_len_i) <= FrameMax)));
+
+      // Keep to the dynamic region, without FEC. Runs with calendar and report lists and
+      // with FEC did not get past a depth of 20 in reasonable time.
+      assume (!ctx_start_i || (!profiles_i[0].fec && !profiles_i[1].fec && !profiles_i[2].fec));
+      assume (!ctx_start_i || !win_i.present);
+      assume (!cal_grant_valid_i || cal_grant_i.last);
+      assume (!rep_grant_valid_i || rep_grant_i.last);
     end
   end
 

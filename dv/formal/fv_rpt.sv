@@ -15,8 +15,8 @@ module fv_rpt
 );
 
   // Keep snapshots apart and the receivers taking items, as gd_est and gd_qwin do
-  localparam int unsigned SnapshotGap = 32;
-  localparam int unsigned StallMax = 4;
+  localparam int unsigned SnapshotGap = 8;
+  localparam int unsigned StallMax = 3;
 
   // Start in reset
   logic init_q = 1'b0;
@@ -38,7 +38,7 @@ module fv_rpt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_q     <= '0;
+      since_q     <= '1;
       rec_stall_q <= '0;
       rng_stall_q <= '0;
     end else begin

@@ -6,9 +6,8 @@ module gd_asm_in_sva
   import gd_pkg::*;
   import gd_fv_pkg::*;
 #(
-  parameter bit          ASSUME      = 1'b0,
-  parameter int unsigned NUM_ONUS    = 256,
-  parameter type         map_entry_t = logic
+  parameter bit          ASSUME   = 1'b0,
+  parameter int unsigned NUM_ONUS = 256
 ) (
   input logic                            clk_i,
   input logic                            rst_ni,
@@ -21,7 +20,13 @@ module gd_asm_in_sva
   input logic                            map_start_i,
   input logic                            emit_start_i,
   input logic                            map_read_valid_i,
-  input map_entry_t                      map_entry_i,
+  input logic        [1:0]               piece_frame_i,
+  input onu_t                            piece_onu_i,
+  input profile_idx_t                    piece_profile_i,
+  input logic                            piece_burst_first_i,
+  input words_t                          piece_start_i,
+  input words_t                          piece_size_i,
+  input words_t                          piece_trim_i,
   input cal_grant_t                      cal_grant_i,
   input logic                            cal_grant_valid_i,
   input logic                            cal_grant_ready_o,
@@ -175,9 +180,9 @@ module gd_asm_in_sva
   logic     piece_any_q;
   onu_t     piece_onu_q;
 
-  assign piece_profile = profile_at(head_profiles_i, map_entry_i.profile);
-  assign piece_first   = line_t'(map_entry_i.start) - overhead_of(piece_profile);
-  assign piece_end     = line_t'(map_entry_i.start) + wire_of(map_entry_i.size, piece_profile.fec);
+  assign piece_profile = profile_at(head_profiles_i, piece_profile_i);
+  assign piece_first   = line_t'(piece_start_i) - overhead_of(piece_profile);
+  assign piece_end     = line_t'(piece_start_i) + wire_of(piece_size_i, piece_profile.fec);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,20 +195,20 @@ module gd_asm_in_sva
     end else if (map_read_valid_i) begin
       piece_end_q <= piece_end;
       piece_any_q <= 1'b1;
-      piece_onu_q <= map_entry_i.onu;
+      piece_onu_q <= piece_onu_i;
     end
   end
 
   `GD_FV_CONTRACT(c_piece_fields, map_read_valid_i,
-                  (map_entry_i.frame == map_idx_i) && (32'(map_entry_i.profile) < NumProfiles) &&
-                  (32'(map_entry_i.onu) < NUM_ONUS) && (map_entry_i.size != '0) &&
-                  (map_entry_i.trim < map_entry_i.size), clk_i, rst_ni)
-  `GD_FV_CONTRACT(c_piece_apart, map_read_valid_i && map_entry_i.burst_first,
-                  (line_t'(map_entry_i.start) >= overhead_of(piece_profile)) &&
+                  (piece_frame_i == map_idx_i) && (32'(piece_profile_i) < NumProfiles) &&
+                  (32'(piece_onu_i) < NUM_ONUS) && (piece_size_i != '0) &&
+                  (piece_trim_i < piece_size_i), clk_i, rst_ni)
+  `GD_FV_CONTRACT(c_piece_apart, map_read_valid_i && piece_burst_first_i,
+                  (line_t'(piece_start_i) >= overhead_of(piece_profile)) &&
                   (piece_first >= piece_end_q), clk_i, rst_ni)
-  `GD_FV_CONTRACT(c_piece_joined, map_read_valid_i && !map_entry_i.burst_first,
-                  piece_any_q && (line_t'(map_entry_i.start) == piece_end_q) &&
-                  (map_entry_i.onu == piece_onu_q), clk_i, rst_ni)
+  `GD_FV_CONTRACT(c_piece_joined, map_read_valid_i && !piece_burst_first_i,
+                  piece_any_q && (line_t'(piece_start_i) == piece_end_q) &&
+                  (piece_onu_i == piece_onu_q), clk_i, rst_ni)
   `GD_FV_CONTRACT(c_piece_inside, map_read_valid_i, piece_end <= line_t'(head_frame_len_i),
                   clk_i, rst_ni)
 

@@ -17,9 +17,8 @@ bind gd_burst_asm gd_map_sva u_map_sva (
 );
 
 bind gd_burst_asm gd_asm_in_sva #(
-  .ASSUME     (`GD_FV_ASM_ASSUME),
-  .NUM_ONUS   (NUM_ONUS),
-  .map_entry_t(gd_burst_pkg::map_entry_t)
+  .ASSUME  (`GD_FV_ASM_ASSUME),
+  .NUM_ONUS(NUM_ONUS)
 ) u_asm_in_sva (
   .clk_i              (clk_i),
   .rst_ni             (rst_ni),
@@ -32,7 +31,13 @@ bind gd_burst_asm gd_asm_in_sva #(
   .map_start_i        (map_start),
   .emit_start_i       (emit_start),
   .map_read_valid_i   (map_read_valid_i),
-  .map_entry_i        (map_entry_i),
+  .piece_frame_i      (map_entry_i.frame),
+  .piece_onu_i        (map_entry_i.onu),
+  .piece_profile_i    (map_entry_i.profile),
+  .piece_burst_first_i(map_entry_i.burst_first),
+  .piece_start_i      (map_entry_i.start),
+  .piece_size_i       (map_entry_i.size),
+  .piece_trim_i       (map_entry_i.trim),
   .cal_grant_i        (cal_grant_i),
   .cal_grant_valid_i  (cal_grant_valid_i),
   .cal_grant_ready_o  (cal_grant_ready_o),

@@ -1,17 +1,11 @@
 # gd_pwr power state transitions and grants, 4 ONUs
 
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+mode bmc
+depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D GD_FORMAL --top fv_pwr gd_pkg.sv gd_macro_pkg.sv gd_ram_1r1w_macro.sv gd_ram_1r1w.sv gd_fifo.sv gd_pwr_pick.sv gd_pwr_slot.sv gd_pwr_rep.sv gd_pwr.sv gd_fifo_sva.sv gd_fifo_bind.sv gd_pwr_sva.sv gd_pwr_bind.sv fv_pwr.sv

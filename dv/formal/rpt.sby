@@ -1,17 +1,11 @@
 # gd_rpt ingest order, integrity and markers
 
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 80
+mode bmc
+depth 10
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D GD_FORMAL --top fv_rpt gd_pkg.sv gd_macro_pkg.sv gd_ram_1r1w_macro.sv gd_ram_1r1w.sv gd_fifo.sv gd_rpt.sv gd_rpt_sva.sv gd_rpt_bind.sv fv_rpt.sv

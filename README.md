@@ -86,6 +86,7 @@ make lint test elab mutants
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, eight rows at a time, failing on any row that is not killed, proved or waived |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) |
@@ -260,10 +261,9 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
-  the line, branch and cover-point figures exist yet. Every unit now runs at the top
-  level, so both belong in CI, which still runs only `lint`, `test`, `elab` and
-  `mutants`.
+- `make coverage` is not built, so the line, branch and cover-point figures do not
+  exist yet. Every unit now runs at the top level, so it belongs in CI, which still
+  runs only `lint`, `test`, `elab` and `mutants`, and not `make formal` either.
 - A ranging grant gives its ONU a second burst in the frame when the ONU also has a
   calendar, report or dynamic grant there. The burst bench leaves window grants out of
   its one-burst-per-ONU check, and no rule keeps a ranged ONU out of the other regions.
