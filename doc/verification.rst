@@ -321,51 +321,57 @@ item whenever it holds none.
 Proofs
 ~~~~~~
 
-==========  =======================================  ============================================================  ===========================
-Proof       Unit and size                            What it proves                                                Engine and depth
-==========  =======================================  ============================================================  ===========================
-fifo-flops  ``gd_fifo``, 4 entries of 8 bits          Every word leaves in push order with its data, once. The      ABC PDR, unbounded
-                                                     count, ``in_ready_o`` and ``out_valid_o`` follow the words
-                                                     held.
-fifo-ram    ``gd_fifo``, 4 entries of 129 bits,      The same for the form with a RAM and a two-entry output       ABC PDR, unbounded
-            the RAM form                             buffer, as simulation builds it.
-rpt         ``gd_rpt``, its 64-entry ingest queue    Every record and ranging result that is kept leaves once, in  RPT_DEPTH
-                                                     order, with its fields, and the marker of every snapshot
-                                                     leaves once, behind every beat accepted before the
-                                                     snapshot cycle and ahead of every later one. No item leaves
-                                                     that was not owed, and the pending marker count never
-                                                     overflows.
-hint        ``gd_hint``, 2 ports                     Every accepted hint has exactly one outcome two cycles        ABC PDR, unbounded
-                                                     later, in order: a store write on its own port with its
-                                                     alloc-ID, target frame and size, or one drop event.
-wake        wake intake ``gd_pwr_wake``, 2 ports     Every accepted wake request has exactly one outcome in the    ABC PDR, unbounded
-            and 4 ONUs                               next cycle: a request to its own port with its ONU and the
-                                                     port's epoch at acceptance, a drop or a type event, as the
-                                                     port, the port's rate and the ONU index give.
-pwr         ``gd_pwr``, 4 ONUs and 8 allocs          Only the transitions of *Power states*: awake to a sleep      PWR_DEPTH
-                                                     state only by a command at a boundary for a provisioned ONU,
-                                                     into its sleep phase with the length of its entry, back to
-                                                     awake only by a wake request or an awake command (or a
-                                                     commit that removes the ONU), a sleep state kept until a
-                                                     command, and a phase change exactly when the phase has run
-                                                     its length. The state changes only in a settle step and is
-                                                     written as settled. The report list of a map names no ONU
-                                                     that is sleeping outside its aware phase in the map's
-                                                     frame, the awake bits are the inverse of the sleeping bits,
-                                                     and the gather bits of a cycle name no sleeping ONU. A walk
-                                                     starts three cycles after a snapshot that is not a boundary,
-                                                     and the frame is settled at most ``NUM_ONUS + 4`` cycles
-                                                     after the walk starts.
-burst       burst assembly ``gd_burst_asm`` with     No two bursts of a map overlap, the guard, preamble and       BURST_DEPTH
-            the map RAM, 4 ONUs and 8 allocs, one    delimiter included. Each burst starts at or after word 0,
-            frame per cycle, frames of at most 255   the grants of one burst are contiguous and of one ONU, no
-            words, the dynamic region only           grant ends past the frame, and every map is a header with
-                                                     exactly ``grant_count`` grants and the last beat on the last.
-ctx         ``gd_burst``, 4 ONUs and 8 allocs         A cycle context takes the port settings of the cycle after    k-induction of depth 5
-                                                     its boundary, in which the boundary's commit is in use, and   with Yices, unbounded
-                                                     keeps them unchanged until it is opened again, so that the
-                                                     packer and the assembly of a cycle read one version.
-==========  =======================================  ============================================================  ===========================
+==========  ==========================  ==========================================================  ================
+Proof       Unit and size               What it proves                                              Engine and depth
+==========  ==========================  ==========================================================  ================
+fifo-flops  ``gd_fifo``, 4 entries of   Every word leaves in push order with its data, once. The    ABC PDR,
+            8 bits                      count, ``in_ready_o`` and ``out_valid_o`` follow the words  unbounded
+                                        held.
+fifo-ram    ``gd_fifo``, 4 entries of   The same for the form with a RAM and a two-entry output     ABC PDR,
+            129 bits, the RAM form      buffer, as simulation builds it.                            unbounded
+rpt         ``gd_rpt``, its 64-entry    Every record and ranging result that is kept leaves once,   BMC with ABC, 10
+            ingest queue                in order, with its fields, and the marker of every          cycles
+                                        snapshot leaves once, behind every beat accepted before
+                                        the snapshot cycle and ahead of every later one. No item
+                                        leaves that was not owed, and the pending marker count
+                                        never overflows.
+hint        ``gd_hint``, 2 ports        Every accepted hint has exactly one outcome two cycles      ABC PDR,
+                                        later, in order: a store write on its own port with its     unbounded
+                                        alloc-ID, target frame and size, or one drop event.
+wake        wake intake                 Every accepted wake request has exactly one outcome in the  ABC PDR,
+            ``gd_pwr_wake``, 2 ports    next cycle: a request to its own port with its ONU and the  unbounded
+            and 4 ONUs                  port's epoch at acceptance, a drop or a type event, as the
+                                        port, the port's rate and the ONU index give.
+pwr         ``gd_pwr``, 4 ONUs and 8    Only the transitions of *Power states*: awake to a sleep    BMC with ABC, 24
+            allocs                      state only by a command at a boundary for a provisioned     cycles
+                                        ONU, into its sleep phase with the length of its entry,
+                                        back to awake only by a wake request or an awake command
+                                        (or a commit that removes the ONU), a sleep state kept
+                                        until a command, and a phase change exactly when the phase
+                                        has run its length. The state changes only in a settle
+                                        step and is written as settled. The report list of a map
+                                        names no ONU that is sleeping outside its aware phase in
+                                        the map's frame, the awake bits are the inverse of the
+                                        sleeping bits, and the gather bits of a cycle name no
+                                        sleeping ONU. A walk starts three cycles after a snapshot
+                                        that is not a boundary, and the frame is settled at most
+                                        ``NUM_ONUS + 4`` cycles after the walk starts.
+burst       burst assembly              No two bursts of a map overlap, the guard, preamble and     BMC with ABC, 30
+            ``gd_burst_asm`` with the   delimiter included. Each burst starts at or after word 0,   cycles
+            map RAM, 4 ONUs and 8       the grants of one burst are contiguous and of one ONU, no
+            allocs, one frame per       grant ends past the frame, and every map is a header with
+            cycle, frames of at most    exactly ``grant_count`` grants and the last beat on the
+            63 words, the dynamic       last.
+            region only
+burst-deep  the same                    The same checks in cycles 29 to 33, in which the first      BMC with Yices,
+                                        grants of a map can leave.                                  34 cycles,
+                                                                                                    checked from
+                                                                                                    cycle 29
+ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings of the cycle after  k-induction of
+            allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
+                                        and keeps them unchanged until it is opened again, so that  Yices, unbounded
+                                        the packer and the assembly of a cycle read one version.
+==========  ==========================  ==========================================================  ================
 
 Assumptions
 ~~~~~~~~~~~
@@ -373,8 +379,8 @@ Assumptions
 Each harness keeps the inputs of its unit as the neighbouring units drive them. The
 assumptions that are not written as checks on the driving unit are listed here.
 
-* ``rpt``: snapshots are at least 32 cycles apart, and ``gd_est`` and ``gd_qwin`` each
-  take an offered item within 4 cycles. In the proof the beats that are not tracked
+* ``rpt``: snapshots are at least 8 cycles apart, and ``gd_est`` and ``gd_qwin`` each
+  take an offered item within 3 cycles. In the proof the beats that are not tracked
   carry no payload (only their type), since the unit passes the payload through without
   reading it. The tracked beat carries any payload.
 * ``pwr``: the frame events come as ``gd_out`` gives them (the epoch counts snapshots and
@@ -385,8 +391,9 @@ assumptions that are not written as checks on the driving unit are listed here.
   copy have ended, a report list starts only in a settled frame, and a generation
   response answers a request. Port settings, commands, wakes and burst bits are free.
 * ``burst``: one cycle context at a time, with its settings held until it retires and
-  the packer's pieces written before it is placed. The inputs from ``gd_cal``,
-  ``gd_pwr`` and ``gd_qwin`` and the pieces read from the map RAM are assumed through
+  the packer's pieces written before it is placed. A frame has at most 63 words and at
+  most 2 pieces, and guard and preamble are at most 15 words each. The inputs from
+  ``gd_cal``, ``gd_pwr`` and ``gd_qwin`` and the pieces read from the map RAM are assumed through
   the contract checker ``gd_asm_in_sva``, which simulation asserts on what those units
   send: the calendar grants, then the planned report slots, then the window grant, lie
   in that order without overlap and end before ``ds(k)``, the pieces of the frame lie
@@ -395,15 +402,26 @@ assumptions that are not written as checks on the driving unit are listed here.
   do not change while the calendar list is taken. The proof itself keeps to the
   dynamic region: the calendar and report lists are empty, no frame has a window, and
   FEC is off in every profile. Runs with the lists, the window and FEC, with ABC,
-  Yices and Bitwuzla, did not get past a depth of 20 within 10 minutes each.
-* ``ctx``, ``fifo-*``, ``hint`` and ``wake``: every input is free.
+  Yices and Bitwuzla, did not get past a depth of 20 within 10 minutes each, and runs
+  with frames of up to 255 words stopped at the first cycle in which a grant can leave.
+* ``fifo-flops`` and ``fifo-ram``: every input is free, except that the words that are
+  not tracked carry zero, since the FIFO never reads its data.
+* ``ctx``, ``hint`` and ``wake``: every input is free.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A bounded proof covers only the traces of its depth. ``rpt`` at depth RPT_DEPTH covers
-  RPT_COVER. ``pwr`` at depth PWR_DEPTH covers PWR_COVER. ``burst`` at depth BURST_DEPTH
-  covers BURST_COVER.
+* A bounded proof covers only the traces of its depth, counted from the first cycle of
+  reset. Cover runs of the same harnesses (``mode cover``, not part of ``make formal``)
+  showed what each depth reaches. In 10 cycles ``rpt`` sends the marker of a snapshot
+  from cycle 3 and a record behind it from cycle 4, with at most 9 beats accepted. In 24
+  cycles ``pwr`` puts an ONU to sleep (cycle 9), ends a report list of a frame in which
+  an ONU sleeps outside its aware phase (cycle 14), and changes a phase and wakes a
+  sleeping ONU (cycle 17). It does not reach a report grant to an ONU in its aware
+  phase. A cover run of ``burst`` with frames of up to 255 words pushed its first map
+  with a grant in cycle 30, one cycle past the depth of ``burst``, so ``burst`` checks
+  only maps without grants. ``burst-deep`` adds cycles 29 to 33, in which BURST_DEEP_COVER.
+  An ABC run of 48 cycles did not finish cycle 30 within 15 minutes.
 * The FIFO proofs are at 4 entries. The 64-entry queue of ``gd_rpt`` is proved only to
   the depth of its bounded proof, so no proof fills it.
 * ``burst`` proves the assembly of the dynamic grants, not the packer that places
@@ -432,7 +450,34 @@ built without them.
 Results
 ~~~~~~~
 
-FORMAL_RESULTS
+The run below was made with ``make formal`` on 8 cores shared with other jobs, at a
+load average of about 45. Every proof passed, and the target took 8 minutes 17
+seconds.
+
+==========  ======  ========
+Proof       Result  Time (s)
+==========  ======  ========
+fifo-flops  PASS          23
+fifo-ram    PASS         496
+rpt         PASS          90
+hint        PASS          52
+wake        PASS           7
+pwr         PASS          79
+burst       PASS         177
+ctx         PASS         170
+==========  ======  ========
+
+Each proof was also run against a copy of the RTL with one planted fault, which it had
+to catch: a read pointer that stands still on a push for ``fifo-flops``, a wrong ONU in
+the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU that
+enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
+on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
+``fifo-ram`` and ``burst`` were not run against a planted fault. The simulation builds
+with the bound checks passed
+``test-pwr``, ``test-hint`` and the ``test-burst`` benches, and the top-level tests
+``harness_selftest``, ``main_small``, ``power_states``, ``wake_latency``,
+``dr6_calendar_sleep``, ``uc5_windows``, ``dr13_window_wakes``, ``backpressure_hold``,
+``r2_5_sleepers``, ``error_records`` and ``big_onu``.
 
 Mutants
 -------

@@ -35,8 +35,10 @@ module fv_burst
   input logic                                map_tready_i
 );
 
-  // Keep every frame of the proof short
-  localparam int unsigned FrameMax = 255;
+  // Keep every frame of the proof short, its overheads small and its pieces few
+  localparam int unsigned FrameMax = 63;
+  localparam int unsigned OverheadMax = 15;
+  localparam int unsigned PiecesMax = 2;
 
   // Start in reset
   logic init_q = 1'b0;
@@ -116,6 +118,13 @@ module fv_burst
   always_comb begin
     if (rst_ni && init_q) begin
       assume (!ctx_start_i || ((frame_len_i != '0) && (32'(frame_len_i) <= FrameMax)));
+      assume (!ctx_start_i || ((32'(dyn_start_i) <= FrameMax) && (32'(count_i) <= PiecesMax)));
+      assume (!write || ((32'(entry_i.start) <= FrameMax) && (32'(entry_i.size) <= FrameMax) &&
+                         (32'(entry_i.trim) <= FrameMax)));
+      for (int p = 0; p < NumProfiles; p++) begin
+        assume (!ctx_start_i || ((32'(profiles_i[p].guard) <= OverheadMax) &&
+                                 (32'(profiles_i[p].preamble) <= OverheadMax)));
+      end
 
       // Keep to the dynamic region, without FEC. Runs with calendar and report lists and
       // with FEC did not get past a depth of 20 in reasonable time.

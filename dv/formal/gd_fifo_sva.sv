@@ -69,6 +69,13 @@ module gd_fifo_sva #(
     end
   end
 
+  // Let the words that are not tracked carry zero in the proof of the FIFO alone. The FIFO never
+  // looks at its data, so the tracked word stands for every word. Proofs of the units around
+  // a FIFO leave its data as their unit drives it.
+`ifdef GD_FV_FIFO_OPAQUE
+  `GD_FV_ASSUME(m_fv_opaque, push && !take, in_data_i == '0, clk_i, rst_ni)
+`endif
+
   // Order and integrity
   `GD_FV_ASSERT(a_fv_order, tracked_q && pop && (ahead_q == '0), out_data_o == word_q, clk_i,
                 rst_ni)
