@@ -420,7 +420,9 @@ What the proofs leave out
   sleeping ONU (cycle 17). It does not reach a report grant to an ONU in its aware
   phase. A cover run of ``burst`` with frames of up to 255 words pushed its first map
   with a grant in cycle 30, one cycle past the depth of ``burst``, so ``burst`` checks
-  only maps without grants. ``burst-deep`` adds cycles 29 to 33, in which BURST_DEEP_COVER.
+  only maps without grants. ``burst-deep`` adds cycles 29 to 33, in which the
+  same cover run with the proof's frames of at most 63 words pushed a map of one grant
+  in cycle 30 and a map that ends with a second burst in cycle 33.
   An ABC run of 48 cycles did not finish cycle 30 within 15 minutes.
 * The FIFO proofs are at 4 entries. The 64-entry queue of ``gd_rpt`` is proved only to
   the depth of its bounded proof, so no proof fills it.
@@ -451,20 +453,21 @@ Results
 ~~~~~~~
 
 The run below was made with ``make formal`` on 8 cores shared with other jobs, at a
-load average of about 45. Every proof passed, and the target took 8 minutes 17
+load average of about 30. Every proof passed, and the target took 6 minutes 54
 seconds.
 
 ==========  ======  ========
 Proof       Result  Time (s)
 ==========  ======  ========
-fifo-flops  PASS          23
-fifo-ram    PASS         496
-rpt         PASS          90
-hint        PASS          52
-wake        PASS           7
-pwr         PASS          79
-burst       PASS         177
-ctx         PASS         170
+fifo-flops  PASS          13
+fifo-ram    PASS         255
+rpt         PASS          74
+hint        PASS          35
+wake        PASS           3
+pwr         PASS          62
+burst       PASS         156
+burst-deep  PASS         413
+ctx         PASS         146
 ==========  ======  ========
 
 Each proof was also run against a copy of the RTL with one planted fault, which it had
@@ -472,7 +475,7 @@ to catch: a read pointer that stands still on a push for ``fifo-flops``, a wrong
 the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU that
 enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
 on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
-``fifo-ram`` and ``burst`` were not run against a planted fault. The simulation builds
+``fifo-ram``, ``burst`` and ``burst-deep`` were not run against a planted fault. The simulation builds
 with the bound checks passed
 ``test-pwr``, ``test-hint`` and the ``test-burst`` benches, and the top-level tests
 ``harness_selftest``, ``main_small``, ``power_states``, ``wake_latency``,

@@ -147,7 +147,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 8 min 17 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 30 cycles of the dynamic region, which reach no grant yet | `make formal` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
@@ -262,14 +262,16 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- Three of the eight proofs of `make formal` are bounded and short. `rpt` runs 10
-  cycles, so no proof fills the 64-entry ingest queue, and `pwr` runs 24 cycles, about
-  two settled frames. `burst` runs 30 cycles on the dynamic region only, with empty
-  calendar and report lists, no window and FEC off, because runs with them did not get
-  past a depth of 20 within 10 minutes. Non-overlap of calendar, report and window
-  bursts, and of the trims and shifts behind extra report slots, rests on simulation and
-  on the input contracts that simulation asserts. The `gd_fifo` proofs are at 4 entries,
-  and a PDR run of the 64-entry form was stopped undecided.
+- Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
+  cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
+  settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
+  `burst-deep` run 30 and 34 cycles on the dynamic region only, with empty calendar and
+  report lists, no window, FEC off, frames of at most 63 words and at most 2 pieces, so
+  they check the grants of the first map only. Runs with the lists, the window and FEC
+  did not get past a depth of 20 within 10 minutes. Non-overlap of calendar, report and
+  window bursts, and of the trims and shifts behind extra report slots, rests on
+  simulation and on the input contracts that simulation asserts. The `gd_fifo` proofs
+  are at 4 entries, and a PDR run of the 64-entry form was stopped undecided.
 - `make coverage` is not built, so the line, branch and cover-point figures do not
   exist yet. Every unit now runs at the top level, so it belongs in CI, which still
   runs only `lint`, `test`, `elab` and `mutants`, and not `make formal` either.
