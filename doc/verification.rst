@@ -479,8 +479,10 @@ on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
 with the bound checks passed
 ``test-pwr``, ``test-hint`` and the ``test-burst`` benches, and the top-level tests
 ``harness_selftest``, ``main_small``, ``power_states``, ``wake_latency``,
-``dr6_calendar_sleep``, ``uc5_windows``, ``dr13_window_wakes``, ``backpressure_hold``,
-``r2_5_sleepers``, ``error_records`` and ``big_onu``.
+``dr6_calendar_sleep``, ``reset_asleep``, ``hint_two_same``, ``dr1_snapshot_rule``,
+``uc5_windows``, ``dr13_window_wakes``, ``backpressure_hold``, ``r2_5_sleepers``,
+``error_records``, ``big_onu``, ``uc6_reprovision`` and ``dr12_fec_packed``, each at its
+scale in ``make test``. The other top-level tests were not run with the checks.
 
 Mutants
 -------
