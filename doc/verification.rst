@@ -476,13 +476,9 @@ the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU 
 enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
 on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
 ``fifo-ram``, ``burst`` and ``burst-deep`` were not run against a planted fault. The simulation builds
-with the bound checks passed
-``test-pwr``, ``test-hint`` and the ``test-burst`` benches, and the top-level tests
-``harness_selftest``, ``main_small``, ``power_states``, ``wake_latency``,
-``dr6_calendar_sleep``, ``reset_asleep``, ``hint_two_same``, ``dr1_snapshot_rule``,
-``uc5_windows``, ``dr13_window_wakes``, ``backpressure_hold``, ``r2_5_sleepers``,
-``error_records``, ``big_onu``, ``uc6_reprovision`` and ``dr12_fec_packed``, each at its
-scale in ``make test``. The other top-level tests were not run with the checks.
+with the bound checks passed ``test-pwr``, ``test-hint``, both ``test-burst`` benches
+and all 51 top-level tests of ``make test-top`` at their scales, run in four groups
+directly from the harness binary.
 
 Mutants
 -------
