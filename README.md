@@ -96,7 +96,7 @@ wall times are far longer than on a machine of its own (see the known issues).
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 2,829 s (2,294 s CPU) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 1,515 s (2,842 s CPU) |
 | `make coverage` | line, branch and cover-point coverage of `make test` | see below |
-| `make formal` | SymbiYosys proofs of the units | see below |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | see below |
 | `make ci` | the six checks above, side by side, with the time of each | 4,189 s for `lint test elab mutants` (6,108 s CPU), of which 1,360 s (928 s CPU) built the models |
 | `make accept` | the long acceptance runs of the top-level harness | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
@@ -160,6 +160,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and M039), 2 waived, of 30, in one `make mutants` of 1,512 s in `.ci/run`. M014, M015, M016, M018 and M034 moved to `test-cal-top` after that run and were killed there in a run of their own | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr`, before placement, is below. The same target on
@@ -273,10 +274,16 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- `make formal` and `make coverage` are not built, so neither the SymbiYosys proofs nor
-  the line, branch and cover-point figures exist yet. `.ci/run` already runs both with
-  the other four checks, and each fails with "not built yet", so `.ci/run` fails until
-  both are built.
+- Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
+  cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
+  settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
+  `burst-deep` run 30 and 34 cycles on the dynamic region only, with empty calendar and
+  report lists, no window, FEC off, frames of at most 63 words and at most 2 pieces, so
+  they check the grants of the first map only. Runs with the lists, the window and FEC
+  did not get past a depth of 20 within 10 minutes. Non-overlap of calendar, report and
+  window bursts, and of the trims and shifts behind extra report slots, rests on
+  simulation and on the input contracts that simulation asserts. The `gd_fifo` proofs
+  are at 4 entries, and a PDR run of the 64-entry form was stopped undecided.
 - A ranging grant gives its ONU a second burst in the frame when the ONU also has a
   calendar, report or dynamic grant there. The burst bench leaves window grants out of
   its one-burst-per-ONU check, and no rule keeps a ranged ONU out of the other regions.
