@@ -301,7 +301,8 @@ def make(tree, args, log, deadline, build_jobs):
     left = deadline - time.monotonic()
     if left <= 0:
         return "timeout"
-    command = ["make", "-C", str(tree), "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs] + args
+    # Build the copies without coverage, which only slows the runs
+    command = ["make", "-C", str(tree), "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs, "SIM_COVERAGE_FLAGS="] + args
     with open(log, "a") as out:
         proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
         try:

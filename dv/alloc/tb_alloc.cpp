@@ -13,6 +13,7 @@
 #include "alloc_scenarios.h"
 #include "gd_model.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 using namespace gd;
 
@@ -811,6 +812,7 @@ bool run_repeated(Bench& bench, Scenario scen, int port, int jobs, const Timing&
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   std::string only;
   bool listing = false;
   for (int i = 1; i < argc; i++) {
@@ -1052,5 +1054,6 @@ int main(int argc, char** argv) {
          (unsigned long long)bench.fills_checked());
   printf("gd_alloc bench: %d tests failed, %d errors\n", test_failures, bench.errors());
   for (const std::string& name : failed_tests) printf("  failed: %s\n", name.c_str());
+  gd_cover::write(ctx.get());
   return test_failures ? 1 : 0;
 }

@@ -36,7 +36,7 @@ $(ALLOC_TB_DIR)/%/Vgd_alloc: $(ALLOC_RTL_FLIST) $(ALLOC_RTL_FILES) $(ALLOC_TB_SR
 	verilator $(ALLOC_VERILATOR_FLAGS) -Mdir $(ALLOC_TB_DIR)/$* \
 	  $(addprefix -G,$(ALLOC_TB_PARAMS_$*)) \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/alloc $(call alloc_tb_defines,$*)" \
-	  $(LINT_WAIVERS) dv/alloc/tb_alloc.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(ALLOC_RTL_FLIST) $(abspath $(ALLOC_TB_SRCS)) \
+	  $(LINT_WAIVERS) dv/alloc/tb_alloc.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(ALLOC_RTL_FLIST) $(SIM_COVERAGE_FLAGS) $(abspath $(ALLOC_TB_SRCS)) \
 	  > $(ALLOC_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(ALLOC_TB_DIR)/$*/build.log; exit 1; }
 
 alloc-tb: $(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc)
@@ -49,7 +49,7 @@ $(addprefix test-alloc-,$(ALLOC_TB_BUILDS)): test-alloc-%: $(ALLOC_TB_DIR)/%/Vgd
 	for t in $$tests; do \
 	  log=$(ALLOC_TB_DIR)/$*/$$t.log; \
 	  echo "alloc $*: running $$t"; \
-	  if $$bench +verilator+rand+reset+2 +verilator+seed+7 +test=$$t > $$log 2>&1 && grep -q "^PASS $$t$$" $$log; then \
+	  if $$bench +verilator+rand+reset+2 +verilator+seed+7 +test=$$t +verilator+coverage+file+$(COV_DIR)/alloc-$*-$$t.dat > $$log 2>&1 && grep -q "^PASS $$t$$" $$log; then \
 	    grep -E "^  (long run|dr|random|queue)" $$log | tail -n 3 || true; \
 	    echo "alloc $*: $$t passed"; passed=$$((passed + 1)); \
 	  else \

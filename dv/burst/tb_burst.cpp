@@ -11,6 +11,7 @@
 #include "Vgd_burst.h"
 #include "burst_bench.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 using namespace gd;
 
@@ -247,6 +248,10 @@ struct Job {
 }  // namespace
 
 struct Bench::Impl {
+  ~Impl() {
+    if (top) gd_cover::write(context.get());
+  }
+
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vgd_burst> top;
   uint64_t cycle = 0;
@@ -342,6 +347,7 @@ struct Bench::Impl {
   }
 
   void reset(const PortCfg& cfg) {
+    if (top) gd_cover::write(context.get());
     top.reset();
     context = std::make_unique<VerilatedContext>();
     context->randReset(2);
@@ -1287,6 +1293,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv);
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   burst_tb::Bench bench;
   return run_burst_tests(bench, argc, argv);
 }

@@ -36,7 +36,7 @@ $(BURST_TB_DIR)/%/Vgd_burst: $(BURST_RTL_FLIST) $(BURST_RTL_FILES) $(BURST_TB_SR
 	$(VERILATOR) $(BURST_VERILATOR_FLAGS) -Mdir $(BURST_TB_DIR)/$* \
 	  $(addprefix -G,$(BURST_TB_PARAMS_$*)) \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/burst $(call burst_tb_defines,$*)" \
-	  $(LINT_WAIVERS) dv/burst/tb_burst.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(BURST_RTL_FLIST) \
+	  $(LINT_WAIVERS) dv/burst/tb_burst.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(BURST_RTL_FLIST) $(SIM_COVERAGE_FLAGS) \
 	  $(abspath $(BURST_TB_SRCS)) \
 	  > $(BURST_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(BURST_TB_DIR)/$*/build.log; exit 1; }
 
@@ -44,7 +44,7 @@ burst-tb: $(foreach b,$(BURST_TB_BUILDS),$(BURST_TB_DIR)/$(b)/Vgd_burst)
 
 $(addprefix test-burst-,$(BURST_TB_BUILDS)): test-burst-%: $(BURST_TB_DIR)/%/Vgd_burst
 	@echo "burst: running the $* bench"
-	$(BURST_TB_DIR)/$*/Vgd_burst +verilator+rand+reset+2 +verilator+seed+5 2>&1 | tee $(BURST_TB_DIR)/$*/run.log
+	$(BURST_TB_DIR)/$*/Vgd_burst +verilator+rand+reset+2 +verilator+seed+5 +verilator+coverage+file+$(COV_DIR)/burst-$*.dat 2>&1 | tee $(BURST_TB_DIR)/$*/run.log
 
 test-burst: $(addprefix test-burst-,$(BURST_TB_BUILDS))
 	@echo "burst: every bench passed"

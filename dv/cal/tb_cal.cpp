@@ -12,6 +12,7 @@
 #include "Vgd_cal.h"
 #include "cal_bench.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 namespace {
 
@@ -354,6 +355,7 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   const int rounds = 6;
   const int frames = 20;
   Bench bench(7);
@@ -370,6 +372,7 @@ int main(int argc, char** argv) {
       bench.frame(f);
     }
   }
+  gd_cover::write(bench.context.get());
   std::printf("cal: PASS, %d rounds, %zu calendar grants, %u stale hints\n", rounds, bench.grants,
               bench.stales);
   return 0;

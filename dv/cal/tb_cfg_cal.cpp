@@ -12,6 +12,7 @@
 #include "Vgd_cfg.h"
 #include "cal_bench.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 namespace {
 
@@ -266,6 +267,7 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   Bench bench(11);
   const int rounds = 30;
   int applied = 0;
@@ -297,6 +299,7 @@ int main(int argc, char** argv) {
     }
     std::printf("cfg_cal: round %d: reason %u as expected\n", r, reason);
   }
+  gd_cover::write(bench.context.get());
   std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
               applied, refused[1], refused[2]);
   return 0;

@@ -10,6 +10,7 @@
 #include "Vgd_top.h"
 #include "cal_bench.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 namespace {
 
@@ -128,6 +129,7 @@ std::vector<Grant> expected(unsigned f) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   Bench bench;
 
   // Port 0 at 10G with a plain and an FEC profile
@@ -208,6 +210,7 @@ int main(int argc, char** argv) {
                 map.frame, expect.size(), dynamic);
   }
   if (polls == 0) bench.fail("no poll grant in the dynamic region");
+  gd_cover::write(bench.context.get());
   std::printf("top_cal: PASS, %d maps checked, %zu poll grants from word %u\n", kMaps, polls,
               kRegion + kDynamicOverhead);
   return 0;

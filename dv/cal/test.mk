@@ -17,7 +17,7 @@ $(CAL_TB_DIR)/cal/Vgd_cal: $(CAL_TB_DEPS) dv/cal/tb_cal.cpp
 	@mkdir -p $(CAL_TB_DIR)/cal
 	@echo "cal: building the gd_cal bench in $(CAL_TB_DIR)/cal"
 	$(VERILATOR) $(CAL_VERILATOR_FLAGS) --top-module gd_cal -o Vgd_cal -GNUM_ALLOCS=64 \
-	  -Mdir $(CAL_TB_DIR)/cal $(CAL_UNIT_FILES) -f rtl/cal/gd_cal.f $(abspath dv/cal/tb_cal.cpp) \
+	  -Mdir $(CAL_TB_DIR)/cal $(CAL_UNIT_FILES) -f rtl/cal/gd_cal.f $(SIM_COVERAGE_FLAGS) $(abspath dv/cal/tb_cal.cpp) \
 	  > $(CAL_TB_DIR)/cal/build.log 2>&1 || { tail -n 40 $(CAL_TB_DIR)/cal/build.log; exit 1; }
 
 # The commit check and the calendar copy of the configuration unit
@@ -25,7 +25,7 @@ $(CAL_TB_DIR)/cfg/Vgd_cfg: $(CAL_TB_DEPS) dv/cal/tb_cfg_cal.cpp
 	@mkdir -p $(CAL_TB_DIR)/cfg
 	@echo "cal: building the gd_cfg calendar bench in $(CAL_TB_DIR)/cfg"
 	$(VERILATOR) $(CAL_VERILATOR_FLAGS) --top-module gd_cfg -o Vgd_cfg -GNUM_PORTS=1 \
-	  -GNUM_ONUS=16 -GNUM_ALLOCS=64 -Mdir $(CAL_TB_DIR)/cfg $(CAL_UNIT_FILES) -f rtl/cfg/gd_cfg.f \
+	  -GNUM_ONUS=16 -GNUM_ALLOCS=64 -Mdir $(CAL_TB_DIR)/cfg $(CAL_UNIT_FILES) -f rtl/cfg/gd_cfg.f $(SIM_COVERAGE_FLAGS) \
 	  $(abspath dv/cal/tb_cfg_cal.cpp) \
 	  > $(CAL_TB_DIR)/cfg/build.log 2>&1 || { tail -n 40 $(CAL_TB_DIR)/cfg/build.log; exit 1; }
 
@@ -34,7 +34,7 @@ $(CAL_TB_DIR)/top/Vgd_top: $(CAL_TB_DEPS) dv/cal/tb_top_cal.cpp
 	@mkdir -p $(CAL_TB_DIR)/top
 	@echo "cal: building the one-port gd_top calendar bench in $(CAL_TB_DIR)/top"
 	$(VERILATOR) $(CAL_VERILATOR_FLAGS) --top-module gd_top -o Vgd_top -GNUM_PORTS=1 \
-	  -GNUM_ONUS=16 -GNUM_ALLOCS=64 -Mdir $(CAL_TB_DIR)/top -f $(RTL_FLIST) \
+	  -GNUM_ONUS=16 -GNUM_ALLOCS=64 -Mdir $(CAL_TB_DIR)/top -f $(RTL_FLIST) $(SIM_COVERAGE_FLAGS) \
 	  $(abspath dv/cal/tb_top_cal.cpp) \
 	  > $(CAL_TB_DIR)/top/build.log 2>&1 || { tail -n 40 $(CAL_TB_DIR)/top/build.log; exit 1; }
 
@@ -43,11 +43,11 @@ cal-tb: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vg
 
 test-cal: $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top
 	@echo "cal: running the gd_cal bench"
-	$(CAL_TB_DIR)/cal/Vgd_cal +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
+	$(CAL_TB_DIR)/cal/Vgd_cal +verilator+rand+reset+2 +verilator+seed+3 +verilator+coverage+file+$(COV_DIR)/cal-cal.dat 2>&1 | \
 	  tee $(CAL_TB_DIR)/cal/run.log
 	@echo "cal: running the gd_cfg calendar bench"
-	$(CAL_TB_DIR)/cfg/Vgd_cfg +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
+	$(CAL_TB_DIR)/cfg/Vgd_cfg +verilator+rand+reset+2 +verilator+seed+3 +verilator+coverage+file+$(COV_DIR)/cal-cfg.dat 2>&1 | \
 	  tee $(CAL_TB_DIR)/cfg/run.log
 	@echo "cal: running the one-port gd_top calendar bench"
-	$(CAL_TB_DIR)/top/Vgd_top +verilator+rand+reset+2 +verilator+seed+3 2>&1 | \
+	$(CAL_TB_DIR)/top/Vgd_top +verilator+rand+reset+2 +verilator+seed+3 +verilator+coverage+file+$(COV_DIR)/cal-top.dat 2>&1 | \
 	  tee $(CAL_TB_DIR)/top/run.log

@@ -13,6 +13,7 @@
 
 #include "Vgd_hint.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 #ifndef TB_NUM_PORTS
 #error "TB_NUM_PORTS gives the NUM_PORTS of the build"
@@ -160,7 +161,10 @@ class Bench {
     context_->randReset(2);
     dut_ = std::make_unique<Vgd_hint>(context_.get());
   }
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    gd_cover::write(context_.get());
+  }
 
   Rng rng;
   PortState ports[kPorts];
@@ -696,6 +700,7 @@ const Test kTests[] = {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   const char* only = Verilated::commandArgsPlusMatch("test=");
   std::string select = (only && *only) ? std::string(only).substr(6) : "";
   int failed = 0;
@@ -705,6 +710,7 @@ int main(int argc, char** argv) {
     std::printf("hint %d ports: running %s\n", kPorts, test.name);
     std::fflush(stdout);
     const int errors_before = g_errors;
+    gd_cover::set_tag(test.name);
     Bench bench(0x5EED + ran);
     test.run(bench);
     bench.run(4);

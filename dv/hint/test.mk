@@ -29,7 +29,7 @@ $(HINT_TB_DIR)/%/Vgd_hint: $(HINT_RTL_FLIST) $(HINT_RTL_FILES) $(HINT_TB_SRCS)
 	$(VERILATOR) $(HINT_VERILATOR_FLAGS) -Mdir $(HINT_TB_DIR)/$* \
 	  $(addprefix -G,$(HINT_TB_PARAMS_$*)) \
 	  -CFLAGS "-O2 -std=c++17 $(addprefix -DTB_,$(HINT_TB_PARAMS_$*))" \
-	  $(LINT_WAIVERS) dv/hint/tb_hint.vlt +incdir+rtl/lib rtl/gd_pkg.sv -f $(HINT_RTL_FLIST) \
+	  $(LINT_WAIVERS) dv/hint/tb_hint.vlt +incdir+rtl/lib rtl/gd_pkg.sv -f $(HINT_RTL_FLIST) $(SIM_COVERAGE_FLAGS) \
 	  $(abspath $(HINT_TB_SRCS)) \
 	  > $(HINT_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(HINT_TB_DIR)/$*/build.log; exit 1; }
 
@@ -37,7 +37,7 @@ hint-tb: $(foreach b,$(HINT_TB_BUILDS),$(HINT_TB_DIR)/$(b)/Vgd_hint)
 
 $(addprefix test-hint-,$(HINT_TB_BUILDS)): test-hint-%: $(HINT_TB_DIR)/%/Vgd_hint
 	@echo "hint: running the $* bench"
-	$(HINT_TB_DIR)/$*/Vgd_hint +verilator+rand+reset+2 +verilator+seed+11 2>&1 | tee $(HINT_TB_DIR)/$*/run.log
+	$(HINT_TB_DIR)/$*/Vgd_hint +verilator+rand+reset+2 +verilator+seed+11 +verilator+coverage+file+$(COV_DIR)/hint-$*.dat 2>&1 | tee $(HINT_TB_DIR)/$*/run.log
 
 test-hint: $(addprefix test-hint-,$(HINT_TB_BUILDS))
 	@echo "hint: every bench passed"

@@ -13,6 +13,7 @@
 
 #include "Vtb_pwr_top.h"
 #include "verilated.h"
+#include "../cover/tb_coverage.h"
 
 namespace {
 
@@ -680,8 +681,10 @@ void Bench::run(int frames) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  gd_cover::start(argc, argv);
   Bench bench;
   bench.run(1200);
+  gd_cover::write(Verilated::threadContextp());
   if (g_errors != 0) {
     std::printf("pwr: FAILED with %d errors\n", g_errors);
     return 1;

@@ -22,7 +22,7 @@ $(PWR_TB_DIR)/Vtb_pwr: $(PWR_RTL_FLIST) $(PWR_RTL_FILES) $(PWR_TB_SRCS)
 	@mkdir -p $(PWR_TB_DIR)
 	@echo "pwr: building the bench in $(PWR_TB_DIR)"
 	$(VERILATOR) $(PWR_VERILATOR_FLAGS) -Mdir $(PWR_TB_DIR) -CFLAGS "-O2 -std=c++17" \
-	  $(LINT_WAIVERS) dv/pwr/tb_pwr.vlt +incdir+rtl/lib -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(PWR_RTL_FLIST) \
+	  $(LINT_WAIVERS) dv/pwr/tb_pwr.vlt +incdir+rtl/lib -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(PWR_RTL_FLIST) $(SIM_COVERAGE_FLAGS) \
 	  dv/pwr/tb_pwr_top.sv $(abspath $(PWR_TB_SRCS)) \
 	  > $(PWR_TB_DIR)/build.log 2>&1 || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
 
@@ -30,4 +30,4 @@ pwr-tb: $(PWR_TB_DIR)/Vtb_pwr
 
 test-pwr: $(PWR_TB_DIR)/Vtb_pwr
 	@echo "pwr: running the bench"
-	$(PWR_TB_DIR)/Vtb_pwr +verilator+rand+reset+2 +verilator+seed+5 2>&1 | tee $(PWR_TB_DIR)/run.log
+	$(PWR_TB_DIR)/Vtb_pwr +verilator+rand+reset+2 +verilator+seed+5 +verilator+coverage+file+$(COV_DIR)/pwr.dat 2>&1 | tee $(PWR_TB_DIR)/run.log

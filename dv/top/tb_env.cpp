@@ -4,6 +4,7 @@
 
 #include <algorithm>
 
+#include "../cover/tb_coverage.h"
 #include "tb_report.h"
 
 namespace tb {
@@ -102,7 +103,10 @@ Env::Env(uint64_t seed) : rng_(seed) {
 }
 
 Env::~Env() {
-  if (dut_) dut_->final();
+  if (dut_) {
+    dut_->final();
+    gd_cover::write(context_.get());
+  }
 }
 
 void Env::step() {

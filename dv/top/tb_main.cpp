@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../cover/tb_coverage.h"
 #include "tb_report.h"
 #include "tb_test.h"
 #include "verilated.h"
@@ -31,6 +32,7 @@ bool run_test(const tb::TestInfo& test, const tb::TestArgs& base) {
   tb::TestArgs args = base;
   if (args.seed == 0) args.seed = test.seed;
   tb::rep().begin(test.name);
+  gd_cover::set_tag(test.name);
   printf("[%s] start, seed %llu, scale %.3g\n", test.name.c_str(),
          static_cast<unsigned long long>(args.seed), args.scale);
   fflush(stdout);
@@ -72,6 +74,7 @@ bool run_test(const tb::TestInfo& test, const tb::TestArgs& base) {
 int main(int argc, char** argv) {
   tb::TestArgs args;
   std::vector<std::string> names;
+  gd_cover::start(argc, argv);
   for (int i = 1; i < argc; ++i) {
     const char* arg = argv[i];
     if (!strcmp(arg, "--seed") && i + 1 < argc) {

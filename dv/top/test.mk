@@ -55,7 +55,7 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
 		$(TOP_TB_PROBES) $(TOP_RTL_FILES)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
-	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(SIM_COVERAGE_FLAGS) \
 		$(LINT_WAIVERS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 $(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
@@ -75,7 +75,8 @@ test-top-hazard: $(TOP_TB_BIN)
 
 test-top: $(TOP_TB_BIN)
 	@echo "top: running the top-level tests in two groups"
-	@dv/top/run_tests.sh $(TOP_TB_BIN) "$(TOP_TB_CI_A)" "$(TOP_TB_CI_B)"
+	@dv/top/run_tests.sh $(TOP_TB_BIN) "+verilator+coverage+file+$(COV_DIR)/top-a.dat $(TOP_TB_CI_A)" \
+	  "+verilator+coverage+file+$(COV_DIR)/top-b.dat $(TOP_TB_CI_B)"
 
 accept: accept-top
 

@@ -1,0 +1,35 @@
+# Line, branch and cover point coverage of the RTL from the runs of make test
+
+COV_DIR := build/cov
+COV_EXCLUSIONS := dv/cover/exclusions.tsv
+COV_MISSES := dv/cover/misses.tsv
+
+# Every Verilator build of make test counts lines, branches and the cover points of the binds.
+# Set it empty for a faster make test without coverage, and make coverage then fails.
+SIM_COVERAGE_FLAGS := --coverage-line --coverage-user -f dv/cover/gd_cover.f
+
+# Files written by the runs of make test, one glob for each run
+COV_EXPECT := $(foreach b,$(ALLOC_TB_BUILDS),$(COV_DIR)/alloc-$(b)-*.dat) \
+	$(foreach b,$(BURST_TB_BUILDS),$(COV_DIR)/burst-$(b)*.dat) \
+	$(foreach b,cal cfg top,$(COV_DIR)/cal-$(b).dat) \
+	$(foreach b,$(HINT_TB_BUILDS),$(COV_DIR)/hint-$(b).*.dat) \
+	$(COV_DIR)/pwr.dat $(COV_DIR)/top-a.*.dat $(COV_DIR)/top-b.*.dat
+
+COVERAGE_TARGETS += coverage-report
+
+.PHONY: coverage-report
+
+# Merge the files of make test and report lines, branches and cover points per unit
+coverage-report: test
+	@echo "coverage: reading the coverage files of make test in $(COV_DIR)"
+	$(PYTHON) scripts/coverage.py $(addprefix --expect ,$(COV_EXPECT)) --merged $(COV_DIR)/merged.dat \
+	  --exclusions $(COV_EXCLUSIONS) --misses $(COV_MISSES) --report $(COV_DIR)/report.txt
+
+# Rebuild every bench when a cover bind changes
+COV_SOURCES := dv/cover/gd_cover.f $(shell sed -n 's/^\(dv\/cover\/.*\)/\1/p' dv/cover/gd_cover.f) \
+	dv/cover/tb_coverage.h
+$(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc) \
+$(foreach b,$(BURST_TB_BUILDS),$(BURST_TB_DIR)/$(b)/Vgd_burst) \
+$(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top \
+build/hint-tb/four/Vgd_hint build/hint-tb/two/Vgd_hint build/pwr-tb/Vtb_pwr build/top-tb/Vgd_top: \
+	$(COV_SOURCES)

@@ -85,6 +85,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests |
+| `make coverage` | `make test` with line, branch and cover point coverage, reported per unit and for the whole RTL against 90% of lines and branches, failing on a figure below it that `dv/cover/misses.tsv` does not list, a cover point not hit or a missing coverage file |
 | `make accept` | the long acceptance runs of the top-level harness (not run in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, eight rows at a time, failing on any row that is not killed, proved or waived |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
