@@ -298,6 +298,166 @@ commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep co
 at one boundary, every drop reason, planned slots in each frame of a cycle and one that
 does not fit, and both planned and extra report grants.
 
+Coverage
+--------
+
+``make coverage`` runs ``make test`` and then reports the line and branch coverage of the
+RTL and the count of every cover point. Every Verilator build of ``make test`` is compiled
+with ``--coverage-line`` and ``--coverage-user`` and with the cover binds of ``dv/cover``,
+through the make variable ``SIM_COVERAGE_FLAGS``, so the figures come from the same runs as
+the test results. Each run writes its own file under ``build/cov`` with
+``+verilator+coverage+file+``. A unit bench writes one file for each model that it builds,
+and the top-level harness writes one for each test, named after the test.
+``scripts/coverage.py`` merges the files with ``verilator_coverage --write`` into
+``build/cov/merged.dat``, reads that database, prints one table and writes the uncovered
+lines of every unit to ``build/cov/report.txt``. ``make mutants`` builds its faulty copies
+without coverage.
+
+A line is a source line of ``rtl/`` that a line or branch point of Verilator names, and a
+branch is one arm of an ``if``, ``else`` or ``case``. Each is counted once over every
+instance and every build, and it is hit when any of them reached it. The figures are given
+per unit, by the folder under ``rtl/`` (``rtl/lib`` and ``rtl/top`` included), and for the
+whole of ``rtl/``. The target is 90% of lines and 90% of branches for each unit and for the
+whole.
+
+``make coverage`` fails when an expected coverage file is missing, when a line of the
+database cannot be parsed, when a cover point was not hit, when an exclusion row matches
+no point, and when a figure is below 90% and is not listed in ``dv/cover/misses.tsv``
+with its reason. A listed figure is printed as ``MISSED`` and does not fail the target.
+Because the target runs ``make test`` first, a failed or crashed test fails it as well.
+Note that the benches are not rebuilt when only ``SIM_COVERAGE_FLAGS`` changes, so a
+bench built without coverage writes no file, and ``make coverage`` then fails on it.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion sits in ``dv/cover/exclusions.tsv``, one row per block with its file
+pattern, line range, text pattern and reason, and the report counts the lines and branches
+that each row takes out. Reachable logic is never excluded. The table holds no row yet, so
+0 lines and 0 branches are excluded.
+
+Figures
+~~~~~~~
+
+The figures below are from the unit benches of ``make test`` alone, run with coverage on
+this release by ``make test-alloc test-burst test-cal test-hint test-pwr`` and reported by
+``scripts/coverage.py`` over their files: ``test-alloc`` (three builds), ``test-burst``
+(two), ``test-cal`` with its one-port ``gd_top`` bench, ``test-hint`` (two) and
+``test-pwr``, 264 files in all. The top-level tests of ``make test`` were not run with
+coverage, because the coverage build of the top-level harness had not finished after 68
+minutes on a shared machine. The figures are therefore not those of ``make coverage``,
+which needs the top-level tests as well, and no unit is listed in ``dv/cover/misses.tsv``
+yet. With the unit benches alone, ``rtl/cfg``, ``rtl/est``, ``rtl/lib``, ``rtl/out``,
+``rtl/qwin``, ``rtl/rpt`` and the lines of the whole are below 90%. Of the 348 uncovered
+lines of ``rtl/cfg``, 252 are case lines of the reciprocal table ``gd_recip_rom``, one per
+weight, and a weight that no test programs leaves its line unread. That table is reachable
+logic and is not excluded.
+
+=========  ======  ======  =========  ========  ======  ============
+Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
+=========  ======  ======  =========  ========  ======  ============
+alloc      817     807     98.8       308       302     98.1
+burst      875     867     99.1       270       265     98.1
+cal        339     336     99.1       122       118     96.7
+cfg        1,071   723     67.5       278       244     87.8
+est        664     602     90.7       148       119     80.4
+hint       84      84      100.0      18        18      100.0
+lib        94      89      94.7       54        48      88.9
+out        256     227     88.7       82        69      84.1
+pwr        327     326     99.7       140       140     100.0
+qwin       225     200     88.9       88        65      73.9
+rpt        37      35      94.6       8         6       75.0
+top        4       4       100.0      0         0       100.0
+all        4,793   4,300   89.7       1516      1394    92.0
+=========  ======  ======  =========  ========  ======  ============
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SystemVerilog ``cover property`` statements. Those of ``dv/cover`` sit
+in bind modules, so that the RTL bodies carry no test code, and the others are the
+``GD_COVER`` points of the units. A bind module is bound into every build of ``make test``
+that holds its unit, so a count adds up every instance in the unit benches and the
+top-level tests. The bind modules cover the corner cases of the test plan as follows.
+
+==============================================  ===============================================================
+Cover point                                     Corner case and event
+==============================================  ===============================================================
+``c_burst_cut_at_frame_end``                    One ONU whose allocs together exceed a frame. The packer places a piece up to the frame end and carries the rest into the next frame.
+``c_burst_cut_at_cycle_end``                    The same at the end of the last frame of the cycle, where the record is shortened.
+``c_record_deleted_alloc``                      A report for a deleted alloc. A record reaches an est entry that is no longer valid.
+``c_record_old_generation``                     A record with an old generation reaches a valid entry, after its alloc was deleted and added again.
+``c_rate_write_mid_cycle``                      A port changing rate mid-cycle. A ``PORT_CTRL`` write changes the shadow rate of a running port outside its boundary cycle.
+``c_rate_commit``                               The commit that puts the new rate of a running port in use at its boundary.
+``c_calendar_grant_beside_window``              A hint colliding with a quiet window. A calendar grant goes out in a map that also carries a window grant.
+``c_hint_used``                                 A stored hint sizes a low-latency grant.
+``c_hint_stale_at_use``                         A stored hint fails its second check at use.
+``c_window_moved``, ``c_window_skipped``        A window moves to a later frame, or finds no frame and is skipped.
+``c_window_into_next_cycle``                    A window runs into the first frame of the next cycle.
+``c_wake_before_snapshot``                      A wake request in the last cycle before a map is released. A wake is accepted in the cycle before its port's snapshot.
+``c_wake_at_snapshot``                          A wake is accepted in its port's snapshot cycle.
+==============================================  ===============================================================
+
+Note that ``c_calendar_grant_beside_window`` does not tell a hinted low-latency grant from
+a fixed-interval one, because the map assembly does not see the entry's class.
+``hint_window`` checks the hinted grants of frames that a window runs into.
+
+The counts of the same unit bench runs are below. The points that stay at 0 are those of
+the units whose events only the top-level tests make (the configuration port, the est apply
+stage, the window placement, the equalization delays and the map emitter), so ``make
+coverage`` would fail on them until the top-level tests have run with coverage. Whether
+each corner case is reached by a test of ``make test`` was not confirmed for those points.
+
+========================================================  ======
+Cover point                                               Count
+========================================================  ======
+``gd_burst.c_cycle_skipped``                              11
+``gd_burst_asm_cover.c_calendar_grant_beside_window``     255
+``gd_burst_pack_cover.c_burst_cut_at_cycle_end``          2,262
+``gd_burst_pack_cover.c_burst_cut_at_frame_end``          446
+``gd_cal_walk_cover.c_hint_stale_at_use``                 2,113
+``gd_cal_walk_cover.c_hint_used``                         126
+``gd_cfg_port_cover.c_rate_commit``                       0
+``gd_cfg_port_cover.c_rate_write_mid_cycle``              0
+``gd_est_apply_cover.c_record_deleted_alloc``             0
+``gd_est_apply_cover.c_record_old_generation``            0
+``gd_hint.c_back_to_back``                                34,816
+``gd_hint.c_drop``                                        39,980
+``gd_hint.c_store``                                       7,110
+``gd_out_emit.c_marker_merged``                           0
+``gd_pwr.c_enter_sleep``                                  8,023
+``gd_pwr.c_phase_flip``                                   6,932
+``gd_pwr.c_slot_left_out``                                824
+``gd_pwr.c_wake_sleeper``                                 4,405
+``gd_pwr_wake.c_back_to_back``                            1,201
+``gd_pwr_wake.c_drop_burst``                              1
+``gd_pwr_wake_cover.c_wake_at_snapshot``                  555
+``gd_pwr_wake_cover.c_wake_before_snapshot``              413
+``gd_qwin_eqd.c_forward``                                 0
+``gd_qwin_eqd.c_post_lost``                               0
+``gd_qwin_eqd.c_saturate``                                0
+``gd_qwin_place.c_moved``                                 0
+``gd_qwin_place.c_skip``                                  0
+``gd_qwin_place.c_spill_in_cycle``                        0
+``gd_qwin_place.c_spill_next_cycle``                      0
+``gd_qwin_place_cover.c_window_into_next_cycle``          0
+``gd_qwin_place_cover.c_window_moved``                    0
+``gd_qwin_place_cover.c_window_skipped``                  0
+========================================================  ======
+
+Run time
+~~~~~~~~
+
+Every Verilator build of ``make test`` now carries the coverage counters. On the shared
+8-core machine, run on a heavy load, the power unit bench took 2.3 to 3.0 times the
+processor time of the same bench built without coverage (0.39 to 0.68 s against 1.01 to
+1.56 s), and the hint bench, whose time goes to its C++ checks, took the same time with and
+without. The top-level harness without coverage took 10 minutes of processor time to build
+(22.5 minutes on the clock), and two of the compile jobs of its coverage build took more
+than 22 and 30 minutes of processor time each, with the build unfinished after 68 minutes
+on the clock. The slowdown of the top-level tests was not measured. The merge and report of
+the 264 unit bench files took a few seconds.
+
 Mutants
 -------
 
