@@ -449,14 +449,23 @@ Run time
 ~~~~~~~~
 
 Every Verilator build of ``make test`` now carries the coverage counters. On the shared
-8-core machine, run on a heavy load, the power unit bench took 2.3 to 3.0 times the
-processor time of the same bench built without coverage (0.39 to 0.68 s against 1.01 to
-1.56 s), and the hint bench, whose time goes to its C++ checks, took the same time with and
-without. The top-level harness without coverage took 10 minutes of processor time to build
-(22.5 minutes on the clock), and two of the compile jobs of its coverage build took more
-than 22 and 30 minutes of processor time each, with the build unfinished after 68 minutes
-on the clock. The slowdown of the top-level tests was not measured. The merge and report of
-the 264 unit bench files took a few seconds.
+8-core machine under a heavy load, ``deleted_alloc_record`` and ``rate_switch_mid_cycle``
+took 216.8 s of processor time on the coverage build of the top-level harness against 68.8
+s without coverage, 3.2 times as long, and the power unit bench took 2.3 to 3.0 times as
+long. That is above the 1.6 times at which ``make coverage`` should use builds of its own,
+which it does not do yet. The harness took 94.6 minutes of processor time to build with
+coverage (82 minutes on the clock) against 10.2 minutes without. The merge and report take
+a few seconds.
+
+After the harness was built, five top-level tests ran with coverage on it
+(``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``, ``hint_window``
+and ``big_onu:0.67``). With them and the unit benches, every unit reached 90% except the
+lines of ``rtl/cfg`` (89.1%), the branches of ``rtl/out`` (86.6%) and of ``rtl/qwin``
+(89.8%). The whole of ``rtl/`` reached 96.4% of lines and 95.8% of branches. Each corner
+case point was hit except ``c_record_old_generation`` and ``c_window_skipped``, which those
+five tests do not aim at. ``c_rate_write_mid_cycle`` and ``c_rate_commit`` were hit twice
+each, ``c_record_deleted_alloc`` 5 times, ``c_wake_before_snapshot`` 421 times,
+``c_calendar_grant_beside_window`` 273 times and ``c_burst_cut_at_frame_end`` 468 times.
 
 Mutants
 -------
