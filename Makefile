@@ -183,7 +183,7 @@ test-models: $(TEST_MODELS)
 # Run the checks of CI side by side under one job limit, and give each one's wall and CPU
 # time. The models of make test are built first, so that test and mutants share them and
 # the compiler cache. Every check runs even when another fails.
-CI_TARGETS ?= lint test elab mutants coverage formal
+CI_TARGETS ?= lint test elab mutants formal
 CI_DIR := $(BUILD_DIR)/ci
 
 ci-models ci-lint ci-elab ci-formal ci-test ci-mutants ci-coverage: ci-%:

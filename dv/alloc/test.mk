@@ -37,7 +37,7 @@ $(ALLOC_TB_DIR)/%/Vgd_alloc: $(ALLOC_RTL_FLIST) $(ALLOC_RTL_FILES) $(ALLOC_TB_SR
 	verilator $(ALLOC_VERILATOR_FLAGS) -Mdir $(ALLOC_TB_DIR)/$* \
 	  $(addprefix -G,$(ALLOC_TB_PARAMS_$*)) \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/alloc $(call alloc_tb_defines,$*)" \
-	  $(LINT_WAIVERS) dv/alloc/tb_alloc.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(ALLOC_RTL_FLIST) $(abspath $(ALLOC_TB_SRCS)) \
+	  $(LINT_WAIVERS) dv/alloc/tb_alloc.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(ALLOC_RTL_FLIST) $(SIM_COVERAGE_FLAGS) $(abspath $(ALLOC_TB_SRCS)) \
 	  > $(ALLOC_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(ALLOC_TB_DIR)/$*/build.log; exit 1; }
 
 alloc-tb: $(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc)
@@ -60,7 +60,7 @@ ALLOC_RUN_RESULTS = $(addprefix $(ALLOC_RUN_DIR)/,$(addsuffix .result,$(ALLOC_RU
 $(ALLOC_RUN_RESULTS): $(ALLOC_RUN_DIR)/%.result:
 	@rm -f $@
 	@log=$(ALLOC_RUN_DIR)/$*.log; \
-	if $(ALLOC_RUN_DIR)/Vgd_alloc +verilator+rand+reset+2 +verilator+seed+7 +test=$* > $$log 2>&1 \
+	if $(ALLOC_RUN_DIR)/Vgd_alloc +verilator+rand+reset+2 +verilator+seed+7 +test=$* +verilator+coverage+file+$(COV_DIR)/alloc-$(ALLOC_RUN_BUILD)-$*.dat > $$log 2>&1 \
 	    && grep -q "^PASS $*$$" $$log; then \
 	  grep -E "^  (long run|dr|random|queue)" $$log | tail -n 3 | sed 's/^/alloc $(ALLOC_RUN_BUILD): $*: /' || true; \
 	  echo "alloc $(ALLOC_RUN_BUILD): $* passed"; echo PASS > $@; \

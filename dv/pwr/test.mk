@@ -24,11 +24,11 @@ $(PWR_TB_DIR)/Vtb_pwr: $(PWR_RTL_FLIST) $(PWR_RTL_FILES) $(PWR_TB_SRCS) $(SVA_SO
 	@echo "pwr: building the bench in $(PWR_TB_DIR)"
 	$(VERILATOR) $(PWR_VERILATOR_FLAGS) -Mdir $(PWR_TB_DIR) -CFLAGS "-O2 -std=c++17" \
 	  $(LINT_WAIVERS) dv/pwr/tb_pwr.vlt +incdir+rtl/lib -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(PWR_RTL_FLIST) \
-	  dv/pwr/tb_pwr_top.sv $(SVA_FLAGS) $(abspath $(PWR_TB_SRCS)) \
+	  dv/pwr/tb_pwr_top.sv $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(abspath $(PWR_TB_SRCS)) \
 	  > $(PWR_TB_DIR)/build.log 2>&1 || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
 
 pwr-tb: $(PWR_TB_DIR)/Vtb_pwr
 
 test-pwr: $(PWR_TB_DIR)/Vtb_pwr
 	@echo "pwr: running the bench"
-	$(PWR_TB_DIR)/Vtb_pwr +verilator+rand+reset+2 +verilator+seed+5 2>&1 | tee $(PWR_TB_DIR)/run.log
+	$(PWR_TB_DIR)/Vtb_pwr +verilator+rand+reset+2 +verilator+seed+5 +verilator+coverage+file+$(COV_DIR)/pwr.dat 2>&1 | tee $(PWR_TB_DIR)/run.log

@@ -64,13 +64,13 @@ $(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/
 		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
 	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
-		$(LINT_WAIVERS) $(SVA_FLAGS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+		$(LINT_WAIVERS) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 $(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
 		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
 	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
 	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9) -GEPOCH_BITS=9 \
-		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(TOP_TB_PROBES) \
+		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(TOP_TB_PROBES) \
 		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 top-tb: $(TOP_TB_BIN)
@@ -87,7 +87,7 @@ $(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN)
 	@rm -f $@
 	@entry="$(filter $* $*:%,$(TOP_TB_CI))"; log=$(TOP_TB_TEST_DIR)/$*.log; \
 	echo "top: $$entry started, log in $$log"; \
-	if $(TOP_TB_BIN) $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
+	if $(TOP_TB_BIN) +verilator+coverage+file+$(COV_DIR)/top-$*.dat $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
 	  echo "top: $$(grep "^PASS $* " $$log)"; echo PASS > $@; \
 	else \
 	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
