@@ -180,3 +180,63 @@ Second reading
        calendar grant, and it ends after its first calendar grant, so it never has two
        bursts in a frame.
      - ``r2_6_calendar_wake`` (top)
+
+Review of the RTL
+-----------------
+
+A review of the RTL, once every unit ran at the top level, worked cases through the
+landed design and its known issues. Each fault below was fixed in the specification
+where the specification was at fault, then in the RTL and the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+   * - RV-1
+     - A wake returned every parked entry of its port, so the next gather read every busy
+       entry of every sleeping ONU and parked them again. A port with a wake at every
+       boundary read about as often as before parking.
+     - fixed
+     - Parked entries are linked in a list per ONU, and a gather returns only the lists of the ONUs that woke, one entry a cycle, before its lanes start.
+     - ``activity_wakes_short`` (top) and ``activity_wakes`` (``make accept``)
+   * - RV-2
+     - A ranging grant to ONU 255 carried the same ONU and tag as a discovery grant, so a
+       framer could not tell the two apart from the descriptor.
+     - fixed
+     - Bit 53 of a window grant tells a ranging window from a discovery window, for every
+       ONU.
+     - ``window_kind_field`` (top), ranging of ONU 0 and ONU 255 beside discovery windows
+   * - RV-3
+     - With ``REPORT`` 0 a window grant had size 0.
+     - fixed
+     - The window grant takes its own size from ``REPORT`` [15:8], which cannot be 0.
+     - ``window_grant_words`` (top), ``REPORT`` [7:0] of 0 with windows, and a write of ``Wg`` 0 refused
+   * - RV-4
+     - A ``FRAME_NUM`` write inside a cycle dropped the result of a placed ranging grant.
+     - fixed
+     - The ranging flag takes its frame bits from the header of the map that carries the
+       grant.
+     - ``ranging_frame_load`` (top), ``FRAME_NUM`` writes before and after the window's map
+   * - RV-5
+     - A ranging grant gave its ONU a second burst in a frame.
+     - fixed, with a known issue for ranged calendar ONUs
+     - A ranged ONU is left out of its cycle's allocation and gets no calendar or report
+       grant in the frame of its window.
+     - ``ranged_onu_n1`` and ``ranged_onu_n4`` (top), and the one-burst check of the framer in every test
+   * - RV-6
+     - At the top, N = 4, 2 of 240 best-effort allocs ended 1.47 words short of
+       water-filling over 64 cycles.
+     - improved, still missed
+     - The fill level has 24 fraction bits, and in ranks 0 to 6 the members that a rotated start puts late are served first. 2 allocs stay outside by 1.28 and 1.03 words.
+     - ``fairness_a`` and ``fairness_b`` (``make accept``)
+   * - RV-7
+     - ``PWR_STATE`` showed the state of the previous snapshot with the woken and pending
+       bits of the new one during the power walk.
+     - fixed
+     - A read during the walk is answered when the walk has finished.
+     - ``pwr_state_walk`` (top)

@@ -45,20 +45,27 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
   once and stores it for up to 15 frames ahead, with a second check at use.
 - Power states per ONU (awake, doze, cyclic sleep, watchful sleep) with sleep and aware
   phases counted in frames, commanded through `PWR_CMD` at cycle boundaries and woken by
-  wake requests at the next snapshot. A sleeping ONU is left out of allocation, its
+  wake requests at the next snapshot. A sleeping ONU is left out of allocation and its
+  busy alloc entries are parked in a list of its own, which a wake of that ONU returns
+  to the next gather, so a wake costs table reads only for the woken ONU's entries. Its
   calendar grants are dropped, and it gets one report grant per frame of its aware
   phase. A woken ONU gets a report grant in every frame until it has another grant. The
   report region of each frame is planned at the cycle boundary for the report grants due
   in it, and a wake after the boundary takes its room by trimming the fill words of the
   frame's best-effort and then non-assured grants, with their history corrected. One
   wake intake serves every port, one request a cycle, with the snapshot rule applied at
-  acceptance.
+  acceptance. A `PWR_STATE` read during the settle walk is answered when the walk ends,
+  so all its fields are of one snapshot.
 - Quiet windows per port: a discovery window every programmed number of frames and a
   ranging window for each ONU queued through `RANGE_CMD`, placed at the cycle boundary
   after the report region. A window is never shortened. It moves to a later frame of the
   cycle, or is skipped and counted, and it may run into the next frame only over
   calendar slots that are not due there, with that frame's report region after it. A
-  commit waits one cycle while a window runs into its boundary frame. Ranging results
+  commit waits one cycle while a window runs into its boundary frame. A window grant
+  tells ranging from discovery by one bit for every ONU and has its own size (`REPORT`
+  [15:8]). A ranged ONU is left out of its cycle's allocation, so its ranging grant is
+  its only burst in the window's frame. Ranging results are matched by the frame of the
+  map header that carried the grant, so a `FRAME_NUM` write does not lose them, and
   update a per-ONU equalization delay, which is posted to `EQD_FIFO` with an interrupt.
 - Shadow SLA, ONU and calendar tables with a commit at the DBA-cycle boundary and a
   generation count in every tag, so late records of a deleted alloc are dropped.
@@ -77,11 +84,13 @@ You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwu
 C++ compiler, ccache and GNU make. The checks that CI runs are
 
 ```
-make lint test elab mutants coverage formal
+make lint test elab mutants formal
 ```
 
+and `make coverage` is the sixth check, run outside CI for now (see the known issues).
+
 `.ci/run` installs the packages, checks the tools and runs these with `make ci`, which
-builds the models of `make test` first, then runs the six checks side by side under one
+builds the models of `make test` first, then runs the checks side by side under one
 job limit and prints the wall and CPU time of each. Make runs independent builds and
 tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
 every Verilator build compiles through ccache (cache in `build/ccache`). The times
@@ -95,9 +104,9 @@ wall times are far longer than on a machine of its own (see the known issues).
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 277 s (27 s CPU) |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 2,829 s (2,294 s CPU) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 1,515 s (2,842 s CPU) |
-| `make coverage` | line, branch and cover-point coverage of `make test` | see below |
+| `make coverage` | `make test` again in a copy of the tree (`build/cov-tree`) on coverage builds, merged and reported per unit and for the whole RTL against 90% of lines and branches, with the cover points of `dv/cover` and the RTL, failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not in CI, not run to the end |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | see below |
-| `make ci` | the six checks above, side by side, with the time of each | 4,189 s for `lint test elab mutants` (6,108 s CPU), of which 1,360 s (928 s CPU) built the models |
+| `make ci` | the checks above, side by side, with the time of each | 4,189 s for `lint test elab mutants` (6,108 s CPU), of which 1,360 s (928 s CPU) built the models |
 | `make accept` | the long acceptance runs of the top-level harness | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -219,14 +228,19 @@ minutes on a shared 8-core machine. These are pre-placement figures.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- The window unit takes the frame bits of a ranging grant and the frame residues of the
-  due calendar slots from the frame number of the boundary. A `FRAME_NUM` write inside a
-  cycle therefore leaves the ranging flag with the old numbering, and the result of that
-  grant is dropped and counted in `CNT_RANGING`. No test covers it.
-- A ranging grant to ONU 255 carries the same ONU and tag as a discovery grant, so a
-  framer tells the two apart only by the window unit's state, and with `REPORT` 0 a
-  window grant has size 0. No test covers either. The harness checks only the valid
-  bit of an `EQD_FIFO` read that finds the FIFO empty.
+- The window unit takes the frame residues of the due calendar slots from the frame
+  number of the boundary, so a `FRAME_NUM` write inside a cycle is not followed by the
+  spill check of a window into the next frame. No test covers it.
+- The harness checks only the valid bit of an `EQD_FIFO` read that finds the FIFO empty.
+- A ranged calendar ONU loses its due calendar grants, low-latency ones included, in the
+  frame of its ranging window, because its ranging grant must be its only burst there.
+  This goes against delivering every low-latency grant while windows run. A ranging
+  request for a calendar ONU is not refused. `ranged_onu_n1` and `ranged_onu_n4` give a
+  ranged ONU calendar, dynamic and report grants due in its window's frame.
+- The reference model sets an ONU's ranging flag at the snapshot of the map that carries
+  its ranging grant, not when the map header is built, so a result for its previous
+  ranging grant that arrives between the two would be judged by the new frame bits. The
+  harness's wake tracker counts a ranging grant as the first grant of a woken ONU.
 - The parked lists add to each port's `gd_est` two link RAMs of 512 words of 10 bits,
   two head RAMs of 256 words of 9 bits and about 1,000 flip-flops at full size, on top
   of the parked bitmap and the kept gather bits (1,280 flip-flops). The figures are
@@ -274,6 +288,21 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
+- `make coverage` is built but not in CI and not run to the end. Coverage builds made the
+  top-level tests about 3.2 times slower and the harness build about 9 times slower in
+  processor time (82 minutes of wall time on a loaded machine), so it runs `make test`
+  again in a copy of the tree rather than sharing the runs of `make test`, and CI, which
+  must end in 120 minutes and aims at 30, leaves it out. Its figures so far come from
+  the unit benches and five top-level tests (`rate_switch_mid_cycle`,
+  `deleted_alloc_record`, `dr1_wake_edges`, `hint_window`, `big_onu`): 96.4% of lines and
+  95.8% of branches of `rtl/`, with `rtl/cfg` lines at 89.1% (mostly the 256 case lines
+  of `gd_recip_rom`), `rtl/out` branches at 86.6% and `rtl/qwin` branches at 89.8%, below
+  the 90% target. `dv/cover/misses.tsv` and `dv/cover/exclusions.tsv` hold no rows yet,
+  so the target fails today. In that partial run the cover points
+  `c_record_old_generation`, `c_window_skipped`, `gd_out_emit.c_marker_merged`,
+  `gd_qwin_eqd.c_forward`, `c_post_lost`, `c_saturate`, `gd_qwin_place.c_skip` and
+  `c_spill_in_cycle` were not hit. `c_calendar_grant_beside_window` does not tell a
+  hinted low-latency grant from a fixed-interval one.
 - Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
   cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
   settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
@@ -284,9 +313,8 @@ a test, a probe or by reasoning.
   window bursts, and of the trims and shifts behind extra report slots, rests on
   simulation and on the input contracts that simulation asserts. The `gd_fifo` proofs
   are at 4 entries, and a PDR run of the 64-entry form was stopped undecided.
-- A ranging grant gives its ONU a second burst in the frame when the ONU also has a
-  calendar, report or dynamic grant there. The burst bench leaves window grants out of
-  its one-burst-per-ONU check, and no rule keeps a ranged ONU out of the other regions.
+- The burst bench leaves window grants out of its one-burst-per-ONU check. The
+  top-level framer checks it, window grants included, in every test.
 - `dr13_window_wakes` sends its wakes at random times, not aimed at the frame that a
   window runs into, so it does not show how many wakes of such a frame were served
   there. On port 0 of `uc5_windows` (a discovery window in every frame, N = 1) every
@@ -342,8 +370,9 @@ a test, a probe or by reasoning.
   runs use traffic-monitored allocs on their residue ports instead.
 - The full-size build was last synthesized on an earlier release (815,054 cells,
   +820.2 ps at the slow corner), before the allocator's histograms and the calendar
-  moved into register files and before the power and window units were added. `make synth` was not
-  run on this release.
+  moved into register files, before the power and window units were added and before
+  the parked lists, the window field and the allocator's wider level. `make synth` was
+  not run on this release, because the layout runs held most of the machine's memory.
 - `make pnr` was not run, so no unit has been laid out. Timing is measured only before
   placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
   netlist, so its recovery checks fail by far until the layout flow buffers it.
