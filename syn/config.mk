@@ -24,11 +24,15 @@ GD_PARAMS_gd_qwin = NUM_ONUS $(word 2,$(GD_SIZE_$(GD_BUILD)))
 GD_PARAMS_gd_burst = PORT 0 $(GD_SIZE_$(GD_BUILD))
 GD_PARAMS_gd_rpt = PORT 0
 GD_PARAMS_gd_out = PORT 0
+GD_PARAMS_gd_pwr_wake = NUM_PORTS $(GD_PORTS_$(GD_BUILD)) NUM_ONUS $(word 2,$(GD_SIZE_$(GD_BUILD)))
 
 export DESIGN_NAME = $(GD_UNIT)
 export DESIGN_NICKNAME = gerygone_dba
 export FLOW_VARIANT = $(GD_BUILD)_$(GD_UNIT)
 export PLATFORM = asap7
+
+# Use every core of the machine
+export NUM_CORES ?= $(shell nproc)
 
 # Sources
 export VERILOG_FILES := $(shell python3 $(GD_ROOT)/syn/flist.py --root $(GD_ROOT) $(GD_FLIST))

@@ -6,7 +6,7 @@ ORFS_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 
 # Unit laid out by make pnr
 UNIT ?= gd_alloc
-PNR_UNITS := gd_cfg gd_alloc gd_hint gd_est gd_cal gd_pwr gd_qwin gd_burst gd_rpt gd_out
+PNR_UNITS := gd_cfg gd_alloc gd_hint gd_est gd_cal gd_pwr gd_qwin gd_burst gd_rpt gd_out gd_pwr_wake
 
 SYNTH_TARGET := synth-full
 PNR_TARGET := pnr-unit
