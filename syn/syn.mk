@@ -11,7 +11,10 @@ PNR_UNITS := gd_cfg gd_alloc gd_hint gd_est gd_cal gd_pwr gd_qwin gd_burst gd_rp
 SYNTH_TARGET := synth-full
 PNR_TARGET := pnr-unit
 
-.PHONY: synth-full synth-pnr pnr-unit tools-flow
+# Units tabled by make pnr-report
+PNR_REPORT_UNITS ?= $(PNR_UNITS)
+
+.PHONY: synth-full synth-pnr pnr-unit pnr-report tools-flow
 
 tools-flow:
 	@test -f $(FLOW_HOME)/Makefile || { echo "error: the ORFS flow is not at $(FLOW_HOME)" >&2; exit 1; }
@@ -32,3 +35,12 @@ pnr-unit: $(RTL_FLIST) tools-flow
 	@mkdir -p $(ORFS_WORK)
 	@echo "pnr: ASAP7 layout of $(UNIT) of the pnr build in $(ORFS_WORK)"
 	$(ORFS_MAKE) GD_BUILD=pnr GD_UNIT=$(UNIT) finish
+
+# Time each finished layout at both corners, count its unrouted nets, and table every unit
+pnr-report: tools-flow
+	@for unit in $(PNR_REPORT_UNITS); do \
+	  echo "pnr-report: timing $$unit with its extracted parasitics"; \
+	  $(ORFS_MAKE) --no-print-directory GD_BUILD=pnr GD_UNIT=$$unit RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
+	    RUN_LOG_NAME_STEM=gd_corners run | grep -E '^(pnr_corners:|\[ERROR|Error)'; \
+	done
+	$(PYTHON) scripts/pnr_report.py --work-home $(ORFS_WORK) --out $(ORFS_WORK)/pnr_report.md $(PNR_REPORT_UNITS)
