@@ -193,6 +193,7 @@ module gd_gl_tb;
       unknown_count[index] = 0;
     end
     $display("gl: holding reset for %0d cycles", ResetCycles);
+    $fflush();
     repeat (ResetCycles) begin
       @(negedge clk);
       cycle++;
@@ -204,12 +205,17 @@ module gd_gl_tb;
     // Release reset, and check every cycle of the synchronizer and the sweep
     rst_n = 1'b1;
     $display("gl: reset released, checking %0d cycles", RunCycles);
+    $fflush();
     for (int run_cycle = 0; run_cycle < RunCycles; run_cycle++) begin
       @(negedge clk);
       cycle++;
       check_known("after reset");
       if (run_cycle < SyncCycles + SweepCycles - 1) begin
         check_held_low();
+      end
+      if (run_cycle % 500 == 499) begin
+        $display("gl: %0d cycles after reset checked", run_cycle + 1);
+        $fflush();
       end
     end
 
