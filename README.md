@@ -90,6 +90,8 @@ make lint test elab mutants
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner (not run in CI) |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) |
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build (not run in CI) |
+| `make pnr-report` | one table of the finished layouts of `PNR_REPORT_UNITS`, timed at both corners with their extracted parasitics, failing on a missing report or a unit that misses |
+| `make gl` | the synthesized netlist of the layout build in Icarus with the ASAP7 cell models, started from unknown flip-flops and macros, checking every control output through reset and the initialization sweep (not run in CI) |
 
 ## Synthesis and layout
 
@@ -118,9 +120,74 @@ The weight reciprocal of the commit copy stays a constant table of 256 entries, 
 510 cells on its own. A divider that keeps up with one copy beat a cycle needs one stage
 per quotient bit with the beat carried beside it, which takes more than the table.
 
-`make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`, `gd_alloc`,
-`gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt` or `gd_out`,
-with port 0's parameters) with the same configuration and constraints, so that no layout run has to hold the whole block.
+### Layout
+
+The block is laid out unit by unit, because the one-port layout build is about 220,000
+cells, far more than one layout run of the stock OpenROAD flow holds in the 23 GB of an
+8-core machine. The router alone took 13.5 GB for the 21,061 cells of `gd_cal`. `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`,
+`gd_alloc`, `gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt`,
+`gd_out` or the wake intake `gd_pwr_wake`, with port 0's parameters) with the same
+configuration and constraints as synthesis. The constraints give every port of the unit
+a maximum delay of 30% and a minimum delay of 2% of the clock, outside the unit. The flow
+defines the slow (WC) and the fast (BC) corner, and repairs setup and hold at both.
+Each run uses every core of the machine and writes to `build/syn`.
+
+`make pnr-report PNR_REPORT_UNITS="<units>"` reads each finished layout and writes one
+table to `build/syn/pnr_report.md`. The final report of the flow gives only the worst
+slack over both corners, so `syn/pnr_corners.tcl` loads the final database with its
+extracted parasitics and gives the setup and hold slack of each corner, and counts the
+signal nets with two or more pins and no routed wire. The script checks its worst slack
+against the flow's, and takes the router's violation count from the route metrics and
+from the route's violation report, which must agree. Note that the register-file and RAM
+macros have one timing library, which is used at both corners.
+
+Each unit below was laid out in a clean clone of this release with `make pnr
+UNIT=<unit>`, and the table is the output of `make pnr-report PNR_REPORT_UNITS="gd_out
+gd_rpt"`. Cells leave out tap and fill cells, and the slacks are at the 2,353 ps clock.
+A unit has met when no setup or hold slack is negative at either corner, the router
+reports no violation and every net is routed.
+
+| Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gd_out` | 4,842 | 0 | 1,731.1 | 34.0% | +466.0 | 0.0 | +23.8 | +732.2 | +14.4 | 0 | 0 | yes |
+| `gd_rpt` | 1,663 | 1 | 1,291.5 | 33.0% | +642.9 | 0.0 | +1.7 | +808.0 | +5.9 | 0 | 0 | yes |
+
+The other units have no finished layout on this release.
+
+| Unit | State | Reason |
+|---|---|---|
+| `gd_hint` | in detailed routing at the end of this release, 2,165 router violations after the first pass | the machine was shared with other runs, so routing took longer than the release allowed |
+| `gd_pwr_wake` | PWR-WAKE-STATE | started after `gd_rpt` |
+| `gd_cal` | in detailed routing again | the first run was stopped by the machine's out-of-memory killer at 13.5 GB in the router's second pass, with 6,440 violations, and detailed routing was started again from the global route |
+| `gd_cfg` | placed, not routed | started with `gd_cal` and not finished in the release |
+| `gd_alloc` | not run | a run of about 49,000 cells needs about 18 GB, and the machine never had 19 GB free while the other layouts ran |
+| `gd_est`, `gd_qwin`, `gd_burst`, `gd_pwr` | not run | their RTL was still changing in this release |
+
+### Gate-level simulation
+
+`make gl` simulates the netlist of the layout build's `gd_top` that `make synth-pnr`
+writes, and runs `make synth-pnr` first when there is none. It copies the ASAP7 cell
+models (`*RVT*.v` and `empty.v` of the flow's platform) to `build/gl/cells` and compiles
+them in Icarus with the netlist, the bench `dv/gl/gd_gl_tb.sv` and the macro models of
+`rtl/lib/sim`. Nothing is given an initial value, so every flip-flop and every macro word
+starts unknown. The bench holds reset for 8 cycles with every input quiet, releases it,
+and checks the AXI4-Lite ready and valid outputs, `irq_o` and every `tvalid`, `tready`
+and `tlast` in every cycle from the second cycle of reset to 1,500 cycles after it. It
+also checks that the readies, `gnt_tvalid_o` and `irq_o` stay low through the
+initialization sweep, and then reads `ID` and `STATUS` through the register port. Any
+unknown or floating output fails the run, and the run prints each output it checked.
+
+| Check | Result | Make target |
+|---|---|---|
+| Control outputs known from the second cycle of reset, 1,508 checked cycles | 10 of 11 known in every cycle. `gnt_tlast_o` is unknown in all 1,508 cycles, while `gnt_tvalid_o` is low | `make gl` |
+| Readies, `gnt_tvalid_o` and `irq_o` low through the sweep | passed | `make gl` |
+| `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
+| One top-level test of the C++ harness on the netlist | not run | none |
+
+`make gl` therefore fails. The grant stream's `tlast` comes straight from the data
+register of the output buffer in `gd_out_emit`, which has no reset, so it stays unknown
+until the first grant beat is loaded. The C++ harness was not run on the netlist, because
+it reads internal signals of the RTL through its probes and has no build without them.
 
 ## Measured results
 
@@ -148,7 +215,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Allocation job of 1,024 overloaded allocs | | 3,385 cycles with one fill searching a level (DR-9), 4,589 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and the new M039), 2 waived, of 30. 29 rows passed in one `make mutants` of 2,758 s. M001 survived `calendar_check` there and is killed by `test-cal` in a run of its own | `make mutants`, `scripts/mutants.py run --ids` |
 
-The layout build after `make synth-pnr`, before placement, is below. The same target on
+The layout build after `make synth-pnr` on this release, before placement, is below. The same target on
 the previous release gave 197,854 cells, without the window unit and the parked bitmap.
 
 | Unit | Cells | Flip-flops | Macros |
@@ -167,9 +234,8 @@ the previous release gave 197,854 cells, without the window unit and the parked 
 | top-level glue | 72 | 2 | 0 |
 | total | 217,535 | 33,848 | 69 |
 
-Every unit of the layout build is below 60,000 cells, which one layout run holds in
-about 18 GB. Each level histogram of `gd_alloc` sits in one register file, and `gd_cal`
-keeps its sort slots and its alloc fields in two register files. Of the calendar's 3,605
+Every unit of the layout build is below 50,000 cells. Each level histogram of `gd_alloc`
+sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two register files. Of the calendar's 3,605
 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
 register file. The worst data-path setup slack at the slow (WC) corner is +668.3 ps at
@@ -197,7 +263,6 @@ and window units were added, and has not been run since.
 Its worst data-path setup slack at the slow corner is +820.2 ps, from a generation read
 register of a port's `gd_cal` to the count of its record FIFO. The run took about 50
 minutes on a shared 8-core machine. These are pre-placement figures.
-`make pnr` was not run, so no layout, clock tree or hold figure is claimed.
 
 ## Known issues
 
@@ -319,9 +384,17 @@ a test, a probe or by reasoning.
   +820.2 ps at the slow corner), before the allocator's histograms and the calendar
   moved into register files and before the power and window units were added. `make synth` was not
   run on this release.
-- `make pnr` was not run, so no unit has been laid out. Timing is measured only before
-  placement. The reset net from `gd_rst_sync` is one unbuffered net in the synthesized
-  netlist, so its recovery checks fail by far until the layout flow buffers it.
+- Only `gd_out` and `gd_rpt` have a finished layout on this release (see *Layout*).
+  `gd_hint`, `gd_cal`, `gd_cfg` and the wake intake were not finished in time on the
+  shared machine, `gd_alloc` was not started for want of memory, and `gd_est`,
+  `gd_qwin`, `gd_burst` and `gd_pwr` were not run because their RTL was still changing.
+  The whole block is timed only before placement, where the reset net from `gd_rst_sync`
+  is one unbuffered net, so its recovery checks fail by far.
+- `make gl` fails. The grant stream's `gnt_tlast_o` is unknown from reset until the first
+  grant beat, while `gnt_tvalid_o` is low, because it comes from the unreset data
+  register of the output buffer in `gd_out_emit`. The other 10 control outputs are known.
+- No top-level test of the C++ harness has run on the synthesized netlist. The harness
+  reads internal signals through its probes and has no build without them.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
 - The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
