@@ -19,48 +19,48 @@ module gd_gl_tb;
   // Control outputs checked
   localparam int unsigned NumOutputs = 11;
 
-  logic        clk;
-  logic        rst_n;
+  logic clk;
+  logic rst_n;
 
   logic [15:0] awaddr;
-  logic        awvalid;
-  logic        awready;
+  logic awvalid;
+  logic awready;
   logic [31:0] wdata;
-  logic        wvalid;
-  logic        wready;
-  logic [ 1:0] bresp;
-  logic        bvalid;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
   logic [15:0] araddr;
-  logic        arvalid;
-  logic        arready;
+  logic arvalid;
+  logic arready;
   logic [31:0] rdata;
-  logic [ 1:0] rresp;
-  logic        rvalid;
-  logic        rready;
-  logic        irq;
-  logic        rpt_tready;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+  logic irq;
+  logic rpt_tready;
   logic [63:0] gnt_tdata;
-  logic        gnt_tvalid;
-  logic        gnt_tlast;
-  logic        hint_tready;
-  logic        wake_tready;
+  logic gnt_tvalid;
+  logic gnt_tlast;
+  logic hint_tready;
+  logic wake_tready;
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned checked = 0;
   int unsigned unknown_count[NumOutputs];
-  string       output_name[NumOutputs] = '{
-      "s_axil_awready_o",
-      "s_axil_wready_o",
-      "s_axil_bvalid_o",
-      "s_axil_arready_o",
-      "s_axil_rvalid_o",
-      "irq_o",
-      "rpt_tready_o[0]",
-      "gnt_tvalid_o[0]",
-      "gnt_tlast_o[0]",
-      "hint_tready_o",
-      "wake_tready_o"
+  string output_name[NumOutputs] = '{
+    "s_axil_awready_o",
+    "s_axil_wready_o",
+    "s_axil_bvalid_o",
+    "s_axil_arready_o",
+    "s_axil_rvalid_o",
+    "irq_o",
+    "rpt_tready_o[0]",
+    "gnt_tvalid_o[0]",
+    "gnt_tlast_o[0]",
+    "hint_tready_o",
+    "wake_tready_o"
   };
 
   gd_top u_dut (
@@ -110,8 +110,19 @@ module gd_gl_tb;
 
   // Gather the control outputs in the order of their names
   function automatic logic [NumOutputs-1:0] control_outputs();
-    return {wake_tready, hint_tready, gnt_tlast, gnt_tvalid, rpt_tready, irq, rvalid, arready,
-            bvalid, wready, awready};
+    return {
+      wake_tready,
+      hint_tready,
+      gnt_tlast,
+      gnt_tvalid,
+      rpt_tready,
+      irq,
+      rvalid,
+      arready,
+      bvalid,
+      wready,
+      awready
+    };
   endfunction
 
   // Check every control output in the middle of the low clock phase
@@ -145,9 +156,9 @@ module gd_gl_tb;
   task automatic read_register(input logic [15:0] address, output logic [31:0] data);
     int unsigned wait_cycles;
     @(negedge clk);
-    araddr  = address;
+    araddr = address;
     arvalid = 1'b1;
-    rready  = 1'b1;
+    rready = 1'b1;
     wait_cycles = 0;
     while (arready !== 1'b1) begin
       @(negedge clk);
@@ -239,8 +250,9 @@ module gd_gl_tb;
       errors += unknown_count[index];
     end
     if (errors == 0) begin
-      $display("gl: passed, %0d control outputs known in every cycle from the second cycle of reset",
-               NumOutputs);
+      $display(
+        "gl: passed, %0d control outputs known in every cycle from the second cycle of reset",
+        NumOutputs);
     end else begin
       $display("gl: failed with %0d errors", errors);
       $fatal(1, "gl: failed");

@@ -235,8 +235,8 @@ the previous release gave 197,854 cells, without the window unit and the parked 
 | total | 217,535 | 33,848 | 69 |
 
 Every unit of the layout build is below 50,000 cells. Each level histogram of `gd_alloc`
-sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two register files. Of the calendar's 3,605
-flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
+sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two
+register files. Of the calendar's 3,605 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
 register file. The worst data-path setup slack at the slow (WC) corner is +668.3 ps at
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
