@@ -298,6 +298,26 @@ commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep co
 at one boundary, every drop reason, planned slots in each frame of a cycle and one that
 does not fit, and both planned and extra report grants.
 
+Gate-level reset bench
+----------------------
+
+``make gl`` runs the Icarus bench ``dv/gl/gd_gl_tb.sv`` on the synthesized netlist of
+the layout build, with the ASAP7 cell models and the macro models of ``rtl/lib/sim``.
+Every flip-flop and macro word starts unknown. The bench holds reset for 8 cycles with
+every input quiet and checks the control outputs in every cycle from the second cycle of
+reset to 1,500 cycles after it.
+
+=====================================  =====================================================
+Check                                  Fails when
+=====================================  =====================================================
+Control outputs known                  An AXI4-Lite ready or valid output, ``irq_o``, a
+                                       ``tvalid``, ``tready`` or ``tlast`` is X or Z.
+Outputs held low by the sweep          A ready, ``gnt_tvalid_o`` or ``irq_o`` is not low in
+                                       the 1,025 cycles after the pin rises.
+Register reads after the sweep         ``ID`` does not read its reset value, or bit 0 of
+                                       ``STATUS`` is not 1.
+=====================================  =====================================================
+
 Mutants
 -------
 
