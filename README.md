@@ -143,7 +143,7 @@ macros have one timing library, which is used at both corners.
 
 Each unit below was laid out in a clean clone of this release with `make pnr
 UNIT=<unit>`, and the table is the output of `make pnr-report PNR_REPORT_UNITS="gd_out
-gd_rpt"`. Cells leave out tap and fill cells, and the slacks are at the 2,353 ps clock.
+gd_rpt gd_pwr_wake"`. Cells leave out tap and fill cells, and the slacks are at the 2,353 ps clock.
 A unit has met when no setup or hold slack is negative at either corner, the router
 reports no violation and every net is routed.
 
@@ -151,13 +151,13 @@ reports no violation and every net is routed.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `gd_out` | 4,842 | 0 | 1,731.1 | 34.0% | +466.0 | 0.0 | +23.8 | +732.2 | +14.4 | 0 | 0 | yes |
 | `gd_rpt` | 1,663 | 1 | 1,291.5 | 33.0% | +642.9 | 0.0 | +1.7 | +808.0 | +5.9 | 0 | 0 | yes |
+| `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 
 The other units have no finished layout on this release.
 
 | Unit | State | Reason |
 |---|---|---|
 | `gd_hint` | in detailed routing at the end of this release, 2,165 router violations after the first pass | the machine was shared with other runs, so routing took longer than the release allowed |
-| `gd_pwr_wake` | PWR-WAKE-STATE | started after `gd_rpt` |
 | `gd_cal` | in detailed routing again | the first run was stopped by the machine's out-of-memory killer at 13.5 GB in the router's second pass, with 6,440 violations, and detailed routing was started again from the global route |
 | `gd_cfg` | placed, not routed | started with `gd_cal` and not finished in the release |
 | `gd_alloc` | not run | a run of about 49,000 cells needs about 18 GB, and the machine never had 19 GB free while the other layouts ran |
@@ -384,8 +384,8 @@ a test, a probe or by reasoning.
   +820.2 ps at the slow corner), before the allocator's histograms and the calendar
   moved into register files and before the power and window units were added. `make synth` was not
   run on this release.
-- Only `gd_out` and `gd_rpt` have a finished layout on this release (see *Layout*).
-  `gd_hint`, `gd_cal`, `gd_cfg` and the wake intake were not finished in time on the
+- Only `gd_out`, `gd_rpt` and the wake intake have a finished layout on this release
+  (see *Layout*). `gd_hint`, `gd_cal` and `gd_cfg` were not finished in time on the
   shared machine, `gd_alloc` was not started for want of memory, and `gd_est`,
   `gd_qwin`, `gd_burst` and `gd_pwr` were not run because their RTL was still changing.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
