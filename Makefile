@@ -57,7 +57,7 @@ PNR_TARGET :=
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "Targets: lint test elab coverage formal mutants synth pnr clean"
+	@echo "Targets: lint test elab coverage formal mutants synth pnr pnr-report gl clean"
 	@echo "Builds checked by lint and elab: $(BUILDS)"
 
 # A check that cannot run fails
