@@ -157,7 +157,7 @@ The other units have no finished layout on this release.
 
 | Unit | State | Reason |
 |---|---|---|
-| `gd_hint` | in detailed routing at the end of this release, 2,165 router violations after the first pass | the machine was shared with other runs, so routing took longer than the release allowed |
+| `gd_hint` | in detailed routing at the end of this release, with 2,165 router violations after the first pass and 276 after the second | the machine was shared with other runs, so routing took longer than the release allowed |
 | `gd_cal` | in detailed routing again | the first run was stopped by the machine's out-of-memory killer at 13.5 GB in the router's second pass, with 6,440 violations, and detailed routing was started again from the global route |
 | `gd_cfg` | in placement, at the timing repair after global placement | held back so that the smaller units and the routing of `gd_cal` had the machine |
 | `gd_alloc` | not run | the router took 13.5 GB for the 21,061 cells of `gd_cal`, so the 49,278 cells of `gd_alloc` were not started while other layouts held the memory |
