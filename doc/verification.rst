@@ -352,7 +352,7 @@ item whenever it holds none.
 Proofs
 ~~~~~~
 
-==========  ==========================  ==========================================================  =========
+==========  ==========================  ==========================================================  ==
 Proof       Unit and size               What it proves                                              Engine and depth
 ==========  ==========================  ==========================================================  ================
 fifo-flops  ``gd_fifo``, 4 entries of   Every word leaves in push order with its data, once. The    ABC PDR,
@@ -679,6 +679,26 @@ case point was hit except ``c_record_old_generation`` and ``c_window_skipped``, 
 five tests do not aim at. ``c_rate_write_mid_cycle`` and ``c_rate_commit`` were hit twice
 each, ``c_record_deleted_alloc`` 5 times, ``c_wake_before_snapshot`` 421 times,
 ``c_calendar_grant_beside_window`` 273 times and ``c_burst_cut_at_frame_end`` 468 times.
+=======
+Gate-level reset bench
+----------------------
+
+``make gl`` runs the Icarus bench ``dv/gl/gd_gl_tb.sv`` on the synthesized netlist of
+the layout build, with the ASAP7 cell models and the macro models of ``rtl/lib/sim``.
+Every flip-flop and macro word starts unknown. The bench holds reset for 8 cycles with
+every input quiet and checks the control outputs in every cycle from the second cycle of
+reset to 1,500 cycles after it.
+
+=====================================  =====================================================
+Check                                  Fails when
+=====================================  =====================================================
+Control outputs known                  An AXI4-Lite ready or valid output, ``irq_o``, a
+                                       ``tvalid``, ``tready`` or ``tlast`` is X or Z.
+Outputs held low by the sweep          A ready, ``gnt_tvalid_o`` or ``irq_o`` is not low in
+                                       the 1,025 cycles after the pin rises.
+Register reads after the sweep         ``ID`` does not read its reset value, or bit 0 of
+                                       ``STATUS`` is not 1.
+=====================================  =====================================================
 
 Mutants
 -------
