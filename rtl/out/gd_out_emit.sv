@@ -294,7 +294,9 @@ module gd_out_emit
 
   assign gnt_tvalid_o = skid_valid;
   assign gnt_tdata_o = skid_out.data;
-  assign gnt_tlast_o = skid_out.last;
+
+  // Gate the last flag with valid, because the buffer's data register has no reset
+  assign gnt_tlast_o = skid_valid & skid_out.last;
 
   assign out_fire = skid_valid & gnt_tready_i;
   assign complete = out_fire & skid_out.last & ~skid_out.marker;

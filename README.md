@@ -200,14 +200,15 @@ unknown or floating output fails the run, and the run prints each output it chec
 
 | Check | Result | Make target |
 |---|---|---|
-| Control outputs known from the second cycle of reset, 1,508 checked cycles | 10 of 11 known in every cycle. `gnt_tlast_o` is unknown in all 1,508 cycles, while `gnt_tvalid_o` is low | `make gl` |
+| Control outputs known from the second cycle of reset, 1,508 checked cycles, before `gnt_tlast_o` was gated with valid | 10 of 11 known in every cycle. `gnt_tlast_o` is unknown in all 1,508 cycles, while `gnt_tvalid_o` is low | `make gl` |
 | Readies, `gnt_tvalid_o` and `irq_o` low through the sweep | passed | `make gl` |
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
 | One top-level test of the C++ harness on the netlist | not run | none |
 
-`make gl` therefore fails. The grant stream's `tlast` comes straight from the data
-register of the output buffer in `gd_out_emit`, which has no reset, so it stays unknown
-until the first grant beat is loaded. The C++ harness was not run on the netlist, because
+`make gl` therefore failed. The grant stream's `tlast` came straight from the data
+register of the output buffer in `gd_out_emit`, which has no reset, so it stayed unknown
+until the first grant beat was loaded. It is now gated with the buffer's valid flag, and
+the netlist was not synthesized and simulated again after that change. The C++ harness was not run on the netlist, because
 it reads internal signals of the RTL through its probes and has no build without them.
 
 ## Measured results
@@ -444,9 +445,12 @@ a test, a probe or by reasoning.
   `gd_qwin`, `gd_burst` and `gd_pwr` were not run because their RTL was still changing.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
-- `make gl` fails. The grant stream's `gnt_tlast_o` is unknown from reset until the first
-  grant beat, while `gnt_tvalid_o` is low, because it comes from the unreset data
-  register of the output buffer in `gd_out_emit`. The other 10 control outputs are known.
+- `make gl` failed on the netlist of this release before its last RTL change. The grant
+  stream's `gnt_tlast_o` was unknown from reset until the first grant beat, while
+  `gnt_tvalid_o` was low, because it came from the unreset data register of the output
+  buffer in `gd_out_emit`. The other 10 control outputs were known. `gnt_tlast_o` is now
+  gated with the buffer's valid flag, but `make synth-pnr` and `make gl` were not run
+  again after that change, and the `gd_out` layout above is of the RTL before it.
 - No top-level test of the C++ harness has run on the synthesized netlist. The harness
   reads internal signals through its probes and has no build without them.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
