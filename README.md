@@ -94,19 +94,19 @@ builds the models of `make test` first, then runs the checks side by side under 
 job limit and prints the wall and CPU time of each. Make runs independent builds and
 tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
 every Verilator build compiles through ccache (cache in `build/ccache`). The times
-below are wall and CPU times from one `.ci/run` of `lint test elab mutants` in a clean
-clone of this release, on an 8-core machine that other jobs loaded throughout, so the
-wall times are far longer than on a machine of its own (see the known issues).
+below are wall and CPU times from one `.ci/run` of `lint test elab mutants formal` in a
+clean clone of this release (with an empty HOME), on an 8-core machine that layout and
+acceptance runs of lower priority loaded throughout.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 128 s (17 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 277 s (27 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 2,829 s (2,294 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 1,515 s (2,842 s CPU) |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 46 s (20 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 86 s (36 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,179 s (3,943 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 851 s (3,648 s CPU) |
 | `make coverage` | `make test` again in a copy of the tree (`build/cov-tree`) on coverage builds, merged and reported per unit and for the whole RTL against 90% of lines and branches, with the cover points of `dv/cover` and the RTL, failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not in CI, not run to the end |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | see below |
-| `make ci` | the checks above, side by side, with the time of each | 4,189 s for `lint test elab mutants` (6,108 s CPU), of which 1,360 s (928 s CPU) built the models |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 548 s (512 s CPU) |
+| `make ci` | the checks above, side by side, with the time of each | 1,508 s for `lint test elab mutants formal` (9,123 s CPU), of which 329 s (964 s CPU) built the models |
 | `make accept` | the long acceptance runs of the top-level harness | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -218,27 +218,27 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 51 tests of `make test-top` before the parked lists, 13 of which were run again on this release together with `activity_wakes_short` and `pwr_state_walk`, in `uc5_windows_long`, `wake_latency_long` and `uc6_reprovision` before the parked lists, in `activity`, `activity_asleep` and `activity_wakes` on this release, in `overload_long` and `uc4_fronthaul` on the previous release, and in `fairness_a` and `fairness_b` before its size changes were merged, and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 58 tests of `make test-top` in `.ci/run` of this release, in `activity`, `activity_asleep`, `activity_wakes`, `activity_calendar`, `main_full_long` (0 mismatches, smallest release margin 23,072 cycles), `dr3_idle_poll` and `dr12_fec_packed_long` on this release, and in the other acceptance runs on the releases that the known issues name, and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, at most 0.95% and 0.72 words at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.99 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a`, `fairness_b`) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a`, `fairness_b`), on the allocator of this release before the window and parking changes were merged |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`), on the previous release |
-| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied, on this release before the window grant was kept inside its frame | `make accept` (`uc6_reprovision`) |
-| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,355 wakes (862 granted in the frame they named, 1,493 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
-| Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,772 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`) |
+| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied, on an earlier release, before the window grant was kept inside its frame | `make accept` (`uc6_reprovision`) |
+| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,355 wakes (862 granted in the frame they named, 1,493 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`), before the parked lists and the window fixes |
+| Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,772 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`), before the parked lists and the window fixes |
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
-| Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 119 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.42%, burst builders 0.14% to 0.18% of cycles, 0.80 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (72 to 175 a port over 25 maps) | `make accept` (`activity_calendar`) |
+| Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and M039), 2 waived, of 30, in one `make mutants` of 1,512 s in `.ci/run`. M014, M015, M016, M018 and M034 moved to `test-cal-top` after that run and were killed there in a run of their own | `make mutants`, `scripts/mutants.py run --ids` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and M039), 2 waived, of 30, every row passing in one `make mutants` of 851 s in `.ci/run` of this release | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr` on this release, before placement, is below. The same target on
 the previous release gave 197,854 cells, without the window unit and the parked bitmap.
@@ -462,24 +462,14 @@ a test, a probe or by reasoning.
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
   part of `make test` and was not run on this release. The allocator benches have no
   such option.
-- The half-hour aim for CI on 8 cores and the 100-minute limit on 2 cores are estimated,
-  not measured. `.ci/run` with `lint test elab mutants` took 70 minutes in a clean clone
-  of this release (4,189 s in `make ci`, every check passed), on an 8-core machine whose
-  load average from other jobs stayed about 57. The checks used 6,108 s of CPU time
-  (models 928, lint 17, elab 27, test 2,294, mutants 2,842), which is 13 minutes on 8
-  free cores. With the models first (about 4 minutes) and the longest mutant row, the
-  eqy proof of M039, at about 8 minutes, about 15 minutes are expected on a machine of
-  its own, and 51 minutes on 2 cores from the CPU time alone. Two parts ran under
-  `taskset -c 0,1` on the shared machine. The unit benches of `make test` took 844 s
-  for 134 s of CPU time (load average about 65), and eight mutant rows (M002, M009,
-  M014, M021, M027, M033, M035 and M040, with the models built) took 131 s for 167 s
-  (load average about 30), 64% of the two cores. At that share the whole run would take
-  about 80 minutes on 2 cores. `coverage` and `formal` are in none of these figures. The
-  clean-clone run still used the top-level targets of M014, M015, M016, M018 and M034,
-  which then moved to `test-cal-top` (176 s of CPU time for the five in a run of their
-  own). On a loaded machine each mutant row, a session of its
-  own, gets a larger share of the cores than the tests of `make test`, so there `test`
-  ends last.
+- `.ci/run` of `lint test elab mutants formal` took 1,508 s in `make ci` (about 26
+  minutes with the package and tool checks) in a clean clone of this release on 8 cores,
+  which layout and acceptance runs of lower priority loaded throughout. Its checks used
+  9,123 s of CPU time, so about 76 minutes are expected on 2 cores. That figure is
+  worked out from the CPU time, and no run on 2 cores was measured on this release. An
+  earlier run of eight mutant rows under `taskset -c 0,1` on the loaded machine got 64%
+  of the two cores. On a loaded machine each mutant row, a session of its own, gets a
+  larger share of the cores than the tests of `make test`, so there `test` ends last.
 - No test answers a write that changes a table entry or a shadow port register in the
   boundary cycle of its port, where the entry goes to the next commit.
   `commit_during_table_command` rewrites an entry with its own value, so it shows that
@@ -497,18 +487,18 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Of the acceptance runs, only `uc5_windows_long`, `wake_latency_long`, `activity`,
-  `activity_asleep`, `activity_calendar`, `uc6_reprovision`, `fairness_a` and
-  `fairness_b` were run on this release,
-  `activity_calendar` before the window unit was merged and `uc6_reprovision` before the
-  window grant was kept inside its frame. `overload_long`,
-  `uc4_fronthaul`, `dr3_idle_poll`,
-  `dr12_fec_packed_long`, `main_full_long` and `epoch_wrap` were not, and their rows in
-  the results table are from earlier releases: `overload_long` and `uc4_fronthaul` from
-  the previous release, `main_full_long` from before the previous
-  release's allocator, calendar and hazard changes (0 mismatches, smallest margin 24,432
-  cycles), and `epoch_wrap` on those allocator and hazard changes alone (600 maps, 0
-  mismatches).
+- Of the acceptance runs, `activity`, `activity_asleep`, `activity_wakes`,
+  `activity_calendar`, `main_full_long`, `dr3_idle_poll` and `dr12_fec_packed_long` were
+  run on this release and passed. `overload_long`, `uc4_fronthaul`, `uc5_windows_long`,
+  `uc6_reprovision` (500 frames), `wake_latency_long`, `fairness_a`, `fairness_b` and
+  `epoch_wrap` were started on this release but had not finished when it was made, on
+  a machine shared with layout runs, so their rows in the results table are from
+  earlier releases: `uc5_windows_long` and `wake_latency_long` from before the parked
+  lists and the window fixes, `uc6_reprovision` from before the window grant was kept
+  inside its frame, `fairness_a` and `fairness_b` from the allocator of this release
+  before the window and parking changes were merged, `overload_long` and
+  `uc4_fronthaul` from the previous release, and `epoch_wrap` from an earlier one (600
+  maps, 0 mismatches).
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
