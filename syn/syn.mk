@@ -1,7 +1,9 @@
 # Layout flow targets
 
 ORFS_WORK := $(CURDIR)/$(BUILD_DIR)/syn
-ORFS_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+# The flow's own makefile runs one step at a time: its copy rules name files that only the step
+# before writes, so the jobs that this makefile gives every other target would break it
+ORFS_MAKE = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(ORFS_WORK) GD_ROOT=$(CURDIR) GD_FLIST=$(RTL_FLIST)
 
 # Unit laid out by make pnr
