@@ -136,6 +136,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--misses", required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--holes", help="file for the uncovered lines, branches and cover points, one a line")
     args = parser.parse_args()
 
     files = collect(args.expect)
@@ -167,6 +168,7 @@ def main():
     line_count = {}
     branch_count = {}
     cover_count = defaultdict(int)
+    cover_files = {}
     for point in points:
         path = os.path.relpath(point["f"]) if os.path.isabs(point["f"]) else os.path.normpath(point["f"])
         kind = point["t"]
@@ -174,6 +176,7 @@ def main():
         if kind == "user":
             name = os.path.splitext(os.path.basename(path))[0] + "." + point.get("o", "?")
             cover_count[name] += point["count"]
+            cover_files[name] = "%s:%s" % (path, line)
             continue
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
             continue
@@ -208,7 +211,8 @@ def main():
             totals[unit]["lines"][1] += 1
         if count == 0:
             uncovered[unit_of(path)].append((path, line))
-    for (path, line, _, _), count in branch_count.items():
+    untaken = defaultdict(list)
+    for (path, line, column, arm), count in branch_count.items():
         exclusion = excluded_by(path, line)
         if exclusion:
             exclusion.branches_hit += 1
@@ -217,6 +221,8 @@ def main():
         for unit in (unit_of(path), "rtl"):
             totals[unit]["branches"][0] += count > 0
             totals[unit]["branches"][1] += 1
+        if count == 0:
+            untaken[unit_of(path)].append((path, line, column, arm))
 
     # Print one table
     report = []
@@ -264,15 +270,31 @@ def main():
     for line in missed:
         report.append("MISSED " + line)
 
-    # List the uncovered lines of each unit for the reader
+    # List the uncovered lines and branches of each unit for the reader
     details = []
+    holes = []
     for unit in sorted(uncovered):
         for path, line in sorted(uncovered[unit]):
-            text = source(path, line)
-            details.append("%s:%d: %s" % (path, line, (text or "").strip()))
+            text = (source(path, line) or "").strip()
+            details.append("%s:%d: %s" % (path, line, text))
+            holes.append("%s\tline\t%s:%d\t%s\t0" % (unit, path, line, text))
+    branch_details = []
+    for unit in sorted(untaken):
+        for path, line, column, arm in sorted(untaken[unit], key=lambda item: (item[0], item[1], int(item[2] or 0))):
+            text = (source(path, line) or "").strip()
+            branch_details.append("%s:%d: %s arm, column %s: %s" % (path, line, arm, column, text))
+            holes.append("%s\tbranch %s\t%s:%d\t%s\t0" % (unit, arm, path, line, text))
+    for name in sorted(cover_count):
+        if cover_count[name] == 0:
+            holes.append("%s\tcover point\t%s\t%s\t0" % (name.partition(".")[0], cover_files[name], name))
 
     with open(args.report, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(report) + "\n\nUncovered lines\n" + "\n".join(details) + "\n")
+        handle.write("\n".join(report) + "\n\nUncovered lines\n" + "\n".join(details) +
+                     "\n\nUntaken branches\n" + "\n".join(branch_details) + "\n")
+    if args.holes:
+        with open(args.holes, "w", encoding="utf-8") as handle:
+            handle.write("# unit\tkind\tfile:line\ttext\tcount\n" + "\n".join(holes) + "\n")
+        log("%d holes written to %s" % (len(holes), args.holes))
     for line in report:
         print(line)
     log("uncovered lines are listed in %s" % args.report)
