@@ -181,10 +181,11 @@ test-models: $(TEST_MODELS)
 	@echo "test: $(words $(TEST_MODELS)) models built"
 
 # Run the checks of CI side by side under one job limit, and give each one's wall and CPU
-# time. The models of make test are built first, so that test and mutants share them and
-# the compiler cache. Every check runs even when another fails.
-CI_TARGETS ?= lint test elab mutants formal
+# time. The models of make test are built first. make coverage runs after make test and
+# reports the coverage files of its runs. Every check runs even when another fails.
+CI_TARGETS ?= lint test elab mutants coverage formal
 CI_DIR := $(BUILD_DIR)/ci
+CI_COVERAGE_ARGS := $(if $(filter test,$(CI_TARGETS)),COV_TEST=)
 
 ci-models ci-lint ci-elab ci-formal ci-test ci-mutants ci-coverage: ci-%:
 	@mkdir -p $(CI_DIR)
@@ -192,7 +193,8 @@ ci-models ci-lint ci-elab ci-formal ci-test ci-mutants ci-coverage: ci-%:
 	@echo "ci: $* started"
 	+@status=0; start=$$(date +%s); \
 	/usr/bin/time -f "%U %S" -o $(CI_DIR)/$*.cpu \
-	  $(MAKE) --no-print-directory $(if $(filter models,$*),test-models,$*) || status=$$?; \
+	  $(MAKE) --no-print-directory $(if $(filter models,$*),test-models,$*) \
+	  $(if $(filter coverage,$*),$(CI_COVERAGE_ARGS)) || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	cpu=$$(tail -n 1 $(CI_DIR)/$*.cpu 2>/dev/null | awk '{ printf "%d", $$1 + $$2 }'); \
 	echo "$* $$status $$seconds $${cpu:--}" > $(CI_DIR)/$*.time; \

@@ -38,10 +38,16 @@ TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_pack
 	uc5_windows_long
 TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
+# Leave -O out of CFLAGS, which would come after OPT_SLOW and override it. OPT_FAST also
+# compiles the harness and the model.
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
 	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
+
+# Harness without coverage for the acceptance runs
+TOP_TB_PLAIN_DIR := build/top-tb-plain
+TOP_TB_PLAIN_BIN := $(TOP_TB_PLAIN_DIR)/Vgd_top
 
 # Second harness build whose stored epochs wrap after 512 frames
 TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
@@ -50,7 +56,7 @@ TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 TESTS += test-top
 TEST_MODELS += top-tb
 
-.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-epoch9 test-top-hazard accept accept-top \
+.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-plain top-tb-epoch9 test-top-hazard accept accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
@@ -60,20 +66,29 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 	@sed -n '/PROBE-TABLE-BEGIN/,/PROBE-TABLE-END/p' $< | \
 	  sed -n 's/^ *{"[^"]*", *ProbeKind::[A-Za-z]*, *"\([^"]*\)", *"\([^"]*\)".*/public_flat_rd -module "\1" -var "\2"/p' >> $@
 
-$(TOP_TB_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
-		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
-	@echo "top: building the gd_top harness in $(TOP_TB_DIR)"
-	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_DIR),) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
-		$(LINT_WAIVERS) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+TOP_TB_DEPS = $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h $(TOP_TB_PROBES) \
+	$(TOP_RTL_FILES) $(SVA_SOURCES)
 
-$(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
-		$(TOP_TB_PROBES) $(TOP_RTL_FILES) $(SVA_SOURCES)
+# Verilate and compile one harness: folder, C++ defines, Verilator options
+top_harness = $(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(1),$(2)) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
+	$(LINT_WAIVERS) $(SVA_FLAGS) $(3) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+
+# The harness of make test counts coverage with the flags of dv/cover, and the other two do not
+$(TOP_TB_BIN): $(TOP_TB_DEPS)
+	@echo "top: building the gd_top harness in $(TOP_TB_DIR)$(if $(strip $(SIM_COVERAGE_FLAGS)), with coverage)"
+	$(call top_harness,$(TOP_TB_DIR),,$(SIM_COVERAGE_FLAGS) $(if $(strip $(SIM_COVERAGE_FLAGS)),$(COV_TOP_FLAGS)))
+
+$(TOP_TB_PLAIN_BIN): $(TOP_TB_DEPS)
+	@echo "top: building the gd_top harness without coverage in $(TOP_TB_PLAIN_DIR)"
+	$(call top_harness,$(TOP_TB_PLAIN_DIR),,)
+
+$(TOP_TB_EPOCH9_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
-	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9) -GEPOCH_BITS=9 \
-		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(TOP_TB_PROBES) \
-		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+	$(call top_harness,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9,-GEPOCH_BITS=9)
 
 top-tb: $(TOP_TB_BIN)
+
+top-tb-plain: $(TOP_TB_PLAIN_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
@@ -86,9 +101,9 @@ $(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN)
 	@mkdir -p $(TOP_TB_TEST_DIR)
 	@rm -f $@
 	@entry="$(filter $* $*:%,$(TOP_TB_CI))"; log=$(TOP_TB_TEST_DIR)/$*.log; \
-	echo "top: $$entry started, log in $$log"; \
+	echo "top: $$entry started, log in $$log"; start=$$(date +%s); \
 	if $(TOP_TB_BIN) +verilator+coverage+file+$(COV_DIR)/top-$*.dat $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
-	  echo "top: $$(grep "^PASS $* " $$log)"; echo PASS > $@; \
+	  echo "top: $$(grep "^PASS $* " $$log) in $$(( $$(date +%s) - start )) s"; echo PASS > $@; \
 	else \
 	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
 	  echo "top: $* FAILED, log in $$log"; echo FAIL > $@; \
@@ -110,12 +125,12 @@ accept: accept-top
 accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) acceptance runs passed"
 
-$(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_BIN)
-	@mkdir -p $(TOP_TB_DIR)/accept
-	@echo "top: acceptance run $*, log in $(TOP_TB_DIR)/accept/$*.log"
-	@$(TOP_TB_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
+$(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_PLAIN_BIN)
+	@mkdir -p $(TOP_TB_PLAIN_DIR)/accept
+	@echo "top: acceptance run $*, log in $(TOP_TB_PLAIN_DIR)/accept/$*.log"
+	@$(TOP_TB_PLAIN_BIN) $* 2>&1 | tee $(TOP_TB_PLAIN_DIR)/accept/$*.log
 
 $(addprefix accept-top-,$(TOP_TB_ACCEPT_EPOCH9)): accept-top-%: $(TOP_TB_EPOCH9_BIN)
-	@mkdir -p $(TOP_TB_DIR)/accept
-	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_DIR)/accept/$*.log"
-	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
+	@mkdir -p $(TOP_TB_EPOCH9_DIR)/accept
+	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_EPOCH9_DIR)/accept/$*.log"
+	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_EPOCH9_DIR)/accept/$*.log
