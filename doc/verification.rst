@@ -510,21 +510,26 @@ on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
 with the bound checks passed ``test-pwr``, ``test-hint``, both ``test-burst`` benches
 and all 51 top-level tests of ``make test-top`` at their scales, run in four groups
 directly from the harness binary.
-=======
 Coverage
 --------
 
-``make coverage`` runs ``make test`` and then reports the line and branch coverage of the
-RTL and the count of every cover point. Every Verilator build of ``make test`` is compiled
-with ``--coverage-line`` and ``--coverage-user`` and with the cover binds of ``dv/cover``,
-through the make variable ``SIM_COVERAGE_FLAGS``, so the figures come from the same runs as
-the test results. Each run writes its own file under ``build/cov`` with
-``+verilator+coverage+file+``. A unit bench writes one file for each model that it builds,
-and the top-level harness writes one for each test, named after the test.
-``scripts/coverage.py`` merges the files with ``verilator_coverage --write`` into
-``build/cov/merged.dat``, reads that database, prints one table and writes the uncovered
-lines of every unit to ``build/cov/report.txt``. ``make mutants`` builds its faulty copies
-without coverage.
+``make coverage`` reports the line and branch coverage of the RTL and the count of every
+cover point, from the runs of ``make test``. The builds of ``make test`` are the coverage
+builds. Each of them is compiled with ``--coverage-line``, ``--coverage-user`` and the cover
+binds of ``dv/cover``, through the make variable ``SIM_COVERAGE_FLAGS``, so every test runs
+once and the figures come from the same runs as the test results. ``make coverage`` runs
+``make test`` and then the report. In ``make ci`` it runs after ``make test`` and only
+reads its files (``COV_TEST=`` leaves ``make test`` out). ``make mutants`` and ``make
+accept`` build without coverage, the acceptance runs on their own harness in
+``build/top-tb-plain``.
+
+Each run writes its own file under ``build/cov`` with ``+verilator+coverage+file+``. A
+unit bench writes one file for each model that it builds, and the top-level harness writes
+one for each test, named after the test. ``scripts/coverage.py`` merges the files with
+``verilator_coverage --write`` into ``build/cov/merged.dat``, reads that database and
+prints one table. It writes the uncovered lines and untaken branches of every unit to
+``build/cov/report.txt``, and every uncovered line, untaken branch and missed cover point,
+one a line with its unit, file, line, source text and count, to ``build/cov/holes.tsv``.
 
 A line is a source line of ``rtl/`` that a line or branch point of Verilator names, and a
 branch is one arm of an ``if``, ``else`` or ``case``. Each is counted once over every
@@ -537,17 +542,75 @@ whole.
 database cannot be parsed, when a cover point was not hit, when an exclusion row matches
 no point, and when a figure is below 90% and is not listed in ``dv/cover/misses.tsv``
 with its reason. A listed figure is printed as ``MISSED`` and does not fail the target.
-Because the target runs ``make test`` first, a failed or crashed test fails it as well.
-Note that the benches are not rebuilt when only ``SIM_COVERAGE_FLAGS`` changes, so a
-bench built without coverage writes no file, and ``make coverage`` then fails on it.
+When the target runs ``make test`` first, a failed or crashed test fails it as well. In
+``make ci`` a test that crashes leaves no file, so the report fails on it. Note that the
+benches are not rebuilt when only ``SIM_COVERAGE_FLAGS`` changes, so a bench built without
+coverage writes no file, and ``make coverage`` then fails on it.
+
+What is counted where
+~~~~~~~~~~~~~~~~~~~~~
+
+Every unit bench counts each line and branch that it builds. The top-level harness counts
+lines and branches only of the units that have no bench of their own: ``rtl/cfg``,
+``rtl/est``, ``rtl/out``, ``rtl/qwin``, ``rtl/rpt``, ``rtl/lib`` and ``rtl/top``.
+``dv/cover/top_scope.vlt`` turns the counters of ``rtl/alloc``, ``rtl/burst``,
+``rtl/cal``, ``rtl/hint`` and ``rtl/pwr`` off in that build with ``coverage_off``. So the
+figure of a unit with a bench comes from the benches that build it (its own, and the
+one-port ``gd_top`` bench of ``test-cal``, which counts every unit), and the figure of a
+unit without one also from the top-level tests. Cover points stay in every build, because
+``coverage_off`` leaves cover statements in, so the count of a point adds up its instances
+in the benches and in the top-level tests. No build counts the lines of the bound checks of
+``dv/formal`` or of the cover modules (``dv/cover/coverage.vlt``), which the report leaves
+out.
+
+The rule follows from the cost of the counters. A coverage build of the top-level harness
+with every unit counted took 9.3 times the processor time of the build without coverage,
+and its tests ran about 3.2 times as long (*Run time* below), which ``make ci`` cannot
+absorb. The table below compares the counter sets on the one-port ``gd_top`` bench of
+``test-cal`` (``dv/cal/tb_top_cal.cpp``, 1 port, 16 ONUs, 64 allocs), built with the
+Verilator and compiler options of the top-level harness and ``-j 4``. Each row was built
+and run once on the loaded machine, and the run is the bench's whole test of 20 maps.
+
+=================================================================  ===========  =========
+Counters in the build                                              Build (s)    Run (s)
+=================================================================  ===========  =========
+None                                                               179          7.0
+Cover points only                                                  145          10.7
+Cover points, lines and branches of every unit                     413          24.0
+Cover points, lines and branches of the units without a bench      292          15.1
+The same, code that runs once at ``-O1`` (the chosen form)         269          not run
+The same as the fourth row, with ``rtl/lib`` also left out         205          14.7
+=================================================================  ===========  =========
+
+Both columns are processor time (user), the build with ``-j 4`` including Verilator and the
+C++ compiler, without ccache.
+
+The counters of the units without a bench cost about half as much as those of the whole
+RTL, both to build and to run. Cover points alone already make the run 1.5 times as long.
+Leaving ``rtl/lib`` out as well would save about 30% of the build but almost no run time,
+and ``rtl/lib`` reaches 90% of its branches only with the top-level tests, so it stays in.
+The harness no longer passes ``-O2`` in ``CFLAGS``, which came after ``OPT_SLOW=-O1`` and
+overrode it, so the code that runs once is now compiled at ``-O1``, 8% less build time on
+this bench. The code that runs in every cycle keeps ``-O2``. A lower level for it was not
+measured, because ``make test`` spends about four times as much processor time running as
+building (3,943 s against 964 s in the last ``make ci`` without coverage).
+
+Sharing the runs is what keeps the cost in bounds. A second ``make test`` on coverage
+builds, as the target did before, would repeat every run at about twice its time, while
+the shared runs pay only the difference. The mutant copies still build without coverage,
+so they no longer find the objects of ``make test`` in the compiler cache, and each bench
+that a row uses is compiled once more without coverage.
 
 Exclusions
 ~~~~~~~~~~
 
 Every exclusion sits in ``dv/cover/exclusions.tsv``, one row per block with its file
 pattern, line range, text pattern and reason, and the report counts the lines and branches
-that each row takes out. Reachable logic is never excluded. The table holds no row yet, so
-0 lines and 0 branches are excluded.
+that each row takes out. Reachable logic is never excluded. A row may take out only code
+that no build of the block can reach, such as the default arm of a case whose items list
+every value of its selector, and its reason says why. The table holds one row, the default
+arm of the power unit's settle case, whose items list all four values of the 2-bit
+``settle_e`` state. On the power unit bench it takes out 1 line and 0 branches.
 
 Figures
 ~~~~~~~
@@ -556,15 +619,17 @@ The figures below are from the unit benches of ``make test`` alone, run with cov
 this release by ``make test-alloc test-burst test-cal test-hint test-pwr`` and reported by
 ``scripts/coverage.py`` over their files: ``test-alloc`` (three builds), ``test-burst``
 (two), ``test-cal`` with its one-port ``gd_top`` bench, ``test-hint`` (two) and
-``test-pwr``, 264 files in all. The top-level tests of ``make test`` were not run with
-coverage, because the coverage build of the top-level harness had not finished after 68
-minutes on a shared machine. The figures are therefore not those of ``make coverage``,
-which needs the top-level tests as well, and no unit is listed in ``dv/cover/misses.tsv``
-yet. With the unit benches alone, ``rtl/cfg``, ``rtl/est``, ``rtl/lib``, ``rtl/out``,
+``test-pwr``, 264 files in all. The benches count every unit as they do in ``make
+coverage``, so the rows of ``alloc``, ``burst``, ``cal``, ``hint`` and ``pwr`` are the
+figures that ``make coverage`` gives these units, which the top-level harness does not
+count. The rows of the other units lack the top-level tests. ``make coverage`` with the
+top-level harness of *What is counted where* has not been run to the end on this release,
+and no unit is listed in ``dv/cover/misses.tsv`` yet. With the unit benches alone, ``rtl/cfg``, ``rtl/est``, ``rtl/lib``, ``rtl/out``,
 ``rtl/qwin``, ``rtl/rpt`` and the lines of the whole are below 90%. Of the 348 uncovered
 lines of ``rtl/cfg``, 252 are case lines of the reciprocal table ``gd_recip_rom``, one per
 weight, and a weight that no test programs leaves its line unread. That table is reachable
-logic and is not excluded.
+logic and is not excluded. The table below was made before the exclusion row, which takes
+out the one uncovered line of ``pwr``.
 
 =========  ======  ======  =========  ========  ======  ============
 Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
@@ -661,25 +726,35 @@ Cover point                                               Count
 Run time
 ~~~~~~~~
 
-Every Verilator build of ``make test`` now carries the coverage counters. On the shared
-8-core machine under a heavy load, ``deleted_alloc_record`` and ``rate_switch_mid_cycle``
-took 216.8 s of processor time on the coverage build of the top-level harness against 68.8
-s without coverage, 3.2 times as long, and the power unit bench took 2.3 to 3.0 times as
-long. That is above the 1.6 times at which ``make coverage`` should use builds of its own,
-which it does not do yet. The harness took 94.6 minutes of processor time to build with
-coverage (82 minutes on the clock) against 10.2 minutes without. The merge and report take
-a few seconds.
+With every unit counted, the coverage build of the top-level harness took 94.6 minutes of
+processor time (82 minutes on the clock) against 10.2 minutes without coverage, and
+``deleted_alloc_record`` and ``rate_switch_mid_cycle`` took 216.8 s of processor time on
+it against 68.8 s without coverage, 3.2 times as long. The power unit bench took 2.3 to
+3.0 times as long with coverage. All were measured on the shared 8-core machine under a
+heavy load. The one-port measurements of *What is counted where* led to the harness that
+counts only the units without a bench, and to sharing the runs with ``make test``. The
+merge and report take a few seconds.
 
-After the harness was built, five top-level tests ran with coverage on it
-(``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``, ``hint_window``
-and ``big_onu:0.67``). With them and the unit benches, every unit reached 90% except the
-lines of ``rtl/cfg`` (89.1%), the branches of ``rtl/out`` (86.6%) and of ``rtl/qwin``
-(89.8%). The whole of ``rtl/`` reached 96.4% of lines and 95.8% of branches. Each corner
-case point was hit except ``c_record_old_generation`` and ``c_window_skipped``, which those
-five tests do not aim at. ``c_rate_write_mid_cycle`` and ``c_rate_commit`` were hit twice
-each, ``c_record_deleted_alloc`` 5 times, ``c_wake_before_snapshot`` 421 times,
-``c_calendar_grant_beside_window`` 273 times and ``c_burst_cut_at_frame_end`` 468 times.
-=======
+A ``make ci`` of ``lint test elab mutants coverage formal`` in a clean clone with the
+harness of *What is counted where* was started on the 8-core machine while layouts,
+acceptance runs and other builds held it at a load average of 35 to 45. ``make lint``
+passed in 201 s and ``make elab`` in 466 s, and it had not finished building the models
+when this section was written, so the times of ``make test``, ``make mutants``, ``make
+coverage`` and the whole have not been measured yet.
+
+Before this change, five top-level tests ran with coverage on the harness that counts every
+unit (``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``,
+``hint_window`` and ``big_onu:0.67``). With them and the unit benches, every unit reached
+90% except the lines of ``rtl/cfg`` (89.1%), the branches of ``rtl/out`` (86.6%) and of
+``rtl/qwin`` (89.8%). The whole of ``rtl/`` reached 96.4% of lines and 95.8% of branches.
+Each corner case point was hit except ``c_record_old_generation`` and ``c_window_skipped``,
+which those five tests do not aim at, and the points ``gd_out_emit.c_marker_merged``,
+``gd_qwin_eqd.c_forward``, ``c_post_lost`` and ``c_saturate`` and ``gd_qwin_place.c_skip``
+and ``c_spill_in_cycle`` were not hit either. ``c_rate_write_mid_cycle`` and
+``c_rate_commit`` were hit twice each, ``c_record_deleted_alloc`` 5 times,
+``c_wake_before_snapshot`` 421 times, ``c_calendar_grant_beside_window`` 273 times and
+``c_burst_cut_at_frame_end`` 468 times.
+
 Gate-level reset bench
 ----------------------
 

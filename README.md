@@ -84,30 +84,33 @@ You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwu
 C++ compiler, ccache and GNU make. The checks that CI runs are
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants coverage formal
 ```
-
-and `make coverage` is the sixth check, run outside CI for now (see the known issues).
 
 `.ci/run` installs the packages, checks the tools and runs these with `make ci`, which
 builds the models of `make test` first, then runs the checks side by side under one
-job limit and prints the wall and CPU time of each. Make runs independent builds and
-tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
-every Verilator build compiles through ccache (cache in `build/ccache`). The times
+job limit and prints the wall and CPU time of each. The builds of `make test` count
+coverage, so `make coverage` in `make ci` waits for `make test` and reports the files of
+its runs. Make runs independent builds and tests side by side, one job per core (`nproc`)
+unless `-j` or `JOBS` is given, and every Verilator build compiles through ccache (cache
+in `build/ccache`). The times
 below are wall and CPU times from one `.ci/run` of `lint test elab mutants formal` in a
-clean clone of this release (with an empty HOME), on an 8-core machine that layout and
-acceptance runs of lower priority loaded throughout.
+clean clone of the previous release, before `make test` built with coverage (with an
+empty HOME), on an 8-core machine that layout and acceptance runs of lower priority
+loaded throughout. A `.ci/run` of all six checks with coverage was started on this
+release on the same machine at a load average of 35 to 45, and only `make lint` (201 s)
+and `make elab` (466 s) had finished when this table was written.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 46 s (20 s CPU) |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 86 s (36 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,179 s (3,943 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,179 s (3,943 s CPU) without coverage, not measured with coverage |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 851 s (3,648 s CPU) |
-| `make coverage` | `make test` again in a copy of the tree (`build/cov-tree`) on coverage builds, merged and reported per unit and for the whole RTL against 90% of lines and branches, with the cover points of `dv/cover` and the RTL, failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not in CI, not run to the end |
+| `make coverage` | merges the coverage files of the runs of `make test`, whose builds count coverage (the top-level harness only for the units without a bench of their own), and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not measured to the end |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 548 s (512 s CPU) |
-| `make ci` | the checks above, side by side, with the time of each | 1,508 s for `lint test elab mutants formal` (9,123 s CPU), of which 329 s (964 s CPU) built the models |
-| `make accept` | the long acceptance runs of the top-level harness | not run in CI |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,508 s for `lint test elab mutants formal` (9,123 s CPU), of which 329 s (964 s CPU) built the models, on the previous release. Not measured to the end with coverage |
+| `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build | not run in CI |
@@ -354,21 +357,24 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- `make coverage` is built but not in CI and not run to the end. Coverage builds made the
-  top-level tests about 3.2 times slower and the harness build about 9 times slower in
-  processor time (82 minutes of wall time on a loaded machine), so it runs `make test`
-  again in a copy of the tree rather than sharing the runs of `make test`, and CI, which
-  must end in 120 minutes and aims at 30, leaves it out. Its figures so far come from
-  the unit benches and five top-level tests (`rate_switch_mid_cycle`,
-  `deleted_alloc_record`, `dr1_wake_edges`, `hint_window`, `big_onu`): 96.4% of lines and
-  95.8% of branches of `rtl/`, with `rtl/cfg` lines at 89.1% (mostly the 256 case lines
-  of `gd_recip_rom`), `rtl/out` branches at 86.6% and `rtl/qwin` branches at 89.8%, below
-  the 90% target. `dv/cover/misses.tsv` and `dv/cover/exclusions.tsv` hold no rows yet,
-  so the target fails today. In that partial run the cover points
-  `c_record_old_generation`, `c_window_skipped`, `gd_out_emit.c_marker_merged`,
-  `gd_qwin_eqd.c_forward`, `c_post_lost`, `c_saturate`, `gd_qwin_place.c_skip` and
-  `c_spill_in_cycle` were not hit. `c_calendar_grant_beside_window` does not tell a
-  hinted low-latency grant from a fixed-interval one.
+- `make coverage` is in CI but has not been run to the end on this release, so no
+  measured `make ci` time with coverage exists and the targets of 30 minutes on 8 cores
+  and 100 minutes on 2 are unconfirmed. The builds of `make test` now count coverage and
+  the top-level harness counts only the units without a bench, which on the one-port
+  `gd_top` bench cost 1.6 times the build and 2.2 times the run time of a build without
+  coverage (2.3 and 3.4 times when every unit is counted). The mutant copies build without
+  coverage and so no longer reuse the compiled objects of `make test`. The figures so far
+  come from the unit benches and five top-level tests on a harness that counted every unit
+  (`rate_switch_mid_cycle`, `deleted_alloc_record`, `dr1_wake_edges`, `hint_window`,
+  `big_onu`): 96.4% of lines and 95.8% of branches of `rtl/`, with `rtl/cfg` lines at
+  89.1% (mostly the 256 case lines of `gd_recip_rom`), `rtl/out` branches at 86.6% and
+  `rtl/qwin` branches at 89.8%, below the 90% target. `dv/cover/misses.tsv` and
+  `dv/cover/exclusions.tsv` hold no rows yet, so the target fails today. In that partial
+  run the cover points `c_record_old_generation`, `c_window_skipped`,
+  `gd_out_emit.c_marker_merged`, `gd_qwin_eqd.c_forward`, `c_post_lost`, `c_saturate`,
+  `gd_qwin_place.c_skip` and `c_spill_in_cycle` were not hit.
+  `c_calendar_grant_beside_window` does not tell a hinted low-latency grant from a
+  fixed-interval one.
 - Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
   cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
   settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
