@@ -578,7 +578,7 @@ None                                                               179          
 Cover points only                                                  145          10.7
 Cover points, lines and branches of every unit                     413          24.0
 Cover points, lines and branches of the units without a bench      292          15.1
-The same, code that runs once at ``-O1`` (the chosen form)         269          not run
+The same, code that runs once at ``-O1``                           269          not run
 The same as the fourth row, with ``rtl/lib`` also left out         205          14.7
 =================================================================  ===========  =========
 
@@ -590,8 +590,11 @@ RTL, both to build and to run. Cover points alone already make the run 1.5 times
 Leaving ``rtl/lib`` out as well would save about 30% of the build but almost no run time,
 and ``rtl/lib`` reaches 90% of its branches only with the top-level tests, so it stays in.
 The harness no longer passes ``-O2`` in ``CFLAGS``, which came after ``OPT_SLOW=-O1`` and
-overrode it, so the code that runs once is now compiled at ``-O1``, 8% less build time on
-this bench. The code that runs in every cycle keeps ``-O2``. A lower level for it was not
+overrode it, and it compiles the code that runs once (construction, the settle at start
+and the coverage table) at ``-O0``. On the one-port bench ``-O1`` instead of ``-O2`` for
+that code saved 8% of the build. On the four-port harness the coverage table is one
+function of 15,726 calls, which took 889 s of compile time at ``-O1`` and 12.5 s at
+``-O0``. The code that runs in every cycle keeps ``-O2``. A lower level for it was not
 measured, because ``make test`` spends about four times as much processor time running as
 building (3,943 s against 964 s in the last ``make ci`` without coverage).
 
@@ -735,12 +738,22 @@ heavy load. The one-port measurements of *What is counted where* led to the harn
 counts only the units without a bench, and to sharing the runs with ``make test``. The
 merge and report take a few seconds.
 
+On the four-port harness the difference is larger. In a clean clone with an empty
+compiler cache, the C++ of the harness that counts only the units without a bench took
+about 2,650 s of compile time (the sum over the compiler processes, sampled every 20 s),
+889 s of it for the coverage table at ``-O1``. A build of the harness that counts every
+unit, started 90 minutes earlier on the same machine with ``-O2`` for the code that runs
+once, had used more than 9,000 s of compile time without finishing when it was stopped,
+3,600 s of it on the file that holds its coverage table. That build was not run to the end.
+
 A ``make ci`` of ``lint test elab mutants coverage formal`` in a clean clone with the
-harness of *What is counted where* was started on the 8-core machine while layouts,
-acceptance runs and other builds held it at a load average of 35 to 45. ``make lint``
-passed in 201 s and ``make elab`` in 466 s, and it had not finished building the models
-when this section was written, so the times of ``make test``, ``make mutants``, ``make
-coverage`` and the whole have not been measured yet.
+harness of *What is counted where*, before the coverage table moved to ``-O0``, was started
+on the 8-core machine while layouts, acceptance runs and other builds held it at a load
+average of 35 to 45. ``make lint`` passed in 201 s, ``make elab`` in 466 s and ``make
+formal`` in 2,864 s (548 s on the previous release at a lower load), and the models were
+built in 4,022 s. ``make test``, ``make mutants`` and ``make coverage`` were still running
+when this section was written, so their times, the time of the whole and the coverage
+figures of this design have not been measured.
 
 Before this change, five top-level tests ran with coverage on the harness that counts every
 unit (``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``,

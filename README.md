@@ -98,8 +98,10 @@ below are wall and CPU times from one `.ci/run` of `lint test elab mutants forma
 clean clone of the previous release, before `make test` built with coverage (with an
 empty HOME), on an 8-core machine that layout and acceptance runs of lower priority
 loaded throughout. A `.ci/run` of all six checks with coverage was started on this
-release on the same machine at a load average of 35 to 45, and only `make lint` (201 s)
-and `make elab` (466 s) had finished when this table was written.
+release on the same machine at a load average of 35 to 45. When this table was written,
+`make lint` (201 s), `make elab` (466 s) and `make formal` (2,864 s) had passed and the
+models were built (4,022 s), and `make test`, `make mutants` and `make coverage` were
+still running.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
@@ -361,8 +363,10 @@ a test, a probe or by reasoning.
   measured `make ci` time with coverage exists and the targets of 30 minutes on 8 cores
   and 100 minutes on 2 are unconfirmed. The builds of `make test` now count coverage and
   the top-level harness counts only the units without a bench, which on the one-port
-  `gd_top` bench cost 1.6 times the build and 2.2 times the run time of a build without
-  coverage (2.3 and 3.4 times when every unit is counted). The mutant copies build without
+  `gd_top` bench cost 1.5 times the build and 2.2 times the run time of a build without
+  coverage (2.3 and 3.4 times when every unit is counted). The four-port harness with
+  coverage took about 2,650 s of compile time in a clean clone, 889 s of it for its
+  coverage table, which now compiles at `-O0` (12.5 s). The mutant copies build without
   coverage and so no longer reuse the compiled objects of `make test`. The figures so far
   come from the unit benches and five top-level tests on a harness that counted every unit
   (`rate_switch_mid_cycle`, `deleted_alloc_record`, `dr1_wake_edges`, `hint_window`,
