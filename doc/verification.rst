@@ -128,6 +128,7 @@ Test                        What it covers
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
 ``truncation_markers``      ``tready`` held low across two deadlines, and the markers cover at least the two missed maps.
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
+``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
 ==========================  ==============================================================
 
 Calendar and hint tests
@@ -204,6 +205,7 @@ Test                        What it covers
 ``hint_window``             Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
 ``ranging_traffic``         Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
 ``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
+``eqd_back_to_back``        Four ONUs (three in ``make test``) are ranged in turn, and two copies of each result are sent back to back on ``rpt`` once the map with the ranging grant has been taken, so that the second meets the first one's delay write in the next cycle. The first is applied and read back from ``EQD_FIFO``, and the second is dropped and counted in ``CNT_RANGING``. It reaches ``gd_qwin_eqd.c_forward``.
 ``eqd_saturate``            Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
 ``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
 ``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.

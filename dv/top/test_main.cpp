@@ -1,5 +1,8 @@
 // Main path tests: records to maps on all four ports
 
+#include <algorithm>
+#include <set>
+
 #include "tb_plan.h"
 #include "tb_report.h"
 #include "tb_test.h"
@@ -63,6 +66,27 @@ void run_main(Env& env, const TestArgs& args, int onus, int allocs_per_onu, uint
   (void)args;
 }
 
+// Give the allocs of a plan every weight from 1 to 255 in turn, and the last alloc elig 0 and weight 0
+void sweep_weights(Env& env, PortPlan& plan, bool reverse) {
+  const int count = static_cast<int>(plan.allocs.size());
+  for (int i = 0; i < count; ++i) {
+    AllocSpec& a = plan.allocs[i];
+    if (i == count - 1) {
+      a.elig = 0;
+      a.weight = 0;
+      continue;
+    }
+    const int weight = i % 255 + 1;
+    a.weight = static_cast<uint8_t>(reverse ? 256 - weight : weight);
+
+    // Room above the guaranteed words, so that every alloc takes part in its fill
+    if (a.elig == 0) {
+      a.elig = static_cast<uint8_t>(1 + i % 2);
+      a.maximum = std::min<uint32_t>(a.fixed + a.assured + 1 + env.rng().below(1500), (1u << 18) - 1);
+    }
+  }
+}
+
 }  // namespace
 
 TB_TEST(test_main_small, "main_small", 301) {
@@ -75,6 +99,79 @@ TB_TEST(test_main_full, "main_full", 302) {
 
 TB_TEST(test_main_full_long, "main_full_long", 303) {
   run_main(env, args, 256, 4, scaled(40, args), 1.5, "main full long");
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// Every alloc weight from 1 to 255 on two ports, and weight 0 on an alloc outside the fills, so that
+// the commit copy looks up every reciprocal. A second commit gives every alloc the weight 256 - w.
+TB_TEST(test_weight_sweep, "weight_sweep", 304) {
+  static const uint8_t kRates[2] = {2, 1};
+  static const uint8_t kCycles[2] = {1, 2};
+  static const uint16_t kOffsets[2] = {20000, 12000};
+  const uint64_t frames = scaled(8, args);
+  env.set_watchdog((2 * frames + 20) * 2 * kNominalPeriod);
+  env.reset();
+
+  // Port 0 at 10G with N = 2, port 1 at 2.5G with N = 4, 256 allocs each
+  std::vector<PortPlan> plans;
+  for (int p = 0; p < 2; ++p) {
+    PlanShape shape;
+    shape.onus = 64;
+    shape.allocs_per_onu = 4;
+    shape.rate = kRates[p];
+    shape.cycle_code = kCycles[p];
+    shape.snapshot_offset = kOffsets[p];
+    shape.load = 1.6;
+    shape.idle_share = 0;
+    PortPlan plan = make_plan(env.rng(), shape);
+    sweep_weights(env, plan, p == 1);
+    apply_plan(env, p, plan);
+    rep().info("port %d: %zu allocs with weights 1 to 255 and one with weight 0, rate %u, N %d", p,
+               plan.allocs.size(), shape.rate, cycle_frames_of(shape.cycle_code));
+    plans.push_back(plan);
+  }
+
+  // Collect the weights whose allocs got fill words, from the model's jobs
+  std::array<std::set<int>, 2> filled;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    (void)event;
+    if (port > 1 || !info.job) return;
+    for (const gd::GrantRec& rec : env.model().last_job(port).alloc.records) {
+      if (rec.fill == 0) continue;
+      for (const AllocSpec& a : plans[port].allocs) {
+        if (a.index == rec.index) filled[port].insert(a.weight);
+      }
+    }
+  });
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 17011, kNominalPeriod);
+  run_frames(env, frames, "first weights");
+
+  // Commit the mirrored weights while the traffic runs
+  rep().info("writing weight 256 - w into every alloc of both ports");
+  for (int p = 0; p < 2; ++p) {
+    for (AllocSpec& a : plans[p].allocs) {
+      if (a.elig != 0) a.weight = static_cast<uint8_t>(256 - a.weight);
+    }
+    fast_axil(env);
+    for (const AllocSpec& a : plans[p].allocs) env.provision_alloc(p, a);
+    env.commit(p);
+    normal_axil(env);
+  }
+  run_frames(env, frames, "mirrored weights");
+  env.set_snap_hook(nullptr);
+
+  for (int p = 0; p < 2; ++p) {
+    rep().info("port %d: %llu maps compared, %zu of 255 weights got fill words, %llu commits applied", p,
+               static_cast<unsigned long long>(env.framer(p).stats().maps), filled[p].size(),
+               static_cast<unsigned long long>(env.model().counters(p).commits));
+    if (env.model().counters(p).commits < 2) rep().error("port %d: the second commit was not applied", p);
+    if (filled[p].empty()) rep().error("port %d: no fill words were granted", p);
+  }
+  final_checks(env, {0, 1});
 }
 
 }  // namespace tb

@@ -462,6 +462,64 @@ TB_TEST(test_eqd_saturate, "eqd_saturate", 812) {
   final_checks(env, {0});
 }
 
+// Two copies of a ranging result back to back on rpt, so that the second reaches the delay table in
+// the cycle after the first one's write: the first is applied and the second is dropped and counted
+TB_TEST(test_eqd_back_to_back, "eqd_back_to_back", 813) {
+  const int rounds = static_cast<int>(scaled(4, args));
+  env.set_watchdog((8 * rounds + 20) * 2 * kNominalPeriod);
+  env.reset();
+  PlanShape plan_shape;
+  plan_shape.onus = 8;
+  plan_shape.load = 1.2;
+  const PortPlan plan = make_plan(env.rng(), plan_shape);
+  env.write(port_reg(0, kPortDiscovery), discovery_word(0, 1000));
+  apply_plan(env, 0, plan);
+  env.onus(0).set_ranging_errors(false);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+
+  // Send both copies as soon as the map with the ranging grant has been taken
+  int target = -1;
+  uint64_t pairs = 0;
+  env.rpt(0).set_gap_prob(0.0);
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != 0 || target < 0 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    for (size_t b = 1; b < beats.size(); ++b) {
+      const GrantDesc grant = decode_grant(beats[b]);
+      if (bits(beats[b], 63, 60) != kDescGrant || grant.kind != 3 || (grant.tag & kWindowRangingBit) == 0) continue;
+      if (static_cast<int>(grant.onu) != target) continue;
+      const uint64_t result = encode_ranging(grant.onu, static_cast<uint32_t>(bits(beats[0], 55, 40)),
+                                             static_cast<int32_t>(env.rng().below(2000)) + 1);
+      env.rpt(0).push_front(result);
+      env.rpt(0).push_front(result);
+      target = -1;
+      ++pairs;
+    }
+  });
+  for (int round = 0; round < rounds; ++round) {
+    const int onu = plan.onus[round].onu;
+    range_quiet(env, 0, {onu});
+    target = onu;
+    env.wait_until([&] { return target < 0; }, 4 * kNominalPeriod, "the map with the ranging grant");
+    run_frames(env, 2, "ranging results");
+    const uint32_t entries = env.drain_eqd(0);
+    rep().info("round %d: ONU %d ranged, delay now %u, %u EQD_FIFO entries read, CNT_RANGING %u", round, onu,
+               env.model().eqd(0, onu), entries, env.read_checked(port_reg(0, kPortCntRanging)));
+  }
+  env.set_map_hook(nullptr);
+  env.rpt(0).set_gap_prob(0.3);
+  ranging_figures(env, 0);
+  const gd::PortCounters& counters = env.model().counters(0);
+  const uint64_t expected = static_cast<uint64_t>(rounds);
+  if (pairs != expected || counters.eqd_posted != expected || counters.ranging < expected) {
+    rep().error("%llu pairs sent, the model posted %llu delays and dropped %llu results, expected %d and at least %d",
+                static_cast<unsigned long long>(pairs), static_cast<unsigned long long>(counters.eqd_posted),
+                static_cast<unsigned long long>(counters.ranging), rounds, rounds);
+  }
+  final_checks(env, {0});
+}
+
 // Reset in mid-traffic with a window open, then a register access in the first cycle after reset ends
 TB_TEST(test_reset_window, "reset_window", 809) {
   env.set_watchdog(60 * 2 * kNominalPeriod);
