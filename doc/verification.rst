@@ -207,6 +207,7 @@ Test                        What it covers
 ``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
 ``eqd_back_to_back``        Four ONUs (three in ``make test``) are ranged in turn, and two copies of each result are sent back to back on ``rpt`` once the map with the ranging grant has been taken, so that the second meets the first one's delay write in the next cycle. The first is applied and read back from ``EQD_FIFO``, and the second is dropped and counted in ``CNT_RANGING``. It reaches ``gd_qwin_eqd.c_forward``.
 ``eqd_saturate``            Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
+``port_off_on``             A port at 10G and N = 2 with discovery windows and ranging is turned off by a commit. While it is off it sends no map and opens no window, and records of valid tags, a ranging result and a wake for it are dropped and counted. A ranging request written while it is off gets its window once a commit turns the port on again at 2.5G and N = 4. ``make test`` runs 4 frames at 2.5G and ``port_off_on`` alone 8.
 ``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
 ``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
 ``window_kind_field``       ONU 255 and ONU 0, both provisioned, are ranged in turn at N = 2 beside a discovery window in the first frame of every cycle. The framer tells the kinds apart by bit 53, and every result is applied and read back from ``EQD_FIFO``.

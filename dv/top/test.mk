@@ -19,7 +19,8 @@ TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12
 	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
 	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held sla_write_held dr4_wake_all r2_5_sleepers activity_wakes_short \
 	r2_6_calendar_wake dr1_wake_edges hint_window ranging_traffic reset_window rate_switch_window \
-	commit_during_table_command ranged_onu_n1:0.5 ranged_onu_n4:0.5 weight_sweep:0.75
+	commit_during_table_command ranged_onu_n1:0.5 ranged_onu_n4:0.5 weight_sweep:0.75 \
+	port_off_on:0.5
 
 TOP_TB_CI = $(TOP_TB_CI_A) $(TOP_TB_CI_B)
 TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))

@@ -520,6 +520,68 @@ TB_TEST(test_eqd_back_to_back, "eqd_back_to_back", 813) {
   final_checks(env, {0});
 }
 
+// A running port with windows is turned off by a commit and on again at another rate. While it is
+// off it emits no map, opens no window, and drops records, ranging results and wakes.
+TB_TEST(test_port_off_on, "port_off_on", 814) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 1;
+  shape.onus = 16;
+  shape.discovery_period = 3;
+  shape.window_words = 3000;
+  WindowPort port = lock_window_port(env, agent, shape);
+  const std::vector<OnuSpec>& onus = port.plan.onus;
+  range_quiet(env, 0, {onus[0].onu, onus[1].onu});
+  run_frames(env, 3, "windows at 10G");
+  env.drain_eqd(0);
+
+  // Turn the port off at its next boundary
+  rep().info("port 0: turning the rate off");
+  env.write(port_reg(0, kPortCtrl), 0);
+  env.commit(0);
+  settle_commit(env, 0);
+  const uint64_t maps = env.framer(0).stats().maps;
+  const uint32_t windows = env.read_checked(port_reg(0, kPortCntWinOpen));
+  run_frames(env, 1, "port off");
+
+  // Records, a ranging result for the last ranged ONU, a wake and a ranging request while off
+  wait_quiet(env, 0);
+  for (const AllocSpec& a : port.plan.allocs) {
+    RecordDesc r;
+    r.report_valid = true;
+    r.tag = (static_cast<uint32_t>(env.model().est(0, a.index).gen) << 10) | static_cast<uint32_t>(a.index);
+    r.frame = env.timer(0).frame();
+    r.occupancy = 3000;
+    r.used = 10;
+    env.rpt(0).push(encode_record(r));
+  }
+  env.rpt(0).push(encode_ranging(static_cast<uint32_t>(onus[1].onu), env.timer(0).frame(), 100));
+  env.wake().push(wake_beat(0, onus[2].onu));
+  range(env, 0, onus[3].onu);
+  run_frames(env, 2, "port off");
+  const uint64_t off_maps = env.framer(0).stats().maps - maps;
+  const uint32_t off_windows = env.read_checked(port_reg(0, kPortCntWinOpen)) - windows;
+  rep().info("port 0 off: %llu maps, %u windows, CNT_BAD_TAG %u, CNT_RANGING %u, WAKE_DROP %u",
+             static_cast<unsigned long long>(off_maps), off_windows, env.read_checked(port_reg(0, kPortCntBadTag)),
+             env.read_checked(port_reg(0, kPortCntRanging)), env.read_checked(kRegWakeDrop));
+  if (off_maps != 0 || off_windows != 0) rep().error("port 0 sent maps or opened windows while off");
+
+  // On again at 2.5G and N = 4, where the queued request gets its window
+  rep().info("port 0: turning the rate on at 2.5G");
+  env.write(port_reg(0, kPortCtrl), 1 | (2u << 4));
+  env.commit(0);
+  settle_commit(env, 0);
+  run_frames(env, scaled(8, args), "windows at 2.5G");
+  env.drain_eqd(0);
+  window_figures(env, 0);
+  ranging_figures(env, 0);
+  if (env.framer(0).stats().maps == maps) rep().error("port 0 sent no map after it was turned on");
+  env.check_hint_registers();
+  final_checks(env, {0});
+}
+
 // Reset in mid-traffic with a window open, then a register access in the first cycle after reset ends
 TB_TEST(test_reset_window, "reset_window", 809) {
   env.set_watchdog(60 * 2 * kNominalPeriod);
