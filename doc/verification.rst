@@ -202,6 +202,7 @@ Test                        What it covers
 ``dr13_window_wakes``       A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
 ``dr14_commit_window``      A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
 ``r2_2_window_skip``        Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
+``window_rules``            At 2.5G and N = 1, discovery windows of 30,000 words every frame and a ranging window run more than a frame into the next cycle, so each is skipped and counted, and the ranging request stays at the head of its queue. Windows of 2,000 words are then committed with a discovery period of 5 frames, then of 2 frames while the countdown is above 1, and then of 0 with two ranging requests, which both get their windows.
 ``hint_window``             Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
 ``ranging_traffic``         Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
 ``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.

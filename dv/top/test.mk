@@ -14,7 +14,7 @@ TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1
 	uc4_fronthaul_short dr11_commit_refused:0.5 hint_two_same hint_deleted_alloc hint_backpressure:0.5 \
 	rate_switch_mid_cycle deleted_alloc_record power_states pwr_state_walk wake_latency dr6_calendar_sleep reset_asleep \
 	window_model_check uc5_windows dr13_window_wakes dr14_commit_window r2_2_window_skip eqd_overflow eqd_saturate eqd_back_to_back:0.75 \
-	window_kind_field:0.5 window_grant_words ranging_frame_load:0.5
+	window_kind_field:0.5 window_grant_words ranging_frame_load:0.5 window_rules
 TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
 	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
 	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held sla_write_held dr4_wake_all r2_5_sleepers activity_wakes_short \

@@ -110,6 +110,13 @@ void wait_spill_into_next_cycle(Env& env, int port, uint64_t limit_frames) {
   wait_quiet(env, port);
 }
 
+// Commit new DISCOVERY settings of port 0 and wait until they apply
+void commit_discovery(Env& env, uint16_t period, uint16_t words) {
+  env.write(port_reg(0, kPortDiscovery), discovery_word(period, words));
+  env.commit(0);
+  settle_commit(env, 0);
+}
+
 // Queue ranging requests away from the boundaries that take requests off the queue
 void range_quiet(Env& env, int port, const std::vector<int>& onus) {
   wait_quiet(env, port);
@@ -579,6 +586,49 @@ TB_TEST(test_port_off_on, "port_off_on", 814) {
   ranging_figures(env, 0);
   if (env.framer(0).stats().maps == maps) rep().error("port 0 sent no map after it was turned on");
   env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+// Discovery and ranging windows at 2.5G and N = 1 that are longer than two frames are skipped, and
+// the skipped ranging request stays at the head of its queue. Shorter windows then open, and a
+// shorter discovery period and then none are committed while the countdown runs.
+TB_TEST(test_window_rules, "window_rules", 815) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.rate = 1;
+  shape.onus = 8;
+  shape.load = 1.0;
+  shape.discovery_period = 1;
+  shape.window_words = 30000;
+  WindowPort port = lock_window_port(env, agent, shape);
+  const std::vector<OnuSpec>& onus = port.plan.onus;
+
+  // Every window runs more than a frame past the next frame start, so none fits
+  range_quiet(env, 0, {onus[0].onu});
+  run_frames(env, 3, "windows that fit nowhere");
+  const uint32_t skipped = env.read_checked(port_reg(0, kPortCntWinSkip));
+  rep().info("port 0: CNT_WIN_SKIP %u, ranging queue %zu", skipped, env.model().range_queue(0));
+  if (skipped < 4 || env.model().range_queue(0) != 1) rep().error("the long windows were not skipped as expected");
+
+  // Windows that fit, discovery every 5 frames, then every 2 frames while the countdown is above 1
+  rep().info("port 0: windows of 2000 words, discovery every 5 frames");
+  commit_discovery(env, 5, 2000);
+  run_frames(env, 3, "discovery every 5 frames");
+  rep().info("port 0: discovery every 2 frames");
+  commit_discovery(env, 2, 2000);
+  run_frames(env, 4, "discovery every 2 frames");
+
+  // Ranging alone with the discovery period at 0
+  rep().info("port 0: discovery off, ranging only");
+  commit_discovery(env, 0, 2000);
+  range_quiet(env, 0, {onus[1].onu, onus[2].onu});
+  run_frames(env, 3, "ranging only");
+  env.drain_eqd(0);
+  window_figures(env, 0);
+  ranging_figures(env, 0);
+  if (env.model().range_queue(0) != 0) rep().error("the ranging queue did not drain");
   final_checks(env, {0});
 }
 
