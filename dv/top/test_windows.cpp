@@ -110,6 +110,13 @@ void wait_spill_into_next_cycle(Env& env, int port, uint64_t limit_frames) {
   wait_quiet(env, port);
 }
 
+// Commit new DISCOVERY settings of port 0 and wait until they apply
+void commit_discovery(Env& env, uint16_t period, uint16_t words) {
+  env.write(port_reg(0, kPortDiscovery), discovery_word(period, words));
+  env.commit(0);
+  settle_commit(env, 0);
+}
+
 // Queue ranging requests away from the boundaries that take requests off the queue
 void range_quiet(Env& env, int port, const std::vector<int>& onus) {
   wait_quiet(env, port);
@@ -459,6 +466,169 @@ TB_TEST(test_eqd_saturate, "eqd_saturate", 812) {
   ranging_figures(env, 0);
   const uint32_t expected = static_cast<uint32_t>(onus.size() * std::size(kSteps));
   if (entries != expected) rep().error("%u EQD_FIFO entries read, %u ranging results sent", entries, expected);
+  final_checks(env, {0});
+}
+
+// Two copies of a ranging result back to back on rpt, so that the second reaches the delay table in
+// the cycle after the first one's write: the first is applied and the second is dropped and counted
+TB_TEST(test_eqd_back_to_back, "eqd_back_to_back", 813) {
+  const int rounds = static_cast<int>(scaled(4, args));
+  env.set_watchdog((8 * rounds + 20) * 2 * kNominalPeriod);
+  env.reset();
+  PlanShape plan_shape;
+  plan_shape.onus = 8;
+  plan_shape.load = 1.2;
+  const PortPlan plan = make_plan(env.rng(), plan_shape);
+  env.write(port_reg(0, kPortDiscovery), discovery_word(0, 1000));
+  apply_plan(env, 0, plan);
+  env.onus(0).set_ranging_errors(false);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+
+  // Send both copies as soon as the map with the ranging grant has been taken
+  int target = -1;
+  uint64_t pairs = 0;
+  env.rpt(0).set_gap_prob(0.0);
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != 0 || target < 0 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    for (size_t b = 1; b < beats.size(); ++b) {
+      const GrantDesc grant = decode_grant(beats[b]);
+      if (bits(beats[b], 63, 60) != kDescGrant || grant.kind != 3 || (grant.tag & kWindowRangingBit) == 0) continue;
+      if (static_cast<int>(grant.onu) != target) continue;
+      const uint64_t result = encode_ranging(grant.onu, static_cast<uint32_t>(bits(beats[0], 55, 40)),
+                                             static_cast<int32_t>(env.rng().below(2000)) + 1);
+      env.rpt(0).push_front(result);
+      env.rpt(0).push_front(result);
+      target = -1;
+      ++pairs;
+    }
+  });
+  for (int round = 0; round < rounds; ++round) {
+    const int onu = plan.onus[round].onu;
+    range_quiet(env, 0, {onu});
+    target = onu;
+    env.wait_until([&] { return target < 0; }, 4 * kNominalPeriod, "the map with the ranging grant");
+    run_frames(env, 2, "ranging results");
+    const uint32_t entries = env.drain_eqd(0);
+    rep().info("round %d: ONU %d ranged, delay now %u, %u EQD_FIFO entries read, CNT_RANGING %u", round, onu,
+               env.model().eqd(0, onu), entries, env.read_checked(port_reg(0, kPortCntRanging)));
+  }
+  env.set_map_hook(nullptr);
+  env.rpt(0).set_gap_prob(0.3);
+  ranging_figures(env, 0);
+  const gd::PortCounters& counters = env.model().counters(0);
+  const uint64_t expected = static_cast<uint64_t>(rounds);
+  if (pairs != expected || counters.eqd_posted != expected || counters.ranging < expected) {
+    rep().error("%llu pairs sent, the model posted %llu delays and dropped %llu results, expected %d and at least %d",
+                static_cast<unsigned long long>(pairs), static_cast<unsigned long long>(counters.eqd_posted),
+                static_cast<unsigned long long>(counters.ranging), rounds, rounds);
+  }
+  final_checks(env, {0});
+}
+
+// A running port with windows is turned off by a commit and on again at another rate. While it is
+// off it emits no map, opens no window, and drops records, ranging results and wakes.
+TB_TEST(test_port_off_on, "port_off_on", 814) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 1;
+  shape.onus = 16;
+  shape.discovery_period = 3;
+  shape.window_words = 3000;
+  WindowPort port = lock_window_port(env, agent, shape);
+  const std::vector<OnuSpec>& onus = port.plan.onus;
+  range_quiet(env, 0, {onus[0].onu, onus[1].onu});
+  run_frames(env, 3, "windows at 10G");
+  env.drain_eqd(0);
+
+  // Turn the port off at its next boundary
+  rep().info("port 0: turning the rate off");
+  env.write(port_reg(0, kPortCtrl), 0);
+  env.commit(0);
+  settle_commit(env, 0);
+  const uint64_t maps = env.framer(0).stats().maps;
+  const uint32_t windows = env.read_checked(port_reg(0, kPortCntWinOpen));
+  run_frames(env, 1, "port off");
+
+  // Records, a ranging result for the last ranged ONU, a wake and a ranging request while off
+  wait_quiet(env, 0);
+  for (const AllocSpec& a : port.plan.allocs) {
+    RecordDesc r;
+    r.report_valid = true;
+    r.tag = (static_cast<uint32_t>(env.model().est(0, a.index).gen) << 10) | static_cast<uint32_t>(a.index);
+    r.frame = env.timer(0).frame();
+    r.occupancy = 3000;
+    r.used = 10;
+    env.rpt(0).push(encode_record(r));
+  }
+  env.rpt(0).push(encode_ranging(static_cast<uint32_t>(onus[1].onu), env.timer(0).frame(), 100));
+  env.wake().push(wake_beat(0, onus[2].onu));
+  range(env, 0, onus[3].onu);
+  run_frames(env, 2, "port off");
+  const uint64_t off_maps = env.framer(0).stats().maps - maps;
+  const uint32_t off_windows = env.read_checked(port_reg(0, kPortCntWinOpen)) - windows;
+  rep().info("port 0 off: %llu maps, %u windows, CNT_BAD_TAG %u, CNT_RANGING %u, WAKE_DROP %u",
+             static_cast<unsigned long long>(off_maps), off_windows, env.read_checked(port_reg(0, kPortCntBadTag)),
+             env.read_checked(port_reg(0, kPortCntRanging)), env.read_checked(kRegWakeDrop));
+  if (off_maps != 0 || off_windows != 0) rep().error("port 0 sent maps or opened windows while off");
+
+  // On again at 2.5G and N = 4, where the queued request gets its window
+  rep().info("port 0: turning the rate on at 2.5G");
+  env.write(port_reg(0, kPortCtrl), 1 | (2u << 4));
+  env.commit(0);
+  settle_commit(env, 0);
+  run_frames(env, scaled(8, args), "windows at 2.5G");
+  env.drain_eqd(0);
+  window_figures(env, 0);
+  ranging_figures(env, 0);
+  if (env.framer(0).stats().maps == maps) rep().error("port 0 sent no map after it was turned on");
+  env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+// Discovery and ranging windows at 2.5G and N = 1 that are longer than two frames are skipped, and
+// the skipped ranging request stays at the head of its queue. Shorter windows then open, and a
+// shorter discovery period and then none are committed while the countdown runs.
+TB_TEST(test_window_rules, "window_rules", 815) {
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.rate = 1;
+  shape.onus = 8;
+  shape.load = 1.0;
+  shape.discovery_period = 1;
+  shape.window_words = 30000;
+  WindowPort port = lock_window_port(env, agent, shape);
+  const std::vector<OnuSpec>& onus = port.plan.onus;
+
+  // Every window runs more than a frame past the next frame start, so none fits
+  range_quiet(env, 0, {onus[0].onu});
+  run_frames(env, 3, "windows that fit nowhere");
+  const uint32_t skipped = env.read_checked(port_reg(0, kPortCntWinSkip));
+  rep().info("port 0: CNT_WIN_SKIP %u, ranging queue %zu", skipped, env.model().range_queue(0));
+  if (skipped < 4 || env.model().range_queue(0) != 1) rep().error("the long windows were not skipped as expected");
+
+  // Windows that fit, discovery every 5 frames, then every 2 frames while the countdown is above 1
+  rep().info("port 0: windows of 2000 words, discovery every 5 frames");
+  commit_discovery(env, 5, 2000);
+  run_frames(env, 3, "discovery every 5 frames");
+  rep().info("port 0: discovery every 2 frames");
+  commit_discovery(env, 2, 2000);
+  run_frames(env, 4, "discovery every 2 frames");
+
+  // Ranging alone with the discovery period at 0
+  rep().info("port 0: discovery off, ranging only");
+  commit_discovery(env, 0, 2000);
+  range_quiet(env, 0, {onus[1].onu, onus[2].onu});
+  run_frames(env, 3, "ranging only");
+  env.drain_eqd(0);
+  window_figures(env, 0);
+  ranging_figures(env, 0);
+  if (env.model().range_queue(0) != 0) rep().error("the ranging queue did not drain");
   final_checks(env, {0});
 }
 
