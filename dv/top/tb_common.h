@@ -11,9 +11,31 @@
 
 namespace tb {
 
-constexpr int kPorts = 4;
-constexpr int kOnus = 256;
-constexpr int kAllocs = 1024;
+// Build sizes, the full build unless the harness is compiled for another
+#ifndef GD_TB_PORTS
+#define GD_TB_PORTS 4
+#endif
+#ifndef GD_TB_ONUS
+#define GD_TB_ONUS 256
+#endif
+#ifndef GD_TB_ALLOCS
+#define GD_TB_ALLOCS 1024
+#endif
+
+constexpr int kPorts = GD_TB_PORTS;
+constexpr int kOnus = GD_TB_ONUS;
+constexpr int kAllocs = GD_TB_ALLOCS;
+static_assert(kPorts >= 1 && kPorts <= 4, "GD_TB_PORTS must be 1 to 4");
+
+// Range of the ONU and alloc index fields of a descriptor. The harness keeps its per-ONU and
+// per-alloc lists over the whole range, so that a grant that names an entry outside a smaller
+// build is reported rather than read past the end of a list.
+constexpr int kOnuIds = 256;
+constexpr int kAllocIndices = 1024;
+
+// Per-port settings of the tests are written for the four ports of the full build, and a smaller
+// build takes the first of them
+constexpr int kMaxPorts = 4;
 constexpr int kCalEntries = 64;
 constexpr uint32_t kNominalPeriod = 53125;
 constexpr uint32_t kDeadlineLead = 8516;

@@ -109,6 +109,13 @@ Env::~Env() {
   }
 }
 
+int Env::in_build(int port) {
+  if (port < 0 || port >= kPorts) {
+    rep().fatal("port %d is not in this build of the harness, which has %d ports", port, kPorts);
+  }
+  return port;
+}
+
 void Env::step() {
   rep().set_cycle(cycle_);
   if (cycle_ >= watchdog_) rep().fatal("watchdog expired, the test hung");
@@ -491,7 +498,7 @@ void Env::provision_onu(int port, const OnuSpec& spec) {
                              spec.aware_frames, 0};
   const uint8_t resp = table_write(1, port, spec.onu, words);
   if (resp != kRespOkay) rep().error("ONU %d of port %d refused with %u", spec.onu, port, resp);
-  onus_[port]->set_eqd(spec.onu, spec.eqd);
+  onus_[in_build(port)]->set_eqd(spec.onu, spec.eqd);
 }
 
 void Env::provision_alloc(int port, const AllocSpec& spec) {
@@ -505,13 +512,13 @@ void Env::provision_alloc(int port, const AllocSpec& spec) {
   };
   const uint8_t resp = table_write(0, port, spec.index, words);
   if (resp != kRespOkay) rep().error("alloc %d of port %d refused with %u", spec.index, port, resp);
-  onus_[port]->source(spec.index).rate = spec.rate;
+  onus_[in_build(port)]->source(spec.index).rate = spec.rate;
 }
 
 void Env::delete_alloc(int port, int index) {
   const uint32_t words[4] = {0, 0, 0, 0};
   table_write(0, port, index, words);
-  onus_[port]->source(index).rate = 0;
+  onus_[in_build(port)]->source(index).rate = 0;
 }
 
 uint8_t Env::calendar_write(int port, int entry, const gd::CalEntry& cal) {
@@ -523,22 +530,23 @@ uint8_t Env::calendar_write(int port, int entry, const gd::CalEntry& cal) {
 }
 
 void Env::start_sync(int port, uint64_t delay, double period) {
-  sync_[port]->start(cycle_ + delay, period);
+  sync_[in_build(port)]->start(cycle_ + delay, period);
 }
 
 void Env::wait_frames(int port, uint64_t frames) {
-  const uint64_t target = timer_[port]->frames() + frames;
+  const uint64_t target = timer_[in_build(port)]->frames() + frames;
   const uint64_t limit = (frames + 2) * 2 * kNominalPeriod;
   wait_until([&] { return timer_[port]->frames() >= target; }, limit, "frames");
 }
 
 void Env::wait_maps(int port, uint64_t maps) {
-  const uint64_t target = framer_[port]->stats().maps + maps;
+  const uint64_t target = framer_[in_build(port)]->stats().maps + maps;
   const uint64_t limit = (maps + 2) * 2 * kNominalPeriod;
   wait_until([&] { return framer_[port]->stats().maps >= target; }, limit, "maps");
 }
 
 void Env::check_counters(int port) {
+  in_build(port);
   static const uint16_t kModelCounters[] = {kPortCntBadTag, kPortCntBadType, kPortCntRanging,
                                             kPortCntOvercommit, kPortCntShortened, kPortCntRefused,
                                             kPortCntWinOpen, kPortCntWinMoved, kPortCntWinSkip,
@@ -558,6 +566,7 @@ void Env::check_counters(int port) {
 }
 
 uint32_t Env::expected_status(int port) const {
+  in_build(port);
   uint32_t status = model_->counters(port).status & 0x7FF;
   if (timer_[port]->missing()) status |= 1u << kStSyncMissing;
   if (timer_[port]->relocks()) status |= 1u << kStSyncRelock;
@@ -622,6 +631,7 @@ void Env::check_hint_registers() {
 // Read EQD_FIFO until it is empty, once no ranging result is on its way, each read checked against
 // the model, and return the entries read
 uint32_t Env::drain_eqd(int port) {
+  in_build(port);
   wait_until(
       [&] {
         const uint64_t next = onus_[port]->next_ranging();

@@ -77,6 +77,9 @@ class Env {
   Env(const Env&) = delete;
   Env& operator=(const Env&) = delete;
 
+  // Port index of a harness agent, a fatal error for a port that the build does not have
+  static int in_build(int port);
+
   // Simulation
   void step();
   void run(uint64_t cycles);
@@ -129,14 +132,14 @@ class Env {
   Rng& rng() { return rng_; }
   gd::Model& model() { return *model_; }
   AxilMaster& axil() { return *axil_; }
-  RptDriver& rpt(int port) { return *rpt_[port]; }
-  GntSink& gnt(int port) { return *gnt_[port]; }
+  RptDriver& rpt(int port) { return *rpt_[in_build(port)]; }
+  GntSink& gnt(int port) { return *gnt_[in_build(port)]; }
   SideDriver& hint() { return *hint_; }
   SideDriver& wake() { return *wake_; }
-  SyncDriver& sync(int port) { return *sync_[port]; }
-  FrameTimer& timer(int port) { return *timer_[port]; }
-  OnuPort& onus(int port) { return *onus_[port]; }
-  Framer& framer(int port) { return *framer_[port]; }
+  SyncDriver& sync(int port) { return *sync_[in_build(port)]; }
+  FrameTimer& timer(int port) { return *timer_[in_build(port)]; }
+  OnuPort& onus(int port) { return *onus_[in_build(port)]; }
+  Framer& framer(int port) { return *framer_[in_build(port)]; }
   Probes& probes() { return probes_; }
   VersionTracker& versions() { return versions_; }
   VerilatedContext* context() { return context_.get(); }
@@ -146,8 +149,8 @@ class Env {
   void set_check_responses(bool on) { check_responses_ = on; }
   uint64_t response_mismatches() const { return response_mismatches_; }
 
-  uint64_t sync_missing(int port) const { return timer_[port]->missing(); }
-  uint64_t sync_relocks(int port) const { return timer_[port]->relocks(); }
+  uint64_t sync_missing(int port) const { return timer_[in_build(port)]->missing(); }
+  uint64_t sync_relocks(int port) const { return timer_[in_build(port)]->relocks(); }
 
   using FrameHook = std::function<void(const FrameEvent&)>;
   void set_frame_hook(FrameHook hook) { frame_hook_ = std::move(hook); }
@@ -164,9 +167,9 @@ class Env {
   using SnapHook = std::function<void(int port, const FrameEvent& event, const gd::SnapInfo& info)>;
   void set_snap_hook(SnapHook hook) { snap_hook_ = std::move(hook); }
 
-  uint64_t cycle_id(int port) const { return cycle_ids_[port]; }
-  uint64_t held_commits(int port) const { return held_commits_[port]; }
-  const std::vector<uint64_t>& snapshot_cycles(int port) const { return snapshots_[port]; }
+  uint64_t cycle_id(int port) const { return cycle_ids_[in_build(port)]; }
+  uint64_t held_commits(int port) const { return held_commits_[in_build(port)]; }
+  const std::vector<uint64_t>& snapshot_cycles(int port) const { return snapshots_[in_build(port)]; }
 
  private:
   void on_write_response(const AxilOp& op);

@@ -6,7 +6,7 @@
 
 namespace tb {
 
-OnuPort::OnuPort(int port, Rng& rng) : port_(port), rng_(rng), sources_(kAllocs) {
+OnuPort::OnuPort(int port, Rng& rng) : port_(port), rng_(rng), sources_(kAllocIndices) {
   (void)port_;
   (void)rng_;
 }

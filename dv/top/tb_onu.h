@@ -92,7 +92,7 @@ class OnuPort {
   bool ranging_errors_ = true;
   std::optional<int32_t> ranging_offset_;
   RangingFigures ranging_;
-  std::array<uint64_t, kOnus> eqd_{};
+  std::array<uint64_t, kOnuIds> eqd_{};
   std::vector<AllocSource> sources_;
   std::vector<std::vector<uint64_t>> maps_;
   std::multimap<uint64_t, uint64_t> deliveries_;

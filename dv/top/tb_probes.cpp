@@ -10,7 +10,7 @@ namespace tb {
 bool Probes::resolve(VerilatedContext* context, std::string& reason) {
   values_.clear();
   if (probe_table().empty()) {
-    reason = "the probe table names no signals";
+    reason = "the probe table names no signals, as in a harness built with GD_TB_PROBES=0";
     return false;
   }
   for (const ProbeSpec& spec : probe_table()) {

@@ -24,11 +24,19 @@ struct ProbeSpec {
   const char* scope;
 };
 
+// Probes are on unless the harness is built without them, as it is for a netlist, whose internal
+// signals no longer exist. A test that measures through probes then fails, since resolve()
+// refuses an empty table.
+#ifndef GD_TB_PROBES
+#define GD_TB_PROBES 1
+#endif
+
 // Probe table: allocator enable, burst builder enables, est table reads, and the parked entries
 // and list reads of each port
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
+#if GD_TB_PROBES
     {"alloc_enable", ProbeKind::kActiveCycles, "gd_alloc", "stage_enable", "TOP.gd_top.u_alloc"},
     {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[0].u_burst"},
     {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[1].u_burst"},
@@ -58,6 +66,7 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link"},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link"},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link"},
+#endif
   };
   return table;
 }

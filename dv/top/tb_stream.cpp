@@ -8,13 +8,26 @@ namespace tb {
 
 namespace {
 
-uint64_t get_lane(const VlWide<8>& bus, int port) {
+// Take the 64-bit lane of a port, from a wide bus or from the one lane of a one-port build
+template <std::size_t Words>
+uint64_t get_lane(const VlWide<Words>& bus, int port) {
   return (static_cast<uint64_t>(bus[2 * port + 1]) << 32) | bus[2 * port];
 }
 
-void set_lane(VlWide<8>& bus, int port, uint64_t value) {
+uint64_t get_lane(uint64_t bus, int port) {
+  (void)port;
+  return bus;
+}
+
+template <std::size_t Words>
+void set_lane(VlWide<Words>& bus, int port, uint64_t value) {
   bus[2 * port] = static_cast<uint32_t>(value);
   bus[2 * port + 1] = static_cast<uint32_t>(value >> 32);
+}
+
+void set_lane(uint64_t& bus, int port, uint64_t value) {
+  (void)port;
+  bus = value;
 }
 
 void set_bit(uint8_t& vector, int port, bool value) {

@@ -20,15 +20,15 @@ void VersionTracker::reset() {
   for (int p = 0; p < kPorts; ++p) {
     PortShadow& port = ports_[p];
     port = PortShadow();
-    port.sla.assign(kAllocs, gd::SlaEntry());
-    port.sla_mark.assign(kAllocs, false);
-    port.onu.assign(kOnus, gd::OnuEntry());
-    port.onu_mark.assign(kOnus, false);
+    port.sla.assign(kAllocIndices, gd::SlaEntry());
+    port.sla_mark.assign(kAllocIndices, false);
+    port.onu.assign(kOnuIds, gd::OnuEntry());
+    port.onu_mark.assign(kOnuIds, false);
     port.cal.assign(kCalEntries, gd::CalEntry());
     auto first = std::make_shared<TableVersion>();
     first->port = p;
     first->sla = port.sla;
-    first->gen.assign(kAllocs, 0);
+    first->gen.assign(kAllocIndices, 0);
     first->onu = port.onu;
     first->cal = port.cal;
     port.active = first;
@@ -60,6 +60,7 @@ void VersionTracker::apply_write(const Write& write) {
     const int table = static_cast<int>(select_ & 0xF);
     const int port = static_cast<int>((select_ >> 8) & 3);
     const int index = static_cast<int>((select_ >> 16) & 0x3FF);
+    if (port >= kPorts) return;
     PortShadow& shadow = ports_[port];
     if (data == 2) {
       if (table == 0) {

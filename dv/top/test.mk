@@ -47,10 +47,18 @@ TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-a
 TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
 TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
+# Harness of the layout build: one port, 64 ONUs and 256 allocs with the macro models, and no
+# probes, so that the same harness also builds against the netlist. Its test checks every grant
+# of port 0 against the model, and it is not part of make test.
+TOP_TB_PNR_DIR := build/top-tb-pnr
+TOP_TB_PNR_BIN := $(TOP_TB_PNR_DIR)/Vgd_top
+TOP_TB_PNR_SIZES := -DGD_TB_PORTS=1 -DGD_TB_ONUS=64 -DGD_TB_ALLOCS=256 -DGD_TB_PROBES=0
+TOP_TB_PNR_TEST ?= main_small
+
 TESTS += test-top
 TEST_MODELS += top-tb
 
-.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-epoch9 test-top-hazard accept accept-top \
+.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
 # Mark the probed signals public, from the probe table of the harness
@@ -73,7 +81,15 @@ $(TOP_TB_EPOCH9_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv
 		$(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(TOP_TB_PROBES) \
 		$(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
+$(TOP_TB_PNR_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
+		$(TOP_RTL_FILES) $(SVA_SOURCES)
+	@echo "top: building the gd_top harness of the layout build in $(TOP_TB_PNR_DIR)"
+	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_PNR_DIR),$(TOP_TB_PNR_SIZES)) $(call verilator_args,pnr) \
+		$(BUILD_FILES_pnr) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
+
 top-tb: $(TOP_TB_BIN)
+
+top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
@@ -93,6 +109,12 @@ $(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN)
 	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
 	  echo "top: $* FAILED, log in $$log"; echo FAIL > $@; \
 	fi
+
+# Run the layout build's test on its RTL
+test-top-pnr: $(TOP_TB_PNR_BIN)
+	@echo "top: $(TOP_TB_PNR_TEST) on the RTL of the layout build, log in $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log"
+	@$(TOP_TB_PNR_BIN) $(TOP_TB_PNR_TEST) 2>&1 | tee $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log
+	@grep -q "^PASS $(firstword $(subst :, ,$(TOP_TB_PNR_TEST))) " $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log
 
 # Count the results of every test, and fail when any test failed or left no result
 test-top: $(TOP_TB_RUNS)

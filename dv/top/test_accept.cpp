@@ -22,7 +22,7 @@ struct Shape {
   uint64_t sync_delay;
 };
 
-void provision_shapes(Env& env, const Shape (&shapes)[kPorts], int onus, int allocs_per_onu,
+void provision_shapes(Env& env, const Shape (&shapes)[kMaxPorts], int onus, int allocs_per_onu,
                       double load) {
   for (int p = 0; p < kPorts; ++p) {
     PlanShape shape;
@@ -53,7 +53,7 @@ void set_profiles(PortSetup& setup, bool fec) {
 
 // Overload on all four ports at 10G with full tables
 void overload(Env& env, const TestArgs& args, uint64_t frames) {
-  static const Shape kShapes[kPorts] = {
+  static const Shape kShapes[kMaxPorts] = {
       {2, 0, 22000, false, 100},
       {2, 1, 16000, false, 100 + 11003},
       {2, 2, 9000, false, 100 + 24007},
@@ -132,7 +132,7 @@ struct FairError {
   uint32_t tag;
 };
 
-void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kPorts], uint64_t cycles) {
+void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts], uint64_t cycles) {
   uint64_t longest = 0;
   for (const FairPort& fp : ports) longest = std::max<uint64_t>(longest, cycle_frames_of(fp.cycle_code));
   const uint64_t warm = 3;
@@ -382,7 +382,7 @@ void big_onu(Env& env, const TestArgs& args) {
     bool by_fixed;
     double frames_wanted;
   };
-  static const BigPort kBig[kPorts] = {
+  static const BigPort kBig[kMaxPorts] = {
       {0, false, 1.6},
       {2, false, 2.6},
       {0, true, 1.2},
@@ -524,12 +524,12 @@ TB_TEST(test_overload_short, "overload_short", 501) { overload(env, args, scaled
 TB_TEST(test_overload_long, "overload_long", 502) { overload(env, args, scaled(200, args)); }
 
 TB_TEST(test_fairness_a, "fairness_a", 503) {
-  static const FairPort kPortsA[kPorts] = {{0, false, 0}, {1, false, 0}, {2, false, 0}, {1, true, 2}};
+  static const FairPort kPortsA[kMaxPorts] = {{0, false, 0}, {1, false, 0}, {2, false, 0}, {1, true, 2}};
   fairness(env, args, kPortsA, scaled(64, args));
 }
 
 TB_TEST(test_fairness_b, "fairness_b", 504) {
-  static const FairPort kPortsB[kPorts] = {{0, true, 0}, {1, true, 0}, {2, true, 13}, {2, false, 0}};
+  static const FairPort kPortsB[kMaxPorts] = {{0, true, 0}, {1, true, 0}, {2, true, 13}, {2, false, 0}};
   fairness(env, args, kPortsB, scaled(64, args));
 }
 

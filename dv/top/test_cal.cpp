@@ -83,8 +83,8 @@ void fronthaul(Env& env, const TestArgs& args, uint64_t frames) {
   env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
-  static const uint16_t kOffsets[kPorts] = {0, 20000, 12000, 30000};
-  static const uint8_t kCycles[kPorts] = {0, 1, 0, 2};
+  static const uint16_t kOffsets[kMaxPorts] = {0, 20000, 12000, 30000};
+  static const uint8_t kCycles[kMaxPorts] = {0, 1, 0, 2};
   for (int p = 0; p < kPorts; ++p) {
     PlanShape shape;
     shape.onus = 240;

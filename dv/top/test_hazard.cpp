@@ -67,7 +67,7 @@ TB_TEST(test_backpressure_hold, "backpressure_hold", 541) {
   const uint64_t after = scaled(8, args);
   env.set_watchdog((kHoldFrames + after + 40) * 2 * kNominalPeriod);
   env.reset();
-  static const uint8_t kCycleCodes[kPorts] = {0, 1, 2, 2};
+  static const uint8_t kCycleCodes[kMaxPorts] = {0, 1, 2, 2};
   for (int p = 0; p < kPorts; ++p) {
     PlanShape shape;
     shape.onus = 256;

@@ -18,7 +18,7 @@ struct PortShape {
 
 void run_main(Env& env, const TestArgs& args, int onus, int allocs_per_onu, uint64_t frames,
               double load, const char* what) {
-  static const PortShape kShapes[kPorts] = {
+  static const PortShape kShapes[kMaxPorts] = {
       {2, 0, 20000, false, 100},
       {2, 1, 15000, false, 100 + 7919},
       {1, 2, 25000, false, 100 + 20011},
@@ -69,12 +69,13 @@ TB_TEST(test_main_small, "main_small", 301) {
   run_main(env, args, 4, 2, scaled(24, args), 1.5, "main small");
 }
 
+// Every ONU and alloc entry of the build, 256 ONUs with 4 allocs each in the full build
 TB_TEST(test_main_full, "main_full", 302) {
-  run_main(env, args, 256, 4, scaled(6, args), 1.5, "main full");
+  run_main(env, args, kOnus, kAllocs / kOnus, scaled(6, args), 1.5, "main full");
 }
 
 TB_TEST(test_main_full_long, "main_full_long", 303) {
-  run_main(env, args, 256, 4, scaled(40, args), 1.5, "main full long");
+  run_main(env, args, kOnus, kAllocs / kOnus, scaled(40, args), 1.5, "main full long");
 }
 
 }  // namespace tb

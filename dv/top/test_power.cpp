@@ -302,7 +302,7 @@ static void wake_latency(Env& env, uint64_t frames, int onus, const char* what) 
     uint16_t offset;
     bool fec;
   };
-  static const Shape kShapes[kPorts] = {{2, 0, 20000, false}, {2, 1, 15000, false}, {1, 2, 25000, false},
+  static const Shape kShapes[kMaxPorts] = {{2, 0, 20000, false}, {2, 1, 15000, false}, {1, 2, 25000, false},
                                          {2, 2, 5000, true}};
   std::vector<int> ports;
   PortPlan plans[kPorts];

@@ -274,8 +274,8 @@ void check_all_held(Env& env, int port) {
 
 // Random reprovisioning of all four ports under overload
 TB_TEST(test_uc6_reprovision, "uc6_reprovision", 701) {
-  static const uint8_t kCycleCodes[kPorts] = {0, 1, 2, 2};
-  static const uint16_t kOffsets[kPorts] = {20000, 15000, 25000, 5000};
+  static const uint8_t kCycleCodes[kMaxPorts] = {0, 1, 2, 2};
+  static const uint16_t kOffsets[kMaxPorts] = {20000, 15000, 25000, 5000};
   const uint64_t frames = scaled(500, args);
   env.set_watchdog((frames + 20) * 2 * kNominalPeriod);
   env.reset();

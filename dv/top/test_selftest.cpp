@@ -297,7 +297,7 @@ TB_TEST(test_harness_selftest, "harness_selftest", 1) {
         {"burst inside the window's spill", 0, 300, true},
         {"burst after the window's spill", 0, 520, false},
     };
-    std::vector<uint8_t> asleep(kOnus, gd::kClassAwake);
+    std::vector<uint8_t> asleep(gd::kMaxOnus, gd::kClassAwake);
     asleep[gd::kDiscoveryOnu] = gd::kClassAsleep;
     for (const WindowCase& c : kWindowCases) {
       std::vector<GrantDesc> grants;

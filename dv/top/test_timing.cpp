@@ -43,7 +43,7 @@ void check_map_end(Env& env, int port) {
 }  // namespace
 
 TB_TEST(test_frame_timing, "frame_timing", 201) {
-  static const TimingPort kPorts4[kPorts] = {
+  static const TimingPort kPorts4[kMaxPorts] = {
       {+100, 8, 20000, 200},
       {-100, 8, 12000, 200 + 13001},
       {0, 4, 30000, 200 + 26003},

@@ -124,11 +124,11 @@ void windows_overload(Env& env, uint64_t frames) {
   env.set_watchdog((frames + 40) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
-  static const uint16_t kOffsets[kPorts] = {0, 20000, 12000, 30000};
-  static const uint8_t kCycles[kPorts] = {0, 1, 0, 2};
-  static const uint16_t kPeriods[kPorts] = {1, 2, 3, 5};
-  static const uint16_t kLengths[kPorts] = {3000, 12000, 30000, 58000};
-  static const int kCalendarOnus[kPorts] = {8, 8, 8, 1};
+  static const uint16_t kOffsets[kMaxPorts] = {0, 20000, 12000, 30000};
+  static const uint8_t kCycles[kMaxPorts] = {0, 1, 0, 2};
+  static const uint16_t kPeriods[kMaxPorts] = {1, 2, 3, 5};
+  static const uint16_t kLengths[kMaxPorts] = {3000, 12000, 30000, 58000};
+  static const int kCalendarOnus[kMaxPorts] = {8, 8, 8, 1};
   std::vector<WindowPort> ports;
   for (int p = 0; p < kPorts; ++p) {
     WindowShape shape;
