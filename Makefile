@@ -81,7 +81,7 @@ PNR_TARGET :=
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "Targets: lint test elab coverage formal mutants synth pnr pnr-report gl ci clean"
+	@echo "Targets: lint test elab coverage formal mutants synth pnr pnr-report gl gl-top ci clean"
 	@echo "Builds checked by lint and elab: $(BUILDS)"
 
 # A check that cannot run fails

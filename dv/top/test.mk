@@ -48,12 +48,12 @@ TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
 TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
 # Harness of the layout build: one port, 64 ONUs and 256 allocs with the macro models, and no
-# probes, so that the same harness also builds against the netlist. Its test checks every grant
-# of port 0 against the model, and it is not part of make test.
+# probes, so that the same harness also builds against the netlist. Its test fills every ONU and
+# alloc entry of the build and checks every grant against the model. It is not part of make test.
 TOP_TB_PNR_DIR := build/top-tb-pnr
 TOP_TB_PNR_BIN := $(TOP_TB_PNR_DIR)/Vgd_top
 TOP_TB_PNR_SIZES := -DGD_TB_PORTS=1 -DGD_TB_ONUS=64 -DGD_TB_ALLOCS=256 -DGD_TB_PROBES=0
-TOP_TB_PNR_TEST ?= main_small
+TOP_TB_PNR_TEST ?= main_full
 
 TESTS += test-top
 TEST_MODELS += top-tb
