@@ -93,6 +93,17 @@ calendar region, and a calendar grant must lie in its ONU's slot and match a due
 the version. The check is on in every top-level test, and ``harness_selftest`` shows that it
 flags a map held to the wrong version.
 
+The harness and the model are sized for the full build unless the C++ is compiled with
+``GD_TB_PORTS``, ``GD_TB_ONUS`` and ``GD_TB_ALLOCS``. ``GD_TB_PROBES=0`` empties the probe
+table, so that the harness needs no internal signal and builds against a netlist. A test
+that measures through probes (the ``activity`` runs) then fails with the reason, and a test
+that drives a port outside the build stops with a fatal error. The per-port settings of
+the tests are written for four ports, and a smaller build takes the first of them.
+``make test-top-pnr`` builds the harness for the layout build (1 port, 64 ONUs, 256 allocs,
+``GD_ASAP7_MACROS`` with the macro models, no probes) and runs ``main_full`` on its RTL.
+``main_full`` provisions every ONU and alloc entry of the build it runs on, and
+``TOP_TB_PNR_TEST`` names another test.
+
 A window checker sees every map of every test. From each window grant (kind 3) it takes
 the window ``[w, w + Lw)`` with ``w = start - OH0`` and checks that no other grant of that
 frame, nor of the next frame where the window runs over, has a word inside it, counting a
@@ -510,7 +521,6 @@ on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
 with the bound checks passed ``test-pwr``, ``test-hint``, both ``test-burst`` benches
 and all 51 top-level tests of ``make test-top`` at their scales, run in four groups
 directly from the harness binary.
-=======
 Coverage
 --------
 
@@ -679,9 +689,8 @@ case point was hit except ``c_record_old_generation`` and ``c_window_skipped``, 
 five tests do not aim at. ``c_rate_write_mid_cycle`` and ``c_rate_commit`` were hit twice
 each, ``c_record_deleted_alloc`` 5 times, ``c_wake_before_snapshot`` 421 times,
 ``c_calendar_grant_beside_window`` 273 times and ``c_burst_cut_at_frame_end`` 468 times.
-=======
-Gate-level reset bench
-----------------------
+Gate-level simulation
+---------------------
 
 ``make gl`` runs the Icarus bench ``dv/gl/gd_gl_tb.sv`` on the synthesized netlist of
 the layout build, with the ASAP7 cell models and the macro models of ``rtl/lib/sim``.
@@ -699,6 +708,18 @@ Outputs held low by the sweep          A ready, ``gnt_tvalid_o`` or ``irq_o`` is
 Register reads after the sweep         ``ID`` does not read its reset value, or bit 0 of
                                        ``STATUS`` is not 1.
 =====================================  =====================================================
+
+``make gl-top`` builds the harness of ``make test-top-pnr`` in Verilator against the same
+netlist, cell models and macro models, and runs ``main_full`` on it (``GL_TOP_TEST`` names
+another test). Every grant of every map is compared with the model, as in the RTL runs.
+Verilator has two states and starts every flip-flop and macro word from a random value, so
+this run checks what the netlist does and ``make gl`` checks that nothing is left unknown.
+``dv/gl/gd_gl_cells.vlt`` makes each unit that synthesis kept a hierarchical block that is
+verilated on its own, since inlining the whole netlist into one module had not finished
+after 45 minutes, and waives the timing checks of the cell models and the timescale that
+the netlist lacks. Nothing else is waived. The C++ of the verilated netlist is about 380 MB,
+and its compile had not finished on the shared machine when this release was made, so no
+result of this target is given yet.
 
 Mutants
 -------

@@ -113,6 +113,8 @@ acceptance runs of lower priority loaded throughout.
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build | not run in CI |
 | `make pnr-report` | one table of the finished layouts of `PNR_REPORT_UNITS`, timed at both corners with their extracted parasitics, failing on a missing report or a unit that misses | not run in CI |
 | `make gl` | the synthesized netlist of the layout build in Icarus with the ASAP7 cell models, started from unknown flip-flops and macros, checking every control output through reset and the initialization sweep | not run in CI |
+| `make test-top-pnr` | `main_full` of the top-level harness on the RTL of the layout build (every ONU and alloc entry of that build), with the macro models and a harness built at that build's sizes without probes | not run in CI |
+| `make gl-top` | the same harness and test in Verilator on the synthesized netlist of the layout build | not run in CI |
 
 ## Synthesis and layout
 
@@ -198,18 +200,31 @@ also checks that the readies, `gnt_tvalid_o` and `irq_o` stay low through the
 initialization sweep, and then reads `ID` and `STATUS` through the register port. Any
 unknown or floating output fails the run, and the run prints each output it checked.
 
+`make gl-top` builds the top-level harness of `make test-top-pnr` (one port, 64 ONUs,
+256 allocs, no probes) in Verilator against the same netlist, cell models and macro
+models, and runs `main_full`, which provisions every ONU and alloc entry of the build and
+compares every grant with the model. Verilator has two states and starts every
+flip-flop and macro word from a random value, as in the RTL runs. Each unit that
+synthesis keeps apart is verilated as a block of its own (`dv/gl/gd_gl_cells.vlt`),
+because inlining the whole netlist into one module had not finished after 45 minutes.
+
+The gate-level results below are from one `make synth-pnr` of the final RTL of this release
+(230,192 cells and 71 macros in `1_2_yosys.v`).
+
 | Check | Result | Make target |
 |---|---|---|
-| Control outputs known from the second cycle of reset, 1,508 checked cycles, before `gnt_tlast_o` was gated with valid | 10 of 11 known in every cycle. `gnt_tlast_o` is unknown in all 1,508 cycles, while `gnt_tvalid_o` is low | `make gl` |
+| Control outputs known from the second cycle of reset, 1,508 checked cycles | all 11 known in every cycle (`s_axil_awready_o`, `s_axil_wready_o`, `s_axil_bvalid_o`, `s_axil_arready_o`, `s_axil_rvalid_o`, `irq_o`, `rpt_tready_o`, `gnt_tvalid_o`, `gnt_tlast_o`, `hint_tready_o`, `wake_tready_o`), passed | `make gl` |
 | Readies, `gnt_tvalid_o` and `irq_o` low through the sweep | passed | `make gl` |
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
-| One top-level test of the C++ harness on the netlist | not run | none |
+| `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,213 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
+| `main_full` of the harness on the netlist, every grant against the model | not run, because the build was stopped while its C++ compiled | `make gl-top` |
 
-`make gl` therefore failed. The grant stream's `tlast` came straight from the data
-register of the output buffer in `gd_out_emit`, which has no reset, so it stayed unknown
-until the first grant beat was loaded. It is now gated with the buffer's valid flag, and
-the netlist was not synthesized and simulated again after that change. The C++ harness was not run on the netlist, because
-it reads internal signals of the RTL through its probes and has no build without them.
+`make gl` took 2.7 minutes to compile and 34 minutes to run in Icarus on the loaded
+machine. `make gl-top` verilated the 11 units of the netlist without a warning in about 18
+minutes, two at a time, and wrote 382 MB of C++, which Verilator groups into compile units
+of up to 40 MB. With the two compile jobs allowed for it on the shared machine, the first
+two units had not compiled after 16 minutes, so the build was stopped and no test has run
+on the netlist in this release.
 
 ## Measured results
 
@@ -240,32 +255,36 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent with eqy (M012, M019, M024, M025 and M039), 2 waived, of 30, every row passing in one `make mutants` of 851 s in `.ci/run` of this release | `make mutants`, `scripts/mutants.py run --ids` |
 
-The layout build after `make synth-pnr` on this release, before placement, is below. The same target on
-the previous release gave 197,854 cells, without the window unit and the parked bitmap.
+The layout build after `make synth-pnr` on this release, before placement, is below. It was
+run on the final RTL of the release, after `gnt_tlast_o` was gated with valid. An earlier
+run on this release, before its last RTL changes, gave 217,535 cells and 69 macros, and the
+same target on the previous release gave 197,854 cells, without the window unit and the
+parked bitmap.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 23,176 | 3,648 | 7 |
-| `gd_alloc` | 49,278 | 8,593 | 11 |
-| `gd_hint` | 9,242 | 254 | 0 |
+| `gd_cfg` | 23,530 | 3,664 | 7 |
+| `gd_alloc` | 52,013 | 8,841 | 11 |
+| `gd_hint` | 9,241 | 254 | 0 |
 | wake intake | 208 | 40 | 0 |
-| `gd_est` | 43,749 | 6,616 | 20 |
-| `gd_cal` | 21,061 | 3,605 | 11 |
-| `gd_pwr` | 14,167 | 2,009 | 2 |
-| `gd_qwin` | 11,207 | 1,265 | 1 |
-| `gd_burst` | 40,200 | 7,091 | 16 |
+| `gd_est` | 51,847 | 7,868 | 22 |
+| `gd_cal` | 21,261 | 3,605 | 11 |
+| `gd_pwr` | 14,789 | 2,086 | 2 |
+| `gd_qwin` | 11,815 | 1,265 | 1 |
+| `gd_burst` | 40,298 | 7,124 | 16 |
 | `gd_rpt` | 1,141 | 160 | 1 |
-| `gd_out` | 4,034 | 565 | 0 |
+| `gd_out` | 4,048 | 565 | 0 |
 | top-level glue | 72 | 2 | 0 |
-| total | 217,535 | 33,848 | 69 |
+| total | 230,263 | 35,474 | 71 |
 
-Every unit of the layout build is below 50,000 cells. Each level histogram of `gd_alloc`
+`gd_alloc` and `gd_est` are now just above 50,000 cells, and every other unit is below.
+Each level histogram of `gd_alloc`
 sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two
 register files. Of the calendar's 3,605 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
-register file. The worst data-path setup slack at the slow (WC) corner is +668.3 ps at
+register file. The worst data-path setup slack at the slow (WC) corner is +694.2 ps at
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
-power unit's report list to the write enable of the burst assembly's report slot file.
+power unit's report list to an extra-words output of the burst assembly's report unit.
 
 The full-size build after `make synth` is below, each port's units summed. It was run
 on an earlier release, with the calendar and the hint intake but before the
@@ -445,14 +464,21 @@ a test, a probe or by reasoning.
   `gd_qwin`, `gd_burst` and `gd_pwr` were not run because their RTL was still changing.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
-- `make gl` failed on the netlist of this release before its last RTL change. The grant
-  stream's `gnt_tlast_o` was unknown from reset until the first grant beat, while
-  `gnt_tvalid_o` was low, because it came from the unreset data register of the output
-  buffer in `gd_out_emit`. The other 10 control outputs were known. `gnt_tlast_o` is now
-  gated with the buffer's valid flag, but `make synth-pnr` and `make gl` were not run
-  again after that change, and the `gd_out` layout above is of the RTL before it.
-- No top-level test of the C++ harness has run on the synthesized netlist. The harness
-  reads internal signals through its probes and has no build without them.
+- `make gl` passed on the netlist of the final RTL of this release, with `gnt_tlast_o`
+  gated with valid. It checks the control outputs only through reset, the sweep and two
+  register reads with every stream input quiet, so an unknown that only traffic reaches
+  is not looked for at gate level. The `gd_out` layout above is of the RTL before the
+  gate.
+- No top-level test has run on the synthesized netlist, so the release requirement of one
+  top-level test passing on it is not met. `make gl-top` exists and verilates the netlist,
+  but its C++ did not compile in the time left (see *Gate-level simulation*). The same
+  harness and `main_full` pass on the RTL of the layout build with the macro models
+  (`make test-top-pnr`). Whether a lower optimization level or smaller compile units
+  (`--output-groups`) would shorten the compile was not tried.
+- The harness of the layout build runs the per-port settings of the first port only
+  (10G, N = 1, no FEC). Only `main_full` and `main_small` were run on it. Tests written
+  for four ports or for 256 ONUs stop there, for example `activity`, whose provisioning of
+  ONU 64 is refused and which then stops on port 1.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
 - The unit and top-level tests run without `GD_ASAP7_MACROS`, so CI simulates no macro
@@ -460,8 +486,9 @@ a test, a probe or by reasoning.
   allocator's histograms moved into register files, but before the calendar's move and
   the power unit, with `make test-top TOP_TB_DIR=build/top-tb-macros
   TOP_TB_EXTRA_FLAGS="-DGD_ASAP7_MACROS -f rtl/lib/sim/gd_macros_sim.f"`, which is not
-  part of `make test` and was not run on this release. The allocator benches have no
-  such option.
+  part of `make test` and was not run on this release. On this release the macro models
+  ran only in the one-port layout build, in `make test-top-pnr` (`main_full` and
+  `main_small`) and at gate level. The allocator benches have no such option.
 - `.ci/run` of `lint test elab mutants formal` took 1,508 s in `make ci` (about 26
   minutes with the package and tool checks) in a clean clone of this release on 8 cores,
   which layout and acceptance runs of lower priority loaded throughout. Its checks used
