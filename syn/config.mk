@@ -76,5 +76,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 30
-export PLACE_DENSITY ?= 0.60
+GD_CORE_UTILIZATION := 30
+GD_PLACE_DENSITY := 0.60
+
+# Spread the calendar, whose router ran out of memory in its second pass with 6,440
+# violations at the defaults
+GD_CORE_UTILIZATION_gd_cal := 20
+GD_PLACE_DENSITY_gd_cal := 0.45
+
+export CORE_UTILIZATION ?= $(or $(GD_CORE_UTILIZATION_$(GD_UNIT)),$(GD_CORE_UTILIZATION))
+export PLACE_DENSITY ?= $(or $(GD_PLACE_DENSITY_$(GD_UNIT)),$(GD_PLACE_DENSITY))
