@@ -267,27 +267,30 @@ register file. The worst data-path setup slack at the slow (WC) corner is +668.3
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
 power unit's report list to the write enable of the burst assembly's report slot file.
 
-The full-size build after `make synth` is below, each port's units summed. It was run
-on an earlier release, with the calendar and the hint intake but before the
-allocator's histograms and the calendar moved into register files and before the power
-and window units were added, and has not been run since.
+The full-size build after `make synth` on this release is below, each port's units
+summed. These are pre-placement figures.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 87,150 | 13,275 | 32 |
-| `gd_alloc` | 83,221 | 14,328 | 20 |
-| `gd_hint` | 13,790 | 257 | 0 |
-| `gd_est` | 244,182 | 30,720 | 56 |
-| `gd_cal` | 265,552 | 36,008 | 36 |
-| `gd_burst` | 101,489 | 16,212 | 68 |
-| `gd_rpt` | 3,497 | 632 | 4 |
-| `gd_out` | 16,027 | 2,260 | 0 |
-| top-level glue | 146 | 2 | 0 |
-| total | 815,054 | 113,694 | 216 |
+| `gd_cfg` | 98,536 | 15,003 | 32 |
+| `gd_alloc` | 56,895 | 9,104 | 23 |
+| `gd_hint` | 12,946 | 257 | 0 |
+| wake intake | 377 | 43 | 0 |
+| `gd_est` | 337,840 | 39,776 | 104 |
+| `gd_cal` | 85,430 | 14,420 | 44 |
+| `gd_pwr` | 174,861 | 26,120 | 16 |
+| `gd_qwin` | 49,070 | 5,152 | 8 |
+| `gd_burst` | 188,214 | 32,144 | 84 |
+| `gd_rpt` | 4,577 | 640 | 4 |
+| `gd_out` | 15,979 | 2,260 | 0 |
+| top-level glue | 274 | 2 | 0 |
+| total | 1,024,999 | 144,921 | 315 |
 
-Its worst data-path setup slack at the slow corner is +820.2 ps, from a generation read
-register of a port's `gd_cal` to the count of its record FIFO. The run took about 50
-minutes on a shared 8-core machine. These are pre-placement figures.
+Its worst data-path setup slack at the slow corner is +593.6 ps, on the same path as in
+the layout build, from the read pointer of port 3's power unit report list to the write
+enable of its burst assembly's report slot file. The largest single unit is a port's
+`gd_est`, at about 84,600 cells. The run took 54 minutes and at most 5.1 GB of memory
+on the shared 8-core machine, while two layouts were routing.
 
 ## Known issues
 
@@ -310,8 +313,7 @@ a test, a probe or by reasoning.
 - The parked lists add to each port's `gd_est` two link RAMs of 512 words of 10 bits,
   two head RAMs of 256 words of 9 bits and about 1,000 flip-flops at full size, on top
   of the parked bitmap and the kept gather bits (1,280 flip-flops). The figures are
-  counted from the RTL. The synthesis tables above were made before any of them were
-  added.
+  counted from the RTL. The full-size synthesis above includes them.
 - A commit copy that writes a parked entry makes the next gather return every parked
   entry of the port, because the entry may have moved to another ONU while it stays in
   the list of the old one. Such a gather reads every parked entry again, as every wake
@@ -320,9 +322,6 @@ a test, a probe or by reasoning.
   ONU with parked entries and one per entry of its longer list. Its bound of
   `NUM_ONUS + NUM_ALLOCS + 6` cycles is worked out from the RTL, and no test wakes every
   ONU of a port with every entry parked.
-- The allocator's 24-bit level fraction and its counts of late members per rank, about
-  280 flip-flops more and wider level and share shifts, were not synthesized. The
-  synthesis tables above are from before them.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
@@ -434,11 +433,6 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- The full-size build was last synthesized on an earlier release (815,054 cells,
-  +820.2 ps at the slow corner), before the allocator's histograms and the calendar
-  moved into register files, before the power and window units were added and before
-  the parked lists, the window field and the allocator's wider level. `make synth` was
-  not run on this release, because the layout runs held most of the machine's memory.
 - Only `gd_out`, `gd_rpt` and the wake intake have a finished layout on this release
   (see *Layout*). `gd_hint`, `gd_cal` and `gd_cfg` were not finished in time on the
   shared machine, `gd_alloc` was not started for want of memory, and `gd_est`,
