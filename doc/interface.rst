@@ -250,16 +250,16 @@ the cycles since its current frame started (the frame count ``c``) and keeps a m
 period ``P``, which starts at the nominal period of the ``SYNC`` register. ``T`` is the
 sync tolerance of the same register.
 
-=================================  ============================================================
-Edge or count                      What happens
-=================================  ============================================================
-First edge while unlocked          The port locks, and frame 0 (or the loaded number) starts.
-Edge with ``P - T <= c <= P``      A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started or realigned the previous frame.
-``c`` reaches ``P`` with no edge   A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
-Edge within ``T`` after such start The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge when that edge started or realigned the frame before.
-No edge within ``T`` after it      The edge is missing. ``STATUS.sync_missing`` is set and counted.
-Edge with ``T <= c < P - T``       The port re-locks. A new frame starts at the edge and ``STATUS.sync_relock`` is set and counted. ``P`` is not changed.
-=================================  ============================================================
+==================================  ============================================================
+Edge or count                       What happens
+==================================  ============================================================
+First edge while unlocked           The port locks, and frame 0 (or the loaded number) starts.
+Edge with ``P - T <= c <= P``       A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started or realigned the previous frame.
+``c`` reaches ``P`` with no edge    A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
+Edge within ``T`` after such start  The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge when that edge started or realigned the frame before.
+No edge within ``T`` after it       The edge is missing. ``STATUS.sync_missing`` is set and counted.
+Edge with ``T <= c < P - T``        The port re-locks. A new frame starts at the edge and ``STATUS.sync_relock`` is set and counted. ``P`` is not changed.
+==================================  ============================================================
 
 An edge inside the first ``T`` cycles of a frame that started or was realigned on an
 edge is also a re-lock edge. The period follows a source that is slower or faster than
@@ -274,9 +274,9 @@ per frame, even when a late edge restarts the count.
 ==================  ==============================  ======================================================
 Event               Time in frame n                 What happens
 ==================  ==============================  ======================================================
-Snapshot S(n+1)     ``c == snapshot_offset``         The inputs of the map of frame n+1 are closed.
-Cycle boundary      at S(n+1) when frames left = 0   A pending commit is applied, frames left is reloaded with N - 1, and an allocation job for frames n+1 to n+N is posted.
-Deadline D(n+1)     ``c == P - 8,516``               The last beat of the map of frame n+1 must have been accepted.
+Snapshot S(n+1)     ``c == snapshot_offset``        The inputs of the map of frame n+1 are closed.
+Cycle boundary      at S(n+1) when frames left = 0  A pending commit is applied, frames left is reloaded with N - 1, and an allocation job for frames n+1 to n+N is posted.
+Deadline D(n+1)     ``c == P - 8,516``              The last beat of the map of frame n+1 must have been accepted.
 ==================  ==============================  ======================================================
 
 The frames-left count is 0 after reset, so the first snapshot after lock is a cycle
@@ -398,32 +398,32 @@ commit request. Registers marked *live* take effect at once.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-=========  ===============  ======  ==============================================================
-Offset     Name             Access  Fields
-=========  ===============  ======  ==============================================================
-0x0000     ``ID``           RO      0x47444241
-0x0004     ``VERSION``      RO      0x00010000
-0x0008     ``CONFIG``       RO      [3:0] NUM_PORTS, [15:4] NUM_ONUS, [31:16] NUM_ALLOCS
-0x000C     ``STATUS``       RO      [0] initialization done
-0x0010     ``IRQ_STATUS``   RW1C    bit 8p + e for port p and event e, see below
-0x0014     ``IRQ_ENABLE``   RW      same layout, reset 0
-0x0018     ``IRQ_GLB``      RW1C    [7:0] global events, see *Global interrupts*
-0x001C     ``IRQ_GLB_EN``   RW      [7:0] same layout, reset 0
-0x0020     ``TBL_SEL``      RW      [3:0] table, [9:8] port, [25:16] index
-0x0024     ``TBL_CMD``      WO      1 reads the entry into ``TBL_DATA``, 2 writes ``TBL_DATA`` into the entry
-0x0030     ``TBL_DATA0``    RW      entry word 0
-0x0034     ``TBL_DATA1``    RW      entry word 1
-0x0038     ``TBL_DATA2``    RW      entry word 2
-0x003C     ``TBL_DATA3``    RW      entry word 3
-0x0040     ``HINT_LATE``    RC      hints dropped because their target snapshot had closed
-0x0044     ``HINT_FAR``     RC      hints 16 or more frames after the map frame
-0x0048     ``HINT_UNKNOWN`` RC      hints for an alloc-ID that is not a low-latency calendar alloc
-0x004C     ``HINT_SIZE``    RC      hints above the alloc's maximum
-0x0050     ``HINT_STALE``   RC      stored hints dropped at use
-0x0054     ``HINT_TYPE``    RC      beats of another type on ``hint``, or with a port out of range
-0x0058     ``WAKE_DROP``    RC      wake requests for an ONU that is not provisioned
-0x005C     ``WAKE_TYPE``    RC      beats of another type on ``wake``, or with a port out of range
-=========  ===============  ======  ==============================================================
+=========  ================  ======  ==============================================================
+Offset     Name              Access  Fields
+=========  ================  ======  ==============================================================
+0x0000     ``ID``            RO      0x47444241
+0x0004     ``VERSION``       RO      0x00010000
+0x0008     ``CONFIG``        RO      [3:0] NUM_PORTS, [15:4] NUM_ONUS, [31:16] NUM_ALLOCS
+0x000C     ``STATUS``        RO      [0] initialization done
+0x0010     ``IRQ_STATUS``    RW1C    bit 8p + e for port p and event e, see below
+0x0014     ``IRQ_ENABLE``    RW      same layout, reset 0
+0x0018     ``IRQ_GLB``       RW1C    [7:0] global events, see *Global interrupts*
+0x001C     ``IRQ_GLB_EN``    RW      [7:0] same layout, reset 0
+0x0020     ``TBL_SEL``       RW      [3:0] table, [9:8] port, [25:16] index
+0x0024     ``TBL_CMD``       WO      1 reads the entry into ``TBL_DATA``, 2 writes ``TBL_DATA`` into the entry
+0x0030     ``TBL_DATA0``     RW      entry word 0
+0x0034     ``TBL_DATA1``     RW      entry word 1
+0x0038     ``TBL_DATA2``     RW      entry word 2
+0x003C     ``TBL_DATA3``     RW      entry word 3
+0x0040     ``HINT_LATE``     RC      hints dropped because their target snapshot had closed
+0x0044     ``HINT_FAR``      RC      hints 16 or more frames after the map frame
+0x0048     ``HINT_UNKNOWN``  RC      hints for an alloc-ID that is not a low-latency calendar alloc
+0x004C     ``HINT_SIZE``     RC      hints above the alloc's maximum
+0x0050     ``HINT_STALE``    RC      stored hints dropped at use
+0x0054     ``HINT_TYPE``     RC      beats of another type on ``hint``, or with a port out of range
+0x0058     ``WAKE_DROP``     RC      wake requests for an ONU that is not provisioned
+0x005C     ``WAKE_TYPE``     RC      beats of another type on ``wake``, or with a port out of range
+=========  ================  ======  ==============================================================
 
 Interrupt events, per port: 0 deadline miss, 1 sync missing or re-lock, 2 overcommit,
 3 burst shortened, 4 commit applied, 5 commit refused, 6 record dropped, 7 equalization
@@ -440,43 +440,43 @@ Port registers
 Port p occupies 0x0100 + 0x100 * p. Access to the block of a port at or above
 ``NUM_PORTS`` gets SLVERR.
 
-=======  =================  ======  =======  =========================================================================
-Offset   Name               Access  Reset    Fields
-=======  =================  ======  =======  =========================================================================
-0x00     ``PORT_CTRL``      shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
-0x04     ``COMMIT``         RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
-0x08     ``FRAME_NUM``      live    0        [15:0] number of the current frame. A write renumbers the current frame.
-0x0C     ``SNAPSHOT``       shadow  0        [15:0] snapshot offset in cycles
-0x10     ``SYNC``           live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
-0x14     ``PROFILE0``       shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
-0x18     ``PROFILE1``       shadow  0        same
-0x1C     ``PROFILE2``       shadow  0        same
-0x20     ``POLL``           shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
-0x24     ``STALE``          shadow  6        [3:0] stale limit in frames (1 to 8)
-0x28     ``DISCOVERY``      shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
-0x2C     ``REPORT``         shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
-0x30     ``STATUS``         RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost. RO level: [16] locked
-0x34     ``PERIOD``         RO      53,125   [16:0] measured period P
-0x38     ``MAP_END``        RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
-0x3C     ``MIN_MARGIN``     RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
-0x40     ``CNT_BAD_TAG``    RC      0        records dropped for an invalid entry or old generation
-0x44     ``CNT_BAD_TYPE``   RC      0        beats of an undefined type on ``rpt``
-0x48     ``CNT_RANGING``    RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
-0x4C     ``CNT_MISS``       RC      0        maps missed at their deadline, one per map
-0x50     ``CNT_SYNC_MISS``  RC      0        missing sync edges
-0x54     ``CNT_RELOCK``     RC      0        re-locks
-0x58     ``CNT_OVERCOMMIT`` RC      0        cycles whose guaranteed grants exceeded the capacity
-0x5C     ``CNT_SHORTENED``  RC      0        allocs whose grant was cut at packing
-0x60     ``CNT_REFUSED``    RC      0        commits refused
-0x64     ``CNT_WIN_OPEN``   RC      0        windows placed
-0x68     ``CNT_WIN_MOVED``  RC      0        windows placed in a later frame than their own
-0x6C     ``CNT_WIN_SKIP``   RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
-0x70     ``CNT_EQD_LOST``   RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
-0x80     ``PWR_CMD``        WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
-0x84     ``PWR_STATE``      RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
-0x88     ``RANGE_CMD``      WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
-0x8C     ``EQD_FIFO``       RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
-=======  =================  ======  =======  =========================================================================
+=======  ==================  ======  =======  =========================================================================
+Offset   Name                Access  Reset    Fields
+=======  ==================  ======  =======  =========================================================================
+0x00     ``PORT_CTRL``       shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
+0x04     ``COMMIT``          RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
+0x08     ``FRAME_NUM``       live    0        [15:0] number of the current frame. A write renumbers the current frame.
+0x0C     ``SNAPSHOT``        shadow  0        [15:0] snapshot offset in cycles
+0x10     ``SYNC``            live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
+0x14     ``PROFILE0``        shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
+0x18     ``PROFILE1``        shadow  0        same
+0x1C     ``PROFILE2``        shadow  0        same
+0x20     ``POLL``            shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
+0x24     ``STALE``           shadow  6        [3:0] stale limit in frames (1 to 8)
+0x28     ``DISCOVERY``       shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
+0x2C     ``REPORT``          shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
+0x30     ``STATUS``          RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost. RO level: [16] locked
+0x34     ``PERIOD``          RO      53,125   [16:0] measured period P
+0x38     ``MAP_END``         RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
+0x3C     ``MIN_MARGIN``      RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
+0x40     ``CNT_BAD_TAG``     RC      0        records dropped for an invalid entry or old generation
+0x44     ``CNT_BAD_TYPE``    RC      0        beats of an undefined type on ``rpt``
+0x48     ``CNT_RANGING``     RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
+0x4C     ``CNT_MISS``        RC      0        maps missed at their deadline, one per map
+0x50     ``CNT_SYNC_MISS``   RC      0        missing sync edges
+0x54     ``CNT_RELOCK``      RC      0        re-locks
+0x58     ``CNT_OVERCOMMIT``  RC      0        cycles whose guaranteed grants exceeded the capacity
+0x5C     ``CNT_SHORTENED``   RC      0        allocs whose grant was cut at packing
+0x60     ``CNT_REFUSED``     RC      0        commits refused
+0x64     ``CNT_WIN_OPEN``    RC      0        windows placed
+0x68     ``CNT_WIN_MOVED``   RC      0        windows placed in a later frame than their own
+0x6C     ``CNT_WIN_SKIP``    RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
+0x70     ``CNT_EQD_LOST``    RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
+0x80     ``PWR_CMD``         WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
+0x84     ``PWR_STATE``       RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
+0x88     ``RANGE_CMD``       WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
+0x8C     ``EQD_FIFO``        RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
+=======  ==================  ======  =======  =========================================================================
 
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
 interval outside 3 to 7, to ``STALE`` with a limit outside 1 to 8, or to ``REPORT`` with
@@ -497,13 +497,13 @@ leaves the entry unchanged. A read command with an index out of range gets SLVER
 leaves ``TBL_DATA`` unchanged. Every written entry is marked, and the marks are copied
 into the active tables by the next commit of its port.
 
-======  ========  =========  ==================================================
-Table   Name      Entries    Contents
-======  ========  =========  ==================================================
-0       SLA       NUM_ALLOCS Service level of one alloc entry
-1       ONU       NUM_ONUS   ONU provisioning
-2       CAL       64         Calendar entries
-======  ========  =========  ==================================================
+======  ========  ==========  ==================================================
+Table   Name      Entries     Contents
+======  ========  ==========  ==================================================
+0       SLA       NUM_ALLOCS  Service level of one alloc entry
+1       ONU       NUM_ONUS    ONU provisioning
+2       CAL       64          Calendar entries
+======  ========  ==========  ==================================================
 
 SLA entry:
 

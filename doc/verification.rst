@@ -369,7 +369,7 @@ Proofs
 
 ==========  ==========================  ==========================================================  ==
 Proof       Unit and size               What it proves                                              Engine and depth
-==========  ==========================  ==========================================================  ================
+==========  ==========================  ==========================================================  ==
 fifo-flops  ``gd_fifo``, 4 entries of   Every word leaves in push order with its data, once. The    ABC PDR,
             8 bits                      count, ``in_ready_o`` and ``out_valid_o`` follow the words  unbounded
                                         held.
@@ -417,7 +417,7 @@ ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings 
             allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
                                         and keeps them unchanged until it is opened again, so that  Yices, unbounded
                                         the packer and the assembly of a cycle read one version.
-==========  ==========================  ==========================================================  ================
+==========  ==========================  ==========================================================  ==
 
 Assumptions
 ~~~~~~~~~~~
@@ -505,15 +505,15 @@ seconds.
 ==========  ======  ========
 Proof       Result  Time (s)
 ==========  ======  ========
-fifo-flops  PASS          13
-fifo-ram    PASS         255
-rpt         PASS          74
-hint        PASS          35
-wake        PASS           3
-pwr         PASS          62
-burst       PASS         156
-burst-deep  PASS         413
-ctx         PASS         146
+fifo-flops  PASS    13
+fifo-ram    PASS    255
+rpt         PASS    74
+hint        PASS    35
+wake        PASS    3
+pwr         PASS    62
+burst       PASS    156
+burst-deep  PASS    413
+ctx         PASS    146
 ==========  ======  ========
 
 Each proof was also run against a copy of the RTL with one planted fault, which it had
@@ -940,36 +940,36 @@ killed.
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M001   gd_cfg    control  killed            13  ``test-cal-cfg``
-M002   gd_alloc  control  killed            37  ``test-alloc-two``
-M003   gd_est    data     killed           103  ``main_small``
-M004   gd_est    control  killed            71  ``main_small``
-M006   gd_burst  data     waived             0  none, see below
-M009   gd_burst  data     killed           223  ``test-burst-small``
-M010   gd_alloc  control  waived             0  none, see below
-M012   gd_alloc  data     equivalent        33  eqy, ``dv/mutants/M012.eqy``
-M014   gd_out    data     killed           103  ``main_full``
-M015   gd_out    control  killed           761  ``main_small``
-M016   gd_rpt    control  killed            65  ``axil_access``
-M017   gd_rpt    data     killed           175  ``axil_access``
-M018   gd_rpt    control  killed            77  ``main_small``
-M019   gd_est    data     equivalent       287  eqy, ``dv/mutants/M019.eqy``
-M021   gd_hint   control  killed            12  ``test-hint-four``
-M022   gd_hint   data     killed             5  ``test-hint-four``
-M023   gd_hint   data     killed             9  ``test-hint-four``
-M024   gd_cal    control  equivalent       548  eqy, ``dv/mutants/M024.eqy``
-M025   gd_cal    data     equivalent       528  eqy, ``dv/mutants/M025.eqy``
-M027   gd_pwr    data     killed            10  ``test-pwr``
-M028   gd_pwr    control  killed             8  ``test-pwr``
-M029   gd_pwr    control  killed             7  ``test-pwr``
-M030   gd_cfg    control  killed            16  ``test-cal-cfg``
-M033   gd_cal    control  killed            11  ``test-cal-cal``
-M034   gd_out    data     killed           169  ``frame_timing``
-M035   gd_burst  control  killed            19  ``test-burst-small``
-M036   gd_qwin   control  killed           147  ``dr14_commit_window``
-M038   gd_qwin   data     killed           328  ``eqd_saturate``
-M039   gd_qwin   data     equivalent       892  eqy, ``dv/mutants/M039.eqy``
-M040   gd_cfg    data     killed            13  ``test-cal-cfg``
+M001   gd_cfg    control  killed      13        ``test-cal-cfg``
+M002   gd_alloc  control  killed      37        ``test-alloc-two``
+M003   gd_est    data     killed      103       ``main_small``
+M004   gd_est    control  killed      71        ``main_small``
+M006   gd_burst  data     waived      0         none, see below
+M009   gd_burst  data     killed      223       ``test-burst-small``
+M010   gd_alloc  control  waived      0         none, see below
+M012   gd_alloc  data     equivalent  33        eqy, ``dv/mutants/M012.eqy``
+M014   gd_out    data     killed      103       ``main_full``
+M015   gd_out    control  killed      761       ``main_small``
+M016   gd_rpt    control  killed      65        ``axil_access``
+M017   gd_rpt    data     killed      175       ``axil_access``
+M018   gd_rpt    control  killed      77        ``main_small``
+M019   gd_est    data     equivalent  287       eqy, ``dv/mutants/M019.eqy``
+M021   gd_hint   control  killed      12        ``test-hint-four``
+M022   gd_hint   data     killed      5         ``test-hint-four``
+M023   gd_hint   data     killed      9         ``test-hint-four``
+M024   gd_cal    control  equivalent  548       eqy, ``dv/mutants/M024.eqy``
+M025   gd_cal    data     equivalent  528       eqy, ``dv/mutants/M025.eqy``
+M027   gd_pwr    data     killed      10        ``test-pwr``
+M028   gd_pwr    control  killed      8         ``test-pwr``
+M029   gd_pwr    control  killed      7         ``test-pwr``
+M030   gd_cfg    control  killed      16        ``test-cal-cfg``
+M033   gd_cal    control  killed      11        ``test-cal-cal``
+M034   gd_out    data     killed      169       ``frame_timing``
+M035   gd_burst  control  killed      19        ``test-burst-small``
+M036   gd_qwin   control  killed      147       ``dr14_commit_window``
+M038   gd_qwin   data     killed      328       ``eqd_saturate``
+M039   gd_qwin   data     equivalent  892       eqy, ``dv/mutants/M039.eqy``
+M040   gd_cfg    data     killed      13        ``test-cal-cfg``
 =====  ========  =======  ==========  ========  ===========================================
 
 The four rows of the later draw ran on their own with ``scripts/mutants.py run --ids M030
@@ -982,10 +982,10 @@ two.
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M030   gd_cfg    control  killed           347  ``test-cal``
-M031   gd_cfg    data     killed           956  ``axil_access``
-M033   gd_cal    control  killed           156  ``test-cal``
-M034   gd_out    data     killed           489  ``frame_timing``
+M030   gd_cfg    control  killed      347       ``test-cal``
+M031   gd_cfg    data     killed      956       ``axil_access``
+M033   gd_cal    control  killed      156       ``test-cal``
+M034   gd_out    data     killed      489       ``frame_timing``
 =====  ========  =======  ==========  ========  ===========================================
 
 M030 leaves the write response of the register port low, and the configuration bench of
@@ -1011,11 +1011,11 @@ first row of each bench in a run, also the build and run of the unchanged RTL.
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M035   gd_burst  control  killed           172  ``test-burst-small``
-M036   gd_qwin   control  killed         1,244  ``dr14_commit_window``
-M038   gd_qwin   data     killed         1,031  ``eqd_saturate``
-M039   gd_qwin   data     equivalent          see below
-M040   gd_cfg    data     killed           252  ``test-cal``
+M035   gd_burst  control  killed      172       ``test-burst-small``
+M036   gd_qwin   control  killed      1,244     ``dr14_commit_window``
+M038   gd_qwin   data     killed      1,031     ``eqd_saturate``
+M039   gd_qwin   data     equivalent            see below
+M040   gd_cfg    data     killed      252       ``test-cal``
 =====  ========  =======  ==========  ========  ===========================================
 
 M035 inverts the empty-count test of the burst assembly, and the assertion
