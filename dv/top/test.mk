@@ -42,9 +42,10 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 # Compile the code that runs once at -O0. The coverage table of a coverage build is one
 # function of about 16,000 calls, which took 889 s at -O1 and 13 s at -O0. Leave -O out of
 # CFLAGS, which would come after OPT_SLOW and override it. OPT_FAST also compiles the
-# harness and the model.
+# harness and the model. Split the functions of the model, because the clock-edge function
+# with its coverage counters otherwise takes one compiler process 12 minutes or more.
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
-	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 \
+	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 --output-split-cfuncs 3000 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
 

@@ -238,18 +238,18 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 58 tests of `make test-top` in `.ci/run` of this release, in `activity`, `activity_asleep`, `activity_wakes`, `activity_calendar`, `main_full_long` (0 mismatches, smallest release margin 23,072 cycles), `dr3_idle_poll` and `dr12_fec_packed_long` on this release, and in the other acceptance runs on the releases that the known issues name, and every grant record of the three allocator benches | `make test`, `make accept` |
-| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,857 cycles smallest, no mismatch | `make accept` (`overload_long`), on the previous release |
+| Grants matching the reference model | every grant | every grant of every map in the 62 tests of `make test-top` and in the 15 acceptance runs of `make accept` on this release (0 mismatches, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, at most 0.95% and 0.72 words at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.99 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a`, `fairness_b`), on the allocator of this release before the window and parking changes were merged |
-| Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 19,471 due frames, 0 mismatches, smallest release margin 18,877 cycles | `make accept` (`uc4_fronthaul`), on the previous release |
-| Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,084 of 10,084 (12,693 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`), on the previous release |
-| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,474 commit requests, 849 versions applied, on an earlier release, before the window grant was kept inside its frame | `make accept` (`uc6_reprovision`) |
-| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,355 wakes (862 granted in the frame they named, 1,493 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`), before the parked lists and the window fixes |
-| Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,772 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`), before the parked lists and the window fixes |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a` passes, `fairness_b` fails on the 2 allocs named) |
+| Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 18,952 due frames, 0 mismatches in 815 maps, smallest release margin 17,968 cycles | `make accept` (`uc4_fronthaul`) |
+| Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,062 of 10,062 (12,424 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
+| Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,478 commit requests, 865 versions applied | `make accept` (`uc6_reprovision`) |
+| Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,385 wakes (825 granted in the frame they named, 1,560 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
+| Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,771 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`) |
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
@@ -518,18 +518,12 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Of the acceptance runs, `activity`, `activity_asleep`, `activity_wakes`,
-  `activity_calendar`, `main_full_long`, `dr3_idle_poll` and `dr12_fec_packed_long` were
-  run on this release and passed. `overload_long`, `uc4_fronthaul`, `uc5_windows_long`,
-  `uc6_reprovision` (500 frames), `wake_latency_long`, `fairness_a`, `fairness_b` and
-  `epoch_wrap` were started on this release but had not finished when it was made, on
-  a machine shared with layout runs, so their rows in the results table are from
-  earlier releases: `uc5_windows_long` and `wake_latency_long` from before the parked
-  lists and the window fixes, `uc6_reprovision` from before the window grant was kept
-  inside its frame, `fairness_a` and `fairness_b` from the allocator of this release
-  before the window and parking changes were merged, `overload_long` and
-  `uc4_fronthaul` from the previous release, and `epoch_wrap` from an earlier one (600
-  maps, 0 mismatches).
+- Every acceptance run of `make accept` was run on the RTL of this release, each in a
+  copy of the tree on the 8-core machine while layouts and builds shared it. Fourteen
+  passed with 0 mismatches and `fairness_b` failed on the 2 allocs listed above. The
+  longest were `uc4_fronthaul` (5,755 s), `uc5_windows_long`, `wake_latency_long`,
+  `overload_long`, `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 5,318 s) and
+  `uc6_reprovision` (500 frames, 4,630 s).
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
