@@ -145,13 +145,17 @@ per quotient bit with the beat carried beside it, which takes more than the tabl
 
 The block is laid out unit by unit, because the one-port layout build is about 220,000
 cells, far more than one layout run of the stock OpenROAD flow holds in the 23 GB of an
-8-core machine. The router alone took 13.5 GB for the 21,061 cells of `gd_cal`. `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`,
+8-core machine. The router alone took 13.5 GB for the 21,061 cells of `gd_cal` on an
+earlier release. `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`,
 `gd_alloc`, `gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt`,
 `gd_out` or the wake intake `gd_pwr_wake`, with port 0's parameters) with the same
 configuration and constraints as synthesis. The constraints give every port of the unit
 a maximum delay of 30% and a minimum delay of 2% of the clock, outside the unit. The flow
 defines the slow (WC) and the fast (BC) corner, and repairs setup and hold at both.
-Each run uses every core of the machine and writes to `build/syn`.
+Each run uses every core of the machine unless you set `NUM_CORES`, and writes to
+`build/syn`. Every unit is placed at 30% core utilization and a placement density of
+0.60, except `gd_cal`, which `syn/config.mk` places at 20% and 0.45 because its router
+ran out of memory at the defaults.
 
 `make pnr-report PNR_REPORT_UNITS="<units>"` reads each finished layout and writes one
 table to `build/syn/pnr_report.md`. The final report of the flow gives only the worst
@@ -162,27 +166,30 @@ against the flow's, and takes the router's violation count from the route metric
 from the route's violation report, which must agree. Note that the register-file and RAM
 macros have one timing library, which is used at both corners.
 
-Each unit below was laid out in a clean clone of this release with `make pnr
-UNIT=<unit>`, and the table is the output of `make pnr-report PNR_REPORT_UNITS="gd_out
-gd_rpt gd_pwr_wake"`. Cells leave out tap and fill cells, and the slacks are at the 2,353 ps clock.
-A unit has met when no setup or hold slack is negative at either corner, the router
-reports no violation and every net is routed.
+Each unit below was laid out on this release in a copy of the tree with `make pnr
+UNIT=<unit> NUM_CORES=4`, at nice 15 and two to five layouts at a time, on the shared
+8-core machine. The table is the output of
+`make pnr-report PNR_REPORT_UNITS="gd_hint gd_qwin gd_out gd_rpt gd_pwr_wake"`. Cells
+leave out tap and fill cells, and the slacks are at the 2,353 ps clock. A unit has met
+when no setup or hold slack is negative at either corner, the router reports no
+violation and every net is routed.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `gd_out` | 4,842 | 0 | 1,731.1 | 34.0% | +466.0 | 0.0 | +23.8 | +732.2 | +14.4 | 0 | 0 | yes |
-| `gd_rpt` | 1,663 | 1 | 1,291.5 | 33.0% | +642.9 | 0.0 | +1.7 | +808.0 | +5.9 | 0 | 0 | yes |
+| `gd_hint` | 11,131 | 0 | 2,986.4 | 36.0% | +729.9 | 0.0 | +23.0 | +862.0 | +23.9 | 0 | 0 | yes |
+| `gd_qwin` | 15,232 | 1 | 5,601.6 | 35.0% | +263.8 | 0.0 | +24.7 | +636.1 | +32.3 | 0 | 0 | yes |
+| `gd_out` | 4,823 | 0 | 1,731.1 | 34.0% | +431.2 | 0.0 | +23.9 | +715.1 | +11.7 | 0 | 0 | yes |
+| `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 
 The other units have no finished layout on this release.
 
-| Unit | State | Reason |
+| Unit | State at the end of this release | Reason |
 |---|---|---|
-| `gd_hint` | in detailed routing at the end of this release, with 2,165 router violations after the first pass and 276 after the second | the machine was shared with other runs, so routing took longer than the release allowed |
-| `gd_cal` | in detailed routing again | the first run was stopped by the machine's out-of-memory killer at 13.5 GB in the router's second pass, with 6,440 violations, and detailed routing was started again from the global route |
-| `gd_cfg` | in placement, at the timing repair after global placement | held back so that the smaller units and the routing of `gd_cal` had the machine |
-| `gd_alloc` | not run | the router took 13.5 GB for the 21,061 cells of `gd_cal`, so the 49,278 cells of `gd_alloc` were not started while other layouts held the memory |
-| `gd_est`, `gd_qwin`, `gd_burst`, `gd_pwr` | not run | their RTL was still changing in this release |
+| `gd_cal` | in detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
+| `gd_pwr` | in detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
+| `gd_cfg` | run only up to clock-tree synthesis (`cts` of the flow), to be routed after `gd_cal` | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
+| `gd_alloc`, `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and `gd_cal` held the one place for a unit above 20,000 cells until the end of the release |
 
 ### Gate-level simulation
 
@@ -433,10 +440,12 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- Only `gd_out`, `gd_rpt` and the wake intake have a finished layout on this release
-  (see *Layout*). `gd_hint`, `gd_cal` and `gd_cfg` were not finished in time on the
-  shared machine, `gd_alloc` was not started for want of memory, and `gd_est`,
-  `gd_qwin`, `gd_burst` and `gd_pwr` were not run because their RTL was still changing.
+- Five units have a finished layout on this release, and all five met: `gd_hint`,
+  `gd_qwin`, `gd_out`, `gd_rpt` and the wake intake (see *Layout*). `gd_cal` and `gd_pwr`
+  were in detailed routing and `gd_cfg` had been run only up to clock-tree synthesis when
+  the release was made, and `gd_alloc`, `gd_est` and `gd_burst` were not run. The layouts
+  ran at nice 15 beside simulations and builds at normal priority. No run failed, but
+  six units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
 - `make gl` failed on the netlist of this release before its last RTL change. The grant
@@ -444,7 +453,7 @@ a test, a probe or by reasoning.
   `gnt_tvalid_o` was low, because it came from the unreset data register of the output
   buffer in `gd_out_emit`. The other 10 control outputs were known. `gnt_tlast_o` is now
   gated with the buffer's valid flag, but `make synth-pnr` and `make gl` were not run
-  again after that change, and the `gd_out` layout above is of the RTL before it.
+  again after that change. The `gd_out` layout above is of the gated RTL.
 - No top-level test of the C++ harness has run on the synthesized netlist. The harness
   reads internal signals through its probes and has no build without them.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
