@@ -186,9 +186,9 @@ The other units have no finished layout on this release.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
-| `gd_cal` | in detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
-| `gd_pwr` | in detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
-| `gd_cfg` | run only up to clock-tree synthesis (`cts` of the flow), to be routed after `gd_cal` | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
+| `gd_cal` | in the first pass of detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
+| `gd_pwr` | in the first pass of detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
+| `gd_cfg` | placed and through clock-tree synthesis (`cts` of the flow) at 32% utilization, with +307.7 ps setup and no negative hold slack estimated there, and not routed | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
 | `gd_alloc`, `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and `gd_cal` held the one place for a unit above 20,000 cells until the end of the release |
 
 ### Gate-level simulation
@@ -442,8 +442,8 @@ a test, a probe or by reasoning.
   runs use traffic-monitored allocs on their residue ports instead.
 - Five units have a finished layout on this release, and all five met: `gd_hint`,
   `gd_qwin`, `gd_out`, `gd_rpt` and the wake intake (see *Layout*). `gd_cal` and `gd_pwr`
-  were in detailed routing and `gd_cfg` had been run only up to clock-tree synthesis when
-  the release was made, and `gd_alloc`, `gd_est` and `gd_burst` were not run. The layouts
+  were in their first pass of detailed routing and `gd_cfg` had been run only up to
+  clock-tree synthesis when the release was made, and `gd_alloc`, `gd_est` and `gd_burst` were not run. The layouts
   ran at nice 15 beside simulations and builds at normal priority. No run failed, but
   six units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
