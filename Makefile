@@ -181,9 +181,10 @@ test-models: $(TEST_MODELS)
 	@echo "test: $(words $(TEST_MODELS)) models built"
 
 # Run the checks of CI side by side under one job limit, and give each one's wall and CPU
-# time. The models of make test are built first. make coverage runs after make test and
-# reports the coverage files of its runs. Every check runs even when another fails.
-CI_TARGETS ?= lint test elab mutants coverage formal
+# time. The models of make test are built first. make coverage, when it is one of the
+# checks, runs after make test and reports the coverage files of its runs. Every check runs
+# even when another fails.
+CI_TARGETS ?= lint test elab mutants formal
 CI_DIR := $(BUILD_DIR)/ci
 CI_COVERAGE_ARGS := $(if $(filter test,$(CI_TARGETS)),COV_TEST=)
 

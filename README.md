@@ -84,24 +84,30 @@ You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwu
 C++ compiler, ccache and GNU make. The checks that CI runs are
 
 ```
-make lint test elab mutants coverage formal
+make lint test elab mutants formal
 ```
+
+and `make coverage` is the sixth check, which is not in CI yet because it has not been
+run to the end (see the known issues). The builds of `make test` count coverage, so
+`make coverage` only adds the report of the files that the runs of `make test` write.
 
 `.ci/run` installs the packages, checks the tools and runs these with `make ci`, which
 builds the models of `make test` first, then runs the checks side by side under one
-job limit and prints the wall and CPU time of each. The builds of `make test` count
-coverage, so `make coverage` in `make ci` waits for `make test` and reports the files of
-its runs. Make runs independent builds and tests side by side, one job per core (`nproc`)
-unless `-j` or `JOBS` is given, and every Verilator build compiles through ccache (cache
-in `build/ccache`). The times
-below are wall and CPU times from one `.ci/run` of `lint test elab mutants formal` in a
-clean clone of the previous release, before `make test` built with coverage (with an
-empty HOME), on an 8-core machine that layout and acceptance runs of lower priority
-loaded throughout. A `.ci/run` of all six checks with coverage was started on this
-release on the same machine at a load average of 35 to 45. When this table was written,
-`make lint` (201 s), `make elab` (466 s) and `make formal` (2,864 s) had passed and the
-models were built (4,022 s), and `make test`, `make mutants` and `make coverage` were
-still running.
+job limit and prints the wall and CPU time of each (`make ci CI_TARGETS="lint test elab
+mutants coverage formal"` adds the report after `make test`). Make runs independent builds
+and tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, and
+every Verilator build compiles through ccache (cache in `build/ccache`). The times below
+are wall and CPU times from one `.ci/run` of `lint test elab mutants formal` in a clean
+clone of the previous release, before `make test` built with coverage (with an empty
+HOME), on an 8-core machine that layout and acceptance runs of lower priority loaded
+throughout. A `.ci/run` of all six checks was started on a clean clone of this release
+with an empty HOME while layouts, acceptance runs and other builds shared the machine.
+Before the release was made, `make lint` (313 s), `make elab` (500 s) and `make formal`
+(1,635 s) had passed, and the models of `make test` were built in 2,283 s, most of it one
+compiler process on the clock-edge function of the top-level harness with its coverage
+counters. The harness now splits its functions (`--output-split-cfuncs`), which built it
+in 200 s on the same machine and ran `main_small` 10% slower. The run of `make test`,
+`make mutants` and `make coverage` had not ended when the release was made.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
@@ -109,7 +115,7 @@ still running.
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 86 s (36 s CPU) |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,179 s (3,943 s CPU) without coverage, not measured with coverage |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test or proved equivalent with eqy, one row per core, failing on any row that is not killed, proved or waived | 851 s (3,648 s CPU) |
-| `make coverage` | merges the coverage files of the runs of `make test`, whose builds count coverage (the top-level harness only for the units without a bench of their own), and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not measured to the end |
+| `make coverage` | merges the coverage files of the runs of `make test`, whose builds count coverage (the top-level harness only for the units without a bench of their own), and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | not in CI, not run to the end |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 548 s (512 s CPU) |
 | `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,508 s for `lint test elab mutants formal` (9,123 s CPU), of which 329 s (964 s CPU) built the models, on the previous release. Not measured to the end with coverage |
 | `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
@@ -384,26 +390,26 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- `make coverage` is in CI but has not been run to the end on this release, so no
-  measured `make ci` time with coverage exists and the targets of 30 minutes on 8 cores
-  and 100 minutes on 2 are unconfirmed. The builds of `make test` now count coverage and
-  the top-level harness counts only the units without a bench, which on the one-port
-  `gd_top` bench cost 1.5 times the build and 2.2 times the run time of a build without
-  coverage (2.3 and 3.4 times when every unit is counted). The four-port harness with
-  coverage took about 2,650 s of compile time in a clean clone, 889 s of it for its
-  coverage table, which now compiles at `-O0` (12.5 s). The mutant copies build without
-  coverage and so no longer reuse the compiled objects of `make test`. The figures so far
-  come from the unit benches and five top-level tests on a harness that counted every unit
-  (`rate_switch_mid_cycle`, `deleted_alloc_record`, `dr1_wake_edges`, `hint_window`,
-  `big_onu`): 96.4% of lines and 95.8% of branches of `rtl/`, with `rtl/cfg` lines at
-  89.1% (mostly the 256 case lines of `gd_recip_rom`), `rtl/out` branches at 86.6% and
-  `rtl/qwin` branches at 89.8%, below the 90% target. `dv/cover/misses.tsv` and
-  `dv/cover/exclusions.tsv` hold no rows yet, so the target fails today. In that partial
-  run the cover points `c_record_old_generation`, `c_window_skipped`,
-  `gd_out_emit.c_marker_merged`, `gd_qwin_eqd.c_forward`, `c_post_lost`, `c_saturate`,
-  `gd_qwin_place.c_skip` and `c_spill_in_cycle` were not hit.
-  `c_calendar_grant_beside_window` does not tell a hinted low-latency grant from a
-  fixed-interval one.
+- `make coverage` is not in CI, because it has not been run to the end on this release,
+  so the coverage target of 90% per unit and the CI time targets of 30 minutes on 8 cores
+  and 100 minutes on 2 with coverage are unconfirmed. The builds of `make test` count
+  coverage and the top-level harness counts only the units without a bench, which on the
+  one-port `gd_top` bench cost 1.5 times the build and 2.2 times the run time of a build
+  without coverage (2.3 and 3.4 times when every unit is counted). The mutant copies build
+  without coverage and so no longer reuse the compiled objects of `make test`. The
+  figures so far come from the unit benches and five top-level tests on a harness that
+  counted every unit (`rate_switch_mid_cycle`, `deleted_alloc_record`, `dr1_wake_edges`,
+  `hint_window`, `big_onu`): 96.4% of lines and 95.8% of branches of `rtl/`, with
+  `rtl/cfg` lines at 89.1% (mostly the 256 case lines of `gd_recip_rom`, which
+  `weight_sweep` now reads for every weight), `rtl/out` branches at 86.6% and `rtl/qwin`
+  branches at 89.8%, below the 90% target. Of the cover points that run missed, a build
+  that counts cover points only showed each hit by a test of `make test`:
+  `c_record_old_generation` by `error_records` (28), `c_window_skipped` and
+  `gd_qwin_place.c_skip` by `r2_2_window_skip` (11), `c_spill_in_cycle` by the same test
+  (4), `gd_qwin_eqd.c_post_lost` and `c_saturate` by `eqd_overflow` (6 and 8),
+  `gd_out_emit.c_marker_merged` by `truncation_markers` (1) and `gd_qwin_eqd.c_forward`
+  by the new `eqd_back_to_back` (4). `c_calendar_grant_beside_window` does not tell a
+  hinted low-latency grant from a fixed-interval one.
 - Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
   cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
   settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
@@ -502,13 +508,18 @@ a test, a probe or by reasoning.
   ran only in the one-port layout build, in `make test-top-pnr` (`main_full` and
   `main_small`) and at gate level. The allocator benches have no such option.
 - `.ci/run` of `lint test elab mutants formal` took 1,508 s in `make ci` (about 26
-  minutes with the package and tool checks) in a clean clone of this release on 8 cores,
+  minutes with the package and tool checks) in a clean clone of the previous release, whose
+  `make test` built without coverage, on 8 cores,
   which layout and acceptance runs of lower priority loaded throughout. Its checks used
   9,123 s of CPU time, so about 76 minutes are expected on 2 cores. That figure is
   worked out from the CPU time, and no run on 2 cores was measured on this release. An
   earlier run of eight mutant rows under `taskset -c 0,1` on the loaded machine got 64%
   of the two cores. On a loaded machine each mutant row, a session of its own, gets a
   larger share of the cores than the tests of `make test`, so there `test` ends last.
+  No `.ci/run` of this release, whose `make test` counts coverage, was timed to the end,
+  so its time on 8 and on 2 cores is not known. In the run of this release on the loaded
+  machine, three top-level tests at most ran at once while the mutant rows held the other
+  job slots, and `main_small` took 151 s against 80 s on its own.
 - No test answers a write that changes a table entry or a shadow port register in the
   boundary cycle of its port, where the entry goes to the next commit.
   `commit_during_table_command` rewrites an entry with its own value, so it shows that
