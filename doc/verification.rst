@@ -533,8 +533,10 @@ cover point, from the runs of ``make test``. The builds of ``make test`` are the
 builds. Each of them is compiled with ``--coverage-line``, ``--coverage-user`` and the cover
 binds of ``dv/cover``, through the make variable ``SIM_COVERAGE_FLAGS``, so every test runs
 once and the figures come from the same runs as the test results. ``make coverage`` runs
-``make test`` and then the report. In ``make ci`` it runs after ``make test`` and only
-reads its files (``COV_TEST=`` leaves ``make test`` out). ``make mutants`` and ``make
+``make test`` and then the report. It is not one of the checks of ``.ci/run`` yet,
+because it has not been run to the end. When ``CI_TARGETS`` of ``make ci`` names it, it
+runs after ``make test`` and only reads its files (``COV_TEST=`` leaves ``make test``
+out). ``make mutants`` and ``make
 accept`` build without coverage, the acceptance runs on their own harness in
 ``build/top-tb-plain``.
 
@@ -769,6 +771,16 @@ formal`` in 2,864 s (548 s on the previous release at a lower load), and the mod
 built in 4,022 s. ``make test``, ``make mutants`` and ``make coverage`` were still running
 when this section was written, so their times, the time of the whole and the coverage
 figures of this design have not been measured.
+
+A second such run, in a clean clone with the coverage table at ``-O0`` and the four new
+top-level tests, passed ``make lint`` in 313 s, ``make elab`` in 500 s and ``make formal``
+in 1,635 s, and built the models in 2,283 s. Most of that build was one compiler process
+on the clock-edge function of the top-level harness, at ``-O2`` with its coverage counters.
+With ``--output-split-cfuncs 3000`` the same harness built in 200 s of wall time (481 s of
+processor time) on the same machine, and ``main_small:0.42`` took 88.9 s of processor
+time on it against 80.4 s on the harness with one clock-edge function, so the harness now
+splits its functions. That run had not ended ``make test``, ``make mutants`` or ``make
+coverage`` when the release was made.
 
 Before this change, five top-level tests ran with coverage on the harness that counts every
 unit (``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``,
