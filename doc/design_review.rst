@@ -78,7 +78,9 @@ Findings
        their share.
      - serious
      - A fractional credit per alloc carried across cycles.
-     - ``dr9`` (allocator testbench) and ``fairness_a``, ``fairness_b`` (top, ``make accept``)
+     - ``dr9`` (allocator testbench) and ``fairness_a``, ``fairness_b`` (top, ``make accept``).
+       ``fairness_b`` fails on this release: 2 of 240 best-effort allocs of a 13-word
+       residue end 1.03 and 1.28 words short of water-filling, where one word is allowed.
    * - DR-10
      - Iterative water-filling needs a data-dependent number of passes and misses 2%
        within the deadline.
