@@ -184,7 +184,7 @@ test-models: $(TEST_MODELS)
 # time. The models of make test are built first. make coverage, when it is one of the
 # checks, runs after make test and reports the coverage files of its runs. Every check runs
 # even when another fails.
-CI_TARGETS ?= lint test elab mutants formal
+CI_TARGETS ?= lint test elab mutants coverage formal
 CI_DIR := $(BUILD_DIR)/ci
 CI_COVERAGE_ARGS := $(if $(filter test,$(CI_TARGETS)),COV_TEST=)
 

@@ -7,8 +7,8 @@ COV_HOLES := $(COV_DIR)/holes.tsv
 
 # The builds of make test are the coverage builds, so make coverage reads the files of the runs
 # of make test. Each unit bench counts every line it builds, and the top-level harness counts
-# lines and branches only of the units without a bench (top_scope.vlt). make mutants and make
-# accept build without coverage.
+# lines and branches only of the units without a bench (top_scope.vlt), in the runs that
+# TOP_TB_COV names. make mutants and make accept build without coverage.
 COV_FLAGS := --coverage-line --coverage-user -f dv/cover/gd_cover.f
 COV_TOP_FLAGS := dv/cover/top_scope.vlt
 SIM_COVERAGE_FLAGS ?= $(COV_FLAGS)
@@ -21,7 +21,7 @@ COV_EXPECT = $(foreach b,$(ALLOC_TB_BUILDS),$(COV_DIR)/alloc-$(b)-*.dat) \
 	$(foreach b,$(BURST_TB_BUILDS),$(COV_DIR)/burst-$(b)*.dat) \
 	$(foreach b,cal cfg top,$(COV_DIR)/cal-$(b).dat) \
 	$(foreach b,$(HINT_TB_BUILDS),$(COV_DIR)/hint-$(b).*.dat) \
-	$(COV_DIR)/pwr.dat $(foreach t,$(TOP_TB_NAMES),$(COV_DIR)/top-$(t).*.dat)
+	$(COV_DIR)/pwr.dat $(foreach t,$(TOP_TB_COV_NAMES),$(COV_DIR)/top-$(t).*.dat)
 
 COVERAGE_TARGETS += coverage-report
 
@@ -31,7 +31,7 @@ COVERAGE_TARGETS += coverage-report
 coverage-report: $(COV_TEST)
 	@test -n "$(strip $(SIM_COVERAGE_FLAGS))" || { echo "error: SIM_COVERAGE_FLAGS is empty, so make test wrote no coverage" >&2; exit 1; }
 	@echo "coverage: reading the coverage files of make test in $(COV_DIR)"
-	$(PYTHON) scripts/coverage.py $(addprefix --expect ,$(COV_EXPECT)) --merged $(COV_DIR)/merged.dat \
+	$(PYTHON) scripts/coverage.py $(foreach glob,$(COV_EXPECT),--expect '$(glob)') --merged $(COV_DIR)/merged.dat \
 	  --exclusions $(COV_EXCLUSIONS) --misses $(COV_MISSES) --report $(COV_DIR)/report.txt --holes $(COV_HOLES)
 
 # Rebuild every bench when a cover bind changes

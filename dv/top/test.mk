@@ -8,24 +8,40 @@ TOP_TB_PROBES := $(TOP_TB_DIR)/probes.vlt
 TOP_RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 TOP_TB_EXTRA_FLAGS ?=
 
-# Continuous integration runs, a test name with an optional frame-count scale
-TOP_TB_CI_A := harness_selftest axil_access main_small:0.42 frame_timing:0.6 dr1_snapshot_rule:0.67 \
-	late_demand:0.5 dr7_aligned_drain:0.67 backpressure_hold truncation_markers \
-	uc4_fronthaul_short dr11_commit_refused:0.5 hint_two_same hint_deleted_alloc hint_backpressure:0.5 \
-	rate_switch_mid_cycle deleted_alloc_record power_states pwr_state_walk wake_latency dr6_calendar_sleep reset_asleep \
-	window_model_check uc5_windows dr13_window_wakes dr14_commit_window r2_2_window_skip eqd_overflow eqd_saturate eqd_back_to_back:0.75 \
-	window_kind_field:0.5 window_grant_words ranging_frame_load:0.5 window_rules
-TOP_TB_CI_B := main_full:0.67 error_records:0.6 big_onu:0.67 overload_short dr12_fec_packed:0.8 \
-	dr3_idle_poll:0.4 record_history_window:0.5 calendar_check dr5_hint_stale dr16_hint_horizon \
-	hint_snapshot_edges hint_reset uc6_reprovision:0.08 table_write_held sla_write_held dr4_wake_all r2_5_sleepers activity_wakes_short \
-	r2_6_calendar_wake dr1_wake_edges hint_window ranging_traffic reset_window rate_switch_window \
-	commit_during_table_command ranged_onu_n1:0.5 ranged_onu_n4:0.5 weight_sweep:0.75 \
-	port_off_on:0.5
+# Continuous integration runs, a test name with an optional frame-count scale, longest first
+# so that the last runs to start are short ones
+TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
+	record_history_window:0.5 power_states uc4_fronthaul_short uc5_windows r2_6_calendar_wake \
+	dr1_wake_edges reset_asleep pwr_state_walk eqd_overflow eqd_saturate uc6_reprovision:0.08 \
+	hint_window dr13_window_wakes dr6_calendar_sleep r2_2_window_skip hint_deleted_alloc \
+	ranging_traffic hint_two_same frame_timing:0.6 late_demand:0.5 error_records:0.6 \
+	hint_snapshot_edges window_kind_field:0.5 wake_latency hint_backpressure:0.5 truncation_markers \
+	hint_reset deleted_alloc_record dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
+	eqd_back_to_back:0.75 ranging_frame_load:0.5 dr4_wake_all dr14_commit_window dr3_idle_poll:0.4 \
+	window_rules ranged_onu_n1:0.5 rate_switch_window commit_during_table_command r2_5_sleepers \
+	big_onu:0.67 activity_wakes_short dr7_aligned_drain:0.67 dr1_snapshot_rule:0.67 dr5_hint_stale \
+	table_write_held main_full:0.67 reset_window port_off_on:0.5 weight_sweep:0.75 sla_write_held \
+	main_small:0.42 dr12_fec_packed:0.8 calendar_check overload_short axil_access \
+	window_model_check harness_selftest
 
-TOP_TB_CI = $(TOP_TB_CI_A) $(TOP_TB_CI_B)
+# Runs that count coverage. With the unit benches they hit every line, branch and cover
+# point that the whole list hits, and the other runs use the harness without coverage,
+# which runs them in a little over half the time.
+TOP_TB_COV := backpressure_hold dr11_commit_refused rate_switch_mid_cycle uc5_windows \
+	dr1_wake_edges reset_asleep eqd_overflow hint_window r2_2_window_skip hint_deleted_alloc \
+	frame_timing error_records hint_snapshot_edges truncation_markers deleted_alloc_record \
+	eqd_back_to_back dr4_wake_all dr14_commit_window ranged_onu_n1 rate_switch_window \
+	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access
+
 TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))
 TOP_TB_TEST_DIR := $(TOP_TB_DIR)/tests
 TOP_TB_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/,$(addsuffix .result,$(TOP_TB_NAMES)))
+TOP_TB_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_NAMES))
+ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV)),)
+$(error TOP_TB_COV names runs that are not in TOP_TB_CI: $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV)))
+endif
+# Harness of the other runs, the one of make test when it does not count coverage
+TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_PLAIN_BIN),$(TOP_TB_BIN))
 TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
@@ -66,7 +82,7 @@ TOP_TB_PNR_SIZES := -DGD_TB_PORTS=1 -DGD_TB_ONUS=64 -DGD_TB_ALLOCS=256 -DGD_TB_P
 TOP_TB_PNR_TEST ?= main_full
 
 TESTS += test-top
-TEST_MODELS += top-tb
+TEST_MODELS += top-tb $(if $(strip $(SIM_COVERAGE_FLAGS)),top-tb-plain)
 
 .PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-plain top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
 	accept-top \
@@ -118,12 +134,13 @@ test-top-hazard: $(TOP_TB_BIN)
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
 # Run every top-level test of make test in its own process, each with its own log and result
-$(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN)
+$(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN) $(TOP_TB_RUN_PLAIN_BIN)
 	@mkdir -p $(TOP_TB_TEST_DIR)
 	@rm -f $@
 	@entry="$(filter $* $*:%,$(TOP_TB_CI))"; log=$(TOP_TB_TEST_DIR)/$*.log; \
-	echo "top: $$entry started, log in $$log"; start=$$(date +%s); \
-	if $(TOP_TB_BIN) +verilator+coverage+file+$(COV_DIR)/top-$*.dat $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
+	harness=$(if $(filter $*,$(TOP_TB_COV)),$(TOP_TB_BIN),$(TOP_TB_RUN_PLAIN_BIN)); \
+	echo "top: $$entry started on $$harness, log in $$log"; start=$$(date +%s); \
+	if $$harness +verilator+coverage+file+$(COV_DIR)/top-$*.dat $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
 	  echo "top: $$(grep "^PASS $* " $$log) in $$(( $$(date +%s) - start )) s"; echo PASS > $@; \
 	else \
 	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
