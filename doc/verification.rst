@@ -183,6 +183,7 @@ Test                        What it covers
 ``reset_asleep``            Reset under traffic with ONUs asleep, a wake offered from the first cycle after reset, then sleep and wake again.
 ``dr1_wake_edges``          Wakes accepted at S-2, S-1, S and S+1, every second round behind a queue of 36 other wakes.
 ``pwr_state_walk``          ``PWR_STATE`` reads of a sleeping ONU at N = 4 with 192 of 256 ONUs asleep, their address accepted 0 to 300 cycles after a snapshot, and 0 to 30 cycles after a boundary with a commit, some after a command written during the walk. Each read is compared with the model's settled state, and the reads that wait are counted and their wait checked against ``NUM_ONUS + 11`` cycles from the snapshot.
+``pwr_cmd_held_read``       A ``PWR_STATE`` read at N = 2 with 192 of 256 ONUs asleep, its address accepted 0, 2 or 20 cycles after a snapshot, and a ``PWR_CMD`` for the read's ONU written 1, 6 or 40 cycles after the address, before the answer. Every other snapshot is a boundary with a commit. The answer must match the model's settled state with the command pending, and a second read after the walk is compared with the model, which keeps the command pending. The test counts the rounds whose command response came between the address and the answer of a held read, and fails when there are none.
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
 ==========================  ==============================================================
 

@@ -149,6 +149,47 @@ void start_sleeping_ports(Env& env, PortPlan (&plans)[2], int onus, double load,
   for (int p = 0; p < 2; ++p) rep().info("port %d: %s", p, state_census(env, p).c_str());
 }
 
+// Port 0 with every ONU of the build, one alloc each and phases of 0 to 4 frames
+PortPlan start_walk_port(Env& env, uint8_t cycle_code) {
+  PowerShape shape;
+  shape.cycle_code = cycle_code;
+  shape.snapshot_offset = 5000;
+  shape.onus = kOnus;
+  shape.allocs_per_onu = 1;
+  shape.load = 0.6;
+  shape.sleep_min = 0;
+  shape.sleep_max = 4;
+  shape.aware_max = 3;
+  return start_power_port(env, 0, shape);
+}
+
+// Start port 0, then put three ONUs of four to sleep, so that each walk visits most of the port
+std::vector<int> sleep_three_of_four(Env& env, const std::vector<int>& onus, uint64_t lock_frames,
+                                     uint64_t frames) {
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, lock_frames, "lock");
+  std::vector<int> sleepers;
+  for (size_t i = 0; i < onus.size(); ++i) {
+    if (i % 4 != 0) sleepers.push_back(onus[i]);
+  }
+  sleep_onus(env, 0, sleepers, 0);
+  run_frames(env, frames, "enter the states");
+  rep().info("port 0: %s", state_census(env, 0).c_str());
+  return sleepers;
+}
+
+// Wake some ONUs and command others before a snapshot
+void stir_onus(Env& env, const std::vector<int>& onus) {
+  for (int i = 0; i < 6; ++i) {
+    const int onu = onus[env.rng().below(static_cast<uint32_t>(onus.size()))];
+    if (env.rng().chance(0.5)) {
+      env.wake().push(wake_beat(0, onu));
+    } else {
+      power_command(env, 0, onu, env.rng().range(0, 3));
+    }
+  }
+}
+
 }  // namespace
 
 // Every command in every state, the timers of every state, sleep and wake in one frame, commands
@@ -803,17 +844,7 @@ TB_TEST(test_pwr_state_walk, "pwr_state_walk", 710) {
   const uint64_t rounds = scaled(14, args);
   env.set_watchdog((rounds * 3 + 40) * 2 * kNominalPeriod);
   env.reset();
-  PowerShape shape;
-  shape.cycle_code = 2;
-  shape.snapshot_offset = 5000;
-  shape.onus = kOnus;
-  shape.allocs_per_onu = 1;
-  shape.load = 0.6;
-  shape.sleep_min = 0;
-  shape.sleep_max = 4;
-  shape.aware_max = 3;
-  const PortPlan plan = start_power_port(env, 0, shape);
-  const std::vector<int> onus = onus_of(plan);
+  const std::vector<int> onus = onus_of(start_walk_port(env, 2));
 
   // Count the snapshots of port 0 to know which one is a boundary
   uint64_t snapshots = 0;
@@ -825,17 +856,8 @@ TB_TEST(test_pwr_state_walk, "pwr_state_walk", 710) {
     if (event.boundary) last_boundary = snapshots;
     boundary_at[event.cycle] = event.boundary;
   });
-  env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 3, "lock");
 
-  // Put three ONUs of four to sleep, so that each walk visits most of the port
-  std::vector<int> sleepers;
-  for (size_t i = 0; i < onus.size(); ++i) {
-    if (i % 4 != 0) sleepers.push_back(onus[i]);
-  }
-  sleep_onus(env, 0, sleepers, 0);
-  run_frames(env, 5, "enter the states");
-  rep().info("port 0: %s", state_census(env, 0).c_str());
+  const std::vector<int> sleepers = sleep_three_of_four(env, onus, 3, 5);
 
   uint64_t held = 0;
   uint64_t held_first = 0;
@@ -861,14 +883,7 @@ TB_TEST(test_pwr_state_walk, "pwr_state_walk", 710) {
 
     // Wake some sleepers and command some ONUs before the snapshot, then select one ONU
     fast_axil(env);
-    for (int i = 0; i < 6; ++i) {
-      const int onu = onus[env.rng().below(static_cast<uint32_t>(onus.size()))];
-      if (env.rng().chance(0.5)) {
-        env.wake().push(wake_beat(0, onu));
-      } else {
-        power_command(env, 0, onu, env.rng().range(0, 3));
-      }
-    }
+    stir_onus(env, onus);
     const int onu = sleepers[env.rng().below(static_cast<uint32_t>(sleepers.size()))];
     env.write(port_reg(0, kPortPwrState), static_cast<uint32_t>(onu));
     const uint64_t snap = env.timer(0).next_snapshot_estimate();
@@ -942,6 +957,105 @@ TB_TEST(test_pwr_state_walk, "pwr_state_walk", 710) {
     rep().error("the rounds did not hold a read at the snapshot, at a boundary with a commit and in "
                 "another walk");
   }
+  final_checks(env, {0});
+}
+
+// PWR_CMD for the ONU of a held PWR_STATE read, written between the read's address and its answer.
+// The answer carries the fields settled at the snapshot and shows the command pending.
+TB_TEST(test_pwr_cmd_held_read, "pwr_cmd_held_read", 712) {
+  static const uint64_t kReadOffsets[] = {0, 2, 20};
+  static const uint64_t kCommandDelays[] = {1, 6, 40};
+  const uint64_t rounds = scaled(6, args);
+  env.set_watchdog((rounds * 2 + 30) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> onus = onus_of(start_walk_port(env, 1));
+  std::map<uint64_t, bool> boundary_at;
+  env.set_frame_hook([&](const FrameEvent& event) {
+    if (event.port == 0 && event.snapshot) boundary_at[event.cycle] = event.boundary;
+  });
+
+  const std::vector<int> sleepers = sleep_three_of_four(env, onus, 2, 3);
+
+  uint64_t reached = 0;
+  uint64_t reached_boundary = 0;
+  uint64_t reached_commit = 0;
+  uint64_t same_cycle = 0;
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const uint64_t offset = kReadOffsets[round % 3];
+    const uint64_t delay = kCommandDelays[(round / 3) % 3];
+    wait_quiet(env, 0);
+
+    // Request a commit before every boundary, whose walk waits for the commit copy
+    const bool commit = !boundary_at.empty() && !boundary_at.rbegin()->second;
+    if (commit) env.commit(0);
+
+    // Wake and command some ONUs before the snapshot, then select a sleeper, the last one of the
+    // port in even rounds so that the walk reaches it late
+    fast_axil(env);
+    stir_onus(env, onus);
+    const int onu =
+        round % 2 == 0 ? sleepers.back() : sleepers[env.rng().below(static_cast<uint32_t>(sleepers.size()))];
+    env.write(port_reg(0, kPortPwrState), static_cast<uint32_t>(onu));
+    const uint64_t snap = env.timer(0).next_snapshot_estimate();
+
+    // Read at the chosen cycle of the walk, then write the command once the address is taken
+    env.wait_until([&] { return env.cycle() >= snap + offset; }, 2 * kNominalPeriod, "the read cycle");
+    AxilOpPtr read = env.axil().post_read(port_reg(0, kPortPwrState));
+    env.wait_until([&] { return read->addr_cycle != 0; }, 100, "the PWR_STATE address");
+    env.wait_until([&] { return env.cycle() >= read->addr_cycle + delay; }, 100, "the command cycle");
+    const int state = env.rng().range(0, 3);
+    AxilOpPtr command = env.axil().post_write(port_reg(0, kPortPwrCmd),
+                                              static_cast<uint32_t>(onu) | (static_cast<uint32_t>(state) << 8));
+    env.wait_until([&] { return (read->done || read->aborted) && command->done; }, 4 * kNominalPeriod,
+                   "the PWR_STATE answer and the command response");
+    normal_axil(env);
+
+    // The model answers with the state settled at the snapshot and the commands before the answer
+    uint32_t expected = 0;
+    int resp = 0;
+    env.model().reg_read(port_reg(0, kPortPwrState), read->resp_cycle, expected, resp);
+    const bool boundary = boundary_at.count(snap) && boundary_at[snap];
+    const bool between = command->resp_cycle > read->addr_cycle && command->resp_cycle < read->resp_cycle;
+    const bool held = read->resp_cycle - read->addr_cycle > 3;
+    const int64_t at = static_cast<int64_t>(read->addr_cycle) - static_cast<int64_t>(snap);
+    const char* where = boundary ? (commit ? " of a boundary with a commit" : " of a boundary") : "";
+    rep().info("round %llu: ONU %d, read accepted at S%+lld%s, command to %s answered at S%+lld, read answered "
+               "at S%+lld: 0x%08x, model 0x%08x", static_cast<unsigned long long>(round), onu,
+               static_cast<long long>(at), where, kStateNames[state],
+               static_cast<long long>(command->resp_cycle - snap), static_cast<long long>(read->resp_cycle - snap),
+               read->rdata, expected);
+
+    // A command answered in the cycle of the read's answer is left out of the [12] comparison
+    uint32_t mask = ~0u;
+    if (command->resp_cycle == read->resp_cycle) {
+      mask &= ~(1u << 12);
+      ++same_cycle;
+    }
+    if ((read->rdata & mask) != (expected & mask) || read->resp != resp) {
+      rep().error("round %llu: PWR_STATE of ONU %d read 0x%08x resp %u, model 0x%08x resp %d",
+                  static_cast<unsigned long long>(round), onu, read->rdata, read->resp, expected, resp);
+    }
+    if (between && held) {
+      ++reached;
+      reached_boundary += boundary;
+      reached_commit += boundary && commit;
+      if (((read->rdata >> 12) & 1) == 0) {
+        rep().error("round %llu: PWR_STATE of ONU %d read 0x%08x without the command written at S%+lld pending",
+                    static_cast<unsigned long long>(round), onu, read->rdata,
+                    static_cast<long long>(command->resp_cycle - snap));
+      }
+    }
+
+    // The settling leaves the command pending for the next read as well
+    read_power_state(env, 0, onu);
+  }
+  env.set_frame_hook(nullptr);
+  rep().info("%llu of %llu rounds wrote the command between the address of a held read and its answer, "
+             "%llu of them at a boundary, %llu with a commit, %llu answered in the cycle of the command response",
+             static_cast<unsigned long long>(reached), static_cast<unsigned long long>(rounds),
+             static_cast<unsigned long long>(reached_boundary), static_cast<unsigned long long>(reached_commit),
+             static_cast<unsigned long long>(same_cycle));
+  if (reached == 0) rep().error("no command was written between the address of a held read and its answer");
   final_checks(env, {0});
 }
 

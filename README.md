@@ -373,8 +373,9 @@ a test, a probe or by reasoning.
 - The harness compares a `PWR_STATE` read with the model when the read completes. A read
   whose address is accepted in the cycle before a snapshot is answered with the earlier
   state, which the model no longer holds by then, so `pwr_state_walk` aims its reads at
-  the snapshot cycle and later and the other tests read away from snapshots. No test
-  writes a `PWR_CMD` between the address of a held read and its answer.
+  the snapshot cycle and later and the other tests read away from snapshots.
+  `pwr_cmd_held_read` writes a `PWR_CMD` for the read's ONU between the address of a
+  held read and its answer, and compares the answer with the model at the answer cycle.
 - A wake request for an ONU at or above `NUM_ONUS` is dropped and counted at acceptance,
   not in step 1 of the snapshot, and the drops of all ports pass one counter, so a drop
   is counted a few cycles after the snapshot that judged it.
