@@ -245,6 +245,7 @@ Test                                What it covers
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
 ``sla_write_held``                  An SLA write of port 0 posted in the boundary cycle of a port 0 commit, to the last of the 16 allocs that the copy takes, which raises the alloc's fixed words by 500. It is answered only after the copy, and every map matches the model, which puts the new entry in use at the next commit.
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
+``commit_boundary_writes``          At N = 1 with a commit requested early in every frame, one write a frame changes an SLA entry's fixed words, an ONU entry's profile, the size of an every-frame calendar entry, the guard words of ``PROFILE0`` or the rate in ``PORT_CTRL``. Its response is aimed at the boundary cycle S for each kind, then at S-1 or S+1 for the SLA, ONU and calendar entries, from the write latency measured away from the snapshot. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles of each kind and fails a kind that never answered in S.
 ==================================  ==============================================================
 
 These run in ``make test``, each in a process of its own and side by side, one per core.

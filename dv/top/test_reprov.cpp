@@ -1,9 +1,12 @@
 // Reprovisioning in service
 
 #include <algorithm>
+#include <array>
 #include <iterator>
 #include <map>
 #include <set>
+#include <string>
+#include <utility>
 
 #include "tb_plan.h"
 #include "tb_report.h"
@@ -609,14 +612,14 @@ TableCommand finish_command(const AxilOpPtr& op, const char* what) {
   return command;
 }
 
-// Reset, provision port 0 at N = 1 and run it for four frames
-PortBook warm_up_port(Env& env) {
+// Reset, provision port 0 at N = 1 and run it for a few frames
+PortBook warm_up_port(Env& env, uint64_t frames = 4) {
   env.set_watchdog(40 * 2 * kNominalPeriod);
   env.reset();
   std::set<int> reserved;
   PortBook book = provision(env, 0, small_shape(0, 20000), reserved);
   env.start_sync(0, 100, kNominalPeriod);
-  run_frames(env, 4, "warm-up");
+  run_frames(env, frames, "warm-up");
   fast_axil(env);
   return book;
 }
@@ -823,6 +826,162 @@ TB_TEST(test_commit_during_table_command, "commit_during_table_command", 705) {
     run_frames(env, 2, "after the commit");
   }
   env.set_snap_hook(nullptr);
+  normal_axil(env);
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+  check_all_held(env, 0);
+}
+
+namespace {
+
+constexpr int kBoundaryKinds = 5;
+const char* const kBoundaryNames[kBoundaryKinds] = {"SLA entry", "ONU entry", "calendar entry", "PROFILE0",
+                                                    "PORT_CTRL"};
+
+// Next value of each changed entry or register, written by one aimed write
+class BoundaryChanges {
+ public:
+  BoundaryChanges(Env& env, PortBook& book)
+      : env_(env), book_(book), alloc_(book.allocs.begin()->second), onu_(book.onus.at(alloc_.onu)),
+        cal_(book.cal[0]), base_fixed_(alloc_.fixed), base_size_(cal_.fixed_size),
+        base_guard_(book.setup.profile[0].guard) {}
+
+  // Load the table window for a change of one kind, or for a rewrite of the value in use, and
+  // return the address and data of the write to aim
+  std::pair<uint16_t, uint32_t> prepare(int kind, bool change) {
+    const uint32_t step = change ? ++changes_[kind] % 2 : changes_[kind] % 2;
+    switch (kind) {
+      case 0:
+        alloc_.fixed = base_fixed_ + (changes_[kind] ? 20 + 37 * step : 0);
+        alloc_.maximum = std::max(alloc_.maximum, alloc_.fixed + alloc_.assured);
+        select_entry(env_, 0, 0, alloc_.index,
+                     sla_words({true, alloc_.alloc_id, static_cast<uint32_t>(alloc_.onu), alloc_.elig,
+                                alloc_.est_mode, alloc_.timing, alloc_.fixed, alloc_.weight, alloc_.assured,
+                                alloc_.maximum}));
+        return {kRegTblCmd, 2};
+      case 1:
+        if (change) onu_.profile = static_cast<uint8_t>((onu_.profile + 1) % 3);
+        select_entry(env_, 0, 1, onu_.onu,
+                     onu_words({true, onu_.profile, false, onu_.report_alloc, onu_.doze_frames,
+                                onu_.sleep_frames, onu_.aware_frames}));
+        return {kRegTblCmd, 2};
+      case 2:
+        cal_.fixed_size = static_cast<uint16_t>(base_size_ + 11 * step);
+        select_entry(env_, 0, 2, 10,
+                     cal_words({cal_.alloc, cal_.valid, cal_.interval, cal_.fixed_size, cal_.phase,
+                                cal_.default_size, cal_.max_size}));
+        return {kRegTblCmd, 2};
+      case 3: {
+        gd::Profile& prof = book_.setup.profile[0];
+        prof.guard = static_cast<uint8_t>(base_guard_ + 3 * step);
+        return {port_reg(0, kPortProfile0), prof.guard | (static_cast<uint32_t>(prof.preamble) << 8) |
+                                                (static_cast<uint32_t>(prof.fec) << 16)};
+      }
+      default:
+        if (change) book_.setup.rate = book_.setup.rate == 2 ? 1 : 2;
+        return {port_reg(0, kPortCtrl),
+                book_.setup.rate | (static_cast<uint32_t>(book_.setup.cycle_code) << 4)};
+    }
+  }
+
+  std::string describe(int kind) const {
+    switch (kind) {
+      case 0: return strf("alloc %d fixed %u", alloc_.index, alloc_.fixed);
+      case 1: return strf("ONU %d profile %u", onu_.onu, onu_.profile);
+      case 2: return strf("entry 10 fixed size %u", cal_.fixed_size);
+      case 3: return strf("guard %u", book_.setup.profile[0].guard);
+      default: return strf("rate %u", book_.setup.rate);
+    }
+  }
+
+ private:
+  Env& env_;
+  PortBook& book_;
+  AllocSpec alloc_;
+  OnuSpec onu_;
+  gd::CalEntry cal_;
+  uint32_t base_fixed_;
+  uint16_t base_size_;
+  uint8_t base_guard_;
+  std::array<uint32_t, kBoundaryKinds> changes_{};
+};
+
+// Cycles from posting a write of one kind to its response, away from any snapshot
+uint64_t write_latency(Env& env, BoundaryChanges& changes, int kind) {
+  const std::pair<uint16_t, uint32_t> write = changes.prepare(kind, false);
+  const uint64_t posted = env.cycle();
+  AxilOpPtr op = env.axil().post_write(write.first, write.second);
+  env.wait_until([&] { return op->done; }, 10000, "a calibration write");
+  if (op->resp != kRespOkay) rep().error("%s: calibration write response %u", kBoundaryNames[kind], op->resp);
+  return op->resp_cycle - posted;
+}
+
+}  // namespace
+
+// Table entries and shadow port registers changed by writes answered in the boundary cycle of a
+// commit and in the cycles beside it
+TB_TEST(test_commit_boundary_writes, "commit_boundary_writes", 711) {
+  static const int64_t kAims[] = {0, -1, 1};
+  const uint64_t rounds = scaled(8, args);
+  PortBook book = warm_up_port(env, 2);
+  env.set_watchdog((rounds + 12) * 2 * kNominalPeriod);
+  BoundaryChanges changes(env, book);
+
+  // Request a commit early in each frame, then aim one changed write at the next boundary. The
+  // first rounds aim every kind at the boundary cycle, the later ones at the cycles beside it.
+  std::array<uint64_t, kBoundaryKinds> latency{};
+  std::array<std::map<int64_t, uint64_t>, kBoundaryKinds> landed;
+  for (uint64_t round = 0; round < rounds; ++round) {
+    const int kind = static_cast<int>(round % kBoundaryKinds);
+    const uint64_t side = 1 + (round % kBoundaryKinds + round / kBoundaryKinds) % 2;
+    const int64_t aim = kAims[round < kBoundaryKinds ? 0 : side];
+    if (env.cycle() > env.timer(0).last_snapshot() + kNominalPeriod / 2) wait_after_snapshot(env, 0);
+    env.commit(0);
+
+    // Time every kind of write in the first frame, away from the snapshot
+    if (round == 0) {
+      env.run(2000);
+      for (int timed = 0; timed < kBoundaryKinds; ++timed) {
+        latency[timed] = write_latency(env, changes, timed);
+        rep().info("%s: write answered %llu cycles after it was posted", kBoundaryNames[timed],
+                   static_cast<unsigned long long>(latency[timed]));
+      }
+    }
+
+    const std::pair<uint16_t, uint32_t> write = changes.prepare(kind, true);
+    const uint64_t boundary = env.timer(0).next_snapshot_estimate();
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + aim) - latency[kind];
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    AxilOpPtr op = env.axil().post_write(write.first, write.second);
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed write");
+    if (op->resp != kRespOkay) rep().error("%s: aimed write response %u", kBoundaryNames[kind], op->resp);
+    const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(boundary);
+    ++landed[kind][at];
+    rep().info("round %llu: %s, %s, aimed at S%+lld, answered at S%+lld", static_cast<unsigned long long>(round),
+               kBoundaryNames[kind], changes.describe(kind).c_str(), static_cast<long long>(aim),
+               static_cast<long long>(at));
+
+    // Follow the latency of a write that the boundary did not hold
+    if (at < 0) latency[kind] = op->resp_cycle - post;
+  }
+
+  // Commit the writes of the last boundary and check the map that uses them
+  if (env.cycle() > env.timer(0).last_snapshot() + kNominalPeriod / 2) wait_after_snapshot(env, 0);
+  env.commit(0);
+  env.run(kNominalPeriod + 10000);
+
+  // Print where the responses landed, and fail a kind that never reached the boundary cycle
+  for (int kind = 0; kind < kBoundaryKinds; ++kind) {
+    std::string line;
+    for (const auto& entry : landed[kind]) {
+      line += strf(" S%+lld:%llu", static_cast<long long>(entry.first),
+                   static_cast<unsigned long long>(entry.second));
+    }
+    rep().info("%s: responses at%s", kBoundaryNames[kind], line.c_str());
+    if (!landed[kind].count(0)) {
+      rep().error("%s: no write response landed in the boundary cycle", kBoundaryNames[kind]);
+    }
+  }
   normal_axil(env);
   final_checks(env, {0});
   check_commit_count(env, 0);
