@@ -53,12 +53,19 @@ void Probes::sample() {
     }
     if (value.width < 64) raw &= (1ULL << value.width) - 1;
     value.total += value.kind == ProbeKind::kActiveCycles ? (raw != 0) : __builtin_popcountll(raw);
+    if (raw == 0) continue;
+    if (value.first_active == 0) value.first_active = cycles_;
+    value.last_active = cycles_;
   }
 }
 
 void Probes::clear() {
   cycles_ = 0;
-  for (ProbeValue& value : values_) value.total = 0;
+  for (ProbeValue& value : values_) {
+    value.total = 0;
+    value.first_active = 0;
+    value.last_active = 0;
+  }
 }
 
 uint64_t Probes::total(const std::string& label) const {

@@ -78,6 +78,9 @@ struct ProbeValue {
   const void* data = nullptr;
   int width = 0;
   uint64_t total = 0;
+  // Samples since the last clear, counted from 1, in which the signal was first and last nonzero
+  uint64_t first_active = 0;
+  uint64_t last_active = 0;
 };
 
 class Probes {
