@@ -169,7 +169,9 @@ est entry, ``REPORT`` words and both bits, lies after the calendar region, and f
 burst of its own, and that no ONU has two bursts in a frame. The wake tracker offers
 wake requests in chosen cycles, holds them while ``wake_tready_o`` is low, and measures
 the frames from the frame in which each request was accepted to the ONU's next grant
-(target at most 2).
+(target at most 2). The probes of the parked entries also keep the first and last cycle
+in which each signal was set, and ``wake_all_parked`` times the return walk of a gather
+from them.
 
 ==========================  ==============================================================
 Test                        What it covers
@@ -184,6 +186,7 @@ Test                        What it covers
 ``dr1_wake_edges``          Wakes accepted at S-2, S-1, S and S+1, every second round behind a queue of 36 other wakes.
 ``pwr_state_walk``          ``PWR_STATE`` reads of a sleeping ONU at N = 4 with 192 of 256 ONUs asleep, their address accepted 0 to 300 cycles after a snapshot, and 0 to 30 cycles after a boundary with a commit, some after a command written during the walk. Each read is compared with the model's settled state, and the reads that wait are counted and their wait checked against ``NUM_ONUS + 11`` cycles from the snapshot.
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
+``wake_all_parked``         All 256 ONUs of port 0 in cyclic sleep with every one of its 1,024 alloc entries parked, each ONU's entries in one RAM half, then woken by requests accepted before one boundary snapshot while the other three ports are overloaded, three rounds. Each round fails unless the probes count 1,024 entries parked before the snapshot and 1,024 returned after it and the model has all 256 ONUs woken in it, and it checks the span of the returns against the walk bound of ``NUM_ONUS + NUM_ALLOCS + 6`` cycles.
 ==========================  ==============================================================
 
 ==========================  ==============================================================

@@ -19,9 +19,9 @@ TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
 	hint_reset deleted_alloc_record dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
 	eqd_back_to_back:0.75 ranging_frame_load:0.5 dr4_wake_all dr14_commit_window dr3_idle_poll:0.4 \
 	window_rules ranged_onu_n1:0.5 rate_switch_window commit_during_table_command r2_5_sleepers \
-	big_onu:0.67 activity_wakes_short dr7_aligned_drain:0.67 dr1_snapshot_rule:0.67 dr5_hint_stale \
-	table_write_held main_full:0.67 reset_window port_off_on:0.5 weight_sweep:0.75 sla_write_held \
-	main_small:0.42 dr12_fec_packed:0.8 calendar_check overload_short axil_access \
+	big_onu:0.67 activity_wakes_short wake_all_parked dr7_aligned_drain:0.67 dr1_snapshot_rule:0.67 \
+	dr5_hint_stale table_write_held main_full:0.67 reset_window port_off_on:0.5 weight_sweep:0.75 \
+	sla_write_held main_small:0.42 dr12_fec_packed:0.8 calendar_check overload_short axil_access \
 	window_model_check harness_selftest
 
 # Runs that count coverage. With the unit benches they hit every line, branch and cover

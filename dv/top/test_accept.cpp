@@ -946,4 +946,167 @@ TB_TEST(test_activity_wakes_short, "activity_wakes_short", 534) {
   activity_wakes(env, scaled(4, args), scaled(6, args));
 }
 
+// Probe entry of one label on one port, the table listing each label's entries in port order
+static const ProbeValue& port_probe(Env& env, const char* label, int port) {
+  int seen = 0;
+  for (const ProbeValue& value : env.probes().values()) {
+    if (value.label == label && seen++ == port) return value;
+  }
+  rep().fatal("no probe %s for port %d", label, port);
+}
+
+// Every ONU of port 0 asleep with every alloc parked, then all of them woken before one snapshot
+// while the other ports are overloaded, so that one gather returns every entry of the port
+static void wake_all_parked(Env& env, uint64_t rounds) {
+  constexpr int kWakePort = 0;
+  constexpr int kAllocsPerOnu = kAllocs / kOnus;
+  constexpr uint16_t kWakeOffset = 22000;
+  constexpr uint32_t kAfterDeadline = kNominalPeriod - 8000;
+  constexpr uint64_t kParkedAll = static_cast<uint64_t>(kOnus) * kAllocsPerOnu;
+  env.set_watchdog((2 * rounds + 12) * 2 * kNominalPeriod);
+  env.reset();
+
+  // Give ONU 2k the even allocs and ONU 2k + 1 the odd allocs of block k, so that each list lies in
+  // one half and the return walk has its longest form
+  PortPlan plan = dense_plan(env, kWakePort, kOnus, kAllocsPerOnu, 0, kWakeOffset, 20, false);
+  for (AllocSpec& a : plan.allocs) a.onu = 2 * (a.index / (2 * kAllocsPerOnu)) + (a.index & 1);
+  for (OnuSpec& onu : plan.onus) {
+    onu.report_alloc = static_cast<uint16_t>(2 * kAllocsPerOnu * (onu.onu / 2) + (onu.onu & 1));
+    onu.sleep_frames = 1000;
+    onu.aware_frames = 1;
+  }
+  apply_plan(env, kWakePort, plan);
+  fast_axil(env);
+  for (const OnuSpec& onu : plan.onus) power_command(env, kWakePort, onu.onu, 2);
+  normal_axil(env);
+
+  // Bound of the walk: a cycle per woken ONU and per entry of its longer list, and 6 more
+  std::map<int, uint64_t> half_entries[2];
+  for (const AllocSpec& a : plan.allocs) ++half_entries[a.index & 1][a.onu];
+  uint64_t walk_bound = plan.onus.size() + 6;
+  for (const OnuSpec& onu : plan.onus) walk_bound += std::max(half_entries[0][onu.onu], half_entries[1][onu.onu]);
+  rep().info("port %d: return walk bound %llu cycles, worst case NUM_ONUS + NUM_ALLOCS + 6 = %d", kWakePort,
+             static_cast<unsigned long long>(walk_bound), kOnus + kAllocs + 6);
+  if (walk_bound != static_cast<uint64_t>(kOnus + kAllocs + 6)) rep().error("the plan does not reach the worst case");
+
+  // Overload the other ports, their snapshots a little ahead of the wake port's
+  for (int p = 1; p < kPorts; ++p) {
+    PlanShape shape;
+    shape.onus = kOnus;
+    shape.allocs_per_onu = kAllocsPerOnu;
+    shape.snapshot_offset = static_cast<uint16_t>(kWakeOffset - 5403 * p);
+    shape.load = 2.5;
+    apply_plan(env, p, make_plan(env.rng(), shape));
+  }
+  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 5003 * static_cast<uint64_t>(p), kNominalPeriod);
+
+  std::string reason;
+  if (!env.probes().resolve(env.context(), reason)) rep().fatal("probes cannot be read: %s", reason.c_str());
+  env.probes().clear();
+  env.enable_probes(true);
+  run_frames(env, 2, "park every entry");
+
+  // Count the entries parked on the wake port, pushes less returns, and restart the probe counts
+  FrameTimer& timer = env.timer(kWakePort);
+  const FramerStats& stats = env.framer(kWakePort).stats();
+  uint64_t parked = 0;
+  uint64_t returned_all = 0;
+  auto take_parked = [&]() {
+    const uint64_t returned = port_probe(env, "park_return", kWakePort).total;
+    parked += port_probe(env, "park_push", kWakePort).total - returned;
+    returned_all += returned;
+    env.probes().clear();
+    return returned;
+  };
+
+  // Run past the next snapshot and the deadline of its map
+  auto past_next_map = [&](const char* what) {
+    const uint64_t previous = timer.last_snapshot();
+    env.wait_until([&] { return timer.last_snapshot() != previous; }, 2 * kNominalPeriod, what);
+    env.wait_until([&] { return timer.count() >= kAfterDeadline; }, kNominalPeriod, what);
+  };
+
+  WakeTracker tracker(env);
+  for (uint64_t round = 1; round <= rounds; ++round) {
+    // Check the case after the map whose gather parked the entries
+    past_next_map("the parking map");
+    take_parked();
+    const uint64_t asleep = env.model().sleeping_count(kWakePort);
+    const uint64_t end_before = stats.last_map_end;
+    rep().info("round %llu: %llu of %d ONUs asleep, %llu entries parked", static_cast<unsigned long long>(round),
+               static_cast<unsigned long long>(asleep), kOnus, static_cast<unsigned long long>(parked));
+    if (asleep != static_cast<uint64_t>(kOnus) || parked != kParkedAll) {
+      rep().error("round %llu: the case is not reached, %llu of %d ONUs asleep and %llu of %llu entries parked",
+                  static_cast<unsigned long long>(round), static_cast<unsigned long long>(asleep), kOnus,
+                  static_cast<unsigned long long>(parked), static_cast<unsigned long long>(kParkedAll));
+    }
+
+    // Offer a wake for every ONU of the port and run past the map of the snapshot after them
+    const uint64_t previous = timer.last_snapshot();
+    const uint64_t cleared = env.cycle();
+    const size_t first_wake = tracker.accepted().size();
+    for (const OnuSpec& onu : plan.onus) tracker.offer(kWakePort, onu.onu, env.cycle());
+    past_next_map("the wake map");
+    const uint64_t snapshot = timer.last_snapshot();
+    uint64_t in_snapshot = 0;
+    for (size_t i = first_wake; i < tracker.accepted().size(); ++i) {
+      const WakeTracker::Accepted& wake = tracker.accepted()[i];
+      in_snapshot += wake.port == kWakePort && wake.cycle > previous && wake.cycle < snapshot;
+    }
+    uint64_t woken = 0;
+    for (const OnuSpec& onu : plan.onus) woken += env.model().power(kWakePort, onu.onu).woken_settled;
+    const ProbeValue& returns = port_probe(env, "park_return", kWakePort);
+    const uint64_t first = returns.first_active ? cleared + returns.first_active - 1 - snapshot : 0;
+    const uint64_t last = returns.last_active ? cleared + returns.last_active - 1 - snapshot : 0;
+    const uint64_t span = returns.last_active ? last - first + 1 : 0;
+    const uint64_t returned = take_parked();
+    const uint64_t margin = timer.frame_start_cycle() + timer.period() - snapshot - stats.last_map_end;
+    rep().info("round %llu: %llu wakes accepted before the snapshot, %llu ONUs woken in it, %llu entries "
+               "returned from %llu to %llu cycles after it, %llu cycles against the walk bound of %llu",
+               static_cast<unsigned long long>(round), static_cast<unsigned long long>(in_snapshot),
+               static_cast<unsigned long long>(woken), static_cast<unsigned long long>(returned),
+               static_cast<unsigned long long>(first), static_cast<unsigned long long>(last),
+               static_cast<unsigned long long>(span), static_cast<unsigned long long>(walk_bound));
+    rep().info("round %llu: map released %llu cycles after its snapshot (%llu for the map before), margin %llu "
+               "cycles before its frame (at least %u)", static_cast<unsigned long long>(round),
+               static_cast<unsigned long long>(stats.last_map_end), static_cast<unsigned long long>(end_before),
+               static_cast<unsigned long long>(margin), kReleaseMargin);
+    if (in_snapshot != static_cast<uint64_t>(kOnus) || woken != static_cast<uint64_t>(kOnus) ||
+        returned != kParkedAll) {
+      rep().error("round %llu: the case is not reached, %llu wakes in one snapshot, %llu ONUs woken, %llu of %llu "
+                  "entries returned", static_cast<unsigned long long>(round),
+                  static_cast<unsigned long long>(in_snapshot), static_cast<unsigned long long>(woken),
+                  static_cast<unsigned long long>(returned), static_cast<unsigned long long>(kParkedAll));
+    }
+    if (span > walk_bound) {
+      rep().error("round %llu: the returns took %llu cycles, above the walk bound of %llu",
+                  static_cast<unsigned long long>(round), static_cast<unsigned long long>(span),
+                  static_cast<unsigned long long>(walk_bound));
+    }
+
+    // Send every ONU back to sleep at the next boundary, whose gather parks the entries again
+    tracker.check_overdue(2);
+    fast_axil(env);
+    for (const OnuSpec& onu : plan.onus) power_command(env, kWakePort, onu.onu, 2);
+    normal_axil(env);
+  }
+  run_frames(env, 2, "drain");
+  take_parked();
+  env.enable_probes(false);
+  tracker.check_overdue(2);
+  tracker.report("wake all parked");
+  rep().info("%llu entries returned by wakes, %llu parked at the end, smallest release margin %llu cycles",
+             static_cast<unsigned long long>(returned_all), static_cast<unsigned long long>(parked),
+             static_cast<unsigned long long>(env.min_margin()));
+  if (tracker.measured() != rounds * kOnus) {
+    rep().error("%llu of %llu woken ONUs were granted", static_cast<unsigned long long>(tracker.measured()),
+                static_cast<unsigned long long>(rounds * kOnus));
+  }
+  final_checks(env, all_ports());
+}
+
+TB_TEST(test_wake_all_parked, "wake_all_parked", 535) {
+  wake_all_parked(env, std::max<uint64_t>(2, scaled(3, args)));
+}
+
 }  // namespace tb

@@ -264,6 +264,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,385 wakes (825 granted in the frame they named, 1,560 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
 | Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,771 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`) |
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
+| Same, every ONU of a port asleep with all 1,024 alloc entries parked and woken at one boundary, three rounds, the other three ports overloaded | at most 2 frames, release margin at least 8,500 cycles | 2 frames largest over 768 wakes, 1,024 entries returned in every round, wake maps released 6,926 to 9,945 cycles after their snapshot with margins of 21,180 cycles and more, 0 mismatches | `make test` (`wake_all_parked`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
@@ -356,9 +357,13 @@ a test, a probe or by reasoning.
   the list of the old one. Such a gather reads every parked entry again, as every wake
   did before the lists. No run counts the table reads of commits with parked entries.
 - The return walk of a gather runs before the lanes start and takes one cycle per woken
-  ONU with parked entries and one per entry of its longer list. Its bound of
-  `NUM_ONUS + NUM_ALLOCS + 6` cycles is worked out from the RTL, and no test wakes every
-  ONU of a port with every entry parked.
+  ONU with parked entries and one per entry of its longer list. `wake_all_parked` wakes
+  all 256 ONUs of a port at one boundary with all 1,024 entries parked, each ONU's
+  entries in one RAM half, and in each of its three rounds the returns ran 1,279 cycles
+  from the first to the last, inside the bound of `NUM_ONUS + NUM_ALLOCS + 6` (1,286)
+  cycles. The cycles from `gather_start_i` to the first return and from the last return
+  to the start of the lanes are not seen at the top, so the bound is still worked out
+  from the RTL.
 - `dr1_wake_edges` cannot fill the wake queue. The `wake` stream may hold `tready` low
   only while its queue is full, and the wake intake takes one request a cycle, so the
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
