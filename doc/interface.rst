@@ -606,6 +606,7 @@ Case                                                        Outcome
 ==========================================================  ===========================================================================
 Commit write response valid in the cycle of the boundary    Applied at the next boundary, not this one.
 Table write during the commit copy of its port              Held until the copy ends, then marked for the next commit.
+Table or shadow register write response in boundary cycle   Taken by the next commit, not the one applied at that boundary.
 Two table writes to one entry before a commit               The last one is committed.
 AXI4-Lite read and write of one register at once            Free order. The read returns the old or the new value.
 Event and W1C clear of the same status bit                  The bit stays set.

@@ -526,13 +526,10 @@ a test, a probe or by reasoning.
   so its time on 8 and on 2 cores is not known. In the run of this release on the loaded
   machine, three top-level tests at most ran at once while the mutant rows held the other
   job slots, and `main_small` took 151 s against 80 s on its own.
-- The specification states which boundary takes a write answered in the boundary cycle
-  only for `COMMIT`, `PWR_CMD` and `RANGE_CMD`. For a table command or a shadow port
-  register answered in that cycle, the design and the model both leave the change to the
-  next commit, and `commit_boundary_writes` holds the design to that reading. It answers
-  a write to an SLA, ONU and calendar entry, `PROFILE0` and `PORT_CTRL` in the boundary
-  cycle once each, the SLA and calendar entries at S+1 and the ONU entry at S-1.
-  `PROFILE0` and `PORT_CTRL` are not aimed at S-1 or S+1.
+- `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
+  and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
+  entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
+  `PORT_CTRL` are not aimed at the cycles next to the boundary.
 - The committed-version check of the harness takes the refusal of a commit from the
   reference model, so a refusal that both get wrong in the same way is not caught there.
   `COMMIT` and `CNT_REFUSED` are still read back against the model.
