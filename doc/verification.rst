@@ -816,16 +816,24 @@ Register reads after the sweep         ``ID`` does not read its reset value, or 
 =====================================  =====================================================
 
 ``make gl-top`` builds the harness of ``make test-top-pnr`` in Verilator against the same
-netlist, cell models and macro models, and runs ``main_full`` on it (``GL_TOP_TEST`` names
-another test). Every grant of every map is compared with the model, as in the RTL runs.
-Verilator has two states and starts every flip-flop and macro word from a random value, so
-this run checks what the netlist does and ``make gl`` checks that nothing is left unknown.
-``dv/gl/gd_gl_cells.vlt`` makes each unit that synthesis kept a hierarchical block that is
-verilated on its own, since inlining the whole netlist into one module had not finished
-after 45 minutes, and waives the timing checks of the cell models and the timescale that
-the netlist lacks. Nothing else is waived. The C++ of the verilated netlist is about 380 MB,
-and its compile had not finished on the shared machine when this release was made, so no
-result of this target is given yet.
+netlist and macro models, and runs ``main_full`` on it (``GL_TOP_TEST`` names another
+test). Every grant of every map is compared with the model, as in the RTL runs. Verilator
+has two states and starts every flip-flop and macro word from a random value, so this run
+checks what the netlist does and ``make gl`` checks that nothing is left unknown.
+
+Each unit that synthesis kept is verilated alone with ``--lib-create`` into a library and a
+wrapper module, and ``gd_top`` is cut from the netlist with its instances renamed to those
+wrappers. Verilator's own ``--hierarchical`` build was not used, because its last pass had
+not finished after 36 minutes. The flip-flop cells are replaced by
+``dv/gl/gd_gl_flops.v``, since the table primitives of the library's sequential cells let
+data pass more than one flip-flop on a clock edge in Verilator. ``dv/gl/gd_gl_cells.vlt``
+waives the timing checks of the cell models, the timescale that the netlist lacks, and the
+circular paths that the unit wrappers show in ``gd_top``. Nothing else is waived.
+
+On the netlist of this release, ``make gl-top`` passed ``main_full`` with 408 grants in 6
+maps and none mismatched in 326,213 cycles, and ``make gl-top GL_TOP_TEST=main_small``
+passed ``main_small`` with 115 grants in 24 maps and none mismatched in 1,276,382 cycles.
+Both figures are those of the RTL of the layout build.
 
 Mutants
 -------

@@ -219,12 +219,25 @@ initialization sweep, and then reads `ID` and `STATUS` through the register port
 unknown or floating output fails the run, and the run prints each output it checked.
 
 `make gl-top` builds the top-level harness of `make test-top-pnr` (one port, 64 ONUs,
-256 allocs, no probes) in Verilator against the same netlist, cell models and macro
-models, and runs `main_full`, which provisions every ONU and alloc entry of the build and
-compares every grant with the model. Verilator has two states and starts every
-flip-flop and macro word from a random value, as in the RTL runs. Each unit that
-synthesis keeps apart is verilated as a block of its own (`dv/gl/gd_gl_cells.vlt`),
-because inlining the whole netlist into one module had not finished after 45 minutes.
+256 allocs, no probes) in Verilator against the same netlist and macro models, and runs
+`main_full`, which provisions every ONU and alloc entry of the build and compares every
+grant with the model. Verilator has two states and starts every flip-flop and macro word
+from a random value, as in the RTL runs. Each of the 11 units that synthesis keeps apart
+is verilated on its own into a library with a wrapper module (`--lib-create`), one unit
+at a time, and `gd_top` is taken alone from the netlist and built with the harness on
+those libraries. Inlining the whole netlist into one model had not finished after 45
+minutes, and the last pass of Verilator's own hierarchical build (`--hierarchical`) had
+not finished after 36 minutes and 6.1 GB. Every generated file is a compile unit of its
+own, compiled at `-O1` for the code of every cycle and `-O0` for the rest.
+
+The flip-flops are simulated with `dv/gl/gd_gl_flops.v` in place of the sequential cells
+of the ASAP7 library, which are built on table primitives. In Verilator 5.052 those let
+data pass through more than one flip-flop on one clock edge. A chain of three
+`DFFHQx4_ASAP7_75t_R` driven from a low input that rises before the second clock edge
+shows the rise at its output after the third edge, one edge early, and after the fourth
+edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
+`DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, are written there with the function
+of their tables. The combinational cells are the library's own.
 
 The gate-level results below are from one `make synth-pnr` of the final RTL of this release
 (230,192 cells and 71 macros in `1_2_yosys.v`).
@@ -235,14 +248,19 @@ The gate-level results below are from one `make synth-pnr` of the final RTL of t
 | Readies, `gnt_tvalid_o` and `irq_o` low through the sweep | passed | `make gl` |
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
 | `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,213 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
-| `main_full` of the harness on the netlist, every grant against the model | not run, because the build was stopped while its C++ compiled | `make gl-top` |
+| `main_full` of the harness on the netlist, every grant against the model | passed. 6 maps, 408 grants, 0 mismatched, 326,213 cycles, as on the RTL | `make gl-top` |
+| `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
 
 `make gl` took 2.7 minutes to compile and 34 minutes to run in Icarus on the loaded
-machine. `make gl-top` verilated the 11 units of the netlist without a warning in about 18
-minutes, two at a time, and wrote 382 MB of C++, which Verilator groups into compile units
-of up to 40 MB. With the two compile jobs allowed for it on the shared machine, the first
-two units had not compiled after 16 minutes, so the build was stopped and no test has run
-on the netlist in this release.
+machine. For `make gl-top`, the 11 units were verilated and compiled in 15.1 minutes,
+two at a time with one compile job each (their stamp files named as goals of `make -j2`
+with `GL_TOP_CC_JOBS=1`). Verilator took 667 s for the 11 units together and at most
+1.64 GB for one, and wrote 108 MB of C++ without a warning. `make gl-top` itself verilates
+the units one at a time, which was not timed. After the units were built, a waiver that
+only the harness build reads was moved out of `dv/gl/gd_gl_cells.vlt`, so the harness
+build and the two runs were made with `make -o dv/gl/gd_gl_cells.vlt`. The harness was
+built on the unit libraries in 2.6 minutes and ran `main_full` in 148.5 s and `main_small` in 668.9 s, against 11.4 s
+and 43.7 s on the RTL of the layout build.
 
 ## Measured results
 
@@ -487,12 +505,15 @@ a test, a probe or by reasoning.
   gated with valid. It checks the control outputs only through reset, the sweep and two
   register reads with every stream input quiet, so an unknown that only traffic reaches
   is not looked for at gate level. The `gd_out` layout above is of the gated RTL.
-- No top-level test has run on the synthesized netlist, so the release requirement of one
-  top-level test passing on it is not met. `make gl-top` exists and verilates the netlist,
-  but its C++ did not compile in the time left (see *Gate-level simulation*). The same
-  harness and `main_full` pass on the RTL of the layout build with the macro models
-  (`make test-top-pnr`). Whether a lower optimization level or smaller compile units
-  (`--output-groups`) would shorten the compile was not tried.
+- `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
+  written from the tables of the two ASAP7 flip-flop cells, because the library's own
+  models pass data through more than one flip-flop on a clock edge in Verilator (see
+  *Gate-level simulation*). With the library's models the same harness failed from the
+  first boundary that applied a commit (`hint_tready_o` high in the cycle after it, then
+  maps not complete at their deadlines). A mistake in those two models would not be found
+  by `make gl-top`. `make gl` in Icarus uses the library's models.
+- `make gl-top` is two-state and runs one seed of `main_full` (and of `main_small`), so
+  an unknown that traffic reaches is not looked for at gate level.
 - The harness of the layout build runs the per-port settings of the first port only
   (10G, N = 1, no FEC). Only `main_full` and `main_small` were run on it. Tests written
   for four ports or for 256 ONUs stop there, for example `activity`, whose provisioning of
