@@ -252,15 +252,14 @@ The gate-level results below are from one `make synth-pnr` of the final RTL of t
 | `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
 
 `make gl` took 2.7 minutes to compile and 34 minutes to run in Icarus on the loaded
-machine. For `make gl-top`, the 11 units were verilated and compiled in 15.1 minutes,
-two at a time with one compile job each (their stamp files named as goals of `make -j2`
-with `GL_TOP_CC_JOBS=1`). Verilator took 667 s for the 11 units together and at most
-1.64 GB for one, and wrote 108 MB of C++ without a warning. `make gl-top` itself verilates
-the units one at a time, which was not timed. After the units were built, a waiver that
-only the harness build reads was moved out of `dv/gl/gd_gl_cells.vlt`, so the harness
-build and the two runs were made with `make -o dv/gl/gd_gl_cells.vlt`. The harness was
-built on the unit libraries in 2.6 minutes and ran `main_full` in 148.5 s and `main_small` in 668.9 s, against 11.4 s
-and 43.7 s on the RTL of the layout build.
+machine. `make gl-top` verilated the 11 units one at a time and compiled each with three
+jobs. Verilator took 665 s for the 11 units together and at most 1.64 GB for one, and
+wrote 108 MB of C++ without a warning. With the harness objects of an earlier build in
+place, the whole of `make gl-top` took 14.0 minutes, of which `main_full` ran 138.5 s
+(11.4 s on the RTL of the layout build). The harness on its own builds in 2.6 minutes.
+`main_small` ran 668.9 s on the netlist (43.7 s on the RTL), on unit libraries built
+before a waiver that only the harness build reads was moved out of
+`dv/gl/gd_gl_cells.vlt`, so that run was made with `make -o dv/gl/gd_gl_cells.vlt`.
 
 ## Measured results
 
