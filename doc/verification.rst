@@ -535,15 +535,13 @@ Coverage
 
 ``make coverage`` reports the line and branch coverage of the RTL and the count of every
 cover point, from the runs of ``make test``. The builds of ``make test`` are the coverage
-builds. Each of them is compiled with ``--coverage-line``, ``--coverage-user`` and the cover
-binds of ``dv/cover``, through the make variable ``SIM_COVERAGE_FLAGS``, so every test runs
-once and the figures come from the same runs as the test results. ``make coverage`` runs
-``make test`` and then the report. It is not one of the checks of ``.ci/run`` yet,
-because it has not been run to the end. When ``CI_TARGETS`` of ``make ci`` names it, it
-runs after ``make test`` and only reads its files (``COV_TEST=`` leaves ``make test``
-out). ``make mutants`` and ``make
-accept`` build without coverage, the acceptance runs on their own harness in
-``build/top-tb-plain``.
+builds. Each unit bench and the top-level harness are compiled with ``--coverage-line``,
+``--coverage-user`` and the cover binds of ``dv/cover``, through the make variable
+``SIM_COVERAGE_FLAGS``, so the figures come from the same runs as the test results.
+``make coverage`` runs ``make test`` and then the report. In ``make ci`` it is one of the
+six checks and runs after ``make test``, reading only its files (``COV_TEST=`` leaves
+``make test`` out). ``make mutants`` and ``make accept`` build without coverage, the
+acceptance runs on their own harness in ``build/top-tb-plain``.
 
 Each run writes its own file under ``build/cov`` with ``+verilator+coverage+file+``. A
 unit bench writes one file for each model that it builds, and the top-level harness writes
@@ -564,10 +562,10 @@ whole.
 database cannot be parsed, when a cover point was not hit, when an exclusion row matches
 no point, and when a figure is below 90% and is not listed in ``dv/cover/misses.tsv``
 with its reason. A listed figure is printed as ``MISSED`` and does not fail the target.
-When the target runs ``make test`` first, a failed or crashed test fails it as well. In
-``make ci`` a test that crashes leaves no file, so the report fails on it. Note that the
-benches are not rebuilt when only ``SIM_COVERAGE_FLAGS`` changes, so a bench built without
-coverage writes no file, and ``make coverage`` then fails on it.
+The table is empty. When the target runs ``make test`` first, a failed or crashed test
+fails it as well. In ``make ci`` a test that crashes leaves no file, so the report fails
+on it. Note that the benches are not rebuilt when only ``SIM_COVERAGE_FLAGS`` changes, so
+a bench built without coverage writes no file, and ``make coverage`` then fails on it.
 
 What is counted where
 ~~~~~~~~~~~~~~~~~~~~~
@@ -576,55 +574,36 @@ Every unit bench counts each line and branch that it builds. The top-level harne
 lines and branches only of the units that have no bench of their own: ``rtl/cfg``,
 ``rtl/est``, ``rtl/out``, ``rtl/qwin``, ``rtl/rpt``, ``rtl/lib`` and ``rtl/top``.
 ``dv/cover/top_scope.vlt`` turns the counters of ``rtl/alloc``, ``rtl/burst``,
-``rtl/cal``, ``rtl/hint`` and ``rtl/pwr`` off in that build with ``coverage_off``. So the
-figure of a unit with a bench comes from the benches that build it (its own, and the
-one-port ``gd_top`` bench of ``test-cal``, which counts every unit), and the figure of a
-unit without one also from the top-level tests. Cover points stay in every build, because
-``coverage_off`` leaves cover statements in, so the count of a point adds up its instances
-in the benches and in the top-level tests. No build counts the lines of the bound checks of
-``dv/formal`` or of the cover modules (``dv/cover/coverage.vlt``), which the report leaves
-out.
+``rtl/cal``, ``rtl/hint`` and ``rtl/pwr`` off in that build with ``coverage_off``. Cover
+points stay in every build, because ``coverage_off`` leaves cover statements in, so the
+count of a point adds up its instances in the benches and in the top-level tests. No build
+counts the lines of the bound checks of ``dv/formal`` or of the cover modules
+(``dv/cover/coverage.vlt``), which the report leaves out.
 
-The rule follows from the cost of the counters. A coverage build of the top-level harness
-with every unit counted took 9.3 times the processor time of the build without coverage,
-and its tests ran about 3.2 times as long (*Run time* below), which ``make ci`` cannot
-absorb. The table below compares the counter sets on the one-port ``gd_top`` bench of
-``test-cal`` (``dv/cal/tb_top_cal.cpp``, 1 port, 16 ONUs, 64 allocs), built with the
-Verilator and compiler options of the top-level harness and ``-j 4``. Each row was built
-and run once on the loaded machine, and the run is the bench's whole test of 20 maps.
+Of the top-level tests, only those that ``TOP_TB_COV`` in ``dv/top/test.mk`` names run on
+the coverage harness, and the others run on the harness without coverage
+(``build/top-tb-plain``). The list holds 26 of the 65 tests. It was chosen from a
+``make ci`` in which every top-level test counted coverage: a greedy choice, by new points
+per cycle of run time, of the tests that together hit every line, branch and cover point
+that the 62 tests of that run hit beyond the benches (21 tests), plus the five tests named
+after a corner case of the cover points (``rate_switch_mid_cycle``, ``deleted_alloc_record``,
+``big_onu``, ``hint_window``, ``dr1_wake_edges``) and ``r2_2_window_skip``. The next
+``make ci`` with the list gave the same hit lines and branches, unit for unit. A test that
+is added later and reaches new logic must be added to the list to count.
 
-=================================================================  ===========  =========
-Counters in the build                                              Build (s)    Run (s)
-=================================================================  ===========  =========
-None                                                               179          7.0
-Cover points only                                                  145          10.7
-Cover points, lines and branches of every unit                     413          24.0
-Cover points, lines and branches of the units without a bench      292          15.1
-The same, code that runs once at ``-O1``                           269          not run
-The same as the fourth row, with ``rtl/lib`` also left out         205          14.7
-=================================================================  ===========  =========
+The rules follow from the cost of the counters. On the four-port harness a coverage run
+of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,
+1.79 times as long, both run side by side on the loaded machine. In the ``make ci`` in
+which every top-level test counted coverage, ``make test`` used 10,238 s of processor time
+and the whole run 16,855 s. With the list it used 7,350 s and the whole run 12,385 s,
+although the models now include the harness without coverage.
 
-Both columns are processor time (user), the build with ``-j 4`` including Verilator and the
-C++ compiler, without ccache.
-
-The counters of the units without a bench cost about half as much as those of the whole
-RTL, both to build and to run. Cover points alone already make the run 1.5 times as long.
-Leaving ``rtl/lib`` out as well would save about 30% of the build but almost no run time,
-and ``rtl/lib`` reaches 90% of its branches only with the top-level tests, so it stays in.
-The harness no longer passes ``-O2`` in ``CFLAGS``, which came after ``OPT_SLOW=-O1`` and
-overrode it, and it compiles the code that runs once (construction, the settle at start
-and the coverage table) at ``-O0``. On the one-port bench ``-O1`` instead of ``-O2`` for
-that code saved 8% of the build. On the four-port harness the coverage table is one
+The harness compiles the code that runs once (construction, the settle at start and the
+coverage table) at ``-O0``, because the coverage table of the four-port harness is one
 function of 15,726 calls, which took 889 s of compile time at ``-O1`` and 12.5 s at
-``-O0``. The code that runs in every cycle keeps ``-O2``. A lower level for it was not
-measured, because ``make test`` spends about four times as much processor time running as
-building (3,943 s against 964 s in the last ``make ci`` without coverage).
-
-Sharing the runs is what keeps the cost in bounds. A second ``make test`` on coverage
-builds, as the target did before, would repeat every run at about twice its time, while
-the shared runs pay only the difference. The mutant copies still build without coverage,
-so they no longer find the objects of ``make test`` in the compiler cache, and each bench
-that a row uses is compiled once more without coverage.
+``-O0``. The code that runs in every cycle keeps ``-O2``, and
+``--output-split-cfuncs 3000`` splits the clock-edge function, which with its counters
+otherwise kept one compiler process busy for 12 minutes or more.
 
 Exclusions
 ~~~~~~~~~~
@@ -635,44 +614,48 @@ that each row takes out. Reachable logic is never excluded. A row may take out o
 that no build of the block can reach, such as the default arm of a case whose items list
 every value of its selector, and its reason says why. The table holds one row, the default
 arm of the power unit's settle case, whose items list all four values of the 2-bit
-``settle_e`` state. On the power unit bench it takes out 1 line and 0 branches.
+``settle_e`` state. It takes out 1 line and 0 branches. The other default arms of state
+machines whose enumerations do not fill their width are not excluded and stay in the
+holes.
 
 Figures
 ~~~~~~~
 
-The figures below are from the unit benches of ``make test`` alone, run with coverage on
-this release by ``make test-alloc test-burst test-cal test-hint test-pwr`` and reported by
-``scripts/coverage.py`` over their files: ``test-alloc`` (three builds), ``test-burst``
-(two), ``test-cal`` with its one-port ``gd_top`` bench, ``test-hint`` (two) and
-``test-pwr``, 264 files in all. The benches count every unit as they do in ``make
-coverage``, so the rows of ``alloc``, ``burst``, ``cal``, ``hint`` and ``pwr`` are the
-figures that ``make coverage`` gives these units, which the top-level harness does not
-count. The rows of the other units lack the top-level tests. ``make coverage`` with the
-top-level harness of *What is counted where* has not been run to the end on this release,
-and no unit is listed in ``dv/cover/misses.tsv`` yet. With the unit benches alone, ``rtl/cfg``, ``rtl/est``, ``rtl/lib``, ``rtl/out``,
-``rtl/qwin``, ``rtl/rpt`` and the lines of the whole are below 90%. Of the 348 uncovered
-lines of ``rtl/cfg``, 252 are case lines of the reciprocal table ``gd_recip_rom``, one per
-weight, and a weight that no test programs leaves its line unread. That table is reachable
-logic and is not excluded. The table below was made before the exclusion row, which takes
-out the one uncovered line of ``pwr``.
+The figures below are from the ``make coverage`` of a ``.ci/run`` in a clean clone of this
+release, over 264 files of the unit benches and the 26 top-level tests of ``TOP_TB_COV``.
+Every unit and the whole reach the 90% target, no figure is listed as missed, and the
+target passed.
 
 =========  ======  ======  =========  ========  ======  ============
 Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
 =========  ======  ======  =========  ========  ======  ============
-alloc      817     807     98.8       308       302     98.1
-burst      875     867     99.1       270       265     98.1
+alloc      846     836     98.8       314       308     98.1
+burst      884     876     99.1       274       269     98.2
 cal        339     336     99.1       122       118     96.7
-cfg        1,071   723     67.5       278       244     87.8
-est        664     602     90.7       148       119     80.4
+cfg        1,082   1,074   99.3       280       273     97.5
+est        727     716     98.5       176       172     97.7
 hint       84      84      100.0      18        18      100.0
-lib        94      89      94.7       54        48      88.9
-out        256     227     88.7       82        69      84.1
-pwr        327     326     99.7       140       140     100.0
-qwin       225     200     88.9       88        65      73.9
-rpt        37      35      94.6       8         6       75.0
+lib        94      94      100.0      54        54      100.0
+out        256     256     100.0      82        79      96.3
+pwr        338     338     100.0      144       144     100.0
+qwin       232     230     99.1       88        86      97.7
+rpt        37      37      100.0      8         8       100.0
 top        4       4       100.0      0         0       100.0
-all        4,793   4,300   89.7       1516      1394    92.0
+all        4,923   4,881   99.1       1,560     1,529   98.0
 =========  ======  ======  =========  ========  ======  ============
+
+Of the 73 holes, 17 lines are default arms of state machines. The others worth knowing
+are logic that no test of ``make test`` reaches:
+
+* the return of every parked entry of a port after a commit copy wrote a parked entry
+  (``gd_est``), and the copy's hit on a parked entry that starts it;
+* the wait of the generation requests of ``gd_est`` that reaches its limit;
+* a map dropped at assembly with the map RAM skipping its pieces (``gd_burst_asm`` and
+  ``gd_burst_map``);
+* a commit copy owed while another copy runs (``gd_cfg_shadow``);
+* a discovery countdown above a discovery period that a commit made shorter
+  (``gd_qwin_place``);
+* the allocator pass in which no alloc of a fill is above its weight level.
 
 Cover points
 ~~~~~~~~~~~~
@@ -705,100 +688,44 @@ Note that ``c_calendar_grant_beside_window`` does not tell a hinted low-latency 
 a fixed-interval one, because the map assembly does not see the entry's class.
 ``hint_window`` checks the hinted grants of frames that a window runs into.
 
-The counts of the same unit bench runs are below. The points that stay at 0 are those of
-the units whose events only the top-level tests make (the configuration port, the est apply
-stage, the window placement, the equalization delays and the map emitter), so ``make
-coverage`` would fail on them until the top-level tests have run with coverage. Whether
-each corner case is reached by a test of ``make test`` was not confirmed for those points.
+The counts of the same run are below. Every point was hit.
 
 ========================================================  ======
 Cover point                                               Count
 ========================================================  ======
-``gd_burst.c_cycle_skipped``                              11
-``gd_burst_asm_cover.c_calendar_grant_beside_window``     255
-``gd_burst_pack_cover.c_burst_cut_at_cycle_end``          2,262
-``gd_burst_pack_cover.c_burst_cut_at_frame_end``          446
+``gd_burst.c_cycle_skipped``                              16
+``gd_burst_asm_cover.c_calendar_grant_beside_window``     1,098
+``gd_burst_pack_cover.c_burst_cut_at_cycle_end``          2,277
+``gd_burst_pack_cover.c_burst_cut_at_frame_end``          501
 ``gd_cal_walk_cover.c_hint_stale_at_use``                 2,113
-``gd_cal_walk_cover.c_hint_used``                         126
-``gd_cfg_port_cover.c_rate_commit``                       0
-``gd_cfg_port_cover.c_rate_write_mid_cycle``              0
-``gd_est_apply_cover.c_record_deleted_alloc``             0
-``gd_est_apply_cover.c_record_old_generation``            0
-``gd_hint.c_back_to_back``                                34,816
-``gd_hint.c_drop``                                        39,980
-``gd_hint.c_store``                                       7,110
-``gd_out_emit.c_marker_merged``                           0
-``gd_pwr.c_enter_sleep``                                  8,023
-``gd_pwr.c_phase_flip``                                   6,932
+``gd_cal_walk_cover.c_hint_used``                         543
+``gd_cfg_port_cover.c_rate_commit``                       3
+``gd_cfg_port_cover.c_rate_write_mid_cycle``              3
+``gd_est_apply_cover.c_record_deleted_alloc``             37
+``gd_est_apply_cover.c_record_old_generation``            28
+``gd_hint.c_back_to_back``                                35,181
+``gd_hint.c_drop``                                        40,335
+``gd_hint.c_store``                                       9,146
+``gd_out_emit.c_marker_merged``                           8
+``gd_pwr.c_enter_sleep``                                  9,115
+``gd_pwr.c_phase_flip``                                   7,706
 ``gd_pwr.c_slot_left_out``                                824
-``gd_pwr.c_wake_sleeper``                                 4,405
-``gd_pwr_wake.c_back_to_back``                            1,201
+``gd_pwr.c_wake_sleeper``                                 5,103
+``gd_pwr_wake.c_back_to_back``                            1,879
 ``gd_pwr_wake.c_drop_burst``                              1
-``gd_pwr_wake_cover.c_wake_at_snapshot``                  555
-``gd_pwr_wake_cover.c_wake_before_snapshot``              413
-``gd_qwin_eqd.c_forward``                                 0
-``gd_qwin_eqd.c_post_lost``                               0
-``gd_qwin_eqd.c_saturate``                                0
-``gd_qwin_place.c_moved``                                 0
-``gd_qwin_place.c_skip``                                  0
-``gd_qwin_place.c_spill_in_cycle``                        0
-``gd_qwin_place.c_spill_next_cycle``                      0
-``gd_qwin_place_cover.c_window_into_next_cycle``          0
-``gd_qwin_place_cover.c_window_moved``                    0
-``gd_qwin_place_cover.c_window_skipped``                  0
+``gd_pwr_wake_cover.c_wake_at_snapshot``                  565
+``gd_pwr_wake_cover.c_wake_before_snapshot``              423
+``gd_qwin_eqd.c_forward``                                 3
+``gd_qwin_eqd.c_post_lost``                               6
+``gd_qwin_eqd.c_saturate``                                14
+``gd_qwin_place.c_moved``                                 24
+``gd_qwin_place.c_skip``                                  31
+``gd_qwin_place.c_spill_in_cycle``                        5
+``gd_qwin_place.c_spill_next_cycle``                      23
+``gd_qwin_place_cover.c_window_into_next_cycle``          8
+``gd_qwin_place_cover.c_window_moved``                    24
+``gd_qwin_place_cover.c_window_skipped``                  31
 ========================================================  ======
-
-Run time
-~~~~~~~~
-
-With every unit counted, the coverage build of the top-level harness took 94.6 minutes of
-processor time (82 minutes on the clock) against 10.2 minutes without coverage, and
-``deleted_alloc_record`` and ``rate_switch_mid_cycle`` took 216.8 s of processor time on
-it against 68.8 s without coverage, 3.2 times as long. The power unit bench took 2.3 to
-3.0 times as long with coverage. All were measured on the shared 8-core machine under a
-heavy load. The one-port measurements of *What is counted where* led to the harness that
-counts only the units without a bench, and to sharing the runs with ``make test``. The
-merge and report take a few seconds.
-
-On the four-port harness the difference is larger. In a clean clone with an empty
-compiler cache, the C++ of the harness that counts only the units without a bench took
-about 2,650 s of compile time (the sum over the compiler processes, sampled every 20 s),
-889 s of it for the coverage table at ``-O1``. A build of the harness that counts every
-unit, started 90 minutes earlier on the same machine with ``-O2`` for the code that runs
-once, had used more than 9,000 s of compile time without finishing when it was stopped,
-3,600 s of it on the file that holds its coverage table. That build was not run to the end.
-
-A ``make ci`` of ``lint test elab mutants coverage formal`` in a clean clone with the
-harness of *What is counted where*, before the coverage table moved to ``-O0``, was started
-on the 8-core machine while layouts, acceptance runs and other builds held it at a load
-average of 35 to 45. ``make lint`` passed in 201 s, ``make elab`` in 466 s and ``make
-formal`` in 2,864 s (548 s on the previous release at a lower load), and the models were
-built in 4,022 s. ``make test``, ``make mutants`` and ``make coverage`` were still running
-when this section was written, so their times, the time of the whole and the coverage
-figures of this design have not been measured.
-
-A second such run, in a clean clone with the coverage table at ``-O0`` and the four new
-top-level tests, passed ``make lint`` in 313 s, ``make elab`` in 500 s and ``make formal``
-in 1,635 s, and built the models in 2,283 s. Most of that build was one compiler process
-on the clock-edge function of the top-level harness, at ``-O2`` with its coverage counters.
-With ``--output-split-cfuncs 3000`` the same harness built in 200 s of wall time (481 s of
-processor time) on the same machine, and ``main_small:0.42`` took 88.9 s of processor
-time on it against 80.4 s on the harness with one clock-edge function, so the harness now
-splits its functions. That run had not ended ``make test``, ``make mutants`` or ``make
-coverage`` when the release was made.
-
-Before this change, five top-level tests ran with coverage on the harness that counts every
-unit (``rate_switch_mid_cycle``, ``deleted_alloc_record``, ``dr1_wake_edges``,
-``hint_window`` and ``big_onu:0.67``). With them and the unit benches, every unit reached
-90% except the lines of ``rtl/cfg`` (89.1%), the branches of ``rtl/out`` (86.6%) and of
-``rtl/qwin`` (89.8%). The whole of ``rtl/`` reached 96.4% of lines and 95.8% of branches.
-Each corner case point was hit except ``c_record_old_generation`` and ``c_window_skipped``,
-which those five tests do not aim at, and the points ``gd_out_emit.c_marker_merged``,
-``gd_qwin_eqd.c_forward``, ``c_post_lost`` and ``c_saturate`` and ``gd_qwin_place.c_skip``
-and ``c_spill_in_cycle`` were not hit either. ``c_rate_write_mid_cycle`` and
-``c_rate_commit`` were hit twice each, ``c_record_deleted_alloc`` 5 times,
-``c_wake_before_snapshot`` 421 times, ``c_calendar_grant_beside_window`` 273 times and
-``c_burst_cut_at_frame_end`` 468 times.
 
 Gate-level simulation
 ---------------------
