@@ -841,9 +841,9 @@ line and two data lines, so that 15 of the 30 rows are control. ``make mutants-d
 draws for every built unit that is short of rows, and ``MUTANT_DRAW_ARGS="--units
 gd_hint"`` limits the new rows to the units named. ``--files`` limits them further to the
 lines of the files named, in the same shuffled order. The table is committed before any
-run. A row leaves it only when its fault does not build or its line is gone, and such
-rows are kept in ``dv/mutants/pruned.tsv`` so that a later draw, which only adds rows,
-does not take the same line again.
+run. A row leaves it when its fault does not build, when its line is gone or when eqy
+proves its fault equivalent, and such rows are kept in ``dv/mutants/pruned.tsv`` so that
+a later draw, which only adds rows, does not take the same line again.
 
 ``make mutants`` puts each fault into a copy of the RTL under ``build/mutants`` and runs the
 target of its row, one row per core (never more than the 12 GB memory budget allows at
@@ -907,6 +907,10 @@ M015   ``test-cal-top``    The assertion ``a_own_start_at_period`` of ``gd_out_t
 M016   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
 M018   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
 M034   ``test-cal-top``    A beat of type 14 on ``gnt`` at cycle 152,738.
+M041   ``test-cal-cal``    The assertion ``a_sorted`` of ``gd_cal_order``.
+M042   ``test-cal-cal``    The assertion ``a_sorted`` of ``gd_cal_order``.
+M043   ``dr4_wake_all``    The assertion ``a_return_listed`` of ``gd_est`` at cycle 466,593.
+M046   ``test-alloc-two``  The assertion ``a_no_read_at_clear`` of ``gd_alloc_hist`` in cycle 17 of ``all-fit``.
 =====  ==================  ===========================================================
 
 M003, M004, M017, M036 and M038 survived ``test-cal-top``, and M003, M004, M014 and M018
@@ -937,8 +941,30 @@ the encoding of another state. Verilator's lint of the faulty copy rejects the
 overlapping enumeration value, so the row was moved to ``dv/mutants/pruned.tsv`` by hand
 without a run of the script, and a second draw for ``gd_qwin`` gave M039. The old text
 of M031 now occurs twice in ``gd_cfg_tables``, so the script no longer finds its line. It
-was pruned, and a draw for ``gd_cfg`` limited to the same four files gave M040. The
-table now holds 30 rows, three for each of the ten units.
+was pruned, and a draw for ``gd_cfg`` limited to the same four files gave M040.
+
+The five rows that eqy proved equivalent (M012, M019, M024, M025 and M039) then left the
+table for ``dv/mutants/pruned.tsv``, where each result names its eqy script, and the
+scripts stay in ``dv/mutants``. An equivalent fault tests nothing of the benches, and the
+five proofs took 2,288 s of the 4,670 s of row time in the run below. A draw for
+``gd_alloc``, ``gd_est``, ``gd_cal`` and ``gd_qwin``, the units that were left short,
+gave M041 to M045 and was committed before its rows ran. M045 sets ``HOLD_DATA`` of the
+park register file of the allocator item pipeline. The pipeline takes the read data only
+in the cycle after the read, when held and unheld data agree, and ``dv/mutants/M045.eqy``
+proves the row equivalent on ``gd_alloc_item`` (1,164 partitions, 253 s with two eqy
+jobs). It was pruned the same way, and a second draw for ``gd_alloc`` gave M046. Each of
+M041, M042, M043 and M046 was killed by its new target in a run of its own, and the four
+then ran together with ``scripts/mutants.py run --ids M041 M042 M043 M046 --jobs 3`` on
+three cores in 148 s, every row killed (M041 and M042 3 s each, M043 148 s, M046 18 s).
+
+M044 sets the ranged flag of the window placement at reset. The first report plan that the
+placement takes clears the flag, and the gather of ``gd_est``, its only reader, starts
+only once the placement is ready after such a plan, so the fault cannot reach an output.
+No eqy script proves it, because the proof would need ``gd_qwin``, ``gd_alloc`` and
+``gd_est`` together. It survived ``reset_window``, which resets the block in mid-traffic
+with a window open, and ``ranged_onu_n1``, each in a run of its own. The row keeps the
+drawn target ``test-top``, which was not run, and the README lists it as a known issue.
+The table now holds 30 rows, three for each of the ten units.
 
 The results below are from the ``make mutants`` of the ``.ci/run`` in a clean clone of
 this release that the README's known issues give, on a shared 8-core machine, with the

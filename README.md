@@ -447,6 +447,13 @@ a test, a probe or by reasoning.
   proof needs the gather sums and the job control of `gd_alloc` as well. M012, M019,
   M024 and M025 survive their tests and are proved equivalent with eqy instead.
   *Gerygone-DBA verification* gives the reasons.
+- M044 (the reset value of the ranged flag of the window placement) cannot change an
+  output by reasoning. The first report plan that the placement takes clears the flag,
+  and the gather of `gd_est`, its only reader, starts only after the placement is ready
+  for that plan. No eqy proof was written, because it would need `gd_qwin`, `gd_alloc`
+  and `gd_est` together, and no waiver is left. It survived `reset_window` and `ranged_onu_n1`. The row keeps
+  the target `test-top`, which was not run, and fails `make mutants` (by surviving or by
+  the time-out of a row) until it is proved or replaced.
 - M011 left the table because its old text no longer occurs. The statement it changed,
   the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
   matches its line by the exact text apart from the spaces at either end, and that rule
