@@ -902,9 +902,9 @@ placement takes clears the flag, and the gather of ``gd_est``, its only reader, 
 only once the placement is ready after such a plan, so the fault cannot reach an output.
 No eqy script proves it, because the proof would need ``gd_qwin``, ``gd_alloc`` and
 ``gd_est`` together. It survived ``reset_window``, which resets the block in mid-traffic
-with a window open, and ``ranged_onu_n1``, each in a run of its own. The row keeps the
-drawn target ``test-top``, which was not run, and the README lists it as a known issue.
-The table now holds 30 rows, three for each of the ten units.
+with a window open, and ``ranged_onu_n1``, each in a run of its own. It left the table for
+``dv/mutants/pruned.tsv`` without a proof, and the README lists it as a known issue. The
+table now holds 29 rows, three for each unit but ``gd_qwin``, which has two.
 
 The results below are from the ``make mutants`` of the ``.ci/run`` in a clean clone of
 this release that the README's known issues give, on a shared 8-core machine, with the

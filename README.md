@@ -457,9 +457,10 @@ a test, a probe or by reasoning.
   output by reasoning. The first report plan that the placement takes clears the flag,
   and the gather of `gd_est`, its only reader, starts only after the placement is ready
   for that plan. No eqy proof was written, because it would need `gd_qwin`, `gd_alloc`
-  and `gd_est` together, and no waiver is left. It survived `reset_window` and `ranged_onu_n1`. The row keeps
-  the target `test-top`, which was not run, and fails `make mutants` (by surviving or by
-  the time-out of a row) until it is proved or replaced.
+  and `gd_est` together, and no waiver is left. It survived `reset_window` and
+  `ranged_onu_n1`, each in a run of its own, and left the mutant table for
+  `dv/mutants/pruned.tsv` without a proof, so `gd_qwin` has two rows (M036, M038)
+  where the draw aims at three, and no row was drawn in its place.
 - M011 left the table because its old text no longer occurs. The statement it changed,
   the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
   matches its line by the exact text apart from the spaces at either end, and that rule
