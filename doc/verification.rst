@@ -906,48 +906,46 @@ with a window open, and ``ranged_onu_n1``, each in a run of its own. It left the
 ``dv/mutants/pruned.tsv`` without a proof, and the README lists it as a known issue. The
 table now holds 29 rows, three for each unit but ``gd_qwin``, which has two.
 
-The results below are from the ``make mutants`` of the ``.ci/run`` in a clean clone of
-this release that the README's known issues give, on a shared 8-core machine, with the
-rows in the job slots of ``make -j8``. The 30 rows took 1,512 s and every row passed. A
-row's time includes the build of its faulty copy, and for the first row of each bench
-also the build and run of the unchanged RTL. M014, M015, M016, M018 and M034 still ran
-their top-level tests there. They moved to ``test-cal-top`` after that run, and a run of
-those five rows alone on their new target took 141 s (176 s of CPU time), every row
-killed.
+The results below are from the ``make mutants`` of the final ``.ci/run`` of this release,
+in a clean clone on the shared 8-core machine, with the rows in the job slots of ``make
+-j8``. Its 25 rows took 649 s and every row passed. A row's time includes the build of its
+faulty copy, and for the first row of each bench also the build and run of the unchanged
+RTL. M041, M042, M043 and M046 joined the table after that run. On the same tree they
+ran with ``scripts/mutants.py run --ids M041 M042 M043 M046 --jobs 2 --build-jobs 2`` and
+every row was killed (the times are in the table).
 
 =====  ========  =======  ==========  ========  ===========================================
 Row    Unit      Class    Result      Time (s)  Caught by
 =====  ========  =======  ==========  ========  ===========================================
-M001   gd_cfg    control  killed      13        ``test-cal-cfg``
-M002   gd_alloc  control  killed      37        ``test-alloc-two``
-M003   gd_est    data     killed      103       ``main_small``
-M004   gd_est    control  killed      71        ``main_small``
+M001   gd_cfg    control  killed      29        ``test-cal-cfg``
+M002   gd_alloc  control  killed      56        ``test-alloc-two``
+M003   gd_est    data     killed      180       ``main_small``
+M004   gd_est    control  killed      119       ``main_small``
 M006   gd_burst  data     waived      0         none, see below
-M009   gd_burst  data     killed      223       ``test-burst-small``
+M009   gd_burst  data     killed      263       ``test-burst-small``
 M010   gd_alloc  control  waived      0         none, see below
-M012   gd_alloc  data     equivalent  33        eqy, ``dv/mutants/M012.eqy``
-M014   gd_out    data     killed      103       ``main_full``
-M015   gd_out    control  killed      761       ``main_small``
-M016   gd_rpt    control  killed      65        ``axil_access``
-M017   gd_rpt    data     killed      175       ``axil_access``
-M018   gd_rpt    control  killed      77        ``main_small``
-M019   gd_est    data     equivalent  287       eqy, ``dv/mutants/M019.eqy``
-M021   gd_hint   control  killed      12        ``test-hint-four``
-M022   gd_hint   data     killed      5         ``test-hint-four``
-M023   gd_hint   data     killed      9         ``test-hint-four``
-M024   gd_cal    control  equivalent  548       eqy, ``dv/mutants/M024.eqy``
-M025   gd_cal    data     equivalent  528       eqy, ``dv/mutants/M025.eqy``
-M027   gd_pwr    data     killed      10        ``test-pwr``
-M028   gd_pwr    control  killed      8         ``test-pwr``
-M029   gd_pwr    control  killed      7         ``test-pwr``
-M030   gd_cfg    control  killed      16        ``test-cal-cfg``
-M033   gd_cal    control  killed      11        ``test-cal-cal``
-M034   gd_out    data     killed      169       ``frame_timing``
-M035   gd_burst  control  killed      19        ``test-burst-small``
-M036   gd_qwin   control  killed      147       ``dr14_commit_window``
-M038   gd_qwin   data     killed      328       ``eqd_saturate``
-M039   gd_qwin   data     equivalent  892       eqy, ``dv/mutants/M039.eqy``
-M040   gd_cfg    data     killed      13        ``test-cal-cfg``
+M014   gd_out    data     killed      127       ``test-cal-top``
+M015   gd_out    control  killed      155       ``test-cal-top``
+M016   gd_rpt    control  killed      127       ``test-cal-top``
+M017   gd_rpt    data     killed      155       ``axil_access``
+M018   gd_rpt    control  killed      25        ``test-cal-top``
+M021   gd_hint   control  killed      23        ``test-hint-four``
+M022   gd_hint   data     killed      19        ``test-hint-four``
+M023   gd_hint   data     killed      10        ``test-hint-four``
+M027   gd_pwr    data     killed      26        ``test-pwr``
+M028   gd_pwr    control  killed      14        ``test-pwr``
+M029   gd_pwr    control  killed      9         ``test-pwr``
+M030   gd_cfg    control  killed      14        ``test-cal-cfg``
+M033   gd_cal    control  killed      21        ``test-cal-cal``
+M034   gd_out    data     killed      25        ``test-cal-top``
+M035   gd_burst  control  killed      21        ``test-burst-small``
+M036   gd_qwin   control  killed      151       ``dr14_commit_window``
+M038   gd_qwin   data     killed      415       ``eqd_saturate``
+M040   gd_cfg    data     killed      12        ``test-cal-cfg``
+M041   gd_cal    data     killed      12        ``test-cal-cal``
+M042   gd_cal    control  killed      13        ``test-cal-cal``
+M043   gd_est    data     killed      270       ``dr4_wake_all``
+M046   gd_alloc  data     killed      41        ``test-alloc-two``
 =====  ========  =======  ==========  ========  ===========================================
 
 The four rows of the later draw ran on their own with ``scripts/mutants.py run --ids M030
