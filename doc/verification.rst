@@ -595,8 +595,9 @@ The rules follow from the cost of the counters. On the four-port harness a cover
 of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,
 1.79 times as long, both run side by side on the loaded machine. In the ``make ci`` in
 which every top-level test counted coverage, ``make test`` used 10,238 s of processor time
-and the whole run 16,855 s. With the list it used 7,350 s and the whole run 12,385 s,
-although the models now include the harness without coverage.
+and the whole run 16,855 s. With the list, and with the three tests added since, it used
+7,390 s and the whole run 12,115 s, although the models now include the harness without
+coverage.
 
 The harness compiles the code that runs once (construction, the settle at start and the
 coverage table) at ``-O0``, because the coverage table of the four-port harness is one
@@ -621,8 +622,10 @@ holes.
 Figures
 ~~~~~~~
 
-The figures below are from the ``make coverage`` of a ``.ci/run`` in a clean clone of this
-release, over 264 files of the unit benches and the 26 top-level tests of ``TOP_TB_COV``.
+The figures below are from the ``make coverage`` of the final ``.ci/run`` in a clean clone
+of this release, over the 264 files of the unit benches and the 26 of the top-level tests
+of ``TOP_TB_COV``. The run before it, with three top-level tests fewer, gave the same
+figures and counts.
 Every unit and the whole reach the 90% target, no figure is listed as missed, and the
 target passed.
 

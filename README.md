@@ -96,21 +96,21 @@ every Verilator build compiles through ccache (cache in `build/ccache`). The bui
 the runs of `make test` write. The top-level tests run longest first, each in a process
 of its own, and only the 26 tests that `TOP_TB_COV` names run on the coverage harness.
 
-The times below are wall and CPU times from one `.ci/run` in a clean clone of this
+The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
 release with an empty HOME, on the 8-core machine, while two layouts of lower priority
-and a gate-level build shared it (load average 13 to 19). That run took 2,452 s in all.
-Its checks used 12,385 s of CPU time.
+shared it. That run took 1,867 s in all, and its checks used 12,115 s of CPU time. The
+four mutant rows M041, M042, M043 and M046 joined the table after it.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 64 s (26 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 114 s (57 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and the two top-level harnesses, with and without coverage, built before the checks | 808 s (2,213 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,639 s (7,350 s CPU) for the 62 top-level tests of the time |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test, one row per core, failing on any row that is not killed or waived | 1,051 s (2,009 s CPU) |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 47 s (25 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 98 s (57 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and the two top-level harnesses, with and without coverage, built before the checks | 481 s (2,007 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,380 s (7,390 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test, one row per core, failing on any row that is not killed or waived | 650 s (1,940 s CPU) for the 25 rows of the time |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (3 s CPU) after `make test` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 753 s (727 s CPU) |
-| `make ci` | the checks above, side by side, with the wall and CPU time of each | 2,450 s (12,385 s CPU) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 508 s (693 s CPU) |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,864 s (12,115 s CPU) |
 | `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -527,15 +527,15 @@ a test, a probe or by reasoning.
   part of `make test` and was not run on this release. On this release the macro models
   ran only in the one-port layout build, in `make test-top-pnr` (`main_full` and
   `main_small`) and at gate level. The allocator benches have no such option.
-- The CI time targets are missed as far as they were measured. `.ci/run` of the six
-  checks took 2,452 s (41 minutes) against the target of 30 minutes, in a clean clone on
-  the 8-core machine while two layouts and a gate-level build of lower priority shared it.
-  The checks used 12,385 s of CPU time, so a 2-core machine needs at least 103 minutes
-  against the target of 100. That figure is worked out from the CPU time, and no run on 2
-  cores was made. The run before, in which every top-level test counted coverage and eqy
-  proved the equivalent mutant rows, used 16,855 s of CPU time and took 3,230 s. The
-  largest parts left are the runs of the top-level tests (about 58% of the CPU time) and
-  the builds of the models (18%).
+- The CI time targets are missed as far as they were measured. The final `.ci/run` of
+  the six checks took 1,867 s (31.1 minutes) against the target of 30 minutes, in a clean
+  clone on the 8-core machine while two layouts of lower priority shared it. The checks
+  used 12,115 s of CPU time, so a 2-core machine needs at least 101 minutes against the
+  target of 100, and more with the four mutant rows added after that run (282 s on their
+  own). That figure is worked out from the CPU time, and no run on 2 cores was made. A
+  run in which every top-level test counted coverage and eqy proved the equivalent mutant
+  rows used 16,855 s of CPU time. The largest parts left are `make test` (61% of the CPU
+  time, most of it the top-level tests) and the builds of the models (17%).
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
