@@ -427,7 +427,7 @@ Offset     Name              Access  Fields
 
 Interrupt events, per port: 0 deadline miss, 1 sync missing or re-lock, 2 overcommit,
 3 burst shortened, 4 commit applied, 5 commit refused, 6 record dropped, 7 equalization
-delay posted or window skipped. A status bit is set by the event and cleared by writing 1. ``irq_o``
+delay posted, window skipped or ranging request refused. A status bit is set by the event and cleared by writing 1. ``irq_o``
 is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and ``IRQ_GLB & IRQ_GLB_EN``. When an event and a clearing write hit the same
 bit in one cycle, the bit stays set.
 
@@ -440,43 +440,44 @@ Port registers
 Port p occupies 0x0100 + 0x100 * p. Access to the block of a port at or above
 ``NUM_PORTS`` gets SLVERR.
 
-=======  ==================  ======  =======  =========================================================================
-Offset   Name                Access  Reset    Fields
-=======  ==================  ======  =======  =========================================================================
-0x00     ``PORT_CTRL``       shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
-0x04     ``COMMIT``          RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
-0x08     ``FRAME_NUM``       live    0        [15:0] number of the current frame. A write renumbers the current frame.
-0x0C     ``SNAPSHOT``        shadow  0        [15:0] snapshot offset in cycles
-0x10     ``SYNC``            live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
-0x14     ``PROFILE0``        shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
-0x18     ``PROFILE1``        shadow  0        same
-0x1C     ``PROFILE2``        shadow  0        same
-0x20     ``POLL``            shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
-0x24     ``STALE``           shadow  6        [3:0] stale limit in frames (1 to 8)
-0x28     ``DISCOVERY``       shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
-0x2C     ``REPORT``          shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
-0x30     ``STATUS``          RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost. RO level: [16] locked
-0x34     ``PERIOD``          RO      53,125   [16:0] measured period P
-0x38     ``MAP_END``         RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
-0x3C     ``MIN_MARGIN``      RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
-0x40     ``CNT_BAD_TAG``     RC      0        records dropped for an invalid entry or old generation
-0x44     ``CNT_BAD_TYPE``    RC      0        beats of an undefined type on ``rpt``
-0x48     ``CNT_RANGING``     RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
-0x4C     ``CNT_MISS``        RC      0        maps missed at their deadline, one per map
-0x50     ``CNT_SYNC_MISS``   RC      0        missing sync edges
-0x54     ``CNT_RELOCK``      RC      0        re-locks
-0x58     ``CNT_OVERCOMMIT``  RC      0        cycles whose guaranteed grants exceeded the capacity
-0x5C     ``CNT_SHORTENED``   RC      0        allocs whose grant was cut at packing
-0x60     ``CNT_REFUSED``     RC      0        commits refused
-0x64     ``CNT_WIN_OPEN``    RC      0        windows placed
-0x68     ``CNT_WIN_MOVED``   RC      0        windows placed in a later frame than their own
-0x6C     ``CNT_WIN_SKIP``    RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
-0x70     ``CNT_EQD_LOST``    RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
-0x80     ``PWR_CMD``         WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
-0x84     ``PWR_STATE``       RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
-0x88     ``RANGE_CMD``       WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, or a full queue of 8, gets SLVERR.
-0x8C     ``EQD_FIFO``        RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
-=======  ==================  ======  =======  =========================================================================
+=======  =====================  ======  =======  =========================================================================
+Offset   Name                   Access  Reset    Fields
+=======  =====================  ======  =======  =========================================================================
+0x00     ``PORT_CTRL``          shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
+0x04     ``COMMIT``             RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
+0x08     ``FRAME_NUM``          live    0        [15:0] number of the current frame. A write renumbers the current frame.
+0x0C     ``SNAPSHOT``           shadow  0        [15:0] snapshot offset in cycles
+0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
+0x14     ``PROFILE0``           shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
+0x18     ``PROFILE1``           shadow  0        same
+0x1C     ``PROFILE2``           shadow  0        same
+0x20     ``POLL``               shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
+0x24     ``STALE``              shadow  6        [3:0] stale limit in frames (1 to 8)
+0x28     ``DISCOVERY``          shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
+0x2C     ``REPORT``             shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
+0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked
+0x34     ``PERIOD``             RO      53,125   [16:0] measured period P
+0x38     ``MAP_END``            RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
+0x3C     ``MIN_MARGIN``         RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
+0x40     ``CNT_BAD_TAG``        RC      0        records dropped for an invalid entry or old generation
+0x44     ``CNT_BAD_TYPE``       RC      0        beats of an undefined type on ``rpt``
+0x48     ``CNT_RANGING``        RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
+0x4C     ``CNT_MISS``           RC      0        maps missed at their deadline, one per map
+0x50     ``CNT_SYNC_MISS``      RC      0        missing sync edges
+0x54     ``CNT_RELOCK``         RC      0        re-locks
+0x58     ``CNT_OVERCOMMIT``     RC      0        cycles whose guaranteed grants exceeded the capacity
+0x5C     ``CNT_SHORTENED``      RC      0        allocs whose grant was cut at packing
+0x60     ``CNT_REFUSED``        RC      0        commits refused
+0x64     ``CNT_WIN_OPEN``       RC      0        windows placed
+0x68     ``CNT_WIN_MOVED``      RC      0        windows placed in a later frame than their own
+0x6C     ``CNT_WIN_SKIP``       RC      0        windows skipped, and ranging requests dropped for a sleeping ONU
+0x70     ``CNT_EQD_LOST``       RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
+0x74     ``CNT_RANGE_REFUSED``  RC      0        ranging requests refused because their ONU holds a used entry of the active calendar, at the write or at the head of the queue
+0x80     ``PWR_CMD``            WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
+0x84     ``PWR_STATE``          RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
+0x88     ``RANGE_CMD``          WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, an ONU that holds a used entry of the active calendar, or a full queue of 8 gets SLVERR (see *Windows due*).
+0x8C     ``EQD_FIFO``           RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
+=======  =====================  ======  =======  =========================================================================
 
 A write to ``PORT_CTRL`` with a reserved rate or cycle code, to ``POLL`` with an
 interval outside 3 to 7, to ``STALE`` with a limit outside 1 to 8, or to ``REPORT`` with
@@ -621,6 +622,9 @@ Two power commands for one ONU before a boundary            The last one written
 Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot and gets a grant in that frame.
 Wake request and a commit copy that removes its ONU         The wake is judged after the copy, so it is dropped and counted.
 Commit pending while a window runs into the next cycle      Held at that boundary (reason 3). No window of the new cycle runs into the cycle after it.
+``RANGE_CMD`` write response valid in the boundary cycle    Judged with the calendar before that boundary's commit, and judged again at the head of the queue at the next boundary.
+``RANGE_CMD`` write during the calendar copy of its port    Held until the copy ends, then judged with the new calendar.
+Commit gives a queued ranging ONU calendar entries          Refused at the head of the queue at the first boundary with that calendar, counted in ``CNT_RANGE_REFUSED``.
 Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
 ``PWR_STATE`` read accepted in the cycle before a snapshot  Answered at once with the state settled at the snapshot before.
 ``PWR_STATE`` read accepted while its snapshot settles      Answered when the settling has finished, every field of that snapshot and [12] as pending at the answer.
@@ -849,11 +853,14 @@ An ONU whose ranging window is placed at a cycle boundary is *ranged* in that cy
 The allocation job of the cycle leaves the ranged ONU out as it leaves out a sleeping
 ONU. Its alloc entries are not work items, and their demand, credit and pending polls
 keep their values. The entries are not parked or cleared for this, so they stay in the
-active bitmap, and the poll sweep marks their polls as for any awake ONU. In the frame of the window start, the due calendar grants of the ranged
-ONU are dropped at assembly with its slot kept reserved and empty, as for a sleeping
-ONU, and it gets no report grant. A woken ONU stays woken. The ranging grant is
+active bitmap, and the poll sweep marks their polls as for any awake ONU. A ranged ONU
+never holds a used entry of the active calendar, because a ranging request for such an
+ONU is refused at its ``RANGE_CMD`` write or at the head of the queue (see *Windows
+due* and *Placement*), so it has no calendar grant in any frame of its cycle. No
+calendar grant is ever dropped because of ranging. In the frame of the window start the
+ranged ONU gets no report grant, and a woken ONU stays woken. The ranging grant is
 therefore the only burst of the ranged ONU in the frame of its window. In the other
-frames of the cycle it gets calendar and report grants as usual.
+frames of the cycle it gets report grants as usual.
 
 Report grants
 ~~~~~~~~~~~~~
@@ -962,6 +969,29 @@ first frame of every cycle. A ``RANGE_CMD`` request takes part at a boundary whe
 write response was first valid in a cycle before the boundary cycle, as a power command
 does at a snapshot.
 
+A ``RANGE_CMD`` write with ``wstrb`` of ``0xF`` is judged by these checks in order, and
+the first one that applies decides:
+
+1. When the ONU is at or above ``NUM_ONUS``, the write gets SLVERR.
+2. When the ONU holds at least one used entry of the port's active calendar (see
+   *Calendar*), the write gets SLVERR and the request is *refused*. The refusal is
+   counted in ``CNT_RANGE_REFUSED``, sets ``STATUS`` [11] and raises port event 7.
+3. When the ranging queue holds 8 requests, the write gets SLVERR.
+4. Otherwise the request is queued and the write gets OKAY.
+
+Only check 2 counts, sets a status bit or raises an event. A write refused by check 2 is
+refused whatever the queue holds. The calendar that judges a write is the one active in
+the cycle in which its response is first valid, where the calendar of an applied commit
+counts from the cycle after its boundary cycle. A write whose response is first valid
+in the boundary cycle is therefore judged with the calendar before that boundary's
+commit, and it takes part at the next boundary, where check 2 is made again at the head
+of the queue (see *Placement*). From the boundary cycle until the calendar copy of a
+commit applied at that boundary has ended, and in the boundary cycle and the cycle after
+it when no commit applies, a ``RANGE_CMD`` write of the port is held, and its response
+follows the hold, so every write whose response is first valid after the boundary cycle
+is judged with the calendar of that boundary. The hold delays only the response, as for
+a ``TBL_CMD`` write during a copy (see *Commit*).
+
 Placement
 ^^^^^^^^^
 
@@ -988,9 +1018,20 @@ may instead run ``s = w + Lw - FL`` words into the next frame when all of these 
 A window that fits nowhere in the cycle is skipped. A skipped discovery window sends
 no grant. A skipped ranging window stays at the head of the queue for the next cycle.
 Each skip is counted in ``CNT_WIN_SKIP``, sets ``STATUS`` [9] and raises port event 7.
-A ranging request whose ONU is provisioned and sleeping as settled at the boundary is
-taken off the queue without a window and counted the same way, and the next request
-waits for the next boundary. Each placed window is
+
+The head of the ranging queue is judged before its window is searched, in this order:
+
+1. When its ONU holds at least one used entry of the calendar active at this boundary,
+   after this boundary's commit when one applies, the request is refused. It is taken
+   off the queue without a window, counted in ``CNT_RANGE_REFUSED`` (not in
+   ``CNT_WIN_SKIP``), sets ``STATUS`` [11] and raises port event 7.
+2. When its ONU is provisioned and sleeping as settled at the boundary, the request is
+   taken off the queue without a window and counted as a skip.
+
+In both cases no ranging window is placed in the cycle and no ONU is ranged, and the
+next request waits for the next boundary. A request is judged only while windows can
+open (``L`` not 0 and the port on), so a request that waits in the queue while they
+cannot is judged at the first boundary at which they can. Each placed window is
 counted in ``CNT_WIN_OPEN``, and in ``CNT_WIN_MOVED`` as well when ``j`` differs from
 ``n``. The ranging window is the one moved when a discovery window takes its frame.
 
