@@ -505,6 +505,7 @@ package gd_pkg;
 
   // Per-port event pulses counted in gd_cfg
   typedef struct packed {
+    logic range_refused;
     logic record_bad_tag;
     logic record_bad_type;
     logic ranging_dropped;

@@ -43,7 +43,7 @@ constexpr unsigned kRecW = 65 + kCreditW;
 constexpr unsigned kSummaryW = 41;
 constexpr unsigned kEvtW = 52;
 constexpr unsigned kCfgW = 156;
-constexpr unsigned kPortEvtW = 15;
+constexpr unsigned kPortEvtW = 16;
 constexpr unsigned kPortEvtOvercommit = 3;
 
 // Bit access on narrow and wide Verilator signals

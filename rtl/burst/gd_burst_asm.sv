@@ -139,10 +139,8 @@ module gd_burst_asm
   assign win    = head_win_plan_i[map_idx];
   assign ranged = win.present && !win.discovery;
 
-  // Keep the calendar grants of awake ONUs until the header is out. The ranged ONU of the
-  // window's frame loses its calendar grants like a sleeping ONU.
+  // Keep the calendar grants of awake ONUs until the header is out
   logic                       cal_take;
-  logic                       cal_ranged;
   logic                       cal_keep;
   logic                       cal_push;
   logic                       cal_pop;
@@ -154,8 +152,7 @@ module gd_burst_asm
 
   assign cal_grant_ready_o = (state_q == StCal) && cal_in_ready;
   assign cal_take          = cal_grant_valid_i && cal_grant_ready_o;
-  assign cal_ranged        = ranged && (cal_grant_i.onu == win.onu);
-  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]] && !cal_ranged;
+  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]];
   assign cal_push          = cal_take && !cal_grant_i.last && cal_keep;
 
   gd_fifo #(
@@ -586,6 +583,11 @@ module gd_burst_asm
              (state_q inside {StRepOut, StWinOut, StGrants}) |-> (cal_held == '0), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_cal_stable, cal_grant_valid_i, cal_grant_ready_o, cal_grant_i, clk_i,
                        rst_ni)
+
+  // Ranging checks
+  `GD_ASSERT(a_ranged_no_calendar,
+             cal_take && !cal_grant_i.last && ranged |-> (cal_grant_i.onu != win.onu), clk_i,
+             rst_ni)
 
   // Power checks
   `GD_ASSERT(a_awake_settled, (state_q == StCal) |-> pwr_frame_ready_i, clk_i, rst_ni)

@@ -78,7 +78,11 @@ module gd_cfg
   output cal_copy_t [NUM_PORTS-1:0] cal_copy_o,
   output logic      [NUM_PORTS-1:0] cal_copy_valid_o,
   input  logic      [NUM_PORTS-1:0] cal_copy_ready_i,
-  output logic      [NUM_PORTS-1:0] cal_copy_done_o
+  output logic      [NUM_PORTS-1:0] cal_copy_done_o,
+
+  // ONUs with a used entry in the active calendar of each port
+  output logic [NUM_PORTS-1:0][NUM_ONUS-1:0] cal_onus_o,
+  output logic [NUM_PORTS-1:0]               cal_onus_valid_o
 );
 
   localparam int unsigned SlaAddrW = $clog2(NUM_ALLOCS);
@@ -103,6 +107,21 @@ module gd_cfg
                     (wr_addr[15:2] == gd_reg_pkg::RegTblCmd[15:2]) |
                     (wr_addr[15:4] == gd_reg_pkg::RegTblData0[15:4]);
 
+  // Hold a RANGE_CMD write while its port copies a calendar into use, so that the write is
+  // judged with the calendar of the boundary
+  logic [NUM_PORTS-1:0] range_hold;
+  logic                 wr_range_hold;
+
+  always_comb begin
+    wr_range_hold = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((32'(wr_addr[15:8]) == p + 1) && (wr_addr[7:2] == gd_reg_pkg::OffRangeCmd[7:2]) &&
+          range_hold[p]) begin
+        wr_range_hold = 1'b1;
+      end
+    end
+  end
+
   // Hold a PWR_STATE read while its port settles the power states of a snapshot
   logic rd_pwr_hold;
 
@@ -120,7 +139,7 @@ module gd_cfg
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .enable_i        (init_done_i),
-    .wr_hold_i       (wr_table & tbl_busy),
+    .wr_hold_i       ((wr_table & tbl_busy) | wr_range_hold),
     .rd_hold_i       (rd_pwr_hold),
     .s_axil_awaddr_i (s_axil_awaddr_i),
     .s_axil_awvalid_i(s_axil_awvalid_i),
@@ -351,6 +370,9 @@ module gd_cfg
     // Hold table commands from the boundary until both copies have ended
     assign tbl_hold[p] = frame_evt_i[p].boundary | copy_start[p] | copy_busy[p] | cal_copy_busy[p];
 
+    // Hold ranging requests from the boundary until the calendar copy has ended
+    assign range_hold[p] = frame_evt_i[p].boundary | copy_start[p] | cal_copy_busy[p];
+
     // Send the done pulse of an applied boundary after the calendar copy
     assign copy_done_o[p] = (shadow_copy_done[p] & ~cal_copy_busy[p]) | cal_copy_done_o[p];
     assign cal_copy_start_o[p] = copy_apply[p];
@@ -401,6 +423,7 @@ module gd_cfg
       .commit_pending_o  (commit_pending_o[p]),
       .shadow_profile_o  (shadow_profile[p]),
       .cal_any_valid_i   (cal_any_valid[p]),
+      .cal_onus_i        (cal_onus_o[p]),
       .check_stale_i     (check_stale),
       .region_words_i    (region_words[p]),
       .jitter_ok_i       (jitter_ok[p]),
@@ -421,6 +444,19 @@ module gd_cfg
       .table_index_i(tbl_cal_index),
       .entry_o      (cal_rdata[p]),
       .any_valid_o  (cal_any_valid[p])
+    );
+
+    gd_cfg_onus #(
+      .NUM_ONUS(NUM_ONUS)
+    ) u_onus (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .copy_start_i(copy_apply[p]),
+      .copy_beat_i (cal_copy_o[p]),
+      .copy_take_i (cal_copy_valid_o[p] & cal_copy_ready_i[p]),
+      .copy_done_i (cal_copy_done_o[p]),
+      .onus_o      (cal_onus_o[p]),
+      .valid_o     (cal_onus_valid_o[p])
     );
 
     gd_cfg_shadow #(
@@ -469,6 +505,11 @@ module gd_cfg
     a_allocs_param,
     NUM_ALLOCS >= 8 && NUM_ALLOCS <= MaxAllocs && (NUM_ALLOCS & (NUM_ALLOCS - 1)) == 0)
   `GD_ASSERT(a_init_before_access, !init_done_o |-> !init_done_i, clk_i, rst_ni)
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_range_checks
+    `GD_ASSERT(a_range_judged_after_copy,
+               port_wr_en[p] && (port_wr_offset == gd_reg_pkg::OffRangeCmd) |-> cal_onus_valid_o[p],
+               clk_i, rst_ni)
+  end
   `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_copy_ready_known, {sla_copy_ready_i, onu_copy_ready_i, cal_copy_ready_i},
                    clk_i, rst_ni)

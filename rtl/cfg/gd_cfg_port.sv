@@ -51,6 +51,7 @@ module gd_cfg_port
 
   output profile_t [NumProfiles-1:0] shadow_profile_o,
   input  logic                       cal_any_valid_i,
+  input  logic     [   NUM_ONUS-1:0] cal_onus_i,
   input  logic                       check_stale_i,
   input  region_t                    region_words_i,
   input  logic                       jitter_ok_i,
@@ -59,8 +60,9 @@ module gd_cfg_port
   output logic                       copy_apply_o
 );
 
-  localparam int unsigned Counters = 13;
-  localparam int unsigned StickyBits = 11;
+  localparam int unsigned Counters = 14;
+  localparam int unsigned StickyBits = 12;
+  localparam int unsigned OnuAddrW = $clog2(NUM_ONUS);
   localparam int unsigned PollMin = 3;
   localparam int unsigned PollMax = 7;
   localparam int unsigned StaleMin = 1;
@@ -74,14 +76,14 @@ module gd_cfg_port
   logic counter_offset;
   logic [3:0] counter_index;
 
-  assign counter_offset = (wr_offset_i >= OffCntBadTag) && (wr_offset_i <= OffCntEqdLost);
+  assign counter_offset = (wr_offset_i >= OffCntBadTag) && (wr_offset_i <= OffCntRangeRefused);
   assign counter_index  = 4'((32'(wr_offset_i) >> 2) - FirstCounter);
 
   function automatic logic offset_mapped(logic [7:0] offset);
     logic hit;
     hit = 1'b0;
     if (offset[1:0] == 2'b00) begin
-      if (offset <= OffCntEqdLost) begin
+      if (offset <= OffCntRangeRefused) begin
         hit = 1'b1;
       end
       if (offset >= OffPwrCmd && offset <= OffEqdFifo) begin
@@ -112,11 +114,18 @@ module gd_cfg_port
   assign cmd_onu   = PwrCmdOnuW'(wr_data_i >> PwrCmdOnuLsb);
   assign range_onu = RangeCmdOnuW'(wr_data_i >> RangeCmdOnuLsb);
 
+  // Refuse a ranging request for an ONU of the calendar ahead of the queue check
+  logic range_onu_valid;
+  logic range_calendar;
+
+  assign range_onu_valid = (32'(range_onu) < NUM_ONUS);
+  assign range_calendar  = range_onu_valid & cal_onus_i[OnuAddrW'(range_onu)];
+
   always_comb begin
     rule_error = 1'b0;
     unique case (wr_offset_i)
       OffPwrCmd:   rule_error = (32'(cmd_onu) >= NUM_ONUS);
-      OffRangeCmd: rule_error = (32'(range_onu) >= NUM_ONUS) || range_full_i;
+      OffRangeCmd: rule_error = !range_onu_valid || range_calendar || range_full_i;
       OffPortCtrl: rule_error = (ctrl_rate == 2'd3) || (ctrl_cycle == 2'd3);
       OffPoll:     rule_error = (32'(poll_interval) < PollMin) || (32'(poll_interval) > PollMax);
       OffStale:    rule_error = (32'(stale_limit) < StaleMin) || (32'(stale_limit) > StaleMax);
@@ -147,6 +156,11 @@ module gd_cfg_port
   assign write_pwr_state = do_write & (wr_offset_i == OffPwrState);
   assign write_pwr_cmd = do_write & (wr_offset_i == OffPwrCmd);
   assign write_range_cmd = do_write & (wr_offset_i == OffRangeCmd);
+
+  // Count a ranging request refused at the write, in the cycle before its response
+  logic range_refused;
+
+  assign range_refused = wr_en_i & wr_full_i & (wr_offset_i == OffRangeCmd) & range_calendar;
 
   assign write_shadow = do_write & ((wr_offset_i == OffPortCtrl) ||
                                     (wr_offset_i >= OffSnapshot && wr_offset_i <= OffReport &&
@@ -404,6 +418,7 @@ module gd_cfg_port
     status_set[PortStatusRangingDroppedLsb] = evt.ranging_dropped;
     status_set[PortStatusWindowSkippedLsb]  = evt.window_skip;
     status_set[PortStatusEqdLostLsb]        = evt.eqd_lost;
+    status_set[PortStatusRangeRefusedLsb]   = evt.range_refused | range_refused;
   end
 
   assign status_clear = write_status ? StickyBits'(wr_data_i) : '0;
@@ -416,11 +431,15 @@ module gd_cfg_port
     end
   end
 
-  // Count events, saturating, and count an event after a clear in its cycle
-  data_t [Counters-1:0] count_q;
-  logic  [Counters-1:0] count_event;
+  // Count events, saturating, and count an event after a clear in its cycle. A refusal at
+  // the write and one at the head of the queue can meet in one cycle, so that counter steps
+  // by up to 2.
+  data_t [Counters-1:0]      count_q;
+  logic  [Counters-1:0]      count_event;
+  logic  [Counters-1:0][1:0] count_step;
 
   assign count_event = {
+    evt.range_refused | range_refused,
     evt.eqd_lost,
     evt.window_skip,
     evt.window_moved,
@@ -436,18 +455,27 @@ module gd_cfg_port
     evt.record_bad_tag
   };
 
+  always_comb begin
+    for (int i = 0; i < Counters; i++) begin
+      count_step[i] = {1'b0, count_event[i]};
+    end
+    count_step[Counters-1] = 2'(evt.range_refused) + 2'(range_refused);
+  end
+
   for (genvar i = 0; i < Counters; i++) begin : g_counter
-    logic  clear;
-    data_t base;
+    logic                    clear;
+    data_t                   base;
+    logic  [$bits(data_t):0] sum;
 
     assign clear = do_write & counter_offset & (32'(counter_index) == i);
     assign base  = clear ? '0 : count_q[i];
+    assign sum   = {1'b0, base} + ($bits(data_t) + 1)'(count_step[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[i] <= '0;
       end else if (clear || (count_event[i] && count_q[i] != '1)) begin
-        count_q[i] <= base + data_t'(count_event[i]);
+        count_q[i] <= sum[$bits(data_t)] ? '1 : data_t'(sum);
       end
     end
   end
@@ -479,7 +507,7 @@ module gd_cfg_port
     irq_event_o[IrqCommitDone] = evt.commit_done;
     irq_event_o[IrqCommitRefused] = evt.commit_refused;
     irq_event_o[IrqRecordDropped] = evt.record_bad_tag | evt.record_bad_type | evt.ranging_dropped;
-    irq_event_o[IrqEqdReady] = evt.eqd_posted | evt.window_skip;
+    irq_event_o[IrqEqdReady] = evt.eqd_posted | evt.window_skip | evt.range_refused | range_refused;
   end
 
   // Read a register
@@ -531,7 +559,7 @@ module gd_cfg_port
       OffMinMargin: rd_data_o[MinMarginCyclesLsb+:MinMarginCyclesW] = min_margin_i;
       OffCntBadTag, OffCntBadType, OffCntRanging, OffCntMiss, OffCntSyncMiss, OffCntRelock,
       OffCntOvercommit, OffCntShortened, OffCntRefused, OffCntWinOpen, OffCntWinMoved,
-      OffCntWinSkip, OffCntEqdLost: begin
+      OffCntWinSkip, OffCntEqdLost, OffCntRangeRefused: begin
         rd_data_o = count_q[read_counter];
       end
       OffPwrState: begin
@@ -568,5 +596,11 @@ module gd_cfg_port
   `GD_ASSERT(a_reserved_cycle, active_q.cycle_len != cycle_len_e'(2'd3), clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_boundary_known, boundary_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_events_known, port_evt_i, clk_i, rst_ni)
+
+  // Ranging refusal checks
+  `GD_ASSERT(a_refused_not_queued, range_refused |-> !range_cmd_valid_o && wr_error_o, clk_i,
+             rst_ni)
+  `GD_ASSERT(a_queued_not_calendar, range_cmd_valid_o |-> !cal_onus_i[OnuAddrW'(range_cmd_o)],
+             clk_i, rst_ni)
 
 endmodule

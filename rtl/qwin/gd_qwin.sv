@@ -28,6 +28,10 @@ module gd_qwin
   input logic [NUM_ONUS-1:0] onu_awake_i,
   input logic                commit_pending_i,
 
+  // ONUs with a used entry in the active calendar
+  input logic [NUM_ONUS-1:0] cal_onus_i,
+  input logic                cal_onus_valid_i,
+
   // Regions and windows of the cycle
   output dyn_starts_t rep_start_o,
   output dyn_starts_t dyn_start_o,
@@ -88,6 +92,7 @@ module gd_qwin
   logic evt_open;
   logic evt_moved;
   logic evt_skip;
+  logic evt_refused;
 
   gd_qwin_place #(
     .NUM_ONUS(NUM_ONUS)
@@ -105,6 +110,8 @@ module gd_qwin
     .rep_ready_i     (rep_ready_i),
     .onu_awake_i     (onu_awake_i),
     .commit_pending_i(commit_pending_i),
+    .cal_onus_i      (cal_onus_i),
+    .cal_onus_valid_i(cal_onus_valid_i),
     .head_valid_i    (head_valid),
     .head_onu_i      (head_onu),
     .head_pop_o      (head_pop),
@@ -117,7 +124,8 @@ module gd_qwin
     .ranged_onu_o    (ranged_onu_o),
     .evt_open_o      (evt_open),
     .evt_moved_o     (evt_moved),
-    .evt_skip_o      (evt_skip)
+    .evt_skip_o      (evt_skip),
+    .evt_refused_o   (evt_refused)
   );
 
   // Equalization delays
@@ -152,6 +160,7 @@ module gd_qwin
     port_evt_o.window_open     = evt_open;
     port_evt_o.window_moved    = evt_moved;
     port_evt_o.window_skip     = evt_skip;
+    port_evt_o.range_refused   = evt_refused;
     port_evt_o.eqd_posted      = evt_posted;
     port_evt_o.eqd_lost        = evt_lost;
     port_evt_o.ranging_dropped = evt_dropped;

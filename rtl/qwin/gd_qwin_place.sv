@@ -26,6 +26,10 @@ module gd_qwin_place
   input logic [NUM_ONUS-1:0] onu_awake_i,
   input logic                commit_pending_i,
 
+  // ONUs with a used entry in the active calendar
+  input logic [NUM_ONUS-1:0] cal_onus_i,
+  input logic                cal_onus_valid_i,
+
   // Head of the ranging queue
   input  logic head_valid_i,
   input  onu_t head_onu_i,
@@ -44,7 +48,8 @@ module gd_qwin_place
 
   output logic evt_open_o,
   output logic evt_moved_o,
-  output logic evt_skip_o
+  output logic evt_skip_o,
+  output logic evt_refused_o
 );
 
   localparam int unsigned OnuIdxW = $clog2(NUM_ONUS);
@@ -281,6 +286,8 @@ module gd_qwin_place
   logic                    discover_any;
   logic                    range_due;
   logic                    head_asleep;
+  logic                    head_calendar;
+  logic                    head_judged;
 
   always_comb begin
     due_frame = '0;
@@ -294,8 +301,12 @@ module gd_qwin_place
   assign discover_any = (discover_due_q != '0);
   assign range_due = windows_on_q && head_valid_i;
   assign head_asleep = !onu_awake_i[OnuIdxW'(head_onu_i)];
-  assign searching    = ((state_q == PlaceDiscover) && discover_any) ||
-                        ((state_q == PlaceRange) && range_due && !head_asleep);
+
+  // Refuse a head whose ONU holds calendar entries ahead of the sleep check
+  assign head_calendar = cal_onus_i[OnuIdxW'(head_onu_i)];
+  assign head_judged = (state_q == PlaceRange) && range_due;
+  assign searching     = ((state_q == PlaceDiscover) && discover_any) ||
+                         (head_judged && !head_calendar && !head_asleep);
 
   assign cand = search_q ? cand_q : ((state_q == PlaceDiscover) ? due_frame : '0);
   assign cand_next = cand + 1'b1;
@@ -409,8 +420,8 @@ module gd_qwin_place
     end
   end
 
-  // Take the ranging head off the queue when it is placed or asleep
-  assign head_pop_o = (state_q == PlaceRange) && range_due && (head_asleep || place);
+  // Take the ranging head off the queue when it is placed, refused or asleep
+  assign head_pop_o = head_judged && (head_calendar || head_asleep || place);
 
   // Keep the ranged ONU of the cycle for the gather and the assembly
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,7 +447,15 @@ module gd_qwin_place
     end else begin
       evt_open_o  <= place;
       evt_moved_o <= place && (cand != ((state_q == PlaceDiscover) ? due_frame : '0));
-      evt_skip_o  <= skip || ((state_q == PlaceRange) && range_due && head_asleep);
+      evt_skip_o  <= skip || (head_judged && !head_calendar && head_asleep);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_refused_o <= 1'b0;
+    end else begin
+      evt_refused_o <= head_judged && head_calendar;
     end
   end
 
@@ -457,6 +476,10 @@ module gd_qwin_place
   `GD_ASSERT(a_plan_order, prep |-> (rep_end_i[0] >= plan_start_o[0]), clk_i, rst_ni)
   `GD_ASSERT(a_plan_held, (state_q inside {PlacePrep, PlaceDiscover, PlaceRange}) |-> rep_ready_i,
              clk_i, rst_ni)
+  `GD_ASSERT(a_head_judged_after_copy, head_judged |-> cal_onus_valid_i, clk_i, rst_ni)
+  `GD_ASSERT(a_ranged_not_calendar, place && (state_q == PlaceRange) |-> !head_calendar, clk_i,
+             rst_ni)
+  `GD_ASSERT(a_refused_or_skipped, !(evt_refused_o && evt_skip_o), clk_i, rst_ni)
   `GD_ASSERT(a_hold_no_spill, place && cand_last && !fit_q[cand] |-> !commit_hold_q, clk_i, rst_ni)
   `GD_ASSERT(
     a_boundary_idle,

@@ -171,6 +171,8 @@ module gd_top
   onu_t         [NUM_PORTS-1:0]                 range_cmd;
   logic         [NUM_PORTS-1:0]                 range_cmd_valid;
   logic         [NUM_PORTS-1:0]                 range_full;
+  logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] cal_onus;
+  logic         [NUM_PORTS-1:0]                 cal_onus_valid;
   eqd_post_t    [NUM_PORTS-1:0]                 eqd_head;
   logic         [NUM_PORTS-1:0]                 eqd_valid;
   logic         [NUM_PORTS-1:0]                 eqd_pop;
@@ -283,7 +285,9 @@ module gd_top
     .cal_copy_o        (cal_copy),
     .cal_copy_valid_o  (cal_copy_valid),
     .cal_copy_ready_i  (cal_copy_ready),
-    .cal_copy_done_o   (cal_copy_done)
+    .cal_copy_done_o   (cal_copy_done),
+    .cal_onus_o        (cal_onus),
+    .cal_onus_valid_o  (cal_onus_valid)
   );
 
   // Shared allocator
@@ -605,6 +609,8 @@ module gd_top
       .rep_ready_i      (rep_ready[p]),
       .onu_awake_i      (onu_awake[p]),
       .commit_pending_i (commit_pending[p]),
+      .cal_onus_i       (cal_onus[p]),
+      .cal_onus_valid_i (cal_onus_valid[p]),
       .rep_start_o      (rep_start[p]),
       .dyn_start_o      (dyn_start[p]),
       .dyn_ready_o      (dyn_ready[p]),
