@@ -90,8 +90,16 @@ gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its wri
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU. A read
 of ``PWR_STATE`` is held before it starts while ``pwr_status_valid_i`` of its port is
 low.
-A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way, and gets SLVERR
-when ``range_full_i`` is high. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
+A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way. It gets SLVERR
+for an ONU at or above ``NUM_ONUS``, then for an ONU whose bit of ``cal_onus_o`` is set,
+which counts as a refusal, and then when ``range_full_i`` is high. ``cal_onus_o`` holds
+one bit per ONU of each port, set for every ONU with a used entry of the active
+calendar. It is cleared by ``cal_copy_start_o`` and rebuilt from the ``used`` bit and ONU
+of every beat of the calendar copy, and ``cal_onus_valid_o`` is low from
+``cal_copy_start_o`` until ``cal_copy_done_o``. The set is kept in flip-flops,
+``NUM_ONUS`` per port. A ``RANGE_CMD`` write of a port is held before it starts, from
+the port's boundary cycle until its calendar copy has ended, or for two cycles when no
+commit applies, so that every write is judged with a complete set. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
 set when ``eqd_valid_i`` is high, and then pulses ``eqd_pop_o`` in the cycle in which
 the read data is taken. It returns 0 when ``eqd_valid_i`` is low. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
 held at a boundary where ``win_spill_i`` is high. The hold comes before the check of
@@ -101,25 +109,30 @@ reasons 1 and 2, sets ``COMMIT`` [7:4] to 3, and leaves ``COMMIT`` [1],
 Each port event of ``port_evt_i`` maps to its counter, status bit and interrupt event
 as below.
 
-=====================  ===================  ============  ===============
-Event                  Counter              ``STATUS``    Interrupt event
-=====================  ===================  ============  ===============
-``record_bad_tag``     ``CNT_BAD_TAG``      [6]           6
-``record_bad_type``    ``CNT_BAD_TYPE``     [7]           6
-``ranging_dropped``    ``CNT_RANGING``      [8]           6
-``deadline_miss``      ``CNT_MISS``         [2]           0
-``sync_missing``       ``CNT_SYNC_MISS``    [0]           1
-``sync_relock``        ``CNT_RELOCK``       [1]           1
-``overcommit``         ``CNT_OVERCOMMIT``   [3]           2
-``burst_shortened``    ``CNT_SHORTENED``    [4]           3
-``commit_done``                                           4
-``commit_refused``     ``CNT_REFUSED``      [5]           5
+=====================  ======================  ============  ===============
+Event                  Counter                 ``STATUS``    Interrupt event
+=====================  ======================  ============  ===============
+``record_bad_tag``     ``CNT_BAD_TAG``         [6]           6
+``record_bad_type``    ``CNT_BAD_TYPE``        [7]           6
+``ranging_dropped``    ``CNT_RANGING``         [8]           6
+``deadline_miss``      ``CNT_MISS``            [2]           0
+``sync_missing``       ``CNT_SYNC_MISS``       [0]           1
+``sync_relock``        ``CNT_RELOCK``          [1]           1
+``overcommit``         ``CNT_OVERCOMMIT``      [3]           2
+``burst_shortened``    ``CNT_SHORTENED``       [4]           3
+``commit_done``                                              4
+``commit_refused``     ``CNT_REFUSED``         [5]           5
 ``window_open``        ``CNT_WIN_OPEN``
 ``window_moved``       ``CNT_WIN_MOVED``
-``window_skip``        ``CNT_WIN_SKIP``     [9]           7
-``eqd_posted``                                            7
-``eqd_lost``           ``CNT_EQD_LOST``     [10]
-=====================  ===================  ============  ===============
+``window_skip``        ``CNT_WIN_SKIP``        [9]           7
+``eqd_posted``                                               7
+``eqd_lost``           ``CNT_EQD_LOST``        [10]
+``range_refused``      ``CNT_RANGE_REFUSED``   [11]          7
+=====================  ======================  ============  ===============
+
+A ranging request refused at its write is counted in the same way as
+``range_refused``. When it meets a ``range_refused`` pulse from ``gd_qwin`` in one cycle,
+``CNT_RANGE_REFUSED`` steps by 2.
 
 The global events come on ``hint_evt_i`` from ``gd_hint``, on ``hint_stale_i`` (one bit
 per port) from the ``gd_cal`` units, and on ``wake_evt_i`` (drop, type) from the wake
@@ -280,9 +293,11 @@ behind the window. The window grant has kind 3, profile 0, ``burst_first`` 1,
 counts in ``grant_count``. A frame with ``ds(k) = FL``, which a window fills to its end,
 gets no dynamic grant and no extra report slot. Packing passes over it to the next frame.
 
-In a frame whose plan holds a ranging window, the calendar grants of the ranging ONU are
-dropped like those of a sleeping ONU, and its beat on ``rep_grant_i`` is taken and
-dropped, so that its planned slot stays empty and it takes no extra slot. Its bit of
+In a frame whose plan holds a ranging window, the beat of the ranging ONU on
+``rep_grant_i`` is taken and dropped, so that its planned slot stays empty and it takes
+no extra slot. Its calendar grants are not dropped for ranging. The ranging ONU holds no
+used calendar entry, because ``gd_cfg`` and ``gd_qwin`` refuse ranging requests for
+such ONUs, and an assertion checks that no calendar grant of the frame names it. Its bit of
 ``onu_burst_o`` stays 0, so a woken ONU stays woken. In the cycle after such a map's
 header enters the output buffer, ``rng_mark_o`` gives ``gd_qwin`` the ONU and bits 7:0 of
 the header's frame with a ``rng_mark_valid_o`` pulse.
@@ -480,6 +495,8 @@ Port                      Dir  Type                 Meaning
 ``rep_ready_i``           in   logic                ``rep_end_i`` is valid
 ``onu_awake_i``           in   NUM_ONUS bits        Awake bits as settled at the boundary, from ``gd_pwr``
 ``commit_pending_i``      in   logic                ``COMMIT`` [0] of the port
+``cal_onus_i``            in   NUM_ONUS bits        ONUs with a used entry of the active calendar, from ``gd_cfg``
+``cal_onus_valid_i``      in   logic                ``cal_onus_i`` is not being rebuilt by a calendar copy
 ``rep_start_o``           out  ``dyn_starts_t``     Report region starts ``rs(k)``, to ``gd_pwr``
 ``dyn_start_o``           out  ``dyn_starts_t``     Dynamic region starts ``ds(k)``
 ``dyn_ready_o``           out  logic                Windows placed, the allocation job may start
@@ -492,7 +509,7 @@ Port                      Dir  Type                 Meaning
 ``rng_i``                 in   ``rng_result_t``     Ranging result, valid/ready stream from ``gd_rpt``
 ``eqd_head_o``            out  ``eqd_post_t``       Head of ``EQD_FIFO``, with ``eqd_valid_o``
 ``eqd_pop_i``             in   logic                Pop of ``EQD_FIFO`` by a register read
-``port_evt_o``            out  ``port_evt_t``       Window, delay and ranging drop events
+``port_evt_o``            out  ``port_evt_t``       Window, delay, ranging drop and ranging refusal events
 ========================  ===  ===================  ==========================================================
 
 ``plan_start_o`` is ``cal_start_i`` with frame 0 raised to the end of a window that runs
@@ -501,7 +518,11 @@ high after a boundary, a placement engine takes the due windows one at a time an
 tries one frame a cycle, as *Quiet windows* in *Gerygone-DBA interface specification*
 states, then drives the regions, the window plan and ``win_spill_o`` with
 ``dyn_ready_o`` until the next boundary. ``ranged_o`` and ``ranged_onu_o`` name the ONU of
-the placed ranging window over the same time. ``gd_cfg`` holds a commit while ``win_spill_o``
+the placed ranging window over the same time. Before it searches a frame for the ranging
+window, the engine pops a head whose bit of ``cal_onus_i`` is set with a
+``range_refused`` pulse, and then a head whose ONU is asleep with a ``window_skip``
+pulse. The report plan waits for the calendar of the boundary, so ``cal_onus_i`` is
+complete when the head is judged, and an assertion checks ``cal_onus_valid_i`` there. ``gd_cfg`` holds a commit while ``win_spill_o``
 was high at the boundary. ``gd_burst`` sends the window grant of frame ``k`` after the
 planned report grants of its map and ahead of its extra report slots.
 
