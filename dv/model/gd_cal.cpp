@@ -37,6 +37,13 @@ const CalUse* Calendar::low_latency(uint16_t alloc_id) const {
   return nullptr;
 }
 
+bool Calendar::holds(int onu) const {
+  for (const CalUse& use : used) {
+    if (use.onu == onu) return true;
+  }
+  return false;
+}
+
 Calendar build_calendar(const PortCfg& cfg, const std::vector<CalEntry>& cal,
                         const std::vector<SlaEntry>& sla, const std::vector<OnuEntry>& onu,
                         const std::vector<uint8_t>& gens) {

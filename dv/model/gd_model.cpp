@@ -9,7 +9,14 @@ namespace gd {
 
 namespace {
 
-enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2, kEventHint = 3, kEventWake = 4 };
+enum EventKind {
+  kEventWrite = 0,
+  kEventRecord = 1,
+  kEventWriteback = 2,
+  kEventHint = 3,
+  kEventWake = 4,
+  kEventRangeRefused = 5,
+};
 
 // Register offsets
 constexpr uint16_t kRegId = 0x00;
@@ -44,6 +51,7 @@ constexpr uint16_t kPortMinMargin = 0x3C;
 constexpr uint16_t kPortCntBadTag = 0x40;
 constexpr uint16_t kPortCntRefused = 0x60;
 constexpr uint16_t kPortCntEqdLost = 0x70;
+constexpr uint16_t kPortCntRangeRefused = 0x74;
 constexpr uint16_t kPortPwrCmd = 0x80;
 constexpr uint16_t kPortPwrState = 0x84;
 constexpr uint16_t kPortRangeCmd = 0x88;
@@ -55,13 +63,13 @@ constexpr int kStatusShortened = 4;
 constexpr int kStatusRefused = 5;
 constexpr int kStatusBadTag = 6;
 constexpr int kStatusBadType = 7;
-constexpr uint32_t kStatusSticky = 0x7FF;
+constexpr uint32_t kStatusSticky = 0xFFF;
 
 constexpr int kMaxMaps = 64;
 
 bool port_offset_mapped(uint16_t offset) {
   if (offset & 3) return false;
-  return offset <= kPortCntEqdLost || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
+  return offset <= kPortCntRangeRefused || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
 }
 
 bool global_mapped(uint16_t addr) {
@@ -290,7 +298,7 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     port.range_queue.push_back(uint8_t(data));
   } else if (back && offset == kPortStatus) {
     port.counters.status &= ~(data & kStatusSticky);
-  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntEqdLost) {
+  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntRangeRefused) {
     PortCounters& cnt = port.counters;
     switch (offset) {
       case 0x40: cnt.bad_tag = 0; break;
@@ -303,6 +311,7 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
       case 0x68: cnt.win_moved = 0; break;
       case 0x6C: cnt.win_skip = 0; break;
       case 0x70: cnt.eqd_lost = 0; break;
+      case 0x74: cnt.range_refused = 0; break;
       default: break;
     }
   }
@@ -311,10 +320,16 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
 int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb) {
   int resp = check_write(front_, front_tbl_sel_, addr, data, wstrb);
 
-  // Refuse a ranging request when the queue holds 8, counting the requests not yet applied
+  // Refuse a ranging request for an ONU of the active calendar, counted, then one that finds
+  // the queue holding 8, counting the requests not yet applied
   if (resp == kRespOkay && wstrb == 0xF && addr >= 0x100 && (addr & 0xFF) == kPortRangeCmd) {
     advance(resp_cycle);
-    size_t queued = ports_[(addr >> 8) - 1].range_queue.size();
+    const int port = (addr >> 8) - 1;
+    if (range_calendar(port, resp_cycle).holds(int(data & 0xFF))) {
+      events_.push_back(Event{resp_cycle, seq_++, kEventRangeRefused, port, addr, data, 0});
+      return kRespSlvErr;
+    }
+    size_t queued = ports_[port].range_queue.size();
     for (const Event& event : events_) queued += event.kind == kEventWrite && event.addr == addr;
     if (queued >= kRangeQueueDepth) resp = kRespSlvErr;
   }
@@ -324,6 +339,13 @@ int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t 
     events_.push_back(event);
   }
   return resp;
+}
+
+// Active calendar that judges a RANGE_CMD write answered in a cycle. A commit applied in that
+// cycle or later, but already mirrored, does not count yet.
+const Calendar& Model::range_calendar(int port, uint64_t resp_cycle) const {
+  const PortState& state = ports_[port];
+  return state.cal_cycle != ~0ull && state.cal_cycle >= resp_cycle ? state.prev_cal : state.cal;
 }
 
 // Whether a COMMIT request has its response in a cycle, still queued as an event
@@ -404,6 +426,7 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case 0x68: data = uint32_t(back.counters.win_moved); return true;
     case 0x6C: data = uint32_t(back.counters.win_skip); return true;
     case 0x70: data = uint32_t(back.counters.eqd_lost); return true;
+    case 0x74: data = uint32_t(back.counters.range_refused); return true;
     case kPortEqdFifo:
       // Pop the head, as the read does in the design
       if (!back.eqd_fifo.empty()) {
@@ -559,6 +582,8 @@ void Model::apply_event(const Event& event) {
     apply_hint(event.beat, event.cycle);
   } else if (event.kind == kEventWake) {
     apply_wake(event.beat);
+  } else if (event.kind == kEventRangeRefused) {
+    count_range_refused(event.port);
   } else {
     PortState& state = ports_[event.port];
     auto it = state.pending_wb.find(event.addr);
@@ -583,6 +608,13 @@ void Model::land_writebacks(int port) {
 }
 
 void Model::set_status(int port, int bit) { ports_[port].counters.status |= 1u << bit; }
+
+void Model::count_range_refused(int port) {
+  PortCounters& cnt = ports_[port].counters;
+  cnt.range_refused = saturate_add(cnt.range_refused);
+  cnt.range_refusals++;
+  set_status(port, kStatusRangeRefused);
+}
 
 uint32_t Model::windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const {
   if (!state.cycle_seen || uint8_t(state.cycle_last - frame) >= 8) return 0;
@@ -1036,13 +1068,14 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
   info.dyn_start = state.dyn_start[k];
   info.cal_region = state.cal.region;
 
-  // Keep the calendar grants of awake ONUs, except the ONU ranged in this frame
+  // Keep the calendar grants of awake ONUs. A ranged ONU holds no calendar entry.
   const int ranged = k == state.ranged_frame ? state.ranged_onu : -1;
   const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
+  info.cal_sizes = sizes;
   std::vector<GrantDesc> grants;
   std::vector<bool> burst(num_onus_, false);
   for (const GrantDesc& grant : calendar_grants(state.cal, cfg, map_frame, sizes)) {
-    if (state.pwr[grant.onu].sleeping() || grant.onu == ranged) continue;
+    if (state.pwr[grant.onu].sleeping()) continue;
     grants.push_back(grant);
     burst[grant.onu] = true;
   }

@@ -163,6 +163,8 @@ struct Calendar {
   const CalUse* find(int entry) const;
   // Lowest-numbered used low-latency entry with an alloc-ID, nullptr when none
   const CalUse* low_latency(uint16_t alloc_id) const;
+  // Whether an ONU holds a used entry, and so a slot
+  bool holds(int onu) const;
 };
 
 // Build a calendar from the shadow tables, gens giving each alloc's generation after the copy
@@ -506,6 +508,7 @@ FrameAssembly assemble_reports(const PortCfg& cfg, uint32_t dyn_start, const std
 constexpr int kStatusRangingDrop = 8;
 constexpr int kStatusWindowSkip = 9;
 constexpr int kStatusEqdLost = 10;
+constexpr int kStatusRangeRefused = 11;
 
 // Window entries, the window field of a window grant holding the ranging bit at its top
 constexpr uint8_t kDiscoveryOnu = 0xFF;
@@ -573,6 +576,8 @@ struct MapInfo {
   uint32_t refused_reports = 0;
   uint32_t dyn_start = 0;
   uint32_t cal_region = 0;
+  // Size of each used calendar entry in the frame, hints applied
+  std::vector<uint32_t> cal_sizes;
   WindowPlace window;
 };
 
@@ -591,6 +596,8 @@ struct PortCounters {
   uint64_t win_skip = 0;
   uint64_t eqd_lost = 0;
   uint64_t eqd_posted = 0;
+  uint64_t range_refused = 0;
+  uint64_t range_refusals = 0;
   uint32_t status = 0;
 };
 
@@ -805,6 +812,8 @@ class Model {
   void trim_history(int port, uint16_t index, int frame_index, uint32_t words);
   void wake_event(int bit);
   void set_status(int port, int bit);
+  void count_range_refused(int port);
+  const Calendar& range_calendar(int port, uint64_t resp_cycle) const;
   uint32_t windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const;
 
   int num_ports_;

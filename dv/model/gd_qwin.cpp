@@ -100,8 +100,8 @@ PlaceResult place_windows(const PlaceInput& in) {
   return out;
 }
 
-// Count the discovery windows due, drop a ranging head that sleeps, and place the windows of a
-// new cycle. The plan of each frame has been made from b(k).
+// Count the discovery windows due, drop a ranging head that is refused or sleeps, and place the
+// windows of a new cycle. The plan of each frame has been made from b(k).
 void Model::open_windows(int port, uint64_t cycle) {
   PortState& state = ports_[port];
   const PortCfg& cfg = state.active;
@@ -133,10 +133,14 @@ void Model::open_windows(int port, uint64_t cycle) {
   }
   if (!on) return;
 
-  // Take a ranging head off the queue without a window when its ONU sleeps
+  // Take a ranging head off the queue without a window when its ONU holds a calendar entry
+  // after this boundary's commit, or sleeps
   if (!state.range_queue.empty()) {
     const int onu = state.range_queue.front();
-    if (onu < num_onus_ && state.onu[onu].valid && state.pwr[onu].sleeping()) {
+    if (state.cal.holds(onu)) {
+      state.range_queue.pop_front();
+      count_range_refused(port);
+    } else if (onu < num_onus_ && state.onu[onu].valid && state.pwr[onu].sleeping()) {
       state.range_queue.pop_front();
       state.counters.win_skip = std::min<uint64_t>(state.counters.win_skip + 1, 0xFFFFFFFFull);
       set_status(port, kStatusWindowSkip);

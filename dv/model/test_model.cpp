@@ -1326,6 +1326,9 @@ void test_window_review() {
   onu.report_alloc = 50;
   onu.encode(words);
   table(1, 5, words);
+  onu.report_alloc = 60;
+  onu.encode(words);
+  table(1, 6, words);
   SlaEntry sla;
   sla.valid = true;
   sla.onu = 3;
@@ -1349,11 +1352,14 @@ void test_window_review() {
   table(2, 0, words);
   write(base + 0x04, 1);
 
-  // Range the calendar ONU: its window moves to frame 1, whose number a FRAME_NUM write changes to 40
-  write(base + 0x88, 3);
+  // Refuse the calendar ONU once its entry is active. Range a dynamic ONU instead: its window moves
+  // to frame 1, whose number a FRAME_NUM write changes to 40.
+  write(base + 0x88, 6);
   snap(1);
-  const int flag_before = model.range_flag(0, 3);
-  const bool ranged_calendar = model.ranged_onu(0) == 3 && model.ranged_frame(0) == 1;
+  cycle += 5;
+  const int calendar_resp = model.reg_write(base + 0x88, 3, cycle);
+  const int flag_before = model.range_flag(0, 6);
+  const bool ranged_dynamic = model.ranged_onu(0) == 6 && model.ranged_frame(0) == 1;
   snap(40);
   const std::vector<GrantDesc> first = grants_of(1);
   const std::vector<GrantDesc> second = grants_of(40);
@@ -1366,16 +1372,21 @@ void test_window_review() {
     return none;
   };
   const GrantDesc discovery = find(first, 3, 0xFF);
-  const GrantDesc ranging = find(second, 3, 3);
+  const GrantDesc ranging = find(second, 3, 6);
+  const uint32_t range_refused = read(base + 0x74);
   printf("  frame 1: discovery tag 0x%04x size %u start %u, calendar grant %d; frame 40: ranging tag 0x%04x size %u, "
-         "calendar grant %d, flag %d then %d\n", discovery.tag, discovery.size, discovery.start,
-         find(first, 1, 3).kind == 1, ranging.tag, ranging.size, find(second, 1, 3).kind == 1, flag_before,
-         model.range_flag(0, 3));
+         "calendar grant %d, flag %d then %d; calendar ONU request answered %d, CNT_RANGE_REFUSED %u\n",
+         discovery.tag, discovery.size, discovery.start, find(first, 1, 3).kind == 1, ranging.tag, ranging.size,
+         find(second, 1, 3).kind == 1, flag_before, model.range_flag(0, 6), calendar_resp, range_refused);
   if (discovery.kind != 3 || discovery.tag != 0 || discovery.size != 6 || discovery.start != 32 + 12 ||
-      ranging.kind != 3 || ranging.tag != kWindowRanging || ranging.size != 6 || !ranged_calendar ||
-      find(first, 1, 3).kind != 1 || find(second, 1, 3).kind != 0xFF || flag_before != -1 ||
-      model.range_flag(0, 3) != 40) {
-    fail(name, "window grants and the ranged calendar ONU");
+      ranging.kind != 3 || ranging.tag != kWindowRanging || ranging.size != 6 || !ranged_dynamic ||
+      find(first, 1, 3).kind != 1 || find(second, 1, 3).kind != 1 || flag_before != -1 ||
+      model.range_flag(0, 6) != 40) {
+    fail(name, "window grants and the ranged ONU");
+  }
+  if (calendar_resp != kRespSlvErr || range_refused != 1 || (model.counters(0).status & (1u << 11)) == 0 ||
+      model.range_queue(0) != 0) {
+    fail(name, "ranging request of the calendar ONU");
   }
   for (const std::vector<GrantDesc>* grants : {&first, &second}) {
     for (const GrantDesc& g : *grants) {
@@ -1384,8 +1395,8 @@ void test_window_review() {
   }
 
   // A result for the boundary's numbering is dropped, one for the header's frame is applied
-  result(3, 2, 50);
-  result(3, 40, 70);
+  result(6, 2, 50);
+  result(6, 40, 70);
 
   // Range the dynamic ONU: no work item in its cycle, its window in the second frame, then served again
   write(base + 0x88, 5);
@@ -1409,8 +1420,163 @@ void test_window_review() {
   if (item || dynamic || ranged.tag != kWindowRanging || !served || find(grants_of(43), 0, 5).kind != 0) {
     fail(name, "ranged dynamic ONU");
   }
-  if (dropped != 1 || posted != ((1u << 31) | (3u << 20) | 70)) fail(name, "ranging result of the header frame");
+  if (dropped != 1 || posted != ((1u << 31) | (6u << 20) | 70)) fail(name, "ranging result of the header frame");
   printf("test window review: done\n");
+}
+
+// Ranging requests for ONUs of the active calendar, refused at the write and at the head of the queue
+void test_range_refusal() {
+  printf("test range refusal: RANGE_CMD checks, a commit at the boundary cycle and a refused queue head\n");
+  const std::string name = "range refusal";
+  Model model(1, 16, 64);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto read = [&](uint16_t addr) { return bus.read(addr); };
+  auto answer = [&](uint16_t addr, uint32_t data) {
+    cycle += 5;
+    return model.reg_write(addr, data, cycle);
+  };
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    write(0x20, (index << 16) | tbl);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  };
+  auto snap = [&](uint16_t frame) {
+    cycle += 1000;
+    const SnapInfo info = model.snapshot(0, cycle, frame);
+    cycle += 10;
+    return info;
+  };
+  const uint16_t base = 0x100;
+  const uint16_t range = base + 0x88;
+
+  // 10G at N = 1 with ranging windows, calendar ONUs 2 and 3 and dynamic ONUs 4 and 5
+  write(base + 0x00, 2);
+  write(base + 0x28, 2000u << 16);
+  uint32_t words[4];
+  for (unsigned onu_index = 2; onu_index <= 5; onu_index++) {
+    OnuEntry onu;
+    onu.valid = true;
+    onu.calendar = onu_index <= 3;
+    onu.report_alloc = uint16_t(10 * onu_index);
+    onu.encode(words);
+    table(1, onu_index, words);
+    SlaEntry sla;
+    sla.valid = true;
+    sla.onu = uint8_t(onu_index);
+    sla.alloc_id = uint16_t(100 + onu_index);
+    sla.maximum = onu.calendar ? 1 : 500;
+    sla.fixed = onu.calendar ? 0 : 20;
+    sla.timing = onu.calendar ? 2 : 0;
+    sla.encode(words);
+    table(0, 10 * onu_index, words);
+  }
+  CalEntry entry;
+  entry.valid = true;
+  entry.alloc = 20;
+  entry.default_size = 30;
+  entry.max_size = 60;
+  entry.encode(words);
+  table(2, 0, words);
+  write(base + 0x04, 1);
+  snap(1);
+
+  // ONU 2 holds a used entry and is refused, ONU 3 holds none and is queued
+  const int out_of_range = answer(range, 16);
+  const int calendar = answer(range, 2);
+  const int without_entry = answer(range, 3);
+  printf("  ONU 16 answered %d, calendar ONU 2 %d, calendar ONU 3 without an entry %d, CNT_RANGE_REFUSED %u\n",
+         out_of_range, calendar, without_entry, read(base + 0x74));
+  if (out_of_range != kRespSlvErr || calendar != kRespSlvErr || without_entry != kRespOkay ||
+      read(base + 0x74) != 1 || (model.counters(0).status & (1u << 11)) == 0 || model.counters(0).win_skip != 0) {
+    fail(name, "checks at the write");
+  }
+
+  // A commit gives queued ONU 3 an entry: refused at the head at that boundary, and ONU 4 waits
+  write(range, 4);
+  entry.alloc = 30;
+  entry.encode(words);
+  table(2, 1, words);
+  write(base + 0x04, 1);
+  const SnapInfo applied = snap(2);
+  const int head_ranged = model.ranged_onu(0);
+  const size_t head_left = model.range_queue(0);
+  snap(3);
+  const int next_ranged = model.ranged_onu(0);
+  printf("  commit applied %d: ranged ONU %d, %zu queued, then ranged ONU %d; CNT_RANGE_REFUSED %u, CNT_WIN_SKIP %u\n",
+         applied.commit_applied, head_ranged, head_left, next_ranged, read(base + 0x74), read(base + 0x6C));
+  if (!applied.commit_applied || head_ranged != -1 || head_left != 1 || next_ranged != 4 || read(base + 0x74) != 2 ||
+      read(base + 0x6C) != 0) {
+    fail(name, "refusal at the head of the queue");
+  }
+
+  // A write answered in the boundary cycle of a commit that gives ONU 5 an entry is judged with the
+  // calendar before it, whether the model hears of it before or after that snapshot
+  Model full = model;
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 5;
+  sla.alloc_id = 105;
+  sla.maximum = 1;
+  sla.timing = 2;
+  write(0x20, (5u << 16) | 1);
+  OnuEntry calendar_onu;
+  calendar_onu.valid = false;
+  calendar_onu.encode(words);
+  for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+  write(0x24, 2);
+  calendar_onu.valid = true;
+  calendar_onu.calendar = true;
+  calendar_onu.report_alloc = 50;
+  calendar_onu.encode(words);
+  table(1, 5, words);
+  sla.encode(words);
+  table(0, 50, words);
+  entry.alloc = 50;
+  entry.encode(words);
+  table(2, 2, words);
+  write(base + 0x04, 1);
+  cycle += 1000;
+  const uint64_t boundary = cycle;
+  const int before_snap = model.reg_write(range, 5, boundary);
+  const SnapInfo commit5 = model.snapshot(0, boundary, 4);
+  const int after_snap = model.reg_write(range, 5, boundary);
+  const int after_boundary = model.reg_write(range, 5, boundary + 1);
+  cycle += 10;
+  const size_t queued = model.range_queue(0);
+  snap(5);
+  printf("  commit applied %d: boundary-cycle writes answered %d and %d, a later one %d, %zu queued, then "
+         "%zu queued and ranged ONU %d, CNT_RANGE_REFUSED %u\n", commit5.commit_applied, before_snap, after_snap,
+         after_boundary, queued, model.range_queue(0), model.ranged_onu(0), read(base + 0x74));
+  if (!commit5.commit_applied || before_snap != kRespOkay || after_snap != kRespOkay ||
+      after_boundary != kRespSlvErr || model.range_queue(0) != 1 || model.ranged_onu(0) != -1 ||
+      read(base + 0x74) != 4) {
+    fail(name, "write in the boundary cycle of a commit");
+  }
+
+  // A full queue refuses a dynamic ONU without a count, a calendar ONU with one
+  uint64_t full_cycle = cycle;
+  for (int i = 0; i < 8; i++) {
+    full_cycle += 5;
+    if (full.reg_write(range, 4, full_cycle) != kRespOkay) fail(name, "queue of 8 not taken");
+  }
+  const int dynamic_full = full.reg_write(range, 4, full_cycle + 5);
+  const int calendar_full = full.reg_write(range, 2, full_cycle + 10);
+  uint32_t counted = 0;
+  int resp = 0;
+  full.reg_read(base + 0x74, full_cycle + 20, counted, resp);
+  printf("  full queue: dynamic ONU answered %d, calendar ONU %d, CNT_RANGE_REFUSED %u\n", dynamic_full, calendar_full,
+         counted);
+  if (dynamic_full != kRespSlvErr || calendar_full != kRespSlvErr || counted != 3) fail(name, "full queue");
+
+  // A write clears the counter, and STATUS [11] clears by writing 1
+  write(base + 0x74, 0);
+  write(base + 0x30, 1u << 11);
+  cycle += 5;
+  model.advance(cycle);
+  if (read(base + 0x74) != 0 || (model.counters(0).status & (1u << 11)) != 0) fail(name, "counter and status clear");
+  printf("test range refusal: done\n");
 }
 
 }  // namespace
@@ -1449,6 +1615,7 @@ int main(int argc, char** argv) {
   test_window_placement();
   test_window_block();
   test_window_review();
+  test_range_refusal();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
