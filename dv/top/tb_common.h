@@ -111,6 +111,7 @@ enum PortReg : uint16_t {
   kPortCntWinMoved = 0x68,
   kPortCntWinSkip = 0x6C,
   kPortCntEqdLost = 0x70,
+  kPortCntRangeRefused = 0x74,
   kPortPwrCmd = 0x80,
   kPortPwrState = 0x84,
   kPortRangeCmd = 0x88,
@@ -130,6 +131,7 @@ enum PortStatusBit : int {
   kStRangingDrop = 8,
   kStWindowSkip = 9,
   kStEqdLost = 10,
+  kStRangeRefused = 11,
   kStLocked = 16,
 };
 

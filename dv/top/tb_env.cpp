@@ -395,6 +395,7 @@ void Env::on_frame_event(const FrameEvent& event) {
       map.cycle_frames = cfg.frames();
       map.beats = model_->expected_map(p, event.map_frame);
       map.info = model_->map_info(p, event.map_frame);
+      map.calendar = model_->calendar(p);
       map.cfg = cfg;
       map.version = version;
       if (map.beats.empty()) {
@@ -550,7 +551,7 @@ void Env::check_counters(int port) {
   static const uint16_t kModelCounters[] = {kPortCntBadTag, kPortCntBadType, kPortCntRanging,
                                             kPortCntOvercommit, kPortCntShortened, kPortCntRefused,
                                             kPortCntWinOpen, kPortCntWinMoved, kPortCntWinSkip,
-                                            kPortCntEqdLost, kPortCommit};
+                                            kPortCntEqdLost, kPortCntRangeRefused, kPortCommit};
   for (uint16_t offset : kModelCounters) read_checked(port_reg(port, offset));
   const uint32_t missing = read(port_reg(port, kPortCntSyncMiss));
   const uint32_t relocks = read(port_reg(port, kPortCntRelock));
@@ -567,7 +568,7 @@ void Env::check_counters(int port) {
 
 uint32_t Env::expected_status(int port) const {
   in_build(port);
-  uint32_t status = model_->counters(port).status & 0x7FF;
+  uint32_t status = model_->counters(port).status & 0xFFF;
   if (timer_[port]->missing()) status |= 1u << kStSyncMissing;
   if (timer_[port]->relocks()) status |= 1u << kStSyncRelock;
   if (framer_[port]->stats().truncated_maps) status |= 1u << kStDeadlineMiss;
@@ -587,14 +588,17 @@ uint32_t Env::expected_irq() const {
     if (model_->counters(p).commits) events |= 1u << 4;
     if (status & (1u << kStRefused)) events |= 1u << 5;
     if (status & ((1u << kStBadTag) | (1u << kStBadType) | (1u << kStRangingDrop))) events |= 1u << 6;
-    if ((status & (1u << kStWindowSkip)) || model_->counters(p).eqd_posted) events |= 1u << 7;
+    if ((status & ((1u << kStWindowSkip) | (1u << kStRangeRefused))) || model_->counters(p).eqd_posted ||
+        model_->counters(p).range_refusals) {
+      events |= 1u << 7;
+    }
     irq |= events << (8 * p);
   }
   return irq;
 }
 
 void Env::check_status(int port) {
-  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x107FF;
+  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x10FFF;
   model_->advance(cycle_);
   const uint32_t expected = expected_status(port);
   if (seen != expected) {

@@ -501,26 +501,28 @@ void Framer::check_windows(const std::vector<uint64_t>& beats, const ExpectedMap
     }
   }
 
-  // Every low-latency calendar grant that the model expects is delivered
-  const gd::Calendar& calendar = model_.calendar(port_);
+  // Deliver every low-latency grant due to an awake ONU, ranged ONUs included, with its size
   std::multiset<uint64_t> seen(beats.begin() + 1, beats.end());
-  for (size_t i = 1; i < expected.beats.size(); ++i) {
-    if (type_of(expected.beats[i]) != kDescGrant) continue;
-    const GrantDesc g = decode_grant(expected.beats[i]);
-    if (g.kind != 1) continue;
-    bool low_latency = false;
-    for (const gd::CalUse& use : calendar.used) {
-      low_latency = low_latency || (use.alloc == (g.tag & 0x3FF) && use.cls == gd::CalClass::kLowLatency);
-    }
-    if (!low_latency) continue;
+  const std::vector<gd::CalUse>& used = expected.calendar.used;
+  for (size_t i = 0; i < used.size(); ++i) {
+    const gd::CalUse& use = used[i];
+    if (use.cls != gd::CalClass::kLowLatency) continue;
+    if (use.onu < expected.info.power.size() && expected.info.power[use.onu] != gd::kClassAwake) continue;
+    const uint32_t size = i < expected.info.cal_sizes.size() ? expected.info.cal_sizes[i] : use.default_size;
+    if (size == 0) continue;
     ++stats_.low_latency_expected;
-    auto it = seen.find(expected.beats[i]);
-    if (it == seen.end()) {
-      ++stats_.low_latency_missing;
-      rep().error("port %d frame %u: low-latency grant %s was not delivered", port_, expected.frame,
-                  describe_beat(expected.beats[i]).c_str());
-    } else {
+    auto it = std::find_if(seen.begin(), seen.end(), [&](uint64_t beat) {
+      const GrantDesc g = decode_grant(beat);
+      return type_of(beat) == kDescGrant && g.kind == 1 && g.onu == use.onu &&
+             g.tag == ((static_cast<uint32_t>(use.gen) << 10) | use.alloc) && g.size == size;
+    });
+    if (it != seen.end()) {
       seen.erase(it);
+    } else {
+      ++stats_.low_latency_missing;
+      rep().error("port %d frame %u: low-latency grant of ONU %u alloc %u.%u of %u words was not delivered", port_,
+                  expected.frame, static_cast<unsigned>(use.onu), static_cast<unsigned>(use.gen),
+                  static_cast<unsigned>(use.alloc), size);
     }
   }
 }

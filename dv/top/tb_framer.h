@@ -24,6 +24,7 @@ struct ExpectedMap {
   gd::PortCfg cfg;
   VersionPtr version;
   gd::MapInfo info;
+  gd::Calendar calendar;
 };
 
 // One allocation job as the checkers see it

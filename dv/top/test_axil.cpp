@@ -52,6 +52,7 @@ std::vector<RegValue> reset_values() {
     for (uint16_t offset = kPortCntBadTag; offset <= kPortCntRefused; offset += 4) {
       values.push_back({port_reg(p, offset), 0});
     }
+    values.push_back({port_reg(p, kPortCntRangeRefused), 0});
   }
   return values;
 }
@@ -152,7 +153,7 @@ void overlapped_traffic(Env& env, int count) {
 void error_responses(Env& env) {
   // Unmapped global and port offsets
   static const uint16_t kUnmapped[] = {0x0028, 0x002C, 0x0060, 0x0080, 0x00FC,
-                                       0x0174, 0x0190, 0x01FC, 0x0278, 0x037C, 0x04A0};
+                                       0x0178, 0x0190, 0x01FC, 0x0278, 0x037C, 0x04A0};
   for (uint16_t addr : kUnmapped) {
     uint8_t resp = 0;
     const uint32_t data = env.read(addr, &resp);
