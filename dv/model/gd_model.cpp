@@ -357,6 +357,29 @@ bool Model::commit_write_at(int port, uint64_t cycle) const {
   return false;
 }
 
+// Whether a FRAME_NUM write has its response in a cycle, still queued as an event
+bool Model::frame_write_at(int port, uint64_t cycle) const {
+  const uint16_t addr = uint16_t(0x100 + 0x100 * port + kPortFrameNum);
+  for (const Event& event : events_) {
+    if (event.kind == kEventWrite && event.addr == addr && event.cycle <= cycle) return true;
+  }
+  return false;
+}
+
+bool Model::take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
+  advance(cycle);
+  PortState& state = ports_[port];
+  if (!state.frame_load_pending) return false;
+  if (state.frame_load_cycle < lock_cycle) {
+    state.frame_load_pending = false;
+    return false;
+  }
+  if (state.carry > 0) return false;
+  state.frame_load_pending = false;
+  value = state.frame_num;
+  return true;
+}
+
 // Register reads
 bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
   advance(cycle);
@@ -513,7 +536,8 @@ void Model::apply_hint(uint64_t beat, uint64_t cycle) {
     outcome.map_frame = state.map_frame;
     outcome.code = judge_hint(hint, num_ports_, on, cal, state.map_frame, outcome.entry);
     if (outcome.code == kHintStored) {
-      state.hints[{outcome.entry, hint.target_frame}] = {hint.alloc_id, hint.size};
+      const uint64_t target = state.map_seq + uint16_t(hint.target_frame - state.map_frame);
+      state.hints[{outcome.entry, target}] = {hint.alloc_id, hint.size};
     }
   }
   if (outcome.code != kHintStored) hint_event(outcome.code);
@@ -530,7 +554,7 @@ std::vector<uint32_t> Model::calendar_sizes(int port, uint16_t frame, uint64_t c
     sizes[i] = use.cls == CalClass::kLowLatency ? use.default_size : use.fixed_size;
   }
   for (auto it = state.hints.begin(); it != state.hints.end();) {
-    if (it->first.second != frame) {
+    if (it->first.second != state.map_seq) {
       ++it;
       continue;
     }
@@ -576,6 +600,11 @@ void Model::advance(uint64_t cycle) {
 void Model::apply_event(const Event& event) {
   if (event.kind == kEventWrite) {
     write_view(ports_, tbl_sel_, tbl_data_, event.addr, event.data, true);
+    if (event.addr >= 0x100 && (event.addr & 0xFF) == kPortFrameNum) {
+      PortState& state = ports_[(event.addr >> 8) - 1];
+      state.frame_load_pending = true;
+      state.frame_load_cycle = event.cycle;
+    }
   } else if (event.kind == kEventRecord) {
     apply_record(event.port, event.beat);
   } else if (event.kind == kEventHint) {
@@ -894,6 +923,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   state.epoch++;
   info.epoch = state.epoch;
   state.map_frame = map_frame;
+  state.map_seq++;
 
   // Count down to the boundary
   if (state.frames_left == 0) {
@@ -940,8 +970,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
 
   // Forget hints of frames at or before this one that no map used
   for (auto it = state.hints.begin(); it != state.hints.end();) {
-    const uint16_t d = uint16_t(it->first.second - map_frame);
-    it = (d == 0 || d >= 0x8000) ? state.hints.erase(it) : std::next(it);
+    it = it->first.second <= state.map_seq ? state.hints.erase(it) : std::next(it);
   }
   return info;
 }

@@ -659,6 +659,12 @@ class Model {
   // boundary snapshot, before any later record. Its write-backs land as report_writebacks says.
   SnapInfo snapshot(int port, uint64_t cycle, uint16_t map_frame);
 
+  // Take the FRAME_NUM write pending at a boundary snapshot of a locked port, false when none
+  // is taken. A write answered before lock_cycle was loaded at once, and a write meets a hold
+  // when a window of the last cycle runs into the new one.
+  bool take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value);
+  bool frame_load_pending(int port) const { return ports_[port].frame_load_pending; }
+
   // Header and grant beats of the map closed by the last snapshot of that frame, empty when none
   std::vector<uint64_t> expected_map(int port, uint16_t frame) const;
   bool has_map(int port, uint16_t frame) const;
@@ -757,6 +763,8 @@ class Model {
     PortCounters counters;
     JobTrace last_job;
     uint16_t frame_num = 0;
+    bool frame_load_pending = false;
+    uint64_t frame_load_cycle = 0;
     uint32_t sync_word = (8u << 24) | kNominalPeriod;
     std::map<uint16_t, HistWb> pending_wb;
     uint16_t pending_epoch = 0;
@@ -767,8 +775,10 @@ class Model {
     bool prev_on = false;
     uint64_t cal_cycle = ~0ull;
     uint16_t map_frame = 0;
-    // Stored hints by (entry, frame), holding alloc-ID and size
-    std::map<std::pair<int, uint16_t>, std::pair<uint16_t, uint16_t>> hints;
+    // Count of the snapshots, which names a frame whatever number FRAME_NUM gives it
+    uint64_t map_seq = 0;
+    // Stored hints by (entry, frame count of the target), holding alloc-ID and size
+    std::map<std::pair<int, uint64_t>, std::pair<uint16_t, uint16_t>> hints;
     bool cycle_seen = false;
     uint8_t cycle_last = 0;
     std::vector<PwrOnu> pwr;
@@ -800,6 +810,7 @@ class Model {
   std::vector<uint32_t> calendar_sizes(int port, uint16_t frame, uint64_t cycle);
   int commit(int port, uint64_t cycle, bool window_open);
   bool commit_write_at(int port, uint64_t cycle) const;
+  bool frame_write_at(int port, uint64_t cycle) const;
   void open_windows(int port, uint64_t cycle);
   void apply_ranging(int port, uint64_t beat);
   void sweep(int port, uint16_t map_frame);

@@ -116,7 +116,8 @@ void Model::open_windows(int port, uint64_t cycle) {
   in.cal_region = state.cal.region;
   in.first_frame = state.cycle_first;
   in.carry = state.carry;
-  in.commit_after = state.commit_pending || commit_write_at(port, cycle);
+  in.commit_after = state.commit_pending || commit_write_at(port, cycle) || state.frame_load_pending ||
+                    frame_write_at(port, cycle);
   state.carry = 0;
   for (int k = 0; k < kMaxCycleFrames; k++) in.plan_end[k] = state.dyn_start[k];
 

@@ -1579,6 +1579,160 @@ void test_range_refusal() {
   printf("test range refusal: done\n");
 }
 
+// FRAME_NUM writes taken at a boundary, held under a window, and stored hints across a renumbering
+void test_frame_load() {
+  printf("test frame load: FRAME_NUM at the boundary, a hold under a window and hints across a renumbering\n");
+  const std::string name = "frame load";
+  Model model(1, 16, 64);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    write(0x20, (index << 16) | tbl);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  };
+  const uint16_t base = 0x100;
+  const uint16_t frame_num = base + 0x08;
+
+  // Take the load at a boundary as the frame timer does, numbering the frames after it
+  uint16_t number = 0;
+  auto snap = [&](bool boundary) {
+    cycle += 1000;
+    uint16_t value = 0;
+    const bool taken = boundary && model.take_frame_load(0, cycle, 50, value);
+    number = taken ? value : uint16_t(number + 1);
+    model.snapshot(0, cycle, number);
+    cycle += 10;
+    return taken;
+  };
+  auto grant_size = [&](uint16_t frame, uint8_t onu) {
+    for (uint64_t beat : model.expected_map(0, frame)) {
+      const GrantDesc g = GrantDesc::decode(beat);
+      if ((beat >> 60) == kDescGrant && g.kind == 1 && g.onu == onu) return int(g.size);
+    }
+    return -1;
+  };
+
+  // A write before the lock cycle was loaded at once and is not taken again
+  model.reg_write(frame_num, 7, 40);
+
+  // 10G at N = 2 with a low-latency entry for calendar ONU 2
+  write(base + 0x00, 2 | (1u << 4));
+  uint32_t words[4];
+  OnuEntry onu;
+  onu.valid = true;
+  onu.calendar = true;
+  onu.report_alloc = 20;
+  onu.encode(words);
+  table(1, 2, words);
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 2;
+  sla.alloc_id = 300;
+  sla.maximum = 1;
+  sla.timing = 2;
+  sla.encode(words);
+  table(0, 20, words);
+  CalEntry low;
+  low.valid = true;
+  low.alloc = 20;
+  low.default_size = 10;
+  low.max_size = 90;
+  low.encode(words);
+  table(2, 0, words);
+  write(base + 0x04, 1);
+  number = 7;
+  const bool first = snap(true);
+  snap(false);
+
+  // Hints for the next cycle, then a write taken at its boundary
+  cycle += 5;
+  model.hint_accepted(HintFields::encode(0, 300, uint16_t(number + 1), 41), cycle);
+  cycle += 5;
+  model.hint_accepted(HintFields::encode(0, 300, uint16_t(number + 2), 42), cycle);
+  write(frame_num, 100);
+  write(frame_num, 200);
+  const bool taken = snap(true);
+  const uint16_t renumbered = number;
+  const int hinted = grant_size(renumbered, 2);
+  snap(false);
+  const int second_hint = grant_size(number, 2);
+  printf("  unlocked load taken %d, boundary took %d and numbered frame %u, sizes %d then %d\n", first, taken,
+         renumbered, hinted, second_hint);
+  if (first || !taken || renumbered != 200 || hinted != 41 || second_hint != 42 || model.frame_load_pending(0)) {
+    fail(name, "write taken at the boundary and hints of the old numbering");
+  }
+
+  // A write answered in the boundary cycle waits for the next boundary
+  cycle += 1000;
+  model.reg_write(frame_num, 500, cycle);
+  uint16_t value = 0;
+  const bool boundary_cycle = model.take_frame_load(0, cycle, 50, value);
+  number = uint16_t(number + 1);
+  model.snapshot(0, cycle, number);
+  cycle += 10;
+  snap(false);
+  const bool next = snap(true);
+  printf("  write in the boundary cycle taken there %d, at the next boundary %d as frame %u\n", boundary_cycle, next,
+         number);
+  if (boundary_cycle || !next || number != 500) fail(name, "write in the boundary cycle");
+
+  // A hint is used in the frame it was accepted for, not in the later frame that takes its number
+  cycle += 5;
+  const uint16_t target = uint16_t(number + 3);
+  model.hint_accepted(HintFields::encode(0, 300, target, 55), cycle);
+  write(frame_num, uint16_t(number + 1));
+  snap(false);
+  snap(true);
+  const int before = grant_size(number, 2);
+  snap(false);
+  const int named = grant_size(number, 2);
+  snap(true);
+  const int numbered = grant_size(number, 2);
+  printf("  hint for frame %u, renumbered one frame back: sizes %d, %d, then %d in frame %u\n", target, before, named,
+         numbered, number);
+  if (before != 10 || named != 55 || numbered != 10 || number != target) fail(name, "stored hint across a renumbering");
+
+  // At 2.5G with N = 1 a discovery window every other frame runs 80 words into the next cycle. A
+  // write is held at the boundary that the window runs into, and a write pending after a boundary
+  // keeps that boundary's window from running into the next cycle.
+  Model held(1, 16, 64);
+  ModelBus hold_bus{held, name};
+  uint64_t& at = hold_bus.cycle;
+  hold_bus.write(base + 0x00, 1);
+  hold_bus.write(base + 0x14, 4 | (8 << 8));
+  hold_bus.write(base + 0x28, 2 | (9800u << 16));
+  hold_bus.write(base + 0x04, 1);
+  auto hold_snap = [&](uint16_t frame, uint16_t& numbered) {
+    at += 1000;
+    uint16_t loaded = 0;
+    const bool took = held.take_frame_load(0, at, 50, loaded);
+    numbered = took ? loaded : frame;
+    held.snapshot(0, at, numbered);
+    return took;
+  };
+  uint16_t frame = 0;
+  hold_snap(1, frame);
+  const uint32_t carry = held.window_carry(0);
+  hold_bus.write(frame_num, 900);
+  const bool under_window = hold_snap(2, frame);
+  held.reg_write(frame_num, 950, at + 1000);
+  const bool after_hold = hold_snap(3, frame);
+  const uint16_t taken_frame = frame;
+  const uint64_t skipped = held.counters(0).win_skip;
+  const uint32_t no_carry = held.window_carry(0);
+  const bool later = hold_snap(901, frame);
+  printf("  carry %u: write taken under the window %d, at the next boundary %d as frame %u with a write in its "
+         "boundary cycle, carry %u and %llu skipped, that write taken %d as frame %u\n", carry, under_window,
+         after_hold, taken_frame, no_carry, static_cast<unsigned long long>(skipped), later, frame);
+  if (carry != 80 || under_window || !after_hold || taken_frame != 900 || no_carry != 0 || skipped != 1 || !later ||
+      frame != 950) {
+    fail(name, "write held under a window");
+  }
+  printf("test frame load: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1616,6 +1770,7 @@ int main(int argc, char** argv) {
   test_window_block();
   test_window_review();
   test_range_refusal();
+  test_frame_load();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
