@@ -82,15 +82,26 @@ void CalAgent::on_hint(uint64_t beat, uint64_t cycle) {
   pending_.push_back({beat, cycle, ahead});
 }
 
-uint16_t CalAgent::map_frame_at(int port, uint64_t cycle, bool& known) const {
+uint16_t CalAgent::map_frame_at(int port, uint64_t cycle, uint64_t& count, bool& known) const {
   known = false;
   uint16_t frame = 0;
-  for (const auto& snap : snapshots_[port]) {
-    if (snap.first > cycle) break;
-    frame = snap.second;
+  for (const Snap& snap : snapshots_[port]) {
+    if (snap.cycle > cycle) break;
+    frame = snap.frame;
+    count = snap.count;
     known = true;
   }
   return frame;
+}
+
+// Snapshot count of the newest snapshot that closed a map of this frame number
+bool CalAgent::count_of_map(int port, uint16_t frame, uint64_t& count) const {
+  for (auto it = snapshots_[port].rbegin(); it != snapshots_[port].rend(); ++it) {
+    if (it->frame != frame) continue;
+    count = it->count;
+    return true;
+  }
+  return false;
 }
 
 void CalAgent::classify(const Pending& pending) {
@@ -105,18 +116,19 @@ void CalAgent::classify(const Pending& pending) {
     }
   }
   bool known = false;
-  const uint16_t m = map_frame_at(port, pending.cycle, known);
+  uint64_t count = 0;
+  const uint16_t m = map_frame_at(port, pending.cycle, count, known);
   if (alloc == nullptr || !known) return;
   const uint16_t d = static_cast<uint16_t>(hint.target_frame - m);
   if (d == 0 || d >= kHorizon || hint.size > alloc->max_size) return;
 
-  const auto key = std::make_pair(hint.alloc_id, hint.target_frame);
+  const auto key = std::make_pair(hint.alloc_id, count + d);
   if (expect_[port].count(key)) ++figures_.replaced;
   expect_[port][key] = {hint.size, pending.cycle, pending.ahead >= 2 && pending.ahead < 0x8000, true};
 }
 
 void CalAgent::on_snapshot(int port, const FrameEvent& event, const gd::SnapInfo& info) {
-  snapshots_[port].push_back({event.cycle, event.map_frame});
+  snapshots_[port].push_back({event.cycle, event.map_frame, ++snap_count_[port]});
   if (snapshots_[port].size() > kSnapshotHistory) snapshots_[port].pop_front();
   if (!info.commit_applied) return;
   last_commit_[port] = event.cycle;
@@ -135,6 +147,11 @@ void CalAgent::on_map(int port, const std::vector<uint64_t>& beats) {
   if (beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
   if (bits(beats.back(), 63, 60) == kDescTrunc) return;
   const uint16_t frame = static_cast<uint16_t>(bits(beats[0], 55, 40));
+  uint64_t count = 0;
+  if (!count_of_map(port, frame, count)) {
+    rep().error("port %d: map of frame %u without a snapshot of that frame", port, frame);
+    return;
+  }
   ++figures_.maps;
   const gd::Calendar& cal = env_.model().calendar(port);
 
@@ -188,7 +205,7 @@ void CalAgent::on_map(int port, const std::vector<uint64_t>& beats) {
       }
     }
     if (use == nullptr) continue;
-    const auto key = std::make_pair(a.alloc_id, frame);
+    const auto key = std::make_pair(a.alloc_id, count);
     const auto hinted = expect_[port].find(key);
     const bool has_hint = hinted != expect_[port].end();
     if (has_hint && !hinted->second.checked) continue;
@@ -217,8 +234,7 @@ void CalAgent::on_map(int port, const std::vector<uint64_t>& beats) {
 
   // Forget the hints of this frame and older ones
   for (auto it = expect_[port].begin(); it != expect_[port].end();) {
-    const uint16_t d = static_cast<uint16_t>(it->first.second - frame);
-    it = (d == 0 || d >= 0x8000) ? expect_[port].erase(it) : std::next(it);
+    it = it->first.second <= count ? expect_[port].erase(it) : std::next(it);
   }
 }
 

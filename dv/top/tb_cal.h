@@ -81,7 +81,8 @@ class CalAgent {
   void classify(const Pending& hint);
   void on_snapshot(int port, const FrameEvent& event, const gd::SnapInfo& info);
   void on_map(int port, const std::vector<uint64_t>& beats);
-  uint16_t map_frame_at(int port, uint64_t cycle, bool& known) const;
+  uint16_t map_frame_at(int port, uint64_t cycle, uint64_t& count, bool& known) const;
+  bool count_of_map(int port, uint16_t frame, uint64_t& count) const;
   void generate(int port);
 
   Env& env_;
@@ -89,12 +90,19 @@ class CalAgent {
   std::vector<LowLatencyAlloc> low_latency_;
   std::array<std::map<int, int64_t>, kPorts> fixed_;
   std::deque<Pending> pending_;
-  std::array<std::deque<std::pair<uint64_t, uint16_t>>, kPorts> snapshots_;
+  // Snapshots by cycle, map frame and count, the count naming a frame across a renumbering
+  struct Snap {
+    uint64_t cycle;
+    uint16_t frame;
+    uint64_t count;
+  };
+  std::array<std::deque<Snap>, kPorts> snapshots_;
+  std::array<uint64_t, kPorts> snap_count_{};
   std::array<uint64_t, kPorts> last_commit_{};
   std::array<double, kPorts> credit_{};
   std::array<uint16_t, kPorts> last_frame_{};
-  // Expected hinted sizes by port, alloc-ID and frame
-  std::array<std::map<std::pair<uint16_t, uint16_t>, Expect>, kPorts> expect_;
+  // Expected hinted sizes by port, alloc-ID and snapshot count of the target frame
+  std::array<std::map<std::pair<uint16_t, uint64_t>, Expect>, kPorts> expect_;
   CalFigures figures_;
 };
 

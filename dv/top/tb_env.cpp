@@ -80,6 +80,9 @@ Env::Env(uint64_t seed) : rng_(seed) {
       edges_[port].push_back(edge);
     });
     timer_[p]->set_listener([this](const FrameEvent& event) { on_frame_event(event); });
+    timer_[p]->set_load_query([this](int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
+      return model_->take_frame_load(port, cycle, lock_cycle, value);
+    });
     timer_[p]->set_cfg_query([this](int port, uint32_t& offset, int& frames) {
       const gd::PortCfg& cfg = model_->active_cfg(port);
       offset = cfg.snapshot_offset;
@@ -329,7 +332,21 @@ void Env::on_write_response(const AxilOp& op) {
   if (offset == kPortSync) {
     timer_[port]->set_sync(op.data & 0x1FFFF, (op.data >> 24) & 0xF);
   } else if (offset == kPortFrameNum) {
-    timer_[port]->load_frame(static_cast<uint16_t>(op.data));
+    // Load at once while unlocked. A write to a locked port waits in the model for a boundary,
+    // and one answered before a boundary that the harness has already passed cannot be followed.
+    FrameTimer& timer = *timer_[port];
+    if (!timer.locked_by(op.resp_cycle)) {
+      if (timer.locked()) {
+        rep().error("port %d: FRAME_NUM write answered in cycle %llu before the lock in cycle %llu but seen after it",
+                    port, static_cast<unsigned long long>(op.resp_cycle),
+                    static_cast<unsigned long long>(timer.lock_cycle()));
+      }
+      timer.load_frame(static_cast<uint16_t>(op.data));
+    } else if (timer.last_boundary() > op.resp_cycle) {
+      rep().error("port %d: FRAME_NUM write answered in cycle %llu before the boundary in cycle %llu but seen after it",
+                  port, static_cast<unsigned long long>(op.resp_cycle),
+                  static_cast<unsigned long long>(timer.last_boundary()));
+    }
   } else if (offset == kPortMinMargin) {
     framer_[port]->reset_slack_window();
   }

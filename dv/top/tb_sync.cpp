@@ -37,6 +37,10 @@ void FrameTimer::reset() {
   deadline_fired_ = false;
   frame_ = 0;
   map_frame_ = 0;
+  renumber_ = false;
+  next_number_ = 0;
+  lock_cycle_ = 0;
+  last_boundary_ = 0;
   epoch_ = 0;
   frames_left_ = 0;
   missing_ = 0;
@@ -64,7 +68,8 @@ uint64_t FrameTimer::next_deadline_estimate() const {
 
 void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge) {
   event.frame_start = true;
-  if (!event.lock) frame_ = static_cast<uint16_t>(frame_ + 1);
+  if (!event.lock) frame_ = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);
+  renumber_ = false;
   count_ = 0;
   started_by_edge_ = by_edge;
   if (by_edge) last_edge_ = cycle;
@@ -90,6 +95,7 @@ void FrameTimer::tick(uint64_t cycle) {
   // Apply the edge and count rules
   if (!locked_) {
     locked_ = true;
+    lock_cycle_ = cycle;
     event.lock = true;
     period_ = nominal_;
     own_wait_ = false;
@@ -137,13 +143,24 @@ void FrameTimer::tick(uint64_t cycle) {
     event.snapshot = true;
     event.boundary = frames_left_ == 0;
     map_frame_ = static_cast<uint16_t>(frame_ + 1);
+
+    // Number the frame after a boundary that takes a FRAME_NUM write
+    uint16_t value = 0;
+    if (event.boundary) {
+      last_boundary_ = cycle;
+      if (load_query_ && load_query_(port_, cycle, lock_cycle_, value)) {
+        map_frame_ = value;
+        next_number_ = value;
+        renumber_ = true;
+      }
+    }
     ++epoch_;
     last_snapshot_ = cycle;
   }
   if (!deadline_fired_ && count_ + kDeadlineLead == period_) {
     deadline_fired_ = true;
     event.deadline = true;
-    event.deadline_frame = static_cast<uint16_t>(frame_ + 1);
+    event.deadline_frame = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);
   }
   event.frame = frame_;
   event.map_frame = map_frame_;

@@ -84,11 +84,13 @@ class FrameTimer {
  public:
   using Listener = std::function<void(const FrameEvent&)>;
   using CfgQuery = std::function<void(int port, uint32_t& snapshot_offset, int& cycle_frames)>;
+  using LoadQuery = std::function<bool(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value)>;
 
   explicit FrameTimer(int port) : port_(port) {}
 
   void set_listener(Listener listener) { listener_ = std::move(listener); }
   void set_cfg_query(CfgQuery query) { cfg_query_ = std::move(query); }
+  void set_load_query(LoadQuery query) { load_query_ = std::move(query); }
 
   void reset();
   void edge(uint64_t edge_cycle) { edges_.push_back(edge_cycle); }
@@ -101,6 +103,14 @@ class FrameTimer {
     frame_ = value;
     loaded_ = true;
   }
+
+  // Whether the port is locked in a cycle, counting a lock on an edge of the cycle in progress
+  bool locked_by(uint64_t cycle) const {
+    return locked_ ? lock_cycle_ <= cycle : !edges_.empty() && edges_.front() <= cycle;
+  }
+  uint64_t lock_cycle() const { return lock_cycle_; }
+  uint64_t last_boundary() const { return last_boundary_; }
+  bool renumber_pending() const { return renumber_; }
 
   void tick(uint64_t cycle);
 
@@ -124,6 +134,7 @@ class FrameTimer {
   int port_;
   Listener listener_;
   CfgQuery cfg_query_;
+  LoadQuery load_query_;
   std::deque<uint64_t> edges_;
 
   bool locked_ = false;
@@ -140,6 +151,10 @@ class FrameTimer {
   bool deadline_fired_ = false;
   uint16_t frame_ = 0;
   uint16_t map_frame_ = 0;
+  bool renumber_ = false;
+  uint16_t next_number_ = 0;
+  uint64_t lock_cycle_ = 0;
+  uint64_t last_boundary_ = 0;
   uint32_t epoch_ = 0;
   int frames_left_ = 0;
   uint64_t frame_start_cycle_ = 0;
