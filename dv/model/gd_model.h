@@ -163,6 +163,8 @@ struct Calendar {
   const CalUse* find(int entry) const;
   // Lowest-numbered used low-latency entry with an alloc-ID, nullptr when none
   const CalUse* low_latency(uint16_t alloc_id) const;
+  // Whether an ONU holds a used entry, and so a slot
+  bool holds(int onu) const;
 };
 
 // Build a calendar from the shadow tables, gens giving each alloc's generation after the copy
@@ -506,6 +508,7 @@ FrameAssembly assemble_reports(const PortCfg& cfg, uint32_t dyn_start, const std
 constexpr int kStatusRangingDrop = 8;
 constexpr int kStatusWindowSkip = 9;
 constexpr int kStatusEqdLost = 10;
+constexpr int kStatusRangeRefused = 11;
 
 // Window entries, the window field of a window grant holding the ranging bit at its top
 constexpr uint8_t kDiscoveryOnu = 0xFF;
@@ -573,6 +576,8 @@ struct MapInfo {
   uint32_t refused_reports = 0;
   uint32_t dyn_start = 0;
   uint32_t cal_region = 0;
+  // Size of each used calendar entry in the frame, hints applied
+  std::vector<uint32_t> cal_sizes;
   WindowPlace window;
 };
 
@@ -591,6 +596,8 @@ struct PortCounters {
   uint64_t win_skip = 0;
   uint64_t eqd_lost = 0;
   uint64_t eqd_posted = 0;
+  uint64_t range_refused = 0;
+  uint64_t range_refusals = 0;
   uint32_t status = 0;
 };
 
@@ -651,6 +658,12 @@ class Model {
   // frames-left count and decides the boundary itself. A job and its packing are applied at the
   // boundary snapshot, before any later record. Its write-backs land as report_writebacks says.
   SnapInfo snapshot(int port, uint64_t cycle, uint16_t map_frame);
+
+  // Take the FRAME_NUM write pending at a boundary snapshot of a locked port, false when none
+  // is taken. A write answered before lock_cycle was loaded at once, and a write meets a hold
+  // when a window of the last cycle runs into the new one.
+  bool take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value);
+  bool frame_load_pending(int port) const { return ports_[port].frame_load_pending; }
 
   // Header and grant beats of the map closed by the last snapshot of that frame, empty when none
   std::vector<uint64_t> expected_map(int port, uint16_t frame) const;
@@ -750,6 +763,8 @@ class Model {
     PortCounters counters;
     JobTrace last_job;
     uint16_t frame_num = 0;
+    bool frame_load_pending = false;
+    uint64_t frame_load_cycle = 0;
     uint32_t sync_word = (8u << 24) | kNominalPeriod;
     std::map<uint16_t, HistWb> pending_wb;
     uint16_t pending_epoch = 0;
@@ -760,8 +775,10 @@ class Model {
     bool prev_on = false;
     uint64_t cal_cycle = ~0ull;
     uint16_t map_frame = 0;
-    // Stored hints by (entry, frame), holding alloc-ID and size
-    std::map<std::pair<int, uint16_t>, std::pair<uint16_t, uint16_t>> hints;
+    // Count of the snapshots, which names a frame whatever number FRAME_NUM gives it
+    uint64_t map_seq = 0;
+    // Stored hints by (entry, frame count of the target), holding alloc-ID and size
+    std::map<std::pair<int, uint64_t>, std::pair<uint16_t, uint16_t>> hints;
     bool cycle_seen = false;
     uint8_t cycle_last = 0;
     std::vector<PwrOnu> pwr;
@@ -793,6 +810,7 @@ class Model {
   std::vector<uint32_t> calendar_sizes(int port, uint16_t frame, uint64_t cycle);
   int commit(int port, uint64_t cycle, bool window_open);
   bool commit_write_at(int port, uint64_t cycle) const;
+  bool frame_write_at(int port, uint64_t cycle) const;
   void open_windows(int port, uint64_t cycle);
   void apply_ranging(int port, uint64_t beat);
   void sweep(int port, uint16_t map_frame);
@@ -805,6 +823,8 @@ class Model {
   void trim_history(int port, uint16_t index, int frame_index, uint32_t words);
   void wake_event(int bit);
   void set_status(int port, int bit);
+  void count_range_refused(int port);
+  const Calendar& range_calendar(int port, uint64_t resp_cycle) const;
   uint32_t windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const;
 
   int num_ports_;

@@ -80,6 +80,9 @@ Env::Env(uint64_t seed) : rng_(seed) {
       edges_[port].push_back(edge);
     });
     timer_[p]->set_listener([this](const FrameEvent& event) { on_frame_event(event); });
+    timer_[p]->set_load_query([this](int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
+      return model_->take_frame_load(port, cycle, lock_cycle, value);
+    });
     timer_[p]->set_cfg_query([this](int port, uint32_t& offset, int& frames) {
       const gd::PortCfg& cfg = model_->active_cfg(port);
       offset = cfg.snapshot_offset;
@@ -329,7 +332,21 @@ void Env::on_write_response(const AxilOp& op) {
   if (offset == kPortSync) {
     timer_[port]->set_sync(op.data & 0x1FFFF, (op.data >> 24) & 0xF);
   } else if (offset == kPortFrameNum) {
-    timer_[port]->load_frame(static_cast<uint16_t>(op.data));
+    // Load at once while unlocked. A write to a locked port waits in the model for a boundary,
+    // and one answered before a boundary that the harness has already passed cannot be followed.
+    FrameTimer& timer = *timer_[port];
+    if (!timer.locked_by(op.resp_cycle)) {
+      if (timer.locked()) {
+        rep().error("port %d: FRAME_NUM write answered in cycle %llu before the lock in cycle %llu but seen after it",
+                    port, static_cast<unsigned long long>(op.resp_cycle),
+                    static_cast<unsigned long long>(timer.lock_cycle()));
+      }
+      timer.load_frame(static_cast<uint16_t>(op.data));
+    } else if (timer.last_boundary() > op.resp_cycle) {
+      rep().error("port %d: FRAME_NUM write answered in cycle %llu before the boundary in cycle %llu but seen after it",
+                  port, static_cast<unsigned long long>(op.resp_cycle),
+                  static_cast<unsigned long long>(timer.last_boundary()));
+    }
   } else if (offset == kPortMinMargin) {
     framer_[port]->reset_slack_window();
   }
@@ -395,6 +412,7 @@ void Env::on_frame_event(const FrameEvent& event) {
       map.cycle_frames = cfg.frames();
       map.beats = model_->expected_map(p, event.map_frame);
       map.info = model_->map_info(p, event.map_frame);
+      map.calendar = model_->calendar(p);
       map.cfg = cfg;
       map.version = version;
       if (map.beats.empty()) {
@@ -550,7 +568,7 @@ void Env::check_counters(int port) {
   static const uint16_t kModelCounters[] = {kPortCntBadTag, kPortCntBadType, kPortCntRanging,
                                             kPortCntOvercommit, kPortCntShortened, kPortCntRefused,
                                             kPortCntWinOpen, kPortCntWinMoved, kPortCntWinSkip,
-                                            kPortCntEqdLost, kPortCommit};
+                                            kPortCntEqdLost, kPortCntRangeRefused, kPortCommit};
   for (uint16_t offset : kModelCounters) read_checked(port_reg(port, offset));
   const uint32_t missing = read(port_reg(port, kPortCntSyncMiss));
   const uint32_t relocks = read(port_reg(port, kPortCntRelock));
@@ -567,7 +585,7 @@ void Env::check_counters(int port) {
 
 uint32_t Env::expected_status(int port) const {
   in_build(port);
-  uint32_t status = model_->counters(port).status & 0x7FF;
+  uint32_t status = model_->counters(port).status & 0xFFF;
   if (timer_[port]->missing()) status |= 1u << kStSyncMissing;
   if (timer_[port]->relocks()) status |= 1u << kStSyncRelock;
   if (framer_[port]->stats().truncated_maps) status |= 1u << kStDeadlineMiss;
@@ -587,14 +605,17 @@ uint32_t Env::expected_irq() const {
     if (model_->counters(p).commits) events |= 1u << 4;
     if (status & (1u << kStRefused)) events |= 1u << 5;
     if (status & ((1u << kStBadTag) | (1u << kStBadType) | (1u << kStRangingDrop))) events |= 1u << 6;
-    if ((status & (1u << kStWindowSkip)) || model_->counters(p).eqd_posted) events |= 1u << 7;
+    if ((status & ((1u << kStWindowSkip) | (1u << kStRangeRefused))) || model_->counters(p).eqd_posted ||
+        model_->counters(p).range_refusals) {
+      events |= 1u << 7;
+    }
     irq |= events << (8 * p);
   }
   return irq;
 }
 
 void Env::check_status(int port) {
-  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x107FF;
+  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x10FFF;
   model_->advance(cycle_);
   const uint32_t expected = expected_status(port);
   if (seen != expected) {
