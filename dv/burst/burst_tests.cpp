@@ -857,17 +857,26 @@ uint32_t window_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_on
     } else {
       continue;
     }
-    // Half the ranging windows go to an ONU with a calendar or report grant in the frame
-    std::vector<uint8_t> granted(busy.begin(), busy.end());
-    for (const RepEntry& rep : pw.reports) granted.push_back(rep.onu);
+    // Half the ranging windows go to an ONU with a report grant in the frame. A ranged ONU holds
+    // no calendar entry, because its request is refused at the write or at the queue head.
+    std::set<uint8_t> calendar;
+    for (const Slot& slot : slots) calendar.insert(slot.onu);
+    std::vector<uint8_t> granted;
+    for (const RepEntry& rep : pw.reports) {
+      if (!calendar.count(rep.onu)) granted.push_back(rep.onu);
+    }
+    std::vector<uint8_t> dynamic;
+    for (int onu = 0; onu < kOnus; onu++) {
+      if (!calendar.count(uint8_t(onu))) dynamic.push_back(uint8_t(onu));
+    }
     win.present = true;
-    win.discovery = rng.chance(0.5);
+    win.discovery = rng.chance(0.5) || dynamic.empty();
     if (win.discovery) {
       win.onu = 0xFF;
     } else if (!granted.empty() && rng.chance(0.5)) {
       win.onu = granted[rng.below(uint32_t(granted.size()))];
     } else {
-      win.onu = uint8_t(rng.below(uint32_t(kOnus)));
+      win.onu = dynamic[rng.below(uint32_t(dynamic.size()))];
     }
     win.start = uint16_t(start + cfg.overhead(0));
     win.size = plan.report_words;

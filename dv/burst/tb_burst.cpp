@@ -485,7 +485,8 @@ struct Bench::Impl {
     const std::set<unsigned> asleep(pw.asleep.begin(), pw.asleep.end());
     exp.asleep = pw.asleep;
 
-    // The ONU of a ranging window loses its calendar and report grants in the window's frame
+    // The ONU of a ranging window loses its report grant in the window's frame. It holds no
+    // calendar entry, so it has no calendar grant to lose.
     const WindowPlan& win = plan.window[size_t(k)];
     const bool ranging = win.present && !win.discovery;
     const auto ranged = [&](unsigned onu) { return ranging && onu == win.onu; };
@@ -500,11 +501,7 @@ struct Bench::Impl {
         covered |= kCoverMasked;
         continue;
       }
-      if (ranged(c.onu)) {
-        ranged_dropped++;
-        covered |= kCoverRanged;
-        continue;
-      }
+      if (ranged(c.onu)) error("calendar grant of the ranged ONU " + std::to_string(c.onu) + " in the stimulus");
       GrantDesc g;
       g.kind = 1;
       g.profile = c.profile;
@@ -1303,7 +1300,7 @@ struct Bench::Impl {
                                               "window into the next frame", "extra slot behind a window",
                                               "extra slot dropped in a full frame",
                                               "window of the last cycle in frame 0",
-                                              "calendar or report grant of a ranged ONU dropped"};
+                                              "report grant of a ranged ONU dropped"};
     for (unsigned b = 0; b < 17; b++) {
       if ((timing.require >> b & 1) && !(covered >> b & 1)) error(std::string("reference case not reached: ") + kCoverNames[b]);
     }
