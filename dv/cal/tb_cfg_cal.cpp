@@ -24,6 +24,14 @@ constexpr int kOnus = 16;
 constexpr int kAllocs = 64;
 constexpr unsigned kFrameWords10G = 38880;
 
+// Port 0 registers of the ranging refusal
+constexpr unsigned kIrqStatus = 0x010;
+constexpr unsigned kPortStatus = 0x130;
+constexpr unsigned kCntRangeRefused = 0x174;
+constexpr unsigned kRangeCmd = 0x188;
+constexpr uint32_t kStatusRangeRefused = 1u << 11;
+constexpr uint32_t kIrqRangeRefused = 1u << 7;
+
 struct Onu {
   bool valid = false;
   unsigned profile = 0;
@@ -54,7 +62,7 @@ struct Profile {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng(seed) {
+  explicit Bench(uint64_t seed) : rng(seed), range_rng(seed + 1) {
     context = std::make_unique<VerilatedContext>();
     context->randReset(2);
     top = std::make_unique<Vgd_cfg>(context.get(), "tb");
@@ -93,6 +101,7 @@ class Bench {
     top->eval();
     if (top->cal_copy_valid_o && top->cal_copy_ready_i) beats.push_back(copy_beat());
     if (top->cal_copy_done_o) copy_done++;
+    if (top->range_cmd_valid_o) range_pulses++;
     top->clk_i = 1;
     top->eval();
     top->init_done_i = top->init_done_o;
@@ -244,6 +253,82 @@ class Bench {
     }
   }
 
+  // ONUs with a used entry in the calendar that a commit of the written state gives
+  std::vector<bool> calendar_onus() const {
+    std::vector<bool> onus(kOnus, false);
+    for (int e = 0; e < kEntries; e++) {
+      if (used(e)) onus[sla[cal[e].alloc].onu] = true;
+    }
+    return onus;
+  }
+
+  // Write RANGE_CMD for every ONU and one out of range, some with a full queue, and check the
+  // responses, the queue pulses, CNT_RANGE_REFUSED, STATUS [11] and port event 7
+  unsigned check_ranging(int round) {
+    unsigned refusals = 0;
+    const std::string where = "round " + std::to_string(round) + ": ";
+    for (unsigned o = 0; o <= kOnus; o++) {
+      const unsigned onu = o < kOnus ? o : kOnus + unsigned(range_rng() % (256 - kOnus));
+      const bool full = (range_rng() % 4) == 0;
+      const bool calendar = onu < kOnus && active[onu];
+      const bool queued = onu < kOnus && !calendar && !full;
+      top->range_full_i = full;
+      range_pulses = 0;
+      const unsigned resp = write(kRangeCmd, onu);
+      top->range_full_i = 0;
+      if (resp != (queued ? 0u : 2u) || range_pulses != (queued ? 1u : 0u)) {
+        fail(where + "RANGE_CMD of ONU " + std::to_string(onu) + (full ? " with a full queue" : "") +
+             (calendar ? " of the calendar" : "") + " answered " + std::to_string(resp) + " with " +
+             std::to_string(range_pulses) + " queue pulses");
+      }
+      refusals += calendar;
+    }
+    const uint32_t count = read(kCntRangeRefused);
+    const uint32_t status = read(kPortStatus) & kStatusRangeRefused;
+    const uint32_t irq = read(kIrqStatus) & kIrqRangeRefused;
+    if (count != refusals || (status != 0) != (refusals != 0) || (irq != 0) != (refusals != 0)) {
+      fail(where + "CNT_RANGE_REFUSED " + std::to_string(count) + ", STATUS [11] " +
+           std::to_string(status != 0) + ", event 7 " + std::to_string(irq != 0) + " for " +
+           std::to_string(refusals) + " refusals");
+    }
+    write(kCntRangeRefused, 0);
+    write(kPortStatus, kStatusRangeRefused);
+    write(kIrqStatus, kIrqRangeRefused);
+    if (read(kCntRangeRefused) != 0 || (read(kPortStatus) & kStatusRangeRefused) != 0) {
+      fail(where + "CNT_RANGE_REFUSED or STATUS [11] not cleared");
+    }
+    return refusals;
+  }
+
+  // Write RANGE_CMD for an ONU from the boundary cycle on. The response must follow the
+  // calendar copy of an applied commit and judge the ONU by the new calendar.
+  void boundary_range(unsigned onu, bool applies) {
+    top->frame_evt_i = (1ull << 50) | (1ull << 49);
+    bool first = true;
+    copy_done = 0;
+    range_pulses = 0;
+    const unsigned resp = cal_bench::axil_write(
+        *top,
+        [&] {
+          tick();
+          if (first) top->frame_evt_i = 0;
+          first = false;
+        },
+        [&](const std::string& why) { fail(why); }, kRangeCmd, onu);
+    const unsigned done_at_resp = copy_done;
+    for (int i = 0; i < 600; i++) tick();
+    const bool calendar = active[onu];
+    if (resp != (calendar ? 2u : 0u) || range_pulses != (calendar ? 0u : 1u)) {
+      fail("RANGE_CMD of ONU " + std::to_string(onu) + " at the boundary answered " +
+           std::to_string(resp) + ", expected " + std::to_string(calendar ? 2 : 0));
+    }
+    if (applies && done_at_resp != 1) fail("RANGE_CMD at the boundary answered before the calendar copy ended");
+    if (read(kCntRangeRefused) != (calendar ? 1u : 0u)) fail("CNT_RANGE_REFUSED after the boundary write");
+    write(kCntRangeRefused, 0);
+    write(kPortStatus, kStatusRangeRefused);
+    write(kIrqStatus, kIrqRangeRefused);
+  }
+
   void boundary() {
     top->frame_evt_i = (1ull << 50) | (1ull << 49);
     tick();
@@ -252,6 +337,7 @@ class Bench {
   }
 
   std::mt19937_64 rng;
+  std::mt19937_64 range_rng;
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vgd_cfg> top;
   Profile prof[3];
@@ -259,7 +345,9 @@ class Bench {
   Sla sla[kAllocs];
   Cal cal[kEntries];
   std::vector<std::vector<uint64_t>> beats;
+  std::vector<bool> active = std::vector<bool>(kOnus, false);
   unsigned copy_done = 0;
+  unsigned range_pulses = 0;
   uint64_t cycle = 0;
 };
 
@@ -272,6 +360,9 @@ int main(int argc, char** argv) {
   const int rounds = 30;
   int applied = 0;
   int refused[3] = {};
+  unsigned range_refusals = 0;
+  unsigned boundary_writes = 0;
+  unsigned boundary_moves = 0;
   bench.write(0x100, 2);
   for (int r = 0; r < rounds; r++) {
     bench.random_state();
@@ -281,7 +372,23 @@ int main(int argc, char** argv) {
     bench.beats.clear();
     bench.copy_done = 0;
     bench.write(0x104, 1);
-    bench.boundary();
+
+    // Every third round writes RANGE_CMD from the boundary cycle on, for an ONU that the commit
+    // moves into or out of the calendar when there is one
+    const std::vector<bool> next = expect == 0 ? bench.calendar_onus() : bench.active;
+    if (r % 3 == 2) {
+      unsigned onu = unsigned(bench.range_rng() % kOnus);
+      for (unsigned o = 0; o < kOnus; o++) {
+        if (next[o] != bench.active[o]) onu = o;
+      }
+      boundary_moves += next[onu] != bench.active[onu];
+      bench.active = next;
+      bench.boundary_range(onu, expect == 0);
+      boundary_writes++;
+    } else {
+      bench.boundary();
+      bench.active = next;
+    }
     const uint32_t after = bench.read(0x104);
     const bool was_applied = (after >> 16) != (before >> 16);
     const unsigned reason = was_applied ? 0 : (after >> 4) & 0xF;
@@ -297,10 +404,17 @@ int main(int argc, char** argv) {
       if (!bench.beats.empty() || bench.copy_done != 0) bench.fail("copy after a refusal");
       refused[reason]++;
     }
-    std::printf("cfg_cal: round %d: reason %u as expected\n", r, reason);
+    const unsigned refusals = bench.check_ranging(r);
+    range_refusals += refusals;
+    std::printf("cfg_cal: round %d: reason %u as expected, %u ranging requests refused\n", r, reason,
+                refusals);
   }
   gd_cover::write(bench.context.get());
   std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
               applied, refused[1], refused[2]);
+  std::printf("cfg_cal: %u ranging requests refused for calendar ONUs, %u written from a boundary cycle, "
+              "%u of them for an ONU that the commit moved\n",
+              range_refusals, boundary_writes, boundary_moves);
+  if (boundary_moves == 0) bench.fail("no RANGE_CMD at a boundary met an ONU that its commit moved");
   return 0;
 }
