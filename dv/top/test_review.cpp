@@ -111,7 +111,15 @@ struct RangedCase {
   uint64_t reports_elsewhere = 0;
 };
 
-// Ranged ONUs with calendar, dynamic and report grants due in the window's frame, at one cycle length
+// A ranging request for a calendar ONU, refused at its write, and the cycle that follows it
+struct RefusedCase {
+  int onu = 0;
+  uint16_t first = 0;
+  bool woken = false;
+};
+
+// Ranged dynamic ONUs with dynamic and report grants due in the window's frame, and refused calendar
+// ONUs that keep their calendar grants, at one cycle length
 void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
   const int frames = cycle_frames_of(cycle_code);
   env.set_watchdog((rounds * (2 * frames + 4) + 40) * 2 * kNominalPeriod);
@@ -132,11 +140,15 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
 
   // Follow the boundaries that place a ranging window, and the design's maps
   std::vector<RangedCase> cases;
+  std::vector<RefusedCase> refused;
+  std::map<int, std::set<uint16_t>> calendar_frames;
   std::map<int, uint16_t> last_dynamic;
   int frame_index = 0;
+  uint16_t boundary_first = 0;
   env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
     if (port != 0) return;
     frame_index = info.frame_index;
+    if (info.boundary) boundary_first = event.map_frame;
     const int onu = env.model().ranged_onu(0);
     if (!info.boundary || onu < 0) return;
     RangedCase c;
@@ -157,6 +169,7 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
       if (bits(beats[i], 63, 60) != kDescGrant) continue;
       const GrantDesc g = decode_grant(beats[i]);
       if (g.kind == 0) last_dynamic[static_cast<int>(g.onu)] = frame;
+      if (g.kind == 1) calendar_frames[static_cast<int>(g.onu)].insert(frame);
       for (RangedCase& c : cases) {
         if (static_cast<int>(g.onu) != c.onu || static_cast<uint16_t>(frame - c.first) >= c.frames) continue;
         if (frame == c.frame && g.kind == 3 && (g.tag & kWindowRangingBit)) c.ranging_seen = true;
@@ -165,7 +178,8 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
     }
   });
 
-  // Range calendar and dynamic ONUs in turn, every other pair asleep and woken just before the boundary
+  // Range calendar and dynamic ONUs in turn, every other pair asleep and woken just before the
+  // boundary. A calendar ONU holds used entries, so its request is refused at the write.
   std::vector<int> dynamic_onus;
   for (const OnuSpec& onu : plan.onus) dynamic_onus.push_back(onu.onu);
   std::vector<int> calendar_onus;
@@ -186,11 +200,16 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
     env.wait_until([&] { return frame_index == frames - 1; }, 2 * frames * kNominalPeriod, "the last frame of a cycle");
     wait_quiet(env, 0);
     const uint64_t id = env.cycle_id(0);
-    env.write(port_reg(0, kPortRangeCmd), static_cast<uint32_t>(onu));
+    const uint8_t resp = env.write(port_reg(0, kPortRangeCmd), static_cast<uint32_t>(onu));
+    if (resp != (calendar ? kRespSlverr : kRespOkay)) {
+      rep().error("round %llu: RANGE_CMD for %s ONU %d answered %u", static_cast<unsigned long long>(round),
+                  calendar ? "calendar" : "dynamic", onu, resp);
+    }
     if (woken) env.wake().push(wake_beat(0, onu));
     env.wait_until([&] { return env.cycle_id(0) > id; }, 2 * kNominalPeriod, "the boundary");
-    rep().info("round %llu: %s ONU %d%s, ranged ONU %d", static_cast<unsigned long long>(round),
-               calendar ? "calendar" : "dynamic", onu, woken ? " woken" : "", env.model().ranged_onu(0));
+    if (calendar) refused.push_back({onu, boundary_first, woken});
+    rep().info("round %llu: %s ONU %d%s, answered %u, ranged ONU %d", static_cast<unsigned long long>(round),
+               calendar ? "calendar" : "dynamic", onu, woken ? " woken" : "", resp, env.model().ranged_onu(0));
     env.drain_eqd(0);
   }
   run_frames(env, static_cast<uint64_t>(frames) + 3, "last ranged cycle");
@@ -218,8 +237,38 @@ void ranged_bursts(Env& env, uint8_t cycle_code, uint64_t rounds) {
              "%llu ranging grants seen", cases.size(), static_cast<unsigned long long>(with_calendar),
              static_cast<unsigned long long>(with_dynamic), static_cast<unsigned long long>(with_wake),
              static_cast<unsigned long long>(seen));
-  if (with_calendar == 0 || with_dynamic == 0 || with_wake == 0) {
-    rep().error("no ranged ONU had a calendar grant due, dynamic grants and a wake in its window's frame");
+  if (with_dynamic == 0 || with_wake == 0) {
+    rep().error("no ranged ONU had dynamic grants and a wake in its window's frame");
+  }
+  if (with_calendar != 0) rep().error("%llu ranged ONUs had a calendar grant due", static_cast<unsigned long long>(with_calendar));
+
+  // Every frame of the cycle after a refusal in which the calendar ONU has an entry due carries its burst
+  uint64_t served = 0;
+  for (const RefusedCase& r : refused) {
+    int due = 0;
+    int seen = 0;
+    for (int k = 0; k < frames; ++k) {
+      const uint16_t frame = static_cast<uint16_t>(r.first + k);
+      bool entry_due = false;
+      for (const gd::CalUse& use : env.model().calendar(0).used) {
+        entry_due |= use.onu == r.onu && use.due(frame) && use.cls != gd::CalClass::kLowLatency && use.fixed_size > 0;
+      }
+      due += entry_due;
+      seen += entry_due && calendar_frames[r.onu].count(frame);
+    }
+    rep().info("calendar ONU %d%s refused: calendar bursts in %d of the %d frames of the cycle of frame %u with an "
+               "entry due", r.onu, r.woken ? " woken" : "", seen, due, r.first);
+    if (seen != due) rep().error("calendar ONU %d lost calendar grants after its ranging request was refused", r.onu);
+    served += due > 0 && seen == due;
+  }
+  const uint32_t range_refused = env.read_checked(port_reg(0, kPortCntRangeRefused));
+  const uint32_t status = env.read(port_reg(0, kPortStatus));
+  rep().info("%zu calendar ONU requests refused, %llu with their calendar grants seen, CNT_RANGE_REFUSED %u, STATUS 0x%05x",
+             refused.size(), static_cast<unsigned long long>(served), range_refused, status);
+  if (refused.empty() || served == 0) rep().error("no refused calendar ONU had a calendar grant due in the next cycle");
+  if (range_refused != refused.size() || (status & (1u << kStRangeRefused)) == 0) {
+    rep().error("CNT_RANGE_REFUSED %u and STATUS [11] %u after %zu refusals", range_refused,
+                (status >> kStRangeRefused) & 1, refused.size());
   }
   if (seen != cases.size()) rep().error("%llu of %zu ranging grants seen", static_cast<unsigned long long>(seen), cases.size());
   if (frames > 1 && reports_elsewhere == 0) rep().error("no woken ranged ONU got a report grant in another frame");
@@ -380,7 +429,7 @@ TB_TEST(test_ranging_frame_load, "ranging_frame_load", 823) {
   final_checks(env, {0});
 }
 
-// A ranged ONU that also has calendar, dynamic or report grants due in the window's frame
+// Ranged dynamic ONUs with dynamic or report grants due in the window's frame, and refused calendar ONUs
 TB_TEST(test_ranged_onu_n1, "ranged_onu_n1", 824) { ranged_bursts(env, 0, scaled(8, args)); }
 
 TB_TEST(test_ranged_onu_n4, "ranged_onu_n4", 825) { ranged_bursts(env, 2, scaled(8, args)); }
