@@ -24,6 +24,7 @@ TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
 	commit_boundary_writes pwr_cmd_held_read wake_all_parked main_small:0.42 dr12_fec_packed:0.8 \
 	calendar_check overload_short axil_access \
 	window_model_check harness_selftest
+TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4 frame_num_cycle
 
 # Runs that count coverage. With the unit benches they hit every line, branch and cover
 # point that the whole list hits, and the other runs use the harness without coverage,

@@ -1,0 +1,211 @@
+// FRAME_NUM writes inside a DBA cycle
+
+#include <map>
+#include <set>
+#include <vector>
+
+#include "tb_cal.h"
+#include "tb_plan.h"
+#include "tb_power.h"
+#include "tb_report.h"
+#include "tb_test.h"
+
+namespace tb {
+
+namespace {
+
+// Where a round puts its write: after the snapshot of a frame position, or aimed at a boundary
+struct FrameLoad {
+  int position = 0;
+  int64_t aim = 0;
+  bool aimed = false;
+  bool twice = false;
+};
+
+// Calendar ONUs of periodic entries with intervals 8, 4 and 2 in ascending slot order, then a
+// low-latency ONU, so that a window that runs s words into the next frame is held back exactly
+// when one of the first two slots is due there
+CalPlan frame_num_calendar(Env& env, const PortPlan& dynamic) {
+  std::set<int> onus_taken;
+  std::set<int> allocs_taken;
+  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
+  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
+  const std::vector<int> onus = free_indices(kOnus, onus_taken);
+  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  static const uint8_t kIntervals[] = {3, 2, 1, 0};
+  static const uint16_t kSizes[] = {20, 24, 28, 0};
+  CalPlan plan;
+  for (int o = 0; o < 4; ++o) {
+    OnuSpec onu;
+    onu.onu = onus[o];
+    onu.calendar = true;
+    onu.report_alloc = static_cast<uint16_t>(allocs[o]);
+    plan.onus.push_back(onu);
+    AllocSpec a;
+    a.index = allocs[o];
+    a.onu = onu.onu;
+    a.alloc_id = static_cast<uint16_t>(kAllocIdBase + o);
+    a.maximum = 1;
+    a.timing = o == 3 ? 2 : 1;
+    plan.allocs.push_back(a);
+    gd::CalEntry cal;
+    cal.valid = true;
+    cal.alloc = static_cast<uint16_t>(a.index);
+    if (o == 3) {
+      cal.default_size = 30;
+      cal.max_size = 60;
+      plan.low_latency.push_back({0, a.index, a.alloc_id, cal.default_size, cal.max_size});
+    } else {
+      cal.interval = kIntervals[o];
+      cal.phase = static_cast<uint8_t>(env.rng().below(1u << cal.interval));
+      cal.fixed_size = kSizes[o];
+      plan.fixed.push_back(a.index);
+    }
+    plan.entries.push_back({o, cal});
+  }
+  return plan;
+}
+
+}  // namespace
+
+// FRAME_NUM written in every frame position of a cycle at N = 4 and in the boundary cycle, with
+// calendar entries of intervals 2, 4 and 8 and discovery windows that run into the next frame
+TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
+  std::vector<FrameLoad> loads;
+  const uint64_t sets = scaled(1, args);
+  for (uint64_t set = 0; set < sets; ++set) {
+    loads.push_back({0, 0, false, false});
+    loads.push_back({1, 0, false, false});
+    loads.push_back({2, 0, false, true});
+    loads.push_back({3, 0, false, false});
+    loads.push_back({3, -1, true, false});
+    loads.push_back({3, 0, true, false});
+  }
+  env.set_watchdog((loads.size() * 8 + 40) * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  PlanShape shape;
+  shape.onus = 8;
+  shape.allocs_per_onu = 2;
+  shape.cycle_code = 2;
+  shape.snapshot_offset = 20000;
+  shape.load = 1.2;
+  PortPlan plan = make_plan(env.rng(), shape);
+  const CalPlan cal = frame_num_calendar(env, plan);
+  apply_cal_plan(env, agent, 0, cal);
+  HintTraffic traffic;
+  traffic.per_frame = 3;
+  traffic.max_ahead = 18;
+  agent.set_traffic(traffic);
+  apply_plan(env, 0, plan);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+
+  // Size the discovery windows to run into the next frame past the first two slots
+  const gd::Calendar& calendar = env.model().calendar(0);
+  if (calendar.slots.size() != 4) rep().fatal("the calendar has %zu slots, not 4", calendar.slots.size());
+  const uint32_t spill = (calendar.slots[1].anchor + calendar.slots[2].anchor) / 2;
+  const uint32_t length = kFrameWords10G - calendar.region + spill;
+  env.write(port_reg(0, kPortDiscovery), 3u | (length << 16));
+  env.commit(0);
+  settle_commit(env, 0);
+  rep().info("port 0: N 4, calendar region %u words with slots at %u, %u, %u and %u, discovery every third frame "
+             "with windows of %u words that run %u words into the next frame", calendar.region,
+             calendar.slots[0].anchor, calendar.slots[1].anchor, calendar.slots[2].anchor, calendar.slots[3].anchor,
+             length, spill);
+
+  // Calibrate the response time of a FRAME_NUM write away from the snapshots
+  fast_axil(env);
+  wait_quiet(env, 0);
+  uint64_t latency = 0;
+  {
+    const uint64_t posted = env.cycle();
+    AxilOpPtr op = env.axil().post_write(port_reg(0, kPortFrameNum), env.timer(0).frame());
+    env.wait_until([&] { return op->done; }, 10000, "the calibration write");
+    latency = op->resp_cycle - posted;
+  }
+  env.model().advance(env.cycle());
+  env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * 4 * kNominalPeriod, "the calibration load");
+  rep().info("FRAME_NUM write answered %llu cycles after it was posted", static_cast<unsigned long long>(latency));
+
+  std::map<int64_t, uint64_t> landed;
+  uint64_t held = 0;
+  uint64_t checked_reads = 0;
+  for (size_t round = 0; round < loads.size(); ++round) {
+    const FrameLoad& load = loads[round];
+
+    // Wait for a boundary, then for the snapshot of the frame position
+    const uint64_t id = env.cycle_id(0);
+    env.wait_until([&] { return env.cycle_id(0) > id; }, 2 * 4 * kNominalPeriod, "a boundary");
+    const uint32_t epoch = env.timer(0).epoch();
+    env.wait_until([&] { return env.timer(0).epoch() >= epoch + static_cast<uint32_t>(load.position); },
+                   5 * kNominalPeriod, "the frame position");
+    const uint16_t value = static_cast<uint16_t>(env.rng().next());
+    const uint64_t written_id = env.cycle_id(0);
+    AxilOpPtr op;
+    uint64_t boundary = 0;
+    uint64_t post = 0;
+    if (load.aimed) {
+      boundary = env.timer(0).next_snapshot_estimate();
+      post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + load.aim) - latency;
+      env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+      op = env.axil().post_write(port_reg(0, kPortFrameNum), value);
+    } else {
+      wait_quiet(env, 0);
+      if (load.twice) env.write(port_reg(0, kPortFrameNum), static_cast<uint16_t>(value ^ 0x5555));
+      op = env.axil().post_write(port_reg(0, kPortFrameNum), value);
+    }
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the FRAME_NUM write");
+    if (op->resp != kRespOkay) rep().error("round %zu: FRAME_NUM write answered %u", round, op->resp);
+    const int64_t at = load.aimed ? static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(boundary) : 0;
+    if (load.aimed) {
+      ++landed[at];
+      if (at < 0) latency = op->resp_cycle - post;
+    }
+
+    // Follow the boundaries until the model takes the write, then read FRAME_NUM early in the next frame
+    env.model().advance(env.cycle());
+    env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * 4 * kNominalPeriod,
+                   "the boundary that takes the write");
+    const uint64_t boundaries = env.cycle_id(0) - written_id;
+    held += boundaries > 1;
+    const uint16_t before = env.timer(0).frame();
+    env.wait_until([&] { return env.timer(0).frame() != before; }, 2 * kNominalPeriod, "the next frame start");
+    env.wait_until([&] { return env.timer(0).count() >= 1000; }, kNominalPeriod, "the early part of the frame");
+    const uint32_t read = env.read(port_reg(0, kPortFrameNum)) & 0xFFFF;
+    ++checked_reads;
+    rep().info("round %zu: FRAME_NUM %u written after snapshot %d of a cycle%s%s, answered at S%+lld, taken %llu "
+               "boundaries later, FRAME_NUM reads %u in frame %u", round, value, load.position,
+               load.twice ? " after a first write" : "", load.aimed ? " aimed at a boundary" : "",
+               static_cast<long long>(at), static_cast<unsigned long long>(boundaries), read, env.timer(0).frame());
+    if (read != env.timer(0).frame()) {
+      rep().error("round %zu: FRAME_NUM reads %u, the reference frame is %u", round, read, env.timer(0).frame());
+    }
+  }
+  run_frames(env, 6, "the last maps");
+  normal_axil(env);
+
+  // Report the windows and the low-latency grants, which every map checks
+  std::string line;
+  for (const auto& entry : landed) {
+    line += strf(" S%+lld:%llu", static_cast<long long>(entry.first), static_cast<unsigned long long>(entry.second));
+  }
+  const FramerStats& s = env.framer(0).stats();
+  rep().info("aimed writes answered at%s; %llu writes held a boundary longer, %llu FRAME_NUM reads", line.c_str(),
+             static_cast<unsigned long long>(held), static_cast<unsigned long long>(checked_reads));
+  rep().info("port 0: %llu windows, %llu run into the next frame, %llu grant words inside a window, %llu of %llu "
+             "low-latency grants missing, %llu maps differ from the model", static_cast<unsigned long long>(s.windows),
+             static_cast<unsigned long long>(s.spilled_windows), static_cast<unsigned long long>(s.window_violations),
+             static_cast<unsigned long long>(s.low_latency_missing),
+             static_cast<unsigned long long>(s.low_latency_expected), static_cast<unsigned long long>(s.mismatched_maps));
+  agent.report();
+  if (!landed.count(0)) rep().error("no aimed FRAME_NUM write was answered in the boundary cycle");
+  if (!landed.count(-1)) rep().error("no aimed FRAME_NUM write was answered in the cycle before the boundary");
+  if (s.spilled_windows == 0) rep().error("no window ran into the next frame");
+  if (s.low_latency_expected == 0) rep().error("no low-latency grant was due");
+  env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+}  // namespace tb
