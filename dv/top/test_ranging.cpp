@@ -14,6 +14,9 @@ namespace tb {
 
 namespace {
 
+// Cycles after a boundary by which its window placement has updated the window counters
+constexpr uint64_t kPlacementCycles = 10000;
+
 // Calendar ONU that holds no used entry until a commit gives it one
 struct Target {
   int onu = 0;
@@ -125,9 +128,11 @@ class CommitRanging {
     wait_quiet(env_, 0);
   }
 
+  // Wait for boundaries, then for the window placement of the last one to have been counted
   void wait_boundaries(uint64_t count) {
     const uint64_t id = env_.cycle_id(0) + count;
     env_.wait_until([&] { return env_.cycle_id(0) >= id; }, (count + 1) * frames_ * kNominalPeriod, "a boundary");
+    env_.run(kPlacementCycles);
   }
 
   uint8_t range(int onu) { return env_.write(port_reg(0, kPortRangeCmd), static_cast<uint32_t>(onu)); }
