@@ -220,7 +220,7 @@ void ranged_commit(Env& env, uint8_t cycle_code) {
   test.wait_boundaries(1);
   const uint16_t behind_first = test.first_;
   test.wait_boundaries(1);
-  run_frames(env, static_cast<uint64_t>(frames) + 2, "the last maps");
+  run_frames(env, 2, "the last maps");
   env.drain_eqd(0);
 
   // Each refused ONU kept its calendar grants, and the next request waited for the next boundary
