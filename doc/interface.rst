@@ -264,9 +264,10 @@ Edge with ``T <= c < P - T``        The port re-locks. A new frame starts at the
 An edge inside the first ``T`` cycles of a frame that started or was realigned on an
 edge is also a re-lock edge. The period follows a source that is slower or faster than
 ``P`` by up to ``T`` cycles a frame, so the reset tolerance of 8 cycles covers a source
-100 ppm off the nominal period (5.3 cycles). Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16.
-Firmware can load the number of the current frame through ``FRAME_NUM``. A load only
-renumbers frames and changes no timing.
+100 ppm off the nominal period (5.3 cycles). Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16, except at a frame that takes a written number.
+Firmware sets the frame number through ``FRAME_NUM``. A write only renumbers frames.
+It changes no timing, and it never moves a cycle boundary, because the frames-left count
+places the boundaries.
 
 Three events per frame are derived from the frame count of frame ``n``. Each fires once
 per frame, even when a late edge restarts the count.
@@ -283,6 +284,48 @@ The frames-left count is 0 after reset, so the first snapshot after lock is a cy
 boundary. At other snapshots it counts down by one. N is the DBA cycle length of the
 port, 1, 2 or 4 frames, as committed. A new N that is committed at a boundary applies to
 the cycle that starts at that boundary.
+
+Loading the frame number
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frames of one DBA cycle are numbered at its boundary, so that the window placement,
+the calendar walk, the hint check and the maps of the cycle all use the same frame
+numbers. A ``FRAME_NUM`` write to a locked port therefore takes effect at the port's next
+cycle boundary. The boundary cycle is the snapshot cycle of a boundary.
+
+* A write whose response is first valid in a cycle before the boundary cycle is taken at
+  that boundary. A write whose response is first valid in the boundary cycle or later
+  waits for the next boundary.
+* The snapshot of the boundary that takes a write with the value ``W`` closes the map of
+  frame ``W``. The frame that starts after that boundary takes the number ``W``, and the
+  frames after it count up from there. The frame in which the boundary falls keeps its
+  number.
+* Until its boundary the write is pending. A second write while one is pending replaces
+  it, and the value of the last one is taken.
+* At a boundary into whose first frame a window of the last cycle runs, a pending write
+  is held and taken at the next boundary, as a commit is (see *Commit*). It is then
+  pending in the cycle after that boundary, so no window of the new cycle runs into the
+  cycle after it, and the write is taken one cycle later at the latest.
+* A port whose rate is off has its frames and boundaries once locked, and it takes a
+  write at its next boundary in the same way.
+* When a commit that changes N applies at the boundary that takes a write, the cycle
+  that starts there has the new N and its frames are numbered ``W`` to ``W + N - 1``.
+
+While the port is unlocked, a write loads the number at once, and the first edge starts
+the frame with the loaded number. The port is unlocked until the cycle in which its
+first frame starts, so a write whose response is first valid in that cycle or later is
+pending.
+
+A read of ``FRAME_NUM`` returns the number of the current frame. It shows a written
+number from the start of the frame that takes it, and it never shows a pending write.
+
+Every unit of the port follows the numbers of the maps. The calendar due check and the
+window placement use the number of each frame of the cycle, counted from the boundary
+(see *Calendar* and *Quiet windows*), and the map header carries it. Stored hints keep
+the frame that they were accepted for (see *Hints*). The ranging flag keeps the frame
+bits of the header that carried its grant (see *Ranging results*). The grant history of
+each alloc and the report age hold frame numbers as the maps carried them, so frame bits
+from before a renumbering are compared with the new numbers as they stand.
 
 Snapshot rule
 ~~~~~~~~~~~~~
@@ -445,7 +488,7 @@ Offset   Name                Access  Reset    Fields
 =======  ==================  ======  =======  =========================================================================
 0x00     ``PORT_CTRL``       shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
 0x04     ``COMMIT``          RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
-0x08     ``FRAME_NUM``       live    0        [15:0] number of the current frame. A write renumbers the current frame.
+0x08     ``FRAME_NUM``       live    0        [15:0] number of the current frame. A write to a locked port numbers the frame after its next cycle boundary (see *Loading the frame number*).
 0x0C     ``SNAPSHOT``        shadow  0        [15:0] snapshot offset in cycles
 0x10     ``SYNC``            live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
 0x14     ``PROFILE0``        shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
@@ -611,7 +654,7 @@ Two table writes to one entry before a commit               The last one is comm
 AXI4-Lite read and write of one register at once            Free order. The read returns the old or the new value.
 Event and W1C clear of the same status bit                  The bit stays set.
 Record and its entry's commit copy at one boundary          Records accepted before the snapshot, then the epoch change, then the copy, then later records.
-Two hints for one alloc and one frame                       The later accepted one replaces the earlier one.
+Two hints for one alloc and one frame                       The later accepted one replaces the earlier one, also when a renumbering between them names the frame by two numbers.
 Hint accepted in the snapshot cycle of its target frame     Dropped as late.
 Hint accepted in the cycle before that snapshot             Used in that frame.
 Hint stored, then a commit removes or moves its alloc       Dropped as stale at use. The entry gets its default size.
@@ -627,7 +670,14 @@ Two ranging results for one ranging grant                   The first one is app
 ``PWR_CMD`` written while settling, then ``PWR_STATE``      The read shows the command pending. The settling does not clear it.
 ``EQD_FIFO`` read and a post in the same cycle              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
 Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
-``FRAME_NUM`` write between a window placement and its map  The ranging flag takes the frame of the map header, so the write is followed and the result matches.
+``FRAME_NUM`` write response valid in the boundary cycle    Taken at the next boundary, not this one.
+Two ``FRAME_NUM`` writes before a boundary                  The last one is taken.
+``FRAME_NUM`` write while the port is unlocked              Loaded at once. The first edge starts the loaded number.
+``FRAME_NUM`` write and a window into the new cycle         Held at that boundary and taken at the next one. No window of the new cycle runs into the cycle after it.
+``FRAME_NUM`` write between a window placement and its map  Taken at the next boundary, so the map carries the number that the placement used, and the result matches.
+Hint accepted while a ``FRAME_NUM`` write is pending        Judged with the map frame before the renumbering and used in the frame that it names in that numbering.
+Stored hint and a renumbering before its frame              Used in the frame it was accepted for, which then has another number.
+Ranging result after a renumbering                          Matched by the frame bits of the header that carried the grant, so it is applied.
 ==========================================================  ===========================================================================
 
 Demand, allocation and packing
@@ -732,7 +782,8 @@ Counter             Hint dropped because
 
 Otherwise it is stored for its entry (the lowest-numbered used low-latency entry with
 its alloc-ID) and target frame, with its alloc-ID, replacing any hint stored for that
-entry and frame. With the default snapshot offset of 0, a hint accepted in frame ``n``
+entry and frame. The target frame of a stored hint is the frame that comes ``d``
+frames after the frame of ``M``. With the default snapshot offset of 0, a hint accepted in frame ``n``
 may therefore name frames ``n + 2`` to ``n + 16``, and one for frame ``n + 1`` is late
 once the snapshot of frame ``n + 1`` has passed. Each drop raises global interrupt event
 0 to 4 (see *Global interrupts*).
@@ -758,6 +809,16 @@ change or a calendar copy that starts in a later cycle does not change it. A hin
 accepted in cycle A is stored, or counted with its ``IRQ_GLB`` bit set, at the end of
 cycle A + 2, so its counter reads the new value from cycle A + 3 on. Hints are
 stored and counted in the order in which they were accepted, at one hint per cycle.
+
+A hint names its frame by the numbering in force in the cycle of acceptance, and a
+pending ``FRAME_NUM`` write changes no judgement before its boundary. A hint accepted in
+a cycle before the boundary cycle of the boundary that takes the write is judged with
+the map frame ``M`` of the old numbering, and one accepted in the boundary cycle or later
+with the new map frame ``W``. A stored hint keeps its target frame across the
+renumbering. It is used, or dropped as stale, in the map of the frame that comes ``d``
+frames after the frame of ``M``, whatever number the write gives that frame, and it is
+not used in a later frame that takes its ``target_frame`` number. Two hints for one
+entry that name the same frame in the two numberings replace each other.
 
 Global interrupts
 ~~~~~~~~~~~~~~~~~
@@ -982,8 +1043,8 @@ may instead run ``s = w + Lw - FL`` words into the next frame when all of these 
   slots of low-latency entries are due in every frame. The active calendar of this
   boundary decides, also for the first frame of the next cycle;
 * when the next frame is in this cycle, it is free and ``max(C, s) + rp(j + 1) <= FL``;
-* when the next frame is in the next cycle, ``s <= FL`` and no commit of the port is
-  pending in the cycle after the boundary.
+* when the next frame is in the next cycle, ``s <= FL`` and neither a commit nor a
+  ``FRAME_NUM`` write of the port is pending in the cycle after the boundary.
 
 A window that fits nowhere in the cycle is skipped. A skipped discovery window sends
 no grant. A skipped ranging window stays at the head of the queue for the next cycle.
@@ -1026,9 +1087,11 @@ Ranging results
 The port keeps, per ONU, an equalization delay of 20 bits (0 after reset) and a flag
 with the frame bits 7:0 of the ONU's last ranging grant. The flag is set when the header
 of the map that carries the ranging grant is built, and it takes bits 7:0 of the
-``frame`` field of that header. It therefore follows a ``FRAME_NUM`` write made before
-the header, and a write after the header does not change it. Until the header is built
-the flag keeps what it held. A header is built also for a map that is later missed at
+``frame`` field of that header. A ``FRAME_NUM`` write takes effect at a cycle boundary
+only, so the header of the window's frame carries the number that the placement gave
+that frame. A write taken at a later boundary does not change the flag, and a result
+that arrives after that renumbering still matches by the frame bits of its grant's
+header. Until the header is built the flag keeps what it held. A header is built also for a map that is later missed at
 its deadline, and no flag is set for a map that is never built, as in a cycle without a
 job. A ranging result on ``rpt`` whose ONU has the flag set with the same frame bits is
 applied: the equalization delay becomes ``eqd + offset`` (offset signed), held to 0 to
@@ -1045,6 +1108,7 @@ Commits and windows
 A commit that is pending at a boundary into whose first frame a window of the last
 cycle runs is held (reason 3, see *Commit*). The windows placed at that boundary do not
 run into the next cycle, because the held commit is pending in the cycle after the
-boundary, so the commit applies at the next boundary at the latest. A commit that
+boundary, so the commit applies at the next boundary at the latest. A pending ``FRAME_NUM``
+write is held and taken in the same way (see *Loading the frame number*). A commit that
 applies at a boundary never meets an open window, and the windows of its cycle are
 placed with its calendar and its rate.
