@@ -332,7 +332,10 @@ later. Its tests cover every drop reason at its bounds and against each later re
 the lowest of several matching entries, one hint per cycle without gaps, ready during
 calendar copies, reset in the middle of a stream, hints at S-1, S and S+1 of a snapshot,
 a hint in the boundary cycle against a copy that changes the view and the rate in the
-next cycle, and 20,000 random hints against views that change every cycle.
+next cycle, two hints that name one frame by its number before and after a renumbering,
+and 20,000 random hints against views that change every cycle, with the frames
+renumbered at every 64th snapshot. The epoch of each port starts away from its frame
+number, so a store write that carries the frame number in place of the epoch fails.
 
 ``test-pwr`` drives ``gd_pwr`` with 64 ONUs behind the wake intake of a two-port block,
 through a small wrapper that flattens the package types. It plays the frame timing with

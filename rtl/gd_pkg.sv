@@ -273,10 +273,11 @@ package gd_pkg;
     words_t    max_size;
   } cal_ll_t;
 
-  // Accepted hint, gd_hint to the hint store of its port
+  // Accepted hint, gd_hint to the hint store of its port. The target is the epoch of the
+  // frame that the hint names, so a renumbering does not move it to another frame.
   typedef struct packed {
     cal_idx_t  entry;
-    frame_t    target;
+    epoch_t    target_epoch;
     alloc_id_t alloc_id;
     words_t    size;
   } hint_write_t;

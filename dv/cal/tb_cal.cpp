@@ -217,7 +217,9 @@ class Bench {
     region = cursor;
   }
 
-  void write_hint(int entry, unsigned target, unsigned alloc_id, unsigned size) {
+  // Store a hint for the frame that comes ahead frames after the current one, by its epoch
+  void write_hint(int entry, unsigned ahead, unsigned alloc_id, unsigned size) {
+    const unsigned target = (epoch + ahead) & 0xFFFF;
     set_bits(top->hint_write_i, 0, 16, size);
     set_bits(top->hint_write_i, 16, 14, alloc_id);
     set_bits(top->hint_write_i, 30, 16, target);
@@ -228,14 +230,14 @@ class Bench {
     store[entry][target % 16] = {true, alloc_id, target, size};
   }
 
-  void random_hints(unsigned frame) {
+  void random_hints() {
     for (int i = 0; i < kEntries; i++) {
       if (rng() % 3 != 0) continue;
       const Entry& e = cal[i];
       unsigned alloc_id = (rng() % 4 == 0) ? unsigned(rng() % 16384) : e.alloc_id;
       unsigned size = (rng() % 5 == 0) ? e.max + 1 + unsigned(rng() % 20) :
                                          unsigned(rng() % (e.max + 1));
-      write_hint(i, (frame + unsigned(rng() % 3)) & 0xFFFF, alloc_id, size);
+      write_hint(i, unsigned(rng() % 3), alloc_id, size);
     }
   }
 
@@ -253,8 +255,9 @@ class Bench {
         const bool due = e.cls == kClassLowLatency || (f & mask) == e.phase;
         unsigned size = e.fixed;
         if (e.cls == kClassLowLatency) {
-          const Hint& h = store[order[k]][f % 16];
-          const bool good = h.valid && h.target == f && h.alloc_id == e.alloc_id && h.size <= e.max;
+          const Hint& h = store[order[k]][epoch % 16];
+          const bool good = h.valid && h.target == epoch && h.alloc_id == e.alloc_id &&
+                            h.size <= e.max;
           size = good ? h.size : e.dflt;
         }
         if (!due || size == 0) continue;
@@ -265,8 +268,8 @@ class Bench {
       }
     }
     for (int i = 0; i < kEntries; i++) {
-      const Hint& h = store[i][f % 16];
-      if (!h.valid || h.target != f) continue;
+      const Hint& h = store[i][epoch % 16];
+      if (!h.valid || h.target != epoch) continue;
       const Entry& e = cal[i];
       const bool good = e.used && e.cls == kClassLowLatency && h.alloc_id == e.alloc_id &&
                         h.size <= e.max;
@@ -274,6 +277,7 @@ class Bench {
     }
 
     set_bits(top->frame_evt_i, 32, 16, f);
+    set_bits(top->frame_evt_i, 16, 16, epoch);
     set_bits(top->frame_evt_i, 50, 1, 1);
     tick();
     set_bits(top->frame_evt_i, 50, 1, 0);
@@ -346,6 +350,7 @@ class Bench {
   Entry cal[kEntries];
   Hint store[kEntries][16];
   uint64_t cycle = 0;
+  unsigned epoch = 0x2345;
   unsigned round = 0;
   size_t grants = 0;
   unsigned stales = 0;
@@ -368,8 +373,14 @@ int main(int argc, char** argv) {
     std::printf("cal: round %d: %zu used entries, region %u words\n", r, bench.order.size(),
                 bench.region);
     for (int k = 0; k < frames; k++, f = (f + 1) & 0xFFFF) {
-      bench.random_hints(f);
+      // Renumber the frames in some rounds, while the epochs count on
+      if (k == frames / 2 && (r % 2) == 1) {
+        f = (f + 0x0733) & 0xFFFF;
+        std::printf("cal: round %d: frames renumbered, next frame %u\n", r, f);
+      }
+      bench.random_hints();
       bench.frame(f);
+      bench.epoch = (bench.epoch + 1) & 0xFFFF;
     }
   }
   gd_cover::write(bench.context.get());

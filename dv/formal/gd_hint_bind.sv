@@ -8,6 +8,7 @@ bind gd_hint gd_hint_sva #(
   .hint_tdata_i      (hint_tdata_i),
   .hint_tvalid_i     (hint_tvalid_i),
   .hint_tready_o     (hint_tready_o),
+  .frame_evt_i       (frame_evt_i),
   .hint_write_o      (hint_write_o),
   .hint_write_valid_o(hint_write_valid_o),
   .hint_evt_o        (hint_evt_o)

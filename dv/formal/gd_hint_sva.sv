@@ -12,6 +12,7 @@ module gd_hint_sva
   input logic        [         63:0] hint_tdata_i,
   input logic                        hint_tvalid_i,
   input logic                        hint_tready_o,
+  input frame_evt_t  [NUM_PORTS-1:0] frame_evt_i,
   input hint_write_t [NUM_PORTS-1:0] hint_write_o,
   input logic        [NUM_PORTS-1:0] hint_write_valid_o,
   input logic        [          4:0] hint_evt_o
@@ -40,6 +41,19 @@ module gd_hint_sva
   assign dropped = (hint_evt_o != '0);
   assign outcome = written || dropped;
 
+  // Name the hint's frame by the epoch of its port, counted from the map frame
+  epoch_t target_epoch;
+
+  always_comb begin
+    target_epoch = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (32'(desc.port) == p) begin
+        target_epoch = frame_evt_i[p].epoch +
+                       epoch_t'(desc.target_frame - frame_evt_i[p].map_frame);
+      end
+    end
+  end
+
   // Count the hints that still owe an outcome
   logic [OwedW-1:0] owed_q;
 
@@ -56,6 +70,7 @@ module gd_hint_sva
   logic [OwedW-1:0] ahead_q;
   logic [OwedW-1:0] age_q;
   hint_desc_t       desc_q;
+  epoch_t           epoch_q;
   logic             take;
 
   assign take = fv_pick && accept && !tracked_q;
@@ -66,11 +81,13 @@ module gd_hint_sva
       ahead_q   <= '0;
       age_q     <= '0;
       desc_q    <= '0;
+      epoch_q   <= '0;
     end else if (take) begin
       tracked_q <= 1'b1;
       ahead_q   <= owed_q - OwedW'(outcome);
       age_q     <= OwedW'(1);
       desc_q    <= desc;
+      epoch_q   <= target_epoch;
     end else if (tracked_q) begin
       age_q <= age_q + 1'b1;
       if (outcome) begin
@@ -106,7 +123,7 @@ module gd_hint_sva
   `GD_FV_ASSERT(a_fv_write_port, due && written,
                 port_ok && (hint_write_valid_o == NUM_PORTS'(32'(1) << desc_q.port)), clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_write_fields, due && written,
-                (write_seen.alloc_id == desc_q.alloc_id) && (write_seen.target == desc_q.target_frame) &&
+                (write_seen.alloc_id == desc_q.alloc_id) && (write_seen.target_epoch == epoch_q) &&
                 (write_seen.size == desc_q.size), clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_tracked_owed, tracked_q, ahead_q < owed_q, clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_nothing_extra, outcome, owed_q != '0, clk_i, rst_ni)

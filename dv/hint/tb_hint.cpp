@@ -29,8 +29,9 @@ constexpr int kLatency = 2;
 constexpr int kLlW = 31;        // cal_ll_t: valid, alloc_id[14], max_size[16]
 constexpr int kEvtW = 52;       // frame_evt_t
 constexpr int kEvtFrameLsb = 32;
+constexpr int kEvtEpochLsb = 16;
 constexpr int kEvtSnapshotLsb = 50;
-constexpr int kWriteW = 52;     // hint_write_t: entry[6], target[16], alloc_id[14], size[16]
+constexpr int kWriteW = 52;     // hint_write_t: entry[6], target_epoch[16], alloc_id[14], size[16]
 
 // Event bits of hint_evt_o, in IRQ_GLB order
 enum Event { kLate = 0, kFar = 1, kUnknown = 2, kSize = 3, kType = 4, kStore = -1 };
@@ -94,6 +95,7 @@ struct Entry {
 struct PortState {
   bool on = false;
   uint16_t map_frame = 0;
+  uint16_t epoch = 0;
   bool snapshot = false;
   Entry entry[kEntries];
 };
@@ -150,6 +152,7 @@ Outcome judge(const Hint& hint, const PortState* ports) {
     out.event = kSize;
   } else {
     out.entry = found;
+    out.target = static_cast<uint16_t>(port.epoch + ahead);
   }
   return out;
 }
@@ -160,6 +163,9 @@ class Bench {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
     dut_ = std::make_unique<Vgd_hint>(context_.get());
+
+    // Start the epochs away from the frame numbers, so that a store by number is seen
+    for (int p = 0; p < kPorts; ++p) ports[p].epoch = static_cast<uint16_t>(0x4000 + 0x1111 * p);
   }
   ~Bench() {
     dut_->final();
@@ -214,6 +220,7 @@ class Bench {
       if (ports[p].on) on |= 1u << p;
       put_bits(dut.frame_evt_i, p * kEvtW, kEvtW, 0);
       put_bits(dut.frame_evt_i, p * kEvtW + kEvtFrameLsb, 16, ports[p].map_frame);
+      put_bits(dut.frame_evt_i, p * kEvtW + kEvtEpochLsb, 16, ports[p].epoch);
       put_bits(dut.frame_evt_i, p * kEvtW + kEvtSnapshotLsb, 1, ports[p].snapshot);
       for (int e = 0; e < kEntries; ++e) {
         const Entry& entry = ports[p].entry[e];
@@ -296,7 +303,7 @@ class Bench {
                            (static_cast<uint64_t>(want.target) << 30) |
                            (static_cast<uint64_t>(want.alloc_id) << 16) | want.size;
       if (got != exp) {
-        error("cycle %llu: write 0x%013llx, expected entry %d target %u alloc-ID %u size %u",
+        error("cycle %llu: write 0x%013llx, expected entry %d target epoch %u alloc-ID %u size %u",
               static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(got),
               want.entry, want.target, want.alloc_id, want.size);
       }
@@ -624,6 +631,36 @@ void test_snapshot(Bench& bench) {
   expect_count("size around the boundary", bench.dropped(kSize), 1);
 }
 
+// A renumbering at a snapshot: hints that name one frame by its old and its new number
+void test_renumber(Bench& bench) {
+  start(bench);
+  PortState& port = bench.ports[0];
+  port.on = true;
+  port.map_frame = 200;
+  provision(bench, 0, 5, 0x0123, 100);
+
+  // Snapshot in cycle snap closes frame 201 under the new number 900
+  const uint64_t snap = bench.cycle() + 10;
+  const uint16_t epoch = port.epoch;
+  bench.on_cycle = [&](uint64_t c) {
+    port.snapshot = (c == snap);
+    if (c == snap) {
+      port.map_frame = 900;
+      port.epoch = static_cast<uint16_t>(epoch + 1);
+    }
+  };
+  bench.run(static_cast<int>(snap - 1 - bench.cycle()));
+  bench.push(Hint{3, 0, 0x0123, 204, 7});    // S-1: d = 4 from 200, stored for epoch + 4
+  bench.push(Hint{3, 0, 0x0123, 903, 8});    // S: d = 3 from 900, stored for epoch + 4
+  bench.push(Hint{3, 0, 0x0123, 204, 9});    // S+1: old number, behind 900, late
+  bench.drain(20);
+  bench.on_cycle = nullptr;
+  expect_count("stored across the renumbering", bench.stored(), 2);
+  expect_count("old number after the renumbering", bench.dropped(kLate), 1);
+  std::printf("  renumber: both numbers of one frame stored for epoch 0x%04x\n",
+              static_cast<unsigned>(static_cast<uint16_t>(epoch + 4)));
+}
+
 // Random hints, views that change every cycle, busy and gaps
 void test_random(Bench& bench) {
   start(bench);
@@ -643,7 +680,13 @@ void test_random(Bench& bench) {
     for (int p = 0; p < kPorts; ++p) {
       PortState& port = bench.ports[p];
       port.snapshot = bench.rng.chance(0.05);
-      if (port.snapshot) ++port.map_frame;
+      if (port.snapshot) {
+        ++port.map_frame;
+        ++port.epoch;
+
+        // Renumber every 64th frame, as a FRAME_NUM write taken at a boundary does
+        if ((port.epoch & 63) == 0) port.map_frame = static_cast<uint16_t>(port.map_frame + 0x1234);
+      }
       if (bench.rng.chance(0.02)) port.on = !port.on;
       const int e = static_cast<int>(bench.rng.below(kEntries));
       port.entry[e] = Entry{bench.rng.chance(0.7), static_cast<uint16_t>(bench.rng.below(24)),
@@ -693,7 +736,7 @@ const Test kTests[] = {
     {"reasons", test_reasons},     {"lowest_entry", test_lowest_entry},
     {"throughput", test_throughput}, {"backpressure", test_backpressure},
     {"reset", test_reset},         {"snapshot", test_snapshot},
-    {"random", test_random},
+    {"random", test_random},       {"renumber", test_renumber},
 };
 
 }  // namespace

@@ -51,9 +51,14 @@ module gd_cal_walk
   typedef struct packed {
     logic      valid;
     alloc_id_t alloc_id;
-    frame_t    target;
+    epoch_t    target_epoch;
     words_t    size;
   } store_word_t;
+
+  typedef struct packed {
+    epoch_t epoch;
+    logic [CalEntryPhaseW-1:0] residue;
+  } walk_request_t;
 
   typedef logic [StoreAddrW-1:0] store_addr_t;
   typedef logic [PosW-1:0] pos_t;
@@ -85,34 +90,38 @@ module gd_cal_walk
     store_waddr = init_addr_q;
     store_wdata = '0;
     if (!init_active_q) begin
-      store_waddr          = {hint_write_i.entry, hint_write_i.target[SlotW-1:0]};
-      store_wdata.valid    = 1'b1;
-      store_wdata.alloc_id = hint_write_i.alloc_id;
-      store_wdata.target   = hint_write_i.target;
-      store_wdata.size     = hint_write_i.size;
+      store_waddr              = {hint_write_i.entry, hint_write_i.target_epoch[SlotW-1:0]};
+      store_wdata.valid        = 1'b1;
+      store_wdata.alloc_id     = hint_write_i.alloc_id;
+      store_wdata.target_epoch = hint_write_i.target_epoch;
+      store_wdata.size         = hint_write_i.size;
     end
   end
 
   // Queue the frames to walk, one for each snapshot of a port whose rate is on
-  logic                                  request_valid;
-  logic                                  request_ready;
-  frame_t                                request_frame;
-  logic                                  request_push_ready;
-  logic   [$clog2(RequestDepth + 1)-1:0] request_count;
-  logic   [                  DelayW-1:0] delay_q;
+  logic                                         request_valid;
+  logic                                         request_ready;
+  walk_request_t                                request_in;
+  walk_request_t                                request;
+  logic                                         request_push_ready;
+  logic          [$clog2(RequestDepth + 1)-1:0] request_count;
+  logic          [                  DelayW-1:0] delay_q;
+
+  assign request_in.epoch   = frame_evt_i.epoch;
+  assign request_in.residue = frame_evt_i.map_frame[CalEntryPhaseW-1:0];
 
   gd_fifo #(
-    .WIDTH(FrameW),
+    .WIDTH($bits(walk_request_t)),
     .DEPTH(RequestDepth)
   ) u_requests (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (frame_evt_i.snapshot),
     .in_ready_o (request_push_ready),
-    .in_data_i  (frame_evt_i.map_frame),
+    .in_data_i  (request_in),
     .out_valid_o(request_valid),
     .out_ready_i(request_ready),
-    .out_data_o (request_frame),
+    .out_data_o (request),
     .count_o    (request_count)
   );
 
@@ -128,18 +137,19 @@ module gd_cal_walk
   end
 
   // Walk state
-  logic                   walking_q;
-  frame_t                 frame_q;
-  pos_t                   pos_q;
-  logic                   issue;
-  logic                   walk_start;
-  logic                   walk_begin;
-  logic                   end_pending_q;
-  logic   [OutCountW-1:0] out_count;
-  logic   [OutCountW-1:0] inflight;
-  logic                   out_room;
-  logic                   end_push;
-  logic                   end_due_q;
+  logic                        walking_q;
+  logic   [CalEntryPhaseW-1:0] residue_q;
+  epoch_t                      epoch_q;
+  pos_t                        pos_q;
+  logic                        issue;
+  logic                        walk_start;
+  logic                        walk_begin;
+  logic                        end_pending_q;
+  logic   [     OutCountW-1:0] out_count;
+  logic   [     OutCountW-1:0] inflight;
+  logic                        out_room;
+  logic                        end_push;
+  logic                        end_due_q;
 
   assign walk_start    = request_valid && !walking_q && !end_pending_q && (delay_q == '0) &&
                          !hold_i && !init_active_q;
@@ -160,7 +170,7 @@ module gd_cal_walk
   store_word_t store_rdata;
 
   assign issue_entry   = slot_i.entry;
-  assign store_raddr   = {issue_entry, frame_q[SlotW-1:0]};
+  assign store_raddr   = {issue_entry, epoch_q[SlotW-1:0]};
   assign entry_read_o  = issue;
   assign entry_index_o = issue_entry;
 
@@ -185,7 +195,8 @@ module gd_cal_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walking_q  <= 1'b0;
-      frame_q    <= '0;
+      residue_q  <= '0;
+      epoch_q    <= '0;
       pos_q      <= '0;
       w1_valid_q <= 1'b0;
       w1_last_q  <= 1'b0;
@@ -194,7 +205,8 @@ module gd_cal_walk
       w1_last_q  <= issue && (pos_q == pos_t'(CalEntries - 1));
       if (walk_begin) begin
         walking_q <= 1'b1;
-        frame_q   <= request_frame;
+        residue_q <= request.residue;
+        epoch_q   <= request.epoch;
         pos_q     <= '0;
       end else if (issue) begin
         pos_q <= pos_q + 1'b1;
@@ -231,11 +243,11 @@ module gd_cal_walk
                       port_cfg_i.profile[slot.profile] : '0;
   assign used = ~slot.rank.unused;
   assign is_ll = used && (slot.rank.cal_class == CalLowLatency);
-  assign hint_here = store_rdata.valid && (store_rdata.target == frame_q);
+  assign hint_here = store_rdata.valid && (store_rdata.target_epoch == epoch_q);
   assign hint_good  = hint_here && is_ll && (store_rdata.alloc_id == alloc_id) &&
                       (store_rdata.size <= slot.size);
   assign phase_mask = CalEntryPhaseW'((5'd1 << slot.rank.interval) - 5'd1);
-  assign due = used && (is_ll || ((frame_q[CalEntryPhaseW-1:0] & phase_mask) == entry_i.phase));
+  assign due = used && (is_ll || ((residue_q & phase_mask) == entry_i.phase));
 
   always_comb begin
     if (!is_ll) begin
@@ -399,7 +411,7 @@ module gd_cal_walk
   logic unused_inputs;
 
   assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.boundary, frame_evt_i.deadline,
-                           frame_evt_i.epoch, frame_evt_i.cycle_count, request_count,
+                           frame_evt_i.map_frame[FrameW-1:CalEntryPhaseW], frame_evt_i.cycle_count, request_count,
                            port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
                            port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                            port_cfg_i.stale_limit, port_cfg_i.report_words,

@@ -89,20 +89,23 @@ module gd_hint
   logic                     type_ok;
   cal_ll_t [CalEntries-1:0] view;
   frame_t                   stamp;
+  epoch_t                   stamp_epoch;
   logic                     port_on;
 
   assign port_ok = (32'(desc.port) < NUM_PORTS);
   assign type_ok = (desc.dtype == DescHint) && port_ok;
 
   always_comb begin
-    view    = '0;
-    stamp   = '0;
-    port_on = 1'b0;
+    view        = '0;
+    stamp       = '0;
+    stamp_epoch = '0;
+    port_on     = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (32'(desc.port) == p) begin
-        view    = ll_view_i[p];
-        stamp   = frame_evt_i[p].map_frame;
-        port_on = port_on_i[p];
+        view        = ll_view_i[p];
+        stamp       = frame_evt_i[p].map_frame;
+        stamp_epoch = frame_evt_i[p].epoch;
+        port_on     = port_on_i[p];
       end
     end
   end
@@ -126,6 +129,7 @@ module gd_hint
   frame_t                     s1_target_q;
   words_t                     s1_size_q;
   frame_t                     s1_stamp_q;
+  epoch_t                     s1_stamp_epoch_q;
   logic      [CalEntries-1:0] s1_match_q;
   logic      [CalEntries-1:0] s1_fits_q;
 
@@ -139,15 +143,16 @@ module gd_hint
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_type_ok_q  <= type_ok;
-      s1_port_on_q  <= port_on;
-      s1_port_q     <= desc.port;
-      s1_alloc_id_q <= desc.alloc_id;
-      s1_target_q   <= desc.target_frame;
-      s1_size_q     <= desc.size;
-      s1_stamp_q    <= stamp;
-      s1_match_q    <= match;
-      s1_fits_q     <= fits;
+      s1_type_ok_q     <= type_ok;
+      s1_port_on_q     <= port_on;
+      s1_port_q        <= desc.port;
+      s1_alloc_id_q    <= desc.alloc_id;
+      s1_target_q      <= desc.target_frame;
+      s1_size_q        <= desc.size;
+      s1_stamp_q       <= stamp;
+      s1_stamp_epoch_q <= stamp_epoch;
+      s1_match_q       <= match;
+      s1_fits_q        <= fits;
     end
   end
 
@@ -203,10 +208,10 @@ module gd_hint
 
   always_ff @(posedge clk_i) begin
     if (store) begin
-      write_q.entry    <= pick.entry;
-      write_q.target   <= s1_target_q;
-      write_q.alloc_id <= s1_alloc_id_q;
-      write_q.size     <= s1_size_q;
+      write_q.entry        <= pick.entry;
+      write_q.target_epoch <= s1_stamp_epoch_q + epoch_t'(ahead);
+      write_q.alloc_id     <= s1_alloc_id_q;
+      write_q.size         <= s1_size_q;
     end
   end
 
@@ -224,7 +229,7 @@ module gd_hint
     unused_inputs = ^{desc.reserved, desc.reserved_b};
     for (int p = 0; p < NUM_PORTS; p++) begin
       unused_inputs ^= ^{frame_evt_i[p].frame_start, frame_evt_i[p].snapshot,
-                         frame_evt_i[p].boundary, frame_evt_i[p].deadline, frame_evt_i[p].epoch,
+                         frame_evt_i[p].boundary, frame_evt_i[p].deadline,
                          frame_evt_i[p].cycle_count};
     end
   end
@@ -240,8 +245,8 @@ module gd_hint
   `GD_ASSERT(a_ready_init, !(live_q && init_done_i) |-> !hint_tready_o, clk_i, rst_ni)
   `GD_ASSERT(a_no_accept_busy, accept |-> (copy_busy_i == '0), clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_busy_known, {init_done_i, copy_busy_i}, clk_i, rst_ni)
-  `GD_ASSERT_KNOWN_IF(a_state_known, {port_on, stamp, match, fits}, accept && type_ok, clk_i,
-                      rst_ni)
+  `GD_ASSERT_KNOWN_IF(a_state_known, {port_on, stamp, stamp_epoch, match, fits}, accept && type_ok,
+                      clk_i, rst_ni)
 
   // Pipeline checks
   `GD_ASSERT(a_s2_follows, s2_valid_q == $past(accept, 2), clk_i, rst_ni)
