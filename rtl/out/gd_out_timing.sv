@@ -15,7 +15,9 @@ module gd_out_timing
   input  cycle_len_e       cycle_len_i,
   input  logic             frame_load_i,
   input  frame_t           frame_load_value_i,
+  input  logic             win_spill_i,
   output frame_t           frame_num_o,
+  output logic             frame_pending_o,
   output frame_evt_t       frame_evt_o,
   output logic             sync_locked_o,
   output period_t          sync_period_o,
@@ -71,8 +73,19 @@ module gd_out_timing
   // Frame number
   frame_t       frame_num_q;
   frame_t       frame_num_d;
-  frame_t       frame_base;
+  frame_t       next_num;
   logic         frame_step;
+  logic         load_now;
+  logic         load_defer;
+  logic         pending_q;
+  logic         pending_d;
+  frame_t       pending_num_q;
+  frame_t       pending_num_d;
+  logic         take_load;
+  logic         armed_q;
+  logic         armed_d;
+  frame_t       armed_num_q;
+  frame_t       armed_num_d;
 
   // Events
   logic         snap_done_q;
@@ -214,16 +227,46 @@ module gd_out_timing
     end
   end
 
-  // Number the frames, a load renumbering the frame of its cycle
-  assign frame_base  = frame_load_i ? frame_load_value_i : frame_num_q;
-  assign frame_step  = start_d & locked_q;
-  assign frame_num_d = frame_base + frame_t'(frame_step);
+  // Load at once while unlocked, otherwise keep the write for the next boundary
+  assign load_now      = frame_load_i & ~locked_q;
+  assign load_defer    = frame_load_i & locked_q;
+  assign pending_d     = pending_q | load_defer;
+  assign pending_num_d = load_defer ? frame_load_value_i : pending_num_q;
+
+  // Hold the write at a boundary whose first frame a window of the last cycle runs into,
+  // because that window was placed over the calendar slots due under the old numbers.
+  assign take_load     = boundary_d & pending_d & ~win_spill_i;
+
+  // Arm the written number for the frame that starts after the boundary
+  assign armed_d       = take_load | (armed_q & ~frame_step);
+  assign armed_num_d   = take_load ? pending_num_d : armed_num_q;
+
+  // Number the frames
+  assign next_num      = armed_q ? armed_num_q : frame_num_q + 1'b1;
+  assign frame_step    = start_d & locked_q;
+
+  always_comb begin
+    frame_num_d = frame_num_q;
+    if (load_now) begin
+      frame_num_d = frame_load_value_i;
+    end else if (frame_step) begin
+      frame_num_d = next_num;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_num_q <= '0;
+      frame_num_q   <= '0;
+      pending_q     <= 1'b0;
+      pending_num_q <= '0;
+      armed_q       <= 1'b0;
+      armed_num_q   <= '0;
     end else begin
-      frame_num_q <= frame_num_d;
+      frame_num_q   <= frame_num_d;
+      pending_q     <= pending_d & ~take_load;
+      pending_num_q <= pending_num_d;
+      armed_q       <= armed_d;
+      armed_num_q   <= armed_num_d;
     end
   end
 
@@ -259,7 +302,7 @@ module gd_out_timing
     evt_d.boundary    = boundary_d;
     evt_d.deadline    = deadline_d;
     if (snapshot_d) begin
-      evt_d.map_frame = frame_base + (frame_step ? frame_t'(2) : frame_t'(1));
+      evt_d.map_frame = armed_d ? armed_num_d : frame_num_d + 1'b1;
       evt_d.epoch     = evt_q.epoch + 1'b1;
     end
     if (boundary_d) begin
@@ -285,12 +328,13 @@ module gd_out_timing
     end
   end
 
-  assign frame_num_o    = frame_num_q;
-  assign frame_evt_o    = evt_q;
-  assign sync_locked_o  = locked_q;
-  assign sync_period_o  = period_q;
-  assign sync_missing_o = missing_q;
-  assign sync_relock_o  = relock_q;
+  assign frame_num_o     = frame_num_q;
+  assign frame_pending_o = pending_q;
+  assign frame_evt_o     = evt_q;
+  assign sync_locked_o   = locked_q;
+  assign sync_period_o   = period_q;
+  assign sync_missing_o  = missing_q;
+  assign sync_relock_o   = relock_q;
 
 `ifndef GD_NO_ASSERT
   // Track the deadline owed by each snapshot
@@ -303,6 +347,20 @@ module gd_out_timing
       check_dl_owed_q <= 1'b1;
     end else if (evt_q.deadline) begin
       check_dl_owed_q <= 1'b0;
+    end
+  end
+
+  // Track the map frame of the last snapshot
+  logic   check_map_seen_q;
+  frame_t check_map_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_map_seen_q <= 1'b0;
+      check_map_q      <= '0;
+    end else if (evt_q.snapshot) begin
+      check_map_seen_q <= 1'b1;
+      check_map_q      <= evt_q.map_frame;
     end
   end
 `endif
@@ -319,6 +377,29 @@ module gd_out_timing
   `GD_ASSERT(a_no_event_unlocked,
              !locked_q |-> !(evt_q.snapshot || evt_q.deadline || evt_q.frame_start), clk_i, rst_ni)
   `GD_ASSERT(a_sync_pulses_apart, !(missing_q && relock_q), clk_i, rst_ni)
+
+  // Frame number checks
+  `GD_ASSERT(a_map_frame_next,
+             evt_q.snapshot |-> (evt_q.map_frame == (armed_q ? armed_num_q : frame_num_q + 1'b1)),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_take_at_boundary, (armed_d && !armed_q) |-> boundary_d, clk_i, rst_ni)
+  `GD_ASSERT(a_armed_once, boundary_d |-> !(armed_q && !frame_step), clk_i, rst_ni)
+  `GD_ASSERT(a_pending_kept, (pending_q && !boundary_d) |=> pending_q, clk_i, rst_ni)
+  `GD_ASSERT(a_pending_held, (boundary_d && pending_d && win_spill_i) |=> pending_q, clk_i, rst_ni)
+  `GD_ASSERT(a_unlocked_no_pending, !locked_q |-> !(pending_q || armed_q), clk_i, rst_ni)
+  `GD_ASSERT(a_armed_started, (frame_step && armed_q) |=> (frame_num_q == $past(armed_num_q)),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_number_kept, (locked_q && !start_d) |=> (frame_num_q == $past(frame_num_q)), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_spill_steady, boundary_d |=> $stable(win_spill_i), clk_i, rst_ni)
+  `GD_ASSERT(
+    a_cycle_counts_up,
+    (evt_q.snapshot && !evt_q.boundary && check_map_seen_q) |-> (evt_q.map_frame == check_map_q + 1'b1),
+    clk_i, rst_ni)
+  `GD_COVER(c_load_taken, take_load, clk_i, rst_ni)
+  `GD_COVER(c_load_held, boundary_d && pending_d && win_spill_i, clk_i, rst_ni)
+  `GD_COVER(c_load_in_boundary_cycle, frame_load_i && locked_q && evt_q.boundary, clk_i, rst_ni)
+  `GD_COVER(c_load_replaced, load_defer && pending_q, clk_i, rst_ni)
 
   // Once per frame checks
   `GD_ASSERT(a_snapshot_once, (evt_q.snapshot && !evt_q.frame_start) |-> !$past(snap_done_q),

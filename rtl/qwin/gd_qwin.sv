@@ -27,6 +27,7 @@ module gd_qwin
 
   input logic [NUM_ONUS-1:0] onu_awake_i,
   input logic                commit_pending_i,
+  input logic                frame_pending_i,
 
   // Regions and windows of the cycle
   output dyn_starts_t rep_start_o,
@@ -105,6 +106,7 @@ module gd_qwin
     .rep_ready_i     (rep_ready_i),
     .onu_awake_i     (onu_awake_i),
     .commit_pending_i(commit_pending_i),
+    .frame_pending_i (frame_pending_i),
     .head_valid_i    (head_valid),
     .head_onu_i      (head_onu),
     .head_pop_o      (head_pop),
@@ -169,7 +171,7 @@ module gd_qwin
   `GD_ASSERT(a_pop_head, head_pop |-> head_valid, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_range_known, range_cmd_valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_pop_known, eqd_pop_i, clk_i, rst_ni)
-  `GD_ASSERT_KNOWN(a_commit_known, commit_pending_i, clk_i, rst_ni)
+  `GD_ASSERT_KNOWN(a_commit_known, {commit_pending_i, frame_pending_i}, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_mark_known, rng_mark_valid_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN_IF(a_mark_onu_known, rng_mark_i, rng_mark_valid_i, clk_i, rst_ni)
 

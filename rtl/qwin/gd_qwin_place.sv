@@ -25,6 +25,7 @@ module gd_qwin_place
 
   input logic [NUM_ONUS-1:0] onu_awake_i,
   input logic                commit_pending_i,
+  input logic                frame_pending_i,
 
   // Head of the ranging queue
   input  logic head_valid_i,
@@ -97,7 +98,7 @@ module gd_qwin_place
   // Settings of the cycle, taken once the report plan is known
   place_state_e       state_q;
   logic               commit_sample_q;
-  logic               commit_hold_q;
+  logic               request_hold_q;
   frame_t             first_frame_q;
   logic         [2:0] frames_q;
   words_t             frame_len_q;
@@ -115,15 +116,16 @@ module gd_qwin_place
 
   assign take = (state_q == PlaceWait) && rep_ready_i;
 
-  // Sample the commit bit in the cycle after the boundary
+  // Sample the commit and frame number requests in the cycle after the boundary. Either
+  // one keeps the windows of this cycle out of the next, so that the request is taken there.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_sample_q <= 1'b0;
-      commit_hold_q   <= 1'b0;
+      request_hold_q  <= 1'b0;
     end else begin
       commit_sample_q <= frame_evt_i.snapshot && frame_evt_i.boundary;
       if (commit_sample_q) begin
-        commit_hold_q <= commit_pending_i;
+        request_hold_q <= commit_pending_i | frame_pending_i;
       end
     end
   end
@@ -233,13 +235,13 @@ module gd_qwin_place
     if (k + 1 < Frames) begin : g_next
       assign next_end = end_words_t'(next_start_q[k]) + end_words_t'(planned_q[k+1]);
       assign next_fits = (3'(k + 1) < frames_q) ? (next_end <= end_words_t'(frame_len_q)) :
-                                                  ((over_q[k] <= frame_len_q) && !commit_hold_q);
+                                                  ((over_q[k] <= frame_len_q) && !request_hold_q);
     end else begin : g_last
       logic unused_end;
 
       assign next_end   = '0;
       assign unused_end = next_end[WordW];
-      assign next_fits  = (over_q[k] <= frame_len_q) && !commit_hold_q;
+      assign next_fits  = (over_q[k] <= frame_len_q) && !request_hold_q;
     end
 
     always_ff @(posedge clk_i) begin
@@ -457,7 +459,7 @@ module gd_qwin_place
   `GD_ASSERT(a_plan_order, prep |-> (rep_end_i[0] >= plan_start_o[0]), clk_i, rst_ni)
   `GD_ASSERT(a_plan_held, (state_q inside {PlacePrep, PlaceDiscover, PlaceRange}) |-> rep_ready_i,
              clk_i, rst_ni)
-  `GD_ASSERT(a_hold_no_spill, place && cand_last && !fit_q[cand] |-> !commit_hold_q, clk_i, rst_ni)
+  `GD_ASSERT(a_hold_no_spill, place && cand_last && !fit_q[cand] |-> !request_hold_q, clk_i, rst_ni)
   `GD_ASSERT(
     a_boundary_idle,
     frame_evt_i.snapshot && frame_evt_i.boundary |-> (state_q inside {PlaceIdle, PlaceWait}),

@@ -168,6 +168,7 @@ module gd_top
   rng_mark_t    [NUM_PORTS-1:0]                 rng_mark;
   logic         [NUM_PORTS-1:0]                 rng_mark_valid;
   logic         [NUM_PORTS-1:0]                 commit_pending;
+  logic         [NUM_PORTS-1:0]                 frame_pending;
   onu_t         [NUM_PORTS-1:0]                 range_cmd;
   logic         [NUM_PORTS-1:0]                 range_cmd_valid;
   logic         [NUM_PORTS-1:0]                 range_full;
@@ -411,7 +412,9 @@ module gd_top
       .port_cfg_i        (port_cfg[p]),
       .frame_load_i      (frame_load[p]),
       .frame_load_value_i(frame_load_value),
+      .win_spill_i       (win_spill[p]),
       .frame_num_o       (frame_num[p]),
+      .frame_pending_o   (frame_pending[p]),
       .frame_evt_o       (frame_evt[p]),
       .sync_locked_o     (sync_locked[p]),
       .sync_period_o     (sync_period[p]),
@@ -605,6 +608,7 @@ module gd_top
       .rep_ready_i      (rep_ready[p]),
       .onu_awake_i      (onu_awake[p]),
       .commit_pending_i (commit_pending[p]),
+      .frame_pending_i  (frame_pending[p]),
       .rep_start_o      (rep_start[p]),
       .dyn_start_o      (dyn_start[p]),
       .dyn_ready_o      (dyn_ready[p]),
