@@ -404,8 +404,10 @@ its est entry. With ``pk[k]`` the words placed in frame ``F + k`` and ``last = (
 * ``credit`` takes the record's new credit when it carries one.
 * When the sum of ``pk`` is not 0, ``last_grant_epoch = E`` and ``poll_pending = 0``.
 
-Frame numbers in the history are the ones that the port gave its frames at the
-boundary. A frame counter load inside a cycle does not move them.
+Frame numbers in the history are the numbers that the frames of the cycle take, which
+are fixed at the boundary because a ``FRAME_NUM`` write takes effect at a boundary only.
+After a renumbering the slots of older frames keep their old numbers, and the rules
+above compare them with the new ones by their difference modulo 256.
 
 The write-back of a job lands after its packing and before the next snapshot of the
 port. A record accepted after the job's snapshot can be applied before or after the

@@ -34,7 +34,7 @@ Field              Meaning
 ``boundary``       Set with ``snapshot`` when this snapshot starts a DBA cycle.
 ``deadline``       The deadline of the map of ``map_frame``.
 ``map_frame``      Frame closed by the last snapshot, valid from the snapshot cycle on.
-``epoch``          Snapshots since reset, valid from the snapshot cycle on.
+``epoch``          Snapshots since reset, valid from the snapshot cycle on. A ``FRAME_NUM`` write does not change it.
 ``cycle_count``    Boundaries before the last one, valid from the boundary cycle on.
 =================  ==================================================================
 
@@ -84,7 +84,8 @@ result, and it is applied or refused at that boundary.
 ``floor(2^17 / weight)`` from a constant table. ``REPORT`` [15:8] is carried in
 ``port_cfg_t.window_words``, and a write that sets it to 0 gets SLVERR like the other
 range checks of the port registers. A ``FRAME_NUM`` write gives a
-``frame_load_o`` pulse with ``frame_load_value_o``. Each bit of ``port_evt_i`` is a
+``frame_load_o`` pulse with ``frame_load_value_o`` in the cycle in which its write
+response is first valid, and ``gd_out`` decides when the number is taken. Each bit of ``port_evt_i`` is a
 pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU. A read
@@ -139,6 +140,28 @@ the marker that waits for the output buffer, and later misses merge into it. Whi
 ``cycle_skipped_i`` is high, the frames that reach their deadline belong to a cycle
 without a job, and their maps are missed whole without waiting for a header.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
+
+The frame timing numbers the frames. While the port is unlocked, a ``frame_load_i``
+pulse loads ``frame_load_value_i`` into the frame number at once. Once the port is
+locked, the pulse writes a pending register instead, and a later pulse replaces its
+value. In the cycle before a boundary cycle (the cycle that computes the boundary event)
+the pending value, or the value of a pulse in that same cycle, becomes the
+``map_frame`` of that boundary and is armed for the next frame start, which loads it
+into ``frame_num_o``. A pending value is held at a boundary while ``win_spill_i`` is
+high, and ``frame_pending_o`` shows the pending register to ``gd_qwin``.
+
+===================  ====  ==============================================================
+Port                 Dir   Use
+===================  ====  ==============================================================
+``frame_load_i``     in    ``FRAME_NUM`` write, pulsed in the cycle of its write response.
+``win_spill_i``      in    A window of the last cycle runs into the first frame of this one.
+``frame_num_o``      out   Number of the current frame, read through ``FRAME_NUM``.
+``frame_pending_o``  out   A ``FRAME_NUM`` write waits for a boundary.
+===================  ====  ==============================================================
+
+``win_spill_i`` is read one cycle before the boundary cycle in which ``gd_cfg`` reads
+it for a held commit. An assertion checks that it does not change between the two
+cycles.
 
 gd_rpt
 ------
@@ -329,15 +352,18 @@ step of the walk reads the slot of the next position one cycle ahead, and then t
 store word and the entry RAM word of that slot's entry. The initialization sweep also
 writes an empty calendar, so a walk before the first copy sends only the end beat.
 
-The hint store has one word per calendar entry and target frame modulo 16. A word holds
-a valid bit, the alloc-ID, the full target frame and the size. The store is cleared by
+The hint store has one word per calendar entry and target epoch modulo 16. A word holds
+a valid bit, the alloc-ID, the full target epoch and the size. The target epoch is the
+``epoch`` of the snapshot that closes the hint's frame, so a renumbering does not move a
+stored hint to another frame. The store is cleared by
 an initialization sweep after reset, and the block reports initialization done only
 after it.
 
 At each snapshot of a port whose rate is on, ``gd_cal`` walks the 64 entries of the map
 frame ``f`` in map order, starting at least 8 cycles after the snapshot cycle and after
-any running copy. It reads the store word of every entry for ``f``. A word that is valid
-and whose target is ``f`` is used when its entry is a used low-latency entry with the
+any running copy. The snapshot queues the epoch ``e`` and the low 4 bits of ``f``, which
+decide the due periodic entries. The walk reads the store word of every entry for
+``e``. A word that is valid and whose target epoch is ``e`` is used when its entry is a used low-latency entry with the
 same alloc-ID and a ``max_size`` of at least its size. Otherwise it is dropped as stale
 and ``hint_stale_o`` pulses. The walk sends the frame's calendar grants to ``gd_burst``
 on ``cal_grant_o`` in map order, followed by one beat that ends the list, which it sends
@@ -480,6 +506,7 @@ Port                      Dir  Type                 Meaning
 ``rep_ready_i``           in   logic                ``rep_end_i`` is valid
 ``onu_awake_i``           in   NUM_ONUS bits        Awake bits as settled at the boundary, from ``gd_pwr``
 ``commit_pending_i``      in   logic                ``COMMIT`` [0] of the port
+``frame_pending_i``       in   logic                A ``FRAME_NUM`` write of the port is pending, from ``gd_out``
 ``rep_start_o``           out  ``dyn_starts_t``     Report region starts ``rs(k)``, to ``gd_pwr``
 ``dyn_start_o``           out  ``dyn_starts_t``     Dynamic region starts ``ds(k)``
 ``dyn_ready_o``           out  logic                Windows placed, the allocation job may start
@@ -537,9 +564,12 @@ spill is allowed by the due calendar slots, the next frame's report plan, or the
 cycle's commit. The search then takes the windows in order and tries one candidate
 frame a cycle, with only the taken and covered bits of the frames left to check. With
 ``N`` frames, ``dyn_ready_o`` rises at most ``N (N + 1) / 2 + 2N + 5`` cycles after
-``rep_ready_i``, 23 cycles for ``N = 4``. The commit bit is sampled in the cycle after
-the boundary, and ``win_spill_o`` keeps the last cycle's value through the boundary
-cycle so that ``gd_cfg`` judges the held commit by it.
+``rep_ready_i``, 23 cycles for ``N = 4``. The commit bit and ``frame_pending_i`` are
+sampled in the cycle after the boundary, and either one keeps the windows of the cycle
+out of the next cycle. ``win_spill_o`` keeps the last cycle's value through the boundary
+cycle so that ``gd_cfg`` judges the held commit by it and ``gd_out`` the held
+``FRAME_NUM`` write. The residue of each frame's due check is counted from the
+``map_frame`` of the boundary, which is the number that the frame takes.
 
 A mark from ``gd_burst`` comes from a flop and takes the delay RAM's read port in its
 cycle, and ``rng_ready_o`` is low in that cycle. A result accepted while the port is off, or for an ONU out of
@@ -552,7 +582,7 @@ gd_hint
 -------
 
 ``gd_hint`` takes the ``hint`` stream, one hint per cycle. It stamps each hint with
-the map frame of its port in the cycle of acceptance, compares the alloc-ID with all
+the map frame and the epoch of its port in the cycle of acceptance, compares the alloc-ID with all
 64 entries of the port's ``ll_view_i`` in parallel, and either writes the hint into the
 port's hint store through ``hint_write_o`` or drops it and pulses the matching bit of
 ``hint_evt_o``, which ``gd_cfg`` counts and raises in ``IRQ_GLB``. Its latency from
@@ -564,11 +594,11 @@ always in the store when that frame is assembled.
 Port                     Dir   Use
 =======================  ====  ==================================================================
 ``init_done_i``          in    Initialization sweep done. ``hint_tready_o`` is low until then.
-``frame_evt_i``          in    ``map_frame`` of each port.
+``frame_evt_i``          in    ``map_frame`` and ``epoch`` of each port.
 ``ll_view_i``            in    Alloc-ID and ``max_size`` of every used low-latency entry, per port.
 ``copy_busy_i``          in    Calendar copy of the port in progress. ``hint_tready_o`` is low.
 ``port_on_i``            in    The port's rate is not off, from ``port_cfg``.
-``hint_write_o``         out   Entry, target frame, alloc-ID and size of a stored hint.
+``hint_write_o``         out   Entry, target epoch, alloc-ID and size of a stored hint.
 ``hint_write_valid_o``   out   One bit per port, one port at a time.
 ``hint_evt_o``           out   Drop pulses, bit 0 late, 1 far, 2 unknown, 3 size, 4 type.
 =======================  ====  ==================================================================
@@ -578,6 +608,8 @@ acceptance. Each entry's alloc-ID match and its size check against ``max_size`` 
 taken in that cycle, so ``gd_cal`` may change ``ll_view_o`` and ``gd_cfg`` may change
 ``port_cfg`` from the cycle after a boundary on without affecting a hint accepted in the
 boundary cycle.
+
+A stored hint's target epoch is the stamped epoch plus ``d = (target_frame - M) mod 2^16``.
 
 A hint accepted in cycle A gives its write or its drop pulse in cycle A + 2 and in no
 other cycle, so writes and drops come out in acceptance order. The write has no ready.
