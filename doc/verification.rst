@@ -391,7 +391,7 @@ rpt         ``gd_rpt``, its 64-entry    Every record and ranging result that is 
                                         never overflows.
 hint        ``gd_hint``, 2 ports        Every accepted hint has exactly one outcome two cycles      ABC PDR,
                                         later, in order: a store write on its own port with its     unbounded
-                                        alloc-ID, target frame and size, or one drop event.
+                                        alloc-ID, target epoch and size, or one drop event.
 wake        wake intake                 Every accepted wake request has exactly one outcome in the  ABC PDR,
             ``gd_pwr_wake``, 2 ports    next cycle: a request to its own port with its ONU and the  unbounded
             and 4 ONUs                  port's epoch at acceptance, a drop or a type event, as the
@@ -437,6 +437,10 @@ assumptions that are not written as checks on the driving unit are listed here.
   take an offered item within 3 cycles. In the proof the beats that are not tracked
   carry no payload (only their type), since the unit passes the payload through without
   reading it. The tracked beat carries any payload.
+* ``hint``: the epoch of each port equals its map frame, so that the store write
+  relates to the hint by equalities. Without this assumption the prover did not finish
+  in 12 minutes. ``test-hint`` keeps the two apart and checks that the target epoch is
+  the stamped epoch plus ``target_frame - M``.
 * ``pwr``: the frame events come as ``gd_out`` gives them (the epoch counts snapshots and
   shows the new count in the snapshot cycle, a boundary only with a snapshot), a wake
   request carries the epoch of the cycle before it arrives, as the wake intake stamps it,

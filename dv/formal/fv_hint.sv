@@ -29,6 +29,15 @@ module fv_hint
     end
   end
 
+  // Tie the epoch of each port to its frame number, so that the store write relates to the
+  // hint by equalities, which the prover finds quickly. The test-hint bench keeps the two
+  // apart and checks the epoch arithmetic.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      assume (frame_evt_i[p].epoch == frame_evt_i[p].map_frame);
+    end
+  end
+
   logic                        hint_tready;
   hint_write_t [NUM_PORTS-1:0] hint_write;
   logic        [NUM_PORTS-1:0] hint_write_valid;
