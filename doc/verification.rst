@@ -438,9 +438,9 @@ assumptions that are not written as checks on the driving unit are listed here.
   carry no payload (only their type), since the unit passes the payload through without
   reading it. The tracked beat carries any payload.
 * ``hint``: the epoch of each port equals its map frame, so that the store write
-  relates to the hint by equalities. Without this assumption the prover did not finish
-  in 12 minutes. ``test-hint`` keeps the two apart and checks that the target epoch is
-  the stamped epoch plus ``target_frame - M``.
+  relates to the hint by equalities. Without this assumption a run was stopped
+  undecided after 740 s of CPU time. ``test-hint`` keeps the two apart and checks
+  that the target epoch is the stamped epoch plus ``target_frame - M``.
 * ``pwr``: the frame events come as ``gd_out`` gives them (the epoch counts snapshots and
   shows the new count in the snapshot cycle, a boundary only with a snapshot), a wake
   request carries the epoch of the cycle before it arrives, as the wake intake stamps it,
