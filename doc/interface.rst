@@ -300,8 +300,9 @@ cycle boundary. The boundary cycle is the snapshot cycle of a boundary.
   frame ``W``. The frame that starts after that boundary takes the number ``W``, and the
   frames after it count up from there. The frame in which the boundary falls keeps its
   number.
-* Until its boundary the write is pending. A second write while one is pending replaces
-  it, and the value of the last one is taken.
+* A write is pending from the cycle after the one in which its response is first valid
+  until the boundary that takes it. A second write before that boundary replaces the
+  first, and the value of the last one is taken.
 * At a boundary into whose first frame a window of the last cycle runs, a pending write
   is held and taken at the next boundary, as a commit is (see *Commit*). It is then
   pending in the cycle after that boundary, so no window of the new cycle runs into the
