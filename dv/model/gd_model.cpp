@@ -9,7 +9,14 @@ namespace gd {
 
 namespace {
 
-enum EventKind { kEventWrite = 0, kEventRecord = 1, kEventWriteback = 2, kEventHint = 3, kEventWake = 4 };
+enum EventKind {
+  kEventWrite = 0,
+  kEventRecord = 1,
+  kEventWriteback = 2,
+  kEventHint = 3,
+  kEventWake = 4,
+  kEventRangeRefused = 5,
+};
 
 // Register offsets
 constexpr uint16_t kRegId = 0x00;
@@ -44,6 +51,7 @@ constexpr uint16_t kPortMinMargin = 0x3C;
 constexpr uint16_t kPortCntBadTag = 0x40;
 constexpr uint16_t kPortCntRefused = 0x60;
 constexpr uint16_t kPortCntEqdLost = 0x70;
+constexpr uint16_t kPortCntRangeRefused = 0x74;
 constexpr uint16_t kPortPwrCmd = 0x80;
 constexpr uint16_t kPortPwrState = 0x84;
 constexpr uint16_t kPortRangeCmd = 0x88;
@@ -55,13 +63,13 @@ constexpr int kStatusShortened = 4;
 constexpr int kStatusRefused = 5;
 constexpr int kStatusBadTag = 6;
 constexpr int kStatusBadType = 7;
-constexpr uint32_t kStatusSticky = 0x7FF;
+constexpr uint32_t kStatusSticky = 0xFFF;
 
 constexpr int kMaxMaps = 64;
 
 bool port_offset_mapped(uint16_t offset) {
   if (offset & 3) return false;
-  return offset <= kPortCntEqdLost || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
+  return offset <= kPortCntRangeRefused || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
 }
 
 bool global_mapped(uint16_t addr) {
@@ -290,7 +298,7 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     port.range_queue.push_back(uint8_t(data));
   } else if (back && offset == kPortStatus) {
     port.counters.status &= ~(data & kStatusSticky);
-  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntEqdLost) {
+  } else if (back && offset >= kPortCntBadTag && offset <= kPortCntRangeRefused) {
     PortCounters& cnt = port.counters;
     switch (offset) {
       case 0x40: cnt.bad_tag = 0; break;
@@ -303,6 +311,7 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
       case 0x68: cnt.win_moved = 0; break;
       case 0x6C: cnt.win_skip = 0; break;
       case 0x70: cnt.eqd_lost = 0; break;
+      case 0x74: cnt.range_refused = 0; break;
       default: break;
     }
   }
@@ -311,10 +320,16 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
 int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb) {
   int resp = check_write(front_, front_tbl_sel_, addr, data, wstrb);
 
-  // Refuse a ranging request when the queue holds 8, counting the requests not yet applied
+  // Refuse a ranging request for an ONU of the active calendar, counted, then one that finds
+  // the queue holding 8, counting the requests not yet applied
   if (resp == kRespOkay && wstrb == 0xF && addr >= 0x100 && (addr & 0xFF) == kPortRangeCmd) {
     advance(resp_cycle);
-    size_t queued = ports_[(addr >> 8) - 1].range_queue.size();
+    const int port = (addr >> 8) - 1;
+    if (range_calendar(port, resp_cycle).holds(int(data & 0xFF))) {
+      events_.push_back(Event{resp_cycle, seq_++, kEventRangeRefused, port, addr, data, 0});
+      return kRespSlvErr;
+    }
+    size_t queued = ports_[port].range_queue.size();
     for (const Event& event : events_) queued += event.kind == kEventWrite && event.addr == addr;
     if (queued >= kRangeQueueDepth) resp = kRespSlvErr;
   }
@@ -326,6 +341,13 @@ int Model::reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t 
   return resp;
 }
 
+// Active calendar that judges a RANGE_CMD write answered in a cycle. A commit applied in that
+// cycle or later, but already mirrored, does not count yet.
+const Calendar& Model::range_calendar(int port, uint64_t resp_cycle) const {
+  const PortState& state = ports_[port];
+  return state.cal_cycle != ~0ull && state.cal_cycle >= resp_cycle ? state.prev_cal : state.cal;
+}
+
 // Whether a COMMIT request has its response in a cycle, still queued as an event
 bool Model::commit_write_at(int port, uint64_t cycle) const {
   const uint16_t addr = uint16_t(0x100 + 0x100 * port + kPortCommit);
@@ -333,6 +355,29 @@ bool Model::commit_write_at(int port, uint64_t cycle) const {
     if (event.kind == kEventWrite && event.addr == addr && (event.data & 1) && event.cycle <= cycle) return true;
   }
   return false;
+}
+
+// Whether a FRAME_NUM write has its response in a cycle, still queued as an event
+bool Model::frame_write_at(int port, uint64_t cycle) const {
+  const uint16_t addr = uint16_t(0x100 + 0x100 * port + kPortFrameNum);
+  for (const Event& event : events_) {
+    if (event.kind == kEventWrite && event.addr == addr && event.cycle <= cycle) return true;
+  }
+  return false;
+}
+
+bool Model::take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
+  advance(cycle);
+  PortState& state = ports_[port];
+  if (!state.frame_load_pending) return false;
+  if (state.frame_load_cycle < lock_cycle) {
+    state.frame_load_pending = false;
+    return false;
+  }
+  if (state.carry > 0) return false;
+  state.frame_load_pending = false;
+  value = state.frame_num;
+  return true;
 }
 
 // Register reads
@@ -404,6 +449,7 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case 0x68: data = uint32_t(back.counters.win_moved); return true;
     case 0x6C: data = uint32_t(back.counters.win_skip); return true;
     case 0x70: data = uint32_t(back.counters.eqd_lost); return true;
+    case 0x74: data = uint32_t(back.counters.range_refused); return true;
     case kPortEqdFifo:
       // Pop the head, as the read does in the design
       if (!back.eqd_fifo.empty()) {
@@ -490,7 +536,8 @@ void Model::apply_hint(uint64_t beat, uint64_t cycle) {
     outcome.map_frame = state.map_frame;
     outcome.code = judge_hint(hint, num_ports_, on, cal, state.map_frame, outcome.entry);
     if (outcome.code == kHintStored) {
-      state.hints[{outcome.entry, hint.target_frame}] = {hint.alloc_id, hint.size};
+      const uint64_t target = state.map_seq + uint16_t(hint.target_frame - state.map_frame);
+      state.hints[{outcome.entry, target}] = {hint.alloc_id, hint.size};
     }
   }
   if (outcome.code != kHintStored) hint_event(outcome.code);
@@ -507,7 +554,7 @@ std::vector<uint32_t> Model::calendar_sizes(int port, uint16_t frame, uint64_t c
     sizes[i] = use.cls == CalClass::kLowLatency ? use.default_size : use.fixed_size;
   }
   for (auto it = state.hints.begin(); it != state.hints.end();) {
-    if (it->first.second != frame) {
+    if (it->first.second != state.map_seq) {
       ++it;
       continue;
     }
@@ -553,12 +600,19 @@ void Model::advance(uint64_t cycle) {
 void Model::apply_event(const Event& event) {
   if (event.kind == kEventWrite) {
     write_view(ports_, tbl_sel_, tbl_data_, event.addr, event.data, true);
+    if (event.addr >= 0x100 && (event.addr & 0xFF) == kPortFrameNum) {
+      PortState& state = ports_[(event.addr >> 8) - 1];
+      state.frame_load_pending = true;
+      state.frame_load_cycle = event.cycle;
+    }
   } else if (event.kind == kEventRecord) {
     apply_record(event.port, event.beat);
   } else if (event.kind == kEventHint) {
     apply_hint(event.beat, event.cycle);
   } else if (event.kind == kEventWake) {
     apply_wake(event.beat);
+  } else if (event.kind == kEventRangeRefused) {
+    count_range_refused(event.port);
   } else {
     PortState& state = ports_[event.port];
     auto it = state.pending_wb.find(event.addr);
@@ -583,6 +637,13 @@ void Model::land_writebacks(int port) {
 }
 
 void Model::set_status(int port, int bit) { ports_[port].counters.status |= 1u << bit; }
+
+void Model::count_range_refused(int port) {
+  PortCounters& cnt = ports_[port].counters;
+  cnt.range_refused = saturate_add(cnt.range_refused);
+  cnt.range_refusals++;
+  set_status(port, kStatusRangeRefused);
+}
 
 uint32_t Model::windowed_granted(const PortState& state, const EstEntry& entry, uint8_t frame) const {
   if (!state.cycle_seen || uint8_t(state.cycle_last - frame) >= 8) return 0;
@@ -862,6 +923,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   state.epoch++;
   info.epoch = state.epoch;
   state.map_frame = map_frame;
+  state.map_seq++;
 
   // Count down to the boundary
   if (state.frames_left == 0) {
@@ -908,8 +970,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
 
   // Forget hints of frames at or before this one that no map used
   for (auto it = state.hints.begin(); it != state.hints.end();) {
-    const uint16_t d = uint16_t(it->first.second - map_frame);
-    it = (d == 0 || d >= 0x8000) ? state.hints.erase(it) : std::next(it);
+    it = it->first.second <= state.map_seq ? state.hints.erase(it) : std::next(it);
   }
   return info;
 }
@@ -1036,13 +1097,14 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
   info.dyn_start = state.dyn_start[k];
   info.cal_region = state.cal.region;
 
-  // Keep the calendar grants of awake ONUs, except the ONU ranged in this frame
+  // Keep the calendar grants of awake ONUs. A ranged ONU holds no calendar entry.
   const int ranged = k == state.ranged_frame ? state.ranged_onu : -1;
   const std::vector<uint32_t> sizes = calendar_sizes(port, map_frame, cycle);
+  info.cal_sizes = sizes;
   std::vector<GrantDesc> grants;
   std::vector<bool> burst(num_onus_, false);
   for (const GrantDesc& grant : calendar_grants(state.cal, cfg, map_frame, sizes)) {
-    if (state.pwr[grant.onu].sleeping() || grant.onu == ranged) continue;
+    if (state.pwr[grant.onu].sleeping()) continue;
     grants.push_back(grant);
     burst[grant.onu] = true;
   }
