@@ -308,6 +308,13 @@ header had not been sent is missed whole, and its beats are dropped when they ar
 Grants that were not sent are lost, and the history of their allocs keeps them as
 granted. ``CNT_MISS`` therefore counts missed maps, never markers.
 
+A map is built only from the calendar grants and the power states of its own frame. When
+the burst builder of a port falls so far behind its snapshots that those are no longer
+there, it does not send the map. That map is missed at its deadline like a map whose
+header was not sent, with the same status bit, interrupt event, count and marker
+(``grants_sent = 0``, ``no_job = 0``). Its grants stay in the history as granted. This
+needs a burst builder a whole frame behind, which the timing rules exclude.
+
 Truncation markers
 ~~~~~~~~~~~~~~~~~~
 

@@ -38,6 +38,10 @@ Field              Meaning
 ``cycle_count``    Boundaries before the last one, valid from the boundary cycle on.
 =================  ==================================================================
 
+The frame tag of a snapshot (``frame_tag_t``) is bits 3:0 of ``epoch`` from its
+snapshot cycle on. A ``FRAME_NUM`` write does not change it, so units that pair data by
+frame compare tags rather than frame numbers.
+
 When a commit applies at a boundary in cycle t, ``gd_cfg`` changes ``port_cfg`` in
 cycle t + 1. A unit that needs the new cycle's settings reads them from cycle t + 1 on.
 ``gd_out`` reloads its frames-left count from ``port_cfg.cycle_len`` in cycle t + 1.
@@ -140,6 +144,12 @@ the marker that waits for the output buffer, and later misses merge into it. Whi
 without a job, and their maps are missed whole without waiting for a header.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
+A truncation marker on ``map_t*`` in place of a map header stands for a map that
+``gd_burst`` dropped, and only its frame is read. When that frame is owed, because the
+deadline has passed, the beat is dropped like a late header. Otherwise it is taken
+outside the snapshot and deadline cycles, and at the deadline the map is missed whole
+as *Map emission and deadline* states, without owing its frame.
+
 gd_rpt
 ------
 
@@ -179,6 +189,14 @@ pulses once lane h has sent its last item, or once the walk of half h found none
 reason. ``gd_qwin`` holds both from its window placement until the next boundary, and
 the gather starts only after the placement. It applies ``hist_wb_i`` write-backs with the
 job's epoch.
+
+``gd_burst`` pulses ``wb_done_o`` with ``wb_done_frame_o``, the first frame of a job,
+once the job has been packed and its write-back buffer is empty, so the pulse stands
+for that job and every earlier one. ``gd_est`` takes it on ``wb_done_i`` and
+``wb_done_frame_i``. A record for one of the ``N`` frames of the newest cycle, when
+that cycle posted a job, must enter the apply pipeline after the pulse for that job,
+because before the write-back the history reads those frames as 0. ``a_record_after_wb``
+checks this.
 
 ``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
 once it has applied the commit copy of the port's last boundary. A read takes a cycle in
@@ -253,6 +271,12 @@ A job without work items sends that one beat with no lane valid. Overcommit is r
 on ``port_evt_o[p]``. It takes the dynamic region start of each frame of the cycle,
 ``ds(k)``, on ``dyn_start_i`` from ``gd_pwr`` once ``dyn_ready_i`` is high. Each grant
 record carries its fill words ``P(g)`` in ``grant_rec_t.fill``.
+
+The job of a port must start its gather (``gather_start_o``) in a cycle before the
+port's next boundary cycle, since the regions ``ds(k)`` on the inputs then change to
+the next cycle. ``a_job_in_cycle`` checks this for every port. ``gd_alloc`` sees only
+the boundaries for which ``gd_burst`` opened a context, so a job that is still waiting
+at a skipped boundary is caught at the next boundary that opens one.
 
 gd_burst
 --------
@@ -342,10 +366,42 @@ same alloc-ID and a ``max_size`` of at least its size. Otherwise it is dropped a
 and ``hint_stale_o`` pulses. The walk sends the frame's calendar grants to ``gd_burst``
 on ``cal_grant_o`` in map order, followed by one beat that ends the list, which it sends
 also when the frame has no calendar grant.
+Each walk request keeps the frame tag of its snapshot, and every beat of the list, the
+end beat included, carries it in ``cal_grant_t.frame_tag``.
 
 ``gd_burst`` takes one list for each map that it sends, before the map header. It drops
 the calendar grants of an ONU whose bit of ``onu_awake_i`` is 0, without moving any
 other grant, and the header's ``grant_count`` counts the grants that it keeps.
+
+Frame tags
+~~~~~~~~~~
+
+Every cycle context of ``gd_burst`` keeps the frame tag of each of its snapshots beside
+the frame number. Once the assembly of a map has seen ``pwr_frame_ready_i``, it judges
+the first beat of each calendar list by ``d = (t - m) mod 16``, where ``t`` is the tag
+of the beat and ``m`` the tag of the map.
+
+===========  ====================================================================
+``d``        Outcome
+===========  ====================================================================
+0            The list is the map's own and is taken as usual.
+8 to 15      The list is of an earlier frame that has no map. It is taken whole
+             and dropped, and the next list is judged in the same way.
+1 to 7       The map's own list is gone. The map is dropped, and the list is left
+             for the next map.
+===========  ====================================================================
+
+While a list of the map is taken, ``onu_awake_tag_i`` must equal ``m``. When it does
+not, no grant of the list is kept, and the map is dropped after the end beat of the
+list. A list of an earlier frame reaches a map after a skipped cycle, for example, because
+``gd_cal`` walks at every snapshot of a port that is on.
+
+A dropped map sends nothing of its own. Its pieces are skipped in the map RAM, and it
+gives no ``onu_burst_valid_o`` pulse, no trim and no ranging mark. In its place
+``gd_burst`` sends ``gd_out`` one beat with ``map_tlast_o``, a truncation marker with
+the frame of the map, ``grants_sent = 0`` and ``maps_missed = 1``. Every mismatch also
+fails ``a_cal_tag`` or ``a_awake_tag`` in ``gd_burst_asm``, since it needs a burst
+builder a whole frame behind its snapshots.
 
 gd_pwr
 ------
@@ -358,6 +414,9 @@ commit copy at a boundary), as *Power states* in *Gerygone-DBA interface
 specification* states, and then raises ``pwr_frame_ready_o`` until the next snapshot.
 ``onu_awake_o`` has one bit per ONU for the settled frame, and ``onu_gather_o`` holds
 the awake bits of the last boundary for the gather of ``gd_est``.
+``onu_awake_tag_o`` is the frame tag of the snapshot whose frame ``onu_awake_o`` shows.
+It takes the tag of each snapshot in the cycle after it, when ``pwr_frame_ready_o``
+falls, and is valid while ``pwr_frame_ready_o`` is high.
 
 At a boundary it plans the report regions of the cycle. It takes the plan starts
 ``b(k)`` from ``gd_qwin`` (``cal_start_i``, valid with ``cal_ready_i``) and drives
