@@ -400,7 +400,7 @@ A dropped map sends nothing of its own. Its pieces are skipped in the map RAM, a
 gives no ``onu_burst_valid_o`` pulse, no trim and no ranging mark. In its place
 ``gd_burst`` sends ``gd_out`` one beat with ``map_tlast_o``, a truncation marker with
 the frame of the map, ``grants_sent = 0`` and ``maps_missed = 1``. Every mismatch also
-fails ``a_cal_tag`` or ``a_awake_tag`` in ``gd_burst_asm``, since it needs a burst
+fails ``a_cal_tag`` or ``a_awake_tag`` in ``gd_burst_tag``, since it needs a burst
 builder a whole frame behind its snapshots.
 
 gd_pwr

@@ -337,9 +337,16 @@ package gd_pkg;
     words_t                    default_size;
   } cal_alloc_t;
 
+  // Frame tag of a snapshot, the low bits of the port's snapshot count. A FRAME_NUM write does
+  // not change it.
+  localparam int unsigned FrameTagW = 4;
+  typedef logic [FrameTagW-1:0] frame_tag_t;
+
   // Calendar grant of one map, gd_cal to gd_burst. A beat with last set ends the list and
-  // carries no grant.
+  // carries no grant. The frame tag leads, so that the fields below keep the bit positions that
+  // the unit benches read.
   typedef struct packed {
+    frame_tag_t   frame_tag;
     logic         last;
     profile_idx_t profile;
     logic         burst_first;

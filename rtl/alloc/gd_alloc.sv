@@ -214,6 +214,17 @@ module gd_alloc
 
   assign job_pop = (state_q == StIdle) & job_valid;
 
+  // Follow each port's job from its post to the start of its gather
+  logic [NUM_PORTS-1:0] job_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_waiting_q <= '0;
+    end else begin
+      job_waiting_q <= post | (job_waiting_q & ~gather_start_o);
+    end
+  end
+
   // Port settings of the job
   for (genvar r = 0; r < NumProfiles; r++) begin : g_profile
     assign profile_fec[r]      = profile_q[r].fec;
@@ -726,6 +737,7 @@ module gd_alloc
                (|gather_item_valid_i[p]) |-> (state_q == StGather) && (port_q == port_t'(p)), clk_i,
                rst_ni)
     `GD_ASSERT(a_start_when_ready, gather_start_o[p] |-> gather_ready_i[p], clk_i, rst_ni)
+    `GD_ASSERT(a_job_in_cycle, frame_evt_i[p].boundary |-> !job_waiting_q[p], clk_i, rst_ni)
     `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i[p].boundary, clk_i, rst_ni)
     for (genvar h = 0; h < 2; h++) begin : g_check_lane
       `GD_ASSERT_STABLE_HS(a_item_stable, gather_item_valid_i[p][h], gather_item_ready_o[p][h],

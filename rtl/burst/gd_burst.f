@@ -6,5 +6,6 @@ rtl/burst/gd_burst_pack.sv
 rtl/burst/gd_burst_map.sv
 rtl/burst/gd_burst_dyn.sv
 rtl/burst/gd_burst_rep.sv
+rtl/burst/gd_burst_tag.sv
 rtl/burst/gd_burst_asm.sv
 rtl/burst/gd_burst.sv

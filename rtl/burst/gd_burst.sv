@@ -29,16 +29,20 @@ module gd_burst
   output logic job_open_o,
   output logic cycle_skipped_o,
 
-  // History and credit write-back
+  // History and credit write-back, and the first frame of each job whose write-backs are all
+  // taken
   output hist_wb_t hist_wb_o,
   output logic     hist_wb_valid_o,
   input  logic     hist_wb_ready_i,
+  output logic     wb_done_o,
+  output frame_t   wb_done_frame_o,
 
   // Calendar grants of each map and the ONUs that may be granted
   input  cal_grant_t                cal_grant_i,
   input  logic                      cal_grant_valid_i,
   output logic                      cal_grant_ready_o,
   input  logic       [NUM_ONUS-1:0] onu_awake_i,
+  input  frame_tag_t                onu_awake_tag_i,
   input  logic                      pwr_frame_ready_i,
 
   // ONUs with a burst in each map, and the report grants that answer
@@ -73,6 +77,7 @@ module gd_burst
   // Cycle context, from its boundary to its last map
   typedef struct packed {
     frame_t [MaxCycleFrames-1:0]                frame_num;
+    frame_tag_t [MaxCycleFrames-1:0]            frame_tag;
     logic [2:0]                                 seen;
     logic [OnuIdxW-1:0]                         rotation;
     port_cfg_t                                  cfg;
@@ -208,6 +213,7 @@ module gd_burst
       if (open_cycle) begin
         ctx_q[tail_idx]              <= '0;
         ctx_q[tail_idx].frame_num[0] <= frame_evt_i.map_frame;
+        ctx_q[tail_idx].frame_tag[0] <= frame_evt_i.epoch[FrameTagW-1:0];
         ctx_q[tail_idx].seen         <= 3'd1;
         ctx_q[tail_idx].rotation     <= rotation_new;
         tail_q                       <= tail_q + 1'b1;
@@ -225,7 +231,8 @@ module gd_burst
 
       if (add_snapshot && ctx_q[newest_idx].seen < 3'(MaxCycleFrames)) begin
         ctx_q[newest_idx].frame_num[ctx_q[newest_idx].seen[1:0]] <= frame_evt_i.map_frame;
-        ctx_q[newest_idx].seen                                   <= ctx_q[newest_idx].seen + 1'b1;
+        ctx_q[newest_idx].frame_tag[ctx_q[newest_idx].seen[1:0]] <= frame_evt_i.epoch[FrameTagW-1:0];
+        ctx_q[newest_idx].seen <= ctx_q[newest_idx].seen + 1'b1;
       end
 
       if (regions_open_q) begin
@@ -247,6 +254,26 @@ module gd_burst
       end
     end
   end
+
+  // Report each packed job once its write-back buffer has drained. A job that finishes while
+  // the buffer still holds an earlier job's write-backs takes over the report.
+  logic   wb_drain_q;
+  frame_t wb_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_drain_q <= 1'b0;
+      wb_frame_q <= '0;
+    end else if (job_done) begin
+      wb_drain_q <= 1'b1;
+      wb_frame_q <= job_ctx.frame_num[0];
+    end else if (wb_done_o) begin
+      wb_drain_q <= 1'b0;
+    end
+  end
+
+  assign wb_done_o       = wb_drain_q && !hist_wb_valid_o;
+  assign wb_done_frame_o = wb_frame_q;
 
   // Record lists and the ONU walk
   gd_burst_link #(
@@ -326,6 +353,7 @@ module gd_burst
     .head_frames_i      (cycle_frames(head_ctx.cfg.cycle_len)),
     .head_seen_i        (head_ctx.seen),
     .head_frame_num_i   (head_ctx.frame_num),
+    .head_frame_tag_i   (head_ctx.frame_tag),
     .head_placed_i      (head_ctx.placed),
     .head_count_i       (head_ctx.count),
     .head_job_done_i    (job_q != head_q),
@@ -348,6 +376,7 @@ module gd_burst
     .cal_grant_valid_i  (cal_grant_valid_i),
     .cal_grant_ready_o  (cal_grant_ready_o),
     .onu_awake_i        (onu_awake_i),
+    .onu_awake_tag_i    (onu_awake_tag_i),
     .pwr_frame_ready_i  (pwr_frame_ready_i),
     .onu_burst_o        (onu_burst_o),
     .onu_burst_valid_o  (onu_burst_valid_o),
@@ -373,12 +402,14 @@ module gd_burst
 
   // Inputs that the burst builder does not use
   logic unused_inputs;
-  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline, frame_evt_i.epoch,
+  assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.deadline,
+                           frame_evt_i.epoch[EpochW-1:FrameTagW],
                            frame_evt_i.cycle_count[FrameW-1:OnuIdxW], grant_summary_i};
 
   // Context fields that one side does not read
   logic unused_ctx;
-  assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.seen, job_ctx.placed,
+  assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.frame_tag, job_ctx.seen,
+                        job_ctx.placed,
                         job_ctx.count, job_ctx.cfg.report_words, job_ctx.win_plan,
                         head_ctx.rotation, head_ctx.received};
 

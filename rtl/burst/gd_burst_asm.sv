@@ -20,6 +20,7 @@ module gd_burst_asm
   input  logic        [               2:0]                  head_frames_i,
   input  logic        [               2:0]                  head_seen_i,
   input  frame_t      [MaxCycleFrames-1:0]                  head_frame_num_i,
+  input  frame_tag_t  [MaxCycleFrames-1:0]                  head_frame_tag_i,
   input  logic                                              head_placed_i,
   input  logic        [MaxCycleFrames-1:0][PieceCountW-1:0] head_count_i,
   input  logic                                              head_job_done_i,
@@ -46,6 +47,7 @@ module gd_burst_asm
   input  logic                      cal_grant_valid_i,
   output logic                      cal_grant_ready_o,
   input  logic       [NUM_ONUS-1:0] onu_awake_i,
+  input  frame_tag_t                onu_awake_tag_i,
   input  logic                      pwr_frame_ready_i,
 
   // ONUs with a burst in the map, and the report grants that answer
@@ -92,7 +94,8 @@ module gd_burst_asm
     StCalOut,
     StRepOut,
     StWinOut,
-    StGrants
+    StGrants,
+    StDrop
   } asm_state_e;
 
   asm_state_e                    state_q;
@@ -139,9 +142,34 @@ module gd_burst_asm
   assign win    = head_win_plan_i[map_idx];
   assign ranged = win.present && !win.discovery;
 
+  // Judge each calendar list by the frame tag of its first beat. A list of an earlier frame has
+  // no map and is dropped whole, and a list of a later frame means that the map's own list is
+  // gone, so the map is dropped and the list waits for the next map.
+  logic cal_new;
+  logic cal_discard;
+  logic awake_match;
+  logic awake_bad;
+  logic cal_take;
+
+  gd_burst_tag u_tag (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .map_start_i  (map_start),
+    .map_tag_i    (head_frame_tag_i[map_idx]),
+    .taking_i     (state_q == StCal),
+    .cal_valid_i  (cal_grant_valid_i),
+    .cal_take_i   (cal_take),
+    .cal_tag_i    (cal_grant_i.frame_tag),
+    .cal_last_i   (cal_grant_i.last),
+    .awake_tag_i  (onu_awake_tag_i),
+    .cal_new_o    (cal_new),
+    .cal_discard_o(cal_discard),
+    .awake_match_o(awake_match),
+    .awake_bad_o  (awake_bad)
+  );
+
   // Keep the calendar grants of awake ONUs until the header is out. The ranged ONU of the
   // window's frame loses its calendar grants like a sleeping ONU.
-  logic                       cal_take;
   logic                       cal_ranged;
   logic                       cal_keep;
   logic                       cal_push;
@@ -152,11 +180,12 @@ module gd_burst_asm
   logic       [CalCountW-1:0] cal_held;
   logic       [         15:0] total_count;
 
-  assign cal_grant_ready_o = (state_q == StCal) && cal_in_ready;
-  assign cal_take          = cal_grant_valid_i && cal_grant_ready_o;
-  assign cal_ranged        = ranged && (cal_grant_i.onu == win.onu);
-  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]] && !cal_ranged;
-  assign cal_push          = cal_take && !cal_grant_i.last && cal_keep;
+  assign cal_grant_ready_o = (state_q == StCal) && cal_in_ready && !cal_new;
+  assign cal_take = cal_grant_valid_i && cal_grant_ready_o;
+  assign cal_ranged = ranged && (cal_grant_i.onu == win.onu);
+  assign cal_keep          = onu_awake_i[cal_grant_i.onu[OnuIdxW-1:0]] && !cal_ranged &&
+                             !cal_discard && awake_match;
+  assign cal_push = cal_take && !cal_grant_i.last && cal_keep;
 
   gd_fifo #(
     .WIDTH($bits(cal_grant_t)),
@@ -298,6 +327,17 @@ module gd_burst_asm
     GrantWindow, '0, 1'b1, tag_t'(win_field), win.onu, win.start, win.size
   );
 
+  // Truncation marker that stands for a dropped map
+  map_trunc_t drop_marker;
+
+  always_comb begin
+    drop_marker             = '0;
+    drop_marker.dtype       = DescMapTruncated;
+    drop_marker.port        = port_t'(PORT);
+    drop_marker.frame       = head_frame_num_i[map_idx];
+    drop_marker.maps_missed = count_t'(1);
+  end
+
   // Header of the next map
   assign total_count = 16'(cal_count_q) + 16'(rep_count) + 16'(win.present) + 16'(dyn_count);
 
@@ -397,8 +437,24 @@ module gd_burst_asm
         if (cal_push) begin
           cal_count_d = cal_count_q + 1'b1;
         end
-        if (cal_take && cal_grant_i.last) begin
-          state_d = StScan;
+        if (cal_grant_valid_i && cal_new) begin
+          state_d = StDrop;
+        end else if (cal_take && cal_grant_i.last && !cal_discard) begin
+          state_d = (awake_bad || !awake_match) ? StDrop : StScan;
+        end
+      end
+
+      // Skip the pieces of a dropped map once its scan is over, and send its marker
+      StDrop: begin
+        cal_pop = cal_valid;
+        if (scan_done && rep_ready && !cal_valid && room) begin
+          map_skip_o     = 1'b1;
+          push           = 1'b1;
+          reserve        = 1'b1;
+          push_beat.data = drop_marker;
+          push_beat.last = 1'b1;
+          map_d          = map_q + 1'b1;
+          state_d        = StNext;
         end
       end
 
@@ -569,7 +625,7 @@ module gd_burst_asm
   // The list end travels apart from the kept grants
   logic unused_cal;
 
-  assign unused_cal = ^{cal_head.last, cal_grant_i.onu};
+  assign unused_cal = ^{cal_head.frame_tag, cal_head.last, cal_grant_i.onu};
 
   // Stream checks
   `GD_ASSERT_STABLE_HS(a_map_stable, map_tvalid_o, map_tready_i, {map_tlast_o, map_tdata_o}, clk_i,
@@ -586,6 +642,10 @@ module gd_burst_asm
              (state_q inside {StRepOut, StWinOut, StGrants}) |-> (cal_held == '0), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_cal_stable, cal_grant_valid_i, cal_grant_ready_o, cal_grant_i, clk_i,
                        rst_ni)
+
+  // Drop checks
+  `GD_ASSERT(a_drop_empty, (state_q == StDrop) |-> (rep_push_q == '0) && !win_left_q, clk_i, rst_ni)
+  `GD_COVER(c_map_dropped, (state_q == StDrop) && (state_d == StNext), clk_i, rst_ni)
 
   // Power checks
   `GD_ASSERT(a_awake_settled, (state_q == StCal) |-> pwr_frame_ready_i, clk_i, rst_ni)

@@ -58,6 +58,12 @@ module gd_cal_walk
   typedef logic [StoreAddrW-1:0] store_addr_t;
   typedef logic [PosW-1:0] pos_t;
 
+  // Frame of a walk request and the tag of its snapshot
+  typedef struct packed {
+    frame_tag_t tag;
+    frame_t     frame;
+  } request_t;
+
   // Clear the store after reset
   logic        init_active_q;
   store_addr_t init_addr_q;
@@ -94,27 +100,34 @@ module gd_cal_walk
   end
 
   // Queue the frames to walk, one for each snapshot of a port whose rate is on
-  logic                                  request_valid;
-  logic                                  request_ready;
-  frame_t                                request_frame;
-  logic                                  request_push_ready;
-  logic   [$clog2(RequestDepth + 1)-1:0] request_count;
-  logic   [                  DelayW-1:0] delay_q;
+  logic                                    request_valid;
+  logic                                    request_ready;
+  request_t                                request_in;
+  request_t                                request_out;
+  frame_t                                  request_frame;
+  logic                                    request_push_ready;
+  logic     [$clog2(RequestDepth + 1)-1:0] request_count;
+  logic     [                  DelayW-1:0] delay_q;
+
+  assign request_in.tag   = frame_evt_i.epoch[FrameTagW-1:0];
+  assign request_in.frame = frame_evt_i.map_frame;
 
   gd_fifo #(
-    .WIDTH(FrameW),
+    .WIDTH($bits(request_t)),
     .DEPTH(RequestDepth)
   ) u_requests (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (frame_evt_i.snapshot),
     .in_ready_o (request_push_ready),
-    .in_data_i  (frame_evt_i.map_frame),
+    .in_data_i  (request_in),
     .out_valid_o(request_valid),
     .out_ready_i(request_ready),
-    .out_data_o (request_frame),
+    .out_data_o (request_out),
     .count_o    (request_count)
   );
+
+  assign request_frame = request_out.frame;
 
   // Wait out the hint intake latency after each snapshot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,6 +221,17 @@ module gd_cal_walk
   always_ff @(posedge clk_i) begin
     if (issue) begin
       w1_slot_q <= slot_i;
+    end
+  end
+
+  // Keep the frame tag of the walk until its end beat is out
+  frame_tag_t frame_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_tag_q <= '0;
+    end else if (walk_begin) begin
+      frame_tag_q <= request_out.tag;
     end
   end
 
@@ -314,6 +338,7 @@ module gd_cal_walk
 
   always_comb begin
     beat             = side_out.beat;
+    beat.frame_tag   = frame_tag_q;
     beat.last        = 1'b0;
     beat.burst_first = ~open;
     beat.start       = words_t'(base);
@@ -376,7 +401,8 @@ module gd_cal_walk
   always_comb begin
     out_beat = end_push ? cal_grant_t'('0) : beat;
     if (end_push) begin
-      out_beat.last = 1'b1;
+      out_beat.frame_tag = frame_tag_q;
+      out_beat.last      = 1'b1;
     end
   end
 
@@ -399,7 +425,7 @@ module gd_cal_walk
   logic unused_inputs;
 
   assign unused_inputs = ^{frame_evt_i.frame_start, frame_evt_i.boundary, frame_evt_i.deadline,
-                           frame_evt_i.epoch, frame_evt_i.cycle_count, request_count,
+                           frame_evt_i.epoch[EpochW-1:FrameTagW], frame_evt_i.cycle_count, request_count,
                            port_cfg_i.cycle_len, port_cfg_i.snapshot_offset,
                            port_cfg_i.poll_interval_log2, port_cfg_i.poll_size,
                            port_cfg_i.stale_limit, port_cfg_i.report_words,

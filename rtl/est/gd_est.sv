@@ -53,6 +53,8 @@ module gd_est
   input  hist_wb_t                    hist_wb_i,
   input  logic                        hist_wb_valid_i,
   output logic                        hist_wb_ready_o,
+  input  logic                        wb_done_i,
+  input  frame_t                      wb_done_frame_i,
   output port_evt_t                   port_evt_o
 );
 
@@ -770,6 +772,27 @@ module gd_est
                            job_frame_q[FrameW-1:RecFrameW], job_count_q[CountW-1:PosW],
                            evt.map_frame[FrameW-1:RecFrameW], evt.epoch, evt_count};
 
+  // Follow the write-backs of the job of the newest cycle, for the record check below
+  logic cycle_job_q;
+  logic wb_landed_q;
+  logic rec_newest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_job_q <= 1'b0;
+      wb_landed_q <= 1'b0;
+    end else if (marker_take && evt.boundary) begin
+      cycle_job_q <= evt.job;
+      wb_landed_q <= 1'b0;
+    end else if (wb_done_i && (wb_done_frame_i == job_frame_q)) begin
+      wb_landed_q <= 1'b1;
+    end
+  end
+
+  assign rec_newest = (rec_frame_t'(cycle_last_q - est_rec_i.frame) < rec_frame_t'(cycle_frames(
+    job_cycle_len_q
+  )));
+
   // Parameter checks
   `GD_ASSERT_PARAM(
     a_allocs_param,
@@ -789,6 +812,9 @@ module gd_est
     hist_wb_valid_i |-> (hist_wb_i.first_frame == job_frame_q) || (hist_wb_i.first_frame == last_job_frame_q),
     clk_i, rst_ni)
   `GD_ASSERT(a_wb_range, hist_wb_valid_i |-> 32'(hist_wb_i.index) < NUM_ALLOCS, clk_i, rst_ni)
+  `GD_ASSERT(a_record_after_wb,
+             (sel_rec && op_ready && rec_op.access && cycle_job_q && rec_newest) |-> wb_landed_q,
+             clk_i, rst_ni)
 
   // Sequence checks
   `GD_ASSERT(a_start_ready, gather_start_i |-> gather_ready_q, clk_i, rst_ni)

@@ -65,6 +65,9 @@ module gd_out_emit
   logic              in_header;
   logic              header_drop;
   logic              header_send;
+  logic              in_dropped;
+  logic              drop_take;
+  logic              dropped_q;
   logic              beat_send;
   logic              beat_drop;
   logic              want_map;
@@ -135,9 +138,14 @@ module gd_out_emit
   assign owed_pop = in_header & owed_valid;
   assign header_drop = in_header & (owed_match | (~owed_valid & ~rate_on));
 
+  // Take the marker of a map that the burst builder dropped, so that its deadline misses the map
+  // without owing it. A marker of a map whose deadline has passed is dropped like its header.
+  assign in_dropped = (in_type == DescMapTruncated);
+  assign drop_take = in_header & in_dropped & ~owed_valid & rate_on & ~deadline & ~snapshot_i;
+
   // Send a header only behind the previous map and every waiting marker, and no beat of a
   // map in a deadline cycle, so that the deadline sees a settled map.
-  assign header_send = in_header & ~owed_valid & rate_on & ~deadline & ~inflight_q &
+  assign header_send = in_header & ~in_dropped & ~owed_valid & rate_on & ~deadline & ~inflight_q &
                        ~marker_valid_q;
   assign beat_send = (state_q == InForward) & map_tvalid_i & ~deadline & ~marker_valid_q;
   assign beat_drop = (state_q == InDrop) & map_tvalid_i;
@@ -145,7 +153,7 @@ module gd_out_emit
   assign want_map = header_send | beat_send;
   assign push_map = want_map & skid_ready;
   assign push_marker = marker_valid_q & skid_ready;
-  assign map_tready_o = push_map | header_drop | beat_drop;
+  assign map_tready_o = push_map | header_drop | beat_drop | drop_take;
 
   // Cut the map in flight at its deadline, or send the marker alone when it has not started
   assign cut = deadline & (state_q == InForward);
@@ -153,7 +161,17 @@ module gd_out_emit
 
   // Owe the framer nothing more for a map of a cycle without a job, which never comes
   assign marker_push = cut | alone;
-  assign owed_push = alone & ~cycle_skipped_i;
+  assign owed_push = alone & ~cycle_skipped_i & ~dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else if (snapshot_i) begin
+      dropped_q <= 1'b0;
+    end else if (drop_take) begin
+      dropped_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     marker_in             = '0;
@@ -400,8 +418,10 @@ module gd_out_emit
   `GD_ASSERT(a_gnt_quiet_in_init, !init_done_i |-> !gnt_tvalid_o, clk_i, rst_ni)
 
   // Map order checks
-  `GD_ASSERT(a_map_header_first,
-             (map_tvalid_i && state_q == InIdle) |-> (in_type == DescMapHeader), clk_i, rst_ni)
+  `GD_ASSERT(
+    a_map_header_first,
+    (map_tvalid_i && state_q == InIdle) |-> (in_type inside {DescMapHeader, DescMapTruncated}),
+    clk_i, rst_ni)
   `GD_ASSERT(a_map_grants_follow,
              (map_tvalid_i && state_q == InForward) |-> (in_type == DescGrant), clk_i, rst_ni)
   `GD_ASSERT(a_map_grant_count,
@@ -424,6 +444,9 @@ module gd_out_emit
   `GD_COVER(c_marker_merged, marker_merge, clk_i, rst_ni)
   `GD_ASSERT(a_owed_room, owed_push |-> owed_ready, clk_i, rst_ni)
   `GD_ASSERT(a_owed_in_order, owed_pop |-> owed_match, clk_i, rst_ni)
+  `GD_ASSERT(a_dropped_alone, (in_header && in_dropped) |-> map_tlast_i, clk_i, rst_ni)
+  `GD_ASSERT(a_dropped_own_frame, drop_take |-> (header.frame == map_frame_i), clk_i, rst_ni)
+  `GD_ASSERT(a_dropped_not_sent, dropped_q |-> !cur_pushed_q, clk_i, rst_ni)
   `GD_ASSERT(a_one_map_in_buffer, (header_send && skid_ready) |-> !inflight_q, clk_i, rst_ni)
   `GD_ASSERT(a_map_within_frame, snapshot_i |-> (state_q != InForward), clk_i, rst_ni)
   `GD_ASSERT(a_events_apart, !(snapshot_i && deadline_i), clk_i, rst_ni)

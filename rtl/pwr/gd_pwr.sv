@@ -38,9 +38,10 @@ module gd_pwr
   input  dyn_starts_t rep_start_i,
 
   // Settled frame
-  output logic [NUM_ONUS-1:0] onu_awake_o,
-  output logic [NUM_ONUS-1:0] onu_gather_o,
-  output logic                pwr_frame_ready_o,
+  output logic       [NUM_ONUS-1:0] onu_awake_o,
+  output frame_tag_t                onu_awake_tag_o,
+  output logic       [NUM_ONUS-1:0] onu_gather_o,
+  output logic                      pwr_frame_ready_o,
 
   // Report list of each map
   input  logic       [NUM_ONUS-1:0] onu_burst_i,
@@ -352,6 +353,17 @@ module gd_pwr
     end
   end
 
+  // Tag the settled frame with its snapshot, which ready falls with
+  frame_tag_t awake_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_tag_q <= '0;
+    end else if (snapshot) begin
+      awake_tag_q <= frame_evt_i.epoch[FrameTagW-1:0];
+    end
+  end
+
   // Sequence the snapshot steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,6 +540,7 @@ module gd_pwr
   assign dyn_start_o       = plan_end_q;
   assign dyn_ready_o       = dyn_ready_q && !(snapshot && frame_evt_i.boundary);
   assign onu_awake_o       = ~sleeping_q;
+  assign onu_awake_tag_o   = awake_tag_q;
   assign onu_gather_o      = gather_q;
   assign pwr_frame_ready_o = frame_ready_q;
 

@@ -151,6 +151,8 @@ module gd_top
   hist_wb_t     [NUM_PORTS-1:0]                 hist_wb;
   logic         [NUM_PORTS-1:0]                 hist_wb_valid;
   logic         [NUM_PORTS-1:0]                 hist_wb_ready;
+  logic         [NUM_PORTS-1:0]                 wb_done;
+  frame_t       [NUM_PORTS-1:0]                 wb_done_frame;
 
   // Region starts of the frames of a cycle
   dyn_starts_t  [NUM_PORTS-1:0]                 plan_start;
@@ -188,6 +190,7 @@ module gd_top
   logic         [NUM_PORTS-1:0]                 wake_req_valid;
   logic         [NUM_PORTS-1:0]                 wake_drop;
   logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_awake;
+  frame_tag_t   [NUM_PORTS-1:0]                 onu_awake_tag;
   logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_gather;
   logic         [NUM_PORTS-1:0]                 pwr_frame_ready;
   logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] onu_burst;
@@ -500,6 +503,8 @@ module gd_top
       .hist_wb_i          (hist_wb[p]),
       .hist_wb_valid_i    (hist_wb_valid[p]),
       .hist_wb_ready_o    (hist_wb_ready[p]),
+      .wb_done_i          (wb_done[p]),
+      .wb_done_frame_i    (wb_done_frame[p]),
       .port_evt_o         (evt_est[p])
     );
 
@@ -529,6 +534,7 @@ module gd_top
       .dyn_ready_o       (rep_ready[p]),
       .rep_start_i       (rep_start[p]),
       .onu_awake_o       (onu_awake[p]),
+      .onu_awake_tag_o   (onu_awake_tag[p]),
       .onu_gather_o      (onu_gather[p]),
       .pwr_frame_ready_o (pwr_frame_ready[p]),
       .onu_burst_i       (onu_burst[p]),
@@ -565,10 +571,13 @@ module gd_top
       .hist_wb_o        (hist_wb[p]),
       .hist_wb_valid_o  (hist_wb_valid[p]),
       .hist_wb_ready_i  (hist_wb_ready[p]),
+      .wb_done_o        (wb_done[p]),
+      .wb_done_frame_o  (wb_done_frame[p]),
       .cal_grant_i      (cal_grant[p]),
       .cal_grant_valid_i(cal_grant_valid[p]),
       .cal_grant_ready_o(cal_grant_ready[p]),
       .onu_awake_i      (onu_awake[p]),
+      .onu_awake_tag_i  (onu_awake_tag[p]),
       .pwr_frame_ready_i(pwr_frame_ready[p]),
       .onu_burst_o      (onu_burst[p]),
       .onu_burst_valid_o(onu_burst_valid[p]),
