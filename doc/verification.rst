@@ -324,6 +324,20 @@ the unit must not read. ``windows_held`` holds the map stream for 14 frames and 
 grant record meanwhile, so that the records of a job arrive after the next boundary, when
 the region inputs already carry the next cycle's regions.
 
+Every calendar list and awake bit set of the bench carries the frame tag of its snapshot.
+The bench judges each list when the unit takes its first beat, and each map whose list
+is gone when a later list is on offer, by the rules of *Frame tags* in *Gerygone-DBA
+units*. A map that it judges dropped must come as one truncation marker with its frame,
+``grants_sent = 0`` and ``maps_missed = 1``, and its grants are counted as granted in
+the job's own checks. ``frame_tags`` tags the awake bits of two maps with the next frame,
+puts a list of an earlier frame ahead of one map's own and loses the list of another.
+It expects three maps dropped, one list dropped and every other map equal to the model.
+The held tests take lists and awake bits after later snapshots, so their late maps are
+dropped in the same way. Because the tag checks of ``gd_burst_tag`` are meant to fail
+there, the bench switches assertions off while the next map to take a list meets a list
+or awake bits of another frame, and prints each window. Verilator applies the switch to
+every assertion of the unit, so no assertion is checked in those windows.
+
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
 accepted hint on its own from the specification's order of reasons, with the state of

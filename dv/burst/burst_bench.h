@@ -143,6 +143,11 @@ struct Timing {
   uint32_t pwr_delay_max = 40;
   double rep_valid = 0.7;
   double trim_ready = 0.7;
+  // Frame tag faults by map, counted from 0 in map order: awake bits tagged with the next frame, a
+  // calendar list of an earlier frame put ahead of the map's own, and a calendar list that is lost
+  std::vector<uint64_t> awake_skew;
+  std::vector<uint64_t> list_stale;
+  std::vector<uint64_t> list_lost;
 };
 
 // Reference cases of the report region that a test can require

@@ -775,6 +775,31 @@ int test_power_random(Bench& bench, uint64_t seed) {
   return bench.run("power_random_" + std::to_string(seed), timing, play(plans));
 }
 
+// Frame tag faults: awake bits tagged with the next frame, a calendar list of an earlier frame put
+// ahead of a map's own, and a lost calendar list. Each map that meets awake bits of another frame
+// or loses its list is dropped with one truncation marker, a list of an earlier frame is dropped,
+// and every other map matches the model.
+int test_frame_tags(Bench& bench) {
+  Rng rng(261);
+  const Population pop = make_population(rng, std::min(24, kOnus / 2), 3);
+  const std::vector<uint8_t> free = free_onus(pop);
+  std::vector<CyclePlan> plans;
+  for (int j = 0; j < 8; j++) {
+    CyclePlan plan;
+    plan.cfg = make_cfg(2, uint8_t(j % 3));
+    plan.report_words = uint8_t(rng.range(1, 40));
+    power_frames(rng, free, std::min<size_t>(free.size() / 2, 10), 0.3, 0.4, 0.2, plan);
+    load_records(rng, pop, 0.8, plan);
+    add_fills(rng, 0.7, plan);
+    plans.push_back(plan);
+  }
+  Timing timing = quick_timing(262);
+  timing.awake_skew = {3, 9};
+  timing.list_stale = {6};
+  timing.list_lost = {12};
+  return bench.run("frame_tags", timing, play(plans));
+}
+
 // Calendar slots, report slots and quiet windows of every frame of a cycle, with the regions
 // that the window unit sets. Calendar slots lie from word 0, and a slot that starts before the
 // words that a window of the frame before takes is not due. The plan of each frame starts at the
@@ -1013,6 +1038,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"windows_2", [](Bench& b) { return test_windows(b, 2); }},
       {"window_full", test_window_full},
       {"windows_held", [](Bench& b) { return test_windows(b, 3, 14); }},
+      {"frame_tags", test_frame_tags},
   };
 
   // Names on the command line select tests, and +soak=N adds N more seeds of the random tests

@@ -42,8 +42,10 @@ uint64_t get_bits(const T& sig, unsigned lsb, unsigned width) {
   }
 }
 
-// Position of the list end flag of a calendar grant beat
+// Position of the list end flag and the frame tag of a calendar grant beat
 constexpr unsigned kCalGrantLastBit = 57;
+constexpr unsigned kCalFrameTagLsb = 58;
+constexpr unsigned kFrameTagMask = 15;
 
 template <typename T>
 void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
@@ -178,6 +180,12 @@ std::string beat_str(uint64_t beat) {
                   unsigned(beat >> 40) & 0xFFFF, unsigned(beat >> 24) & 0xFFFF);
     return text;
   }
+  if (type == kDescTruncated) {
+    std::snprintf(text, sizeof(text), "marker port=%u frame=%u sent=%u no_job=%u missed=%u", unsigned(beat >> 58) & 3,
+                  unsigned(beat >> 40) & 0xFFFF, unsigned(beat >> 24) & 0xFFFF, unsigned(beat >> 16) & 1,
+                  unsigned(beat) & 0xFFFF);
+    return text;
+  }
   std::snprintf(text, sizeof(text), "beat %016" PRIx64, beat);
   return text;
 }
@@ -196,6 +204,10 @@ unsigned log2_of(unsigned value) {
 
 // Wire words of a payload, written out apart from the model
 uint32_t wire_of(uint32_t payload, bool fec) { return fec ? payload + 8 * ((payload + 53) / 54) : payload; }
+
+bool has(const std::vector<uint64_t>& list, uint64_t value) {
+  return std::find(list.begin(), list.end(), value) != list.end();
+}
 
 // One record step as it goes on the two lanes
 struct Step {
@@ -220,6 +232,19 @@ struct ExpMap {
   std::vector<uint64_t> rep_list;
   std::vector<Trim> trims;
   std::vector<uint32_t> dyn_cut;
+  // Place of the map in the stream, its frame tag, and the outcome of its tag checks
+  uint64_t serial = 0;
+  unsigned tag = 0;
+  bool list_lost = false;
+  bool dropped = false;
+  bool pulsed = false;
+};
+
+// Calendar list as the bench offers it, of its map or of an earlier frame that has no map
+struct CalList {
+  uint64_t serial = 0;
+  bool stale = false;
+  std::vector<uint64_t> beats;
 };
 
 // Ranging grant of a built map header, as the window unit is told of it
@@ -291,15 +316,25 @@ struct Bench::Impl {
   uint64_t release_cycle = 0;
 
   // Power side
-  std::deque<std::vector<uint64_t>> cal_lists;
+  std::deque<CalList> cal_lists;
   size_t cal_pos = 0;
+  uint64_t next_serial = 0;
+  uint64_t judge_serial = 0;
+  unsigned awake_tag_next = 0;
+  uint64_t maps_dropped = 0;
+  uint64_t lists_discarded = 0;
+  bool checks_off = false;
+  bool list_dropping = false;
+  uint64_t checks_off_since = 0;
+  uint64_t checks_off_cycles = 0;
+  uint64_t checks_off_windows = 0;
   uint64_t pwr_ready_at = 0;
   std::vector<uint8_t> asleep_next;
   size_t maps_pulsed = 0;
   size_t maps_done = 0;
   std::deque<uint64_t> rep_beats;
   bool rep_offering = false;
-  std::deque<Trim> trims_due;
+  std::deque<std::pair<uint64_t, Trim>> trims_due;
   bool trim_held = false;
   Trim trim_held_value;
   uint64_t pulses_checked = 0;
@@ -309,7 +344,7 @@ struct Bench::Impl {
   uint64_t windows_sent = 0;
   uint64_t ranged_dropped = 0;
   uint64_t marks_checked = 0;
-  std::deque<Mark> marks_due;
+  std::deque<std::pair<uint64_t, Mark>> marks_due;
   uint32_t covered = 0;
 
   void set_awake(const std::vector<uint8_t>& asleep) {
@@ -382,6 +417,7 @@ struct Bench::Impl {
     top->cal_grant_i = kCalLast;
     top->cal_grant_valid_i = 0;
     set_awake({});
+    top->onu_awake_tag_i = 0;
     top->pwr_frame_ready_i = 0;
     top->rep_grant_i = kRepLast;
     top->rep_grant_valid_i = 0;
@@ -489,7 +525,7 @@ struct Bench::Impl {
     const WindowPlan& win = plan.window[size_t(k)];
     const bool ranging = win.present && !win.discovery;
     const auto ranged = [&](unsigned onu) { return ranging && onu == win.onu; };
-    if (ranging) marks_due.push_back(Mark{win.onu, uint8_t(frame & 0xFF)});
+    if (ranging) marks_due.push_back({exp.serial, Mark{win.onu, uint8_t(frame & 0xFF)}});
 
     // Calendar list and the grants kept
     std::vector<GrantDesc> cal;
@@ -768,9 +804,25 @@ struct Bench::Impl {
     ExpMap exp = maps.front();
     maps.pop_front();
     maps_done++;
-    maps_checked++;
     const std::string where = "map of frame " + std::to_string(exp.frame) + " (job " + std::to_string(exp.job) +
                               ", frame index " + std::to_string(exp.frame_index) + ")";
+
+    // A dropped map is one truncation marker that names its frame. Its grants stay granted, so the
+    // job's own checks count them from the reference map.
+    if (exp.dropped) {
+      const uint64_t marker = uint64_t(kDescTruncated) << 60 | uint64_t(kPort) << 58 | uint64_t(exp.frame) << 40 | 1;
+      if (beats.size() != 1 || beats[0] != marker) {
+        error(where + " was dropped, so one marker " + beat_str(marker) + " is expected, seen " + beat_str(beats[0]) +
+              " and " + std::to_string(beats.size() - 1) + " more beats");
+      }
+      Job* job = job_by_id(exp.job);
+      if (job) {
+        check_layout(*job, exp.frame_index, exp.beats, exp);
+        job->maps_seen++;
+      }
+      return;
+    }
+    maps_checked++;
 
     // Header
     const uint64_t header = beats[0];
@@ -893,6 +945,100 @@ struct Bench::Impl {
     }
   }
 
+  ExpMap* map_by_serial(uint64_t serial) {
+    for (ExpMap& exp : maps) {
+      if (exp.serial == serial) return &exp;
+    }
+    return nullptr;
+  }
+
+  // Expect the marker of a dropped map in place of its beats, with no trim and no ranging mark
+  void drop_map(ExpMap& exp, const char* why) {
+    exp.dropped = true;
+    maps_dropped++;
+    std::printf("burst: %s: map of frame %u is expected dropped at cycle %" PRIu64 ", %s\n", test.c_str(), exp.frame,
+                cycle, why);
+    for (auto it = trims_due.begin(); it != trims_due.end();) {
+      it = it->first == exp.serial ? trims_due.erase(it) : it + 1;
+    }
+    for (auto it = marks_due.begin(); it != marks_due.end();) {
+      it = it->first == exp.serial ? marks_due.erase(it) : it + 1;
+    }
+  }
+
+  // Judge a calendar list by the tag of its first beat as the unit must, from the oldest map whose
+  // list has not been taken: a list of an earlier frame is dropped, and a map whose own list is
+  // gone or whose awake bits belong to another frame is dropped
+  void judge_list(const CalList& list, uint64_t beat) {
+    const unsigned list_tag = unsigned(beat >> kCalFrameTagLsb) & kFrameTagMask;
+    const unsigned awake_tag = unsigned(top->onu_awake_tag_i) & kFrameTagMask;
+    {
+      ExpMap* exp = map_by_serial(judge_serial);
+      if (!exp) {
+        error("calendar list with tag " + std::to_string(list_tag) + " taken with no map waiting for one");
+        return;
+      }
+      const unsigned step = (list_tag - exp->tag) & kFrameTagMask;
+      if (step >= 8) {
+        lists_discarded++;
+        if (!list.stale) error("calendar list of the map of frame " + std::to_string(exp->frame) + " judged stale");
+        return;
+      }
+      if (step != 0) {
+        error("calendar list with tag " + std::to_string(list_tag) + " taken by the map of frame " +
+              std::to_string(exp->frame) + ", which is behind it");
+        return;
+      }
+      if (list.stale || list.serial != exp->serial) {
+        error("calendar list taken for the map of frame " + std::to_string(exp->frame) + " is not its own");
+      }
+      list_dropping = awake_tag != exp->tag;
+      if (list_dropping) drop_map(*exp, "its awake bits belong to another frame");
+      judge_serial++;
+      return;
+    }
+  }
+
+  // Drop each map behind the list on offer, since its own list is gone and the unit does not wait
+  // for it once a later list is there
+  void pass_lost_lists() {
+    if (cal_pos != 0 || cal_lists.empty()) return;
+    const unsigned list_tag = unsigned(cal_lists.front().beats[0] >> kCalFrameTagLsb) & kFrameTagMask;
+    for (ExpMap* exp = map_by_serial(judge_serial); exp; exp = map_by_serial(judge_serial)) {
+      const unsigned step = (list_tag - exp->tag) & kFrameTagMask;
+      if (step == 0 || step >= 8) return;
+      if (!exp->list_lost) error("map of frame " + std::to_string(exp->frame) + " passed over for a later list");
+      drop_map(*exp, "its calendar list is lost");
+      judge_serial++;
+    }
+  }
+
+  // Switch the unit's assertions off while the next map to take a list meets a list or awake bits
+  // of another frame, which the tag checks are meant to fail. Verilator applies the switch to
+  // every assertion.
+  void guard_tag_checks() {
+    bool risk = cal_pos != 0 && list_dropping;
+    for (const ExpMap& exp : maps) risk = risk || (exp.dropped && exp.list_lost);
+    const ExpMap* next = map_by_serial(judge_serial);
+    if (next) {
+      const unsigned awake_tag = unsigned(top->onu_awake_tag_i) & kFrameTagMask;
+      risk = risk || next->list_lost || (top->pwr_frame_ready_i && awake_tag != next->tag) ||
+             (!cal_lists.empty() && (cal_lists.front().stale || cal_lists.front().serial != next->serial));
+    }
+    if (risk == checks_off) return;
+    checks_off = risk;
+    context->assertOn(!risk);
+    if (risk) {
+      checks_off_since = cycle;
+      checks_off_windows++;
+      std::printf("burst: %s: assertions off at cycle %" PRIu64 " for the map of frame %u, which meets another frame's tag\n", test.c_str(), cycle,
+                  next->frame);
+    } else {
+      checks_off_cycles += cycle - checks_off_since;
+      std::printf("burst: %s: assertions on at cycle %" PRIu64 "\n", test.c_str(), cycle);
+    }
+  }
+
   bool job_done(const Job& job) const {
     return job.maps_seen == job.frames && job.wb_seen.size() == job.wb_due.size() && job.next_step == job.steps.size();
   }
@@ -911,6 +1057,12 @@ struct Bench::Impl {
     release_cycle = 0;
     cal_lists.clear();
     cal_pos = 0;
+    next_serial = judge_serial = 0;
+    awake_tag_next = 0;
+    maps_dropped = lists_discarded = 0;
+    checks_off = false;
+    list_dropping = false;
+    checks_off_cycles = checks_off_windows = 0;
     pwr_ready_at = ~0ull;
     asleep_next.clear();
     maps_pulsed = maps_done = 0;
@@ -1021,18 +1173,41 @@ struct Bench::Impl {
         if (issuing && !cycle_skipped) {
           Job& job = jobs.back();
           ExpMap exp;
+          exp.serial = next_serial++;
+          exp.tag = epoch & kFrameTagMask;
           exp.job = job.id;
           exp.frame_index = frame_index;
           exp.frame = next_map_frame;
           exp.snapshot_cycle = cycle;
           exp.deadline_cycle = cycle + (period - timing.deadline_lead - timing.snapshot_offset);
           plan_map(job, frame_index, next_map_frame, exp);
-          cal_lists.push_back(exp.cal_list);
-          trims_due.insert(trims_due.end(), exp.trims.begin(), exp.trims.end());
+          for (uint64_t& beat : exp.cal_list) beat |= uint64_t(exp.tag) << kCalFrameTagLsb;
+
+          // Frame tag faults of the test: a list of an earlier frame ahead of the map's own, a
+          // lost list, or awake bits tagged with the next frame
+          if (has(timing.list_stale, exp.serial)) {
+            CalList stale;
+            stale.stale = true;
+            for (uint64_t beat : exp.cal_list) {
+              beat &= ~(uint64_t(kFrameTagMask) << kCalFrameTagLsb);
+              stale.beats.push_back(beat | uint64_t((exp.tag - 1) & kFrameTagMask) << kCalFrameTagLsb);
+            }
+            cal_lists.push_back(stale);
+          }
+          exp.list_lost = has(timing.list_lost, exp.serial);
+          if (exp.list_lost) {
+            // The marker of this map can only come once the next map's list is there
+            exp.late_reported = true;
+          } else {
+            cal_lists.push_back(CalList{exp.serial, false, exp.cal_list});
+          }
+          for (const Trim& trim : exp.trims) trims_due.push_back({exp.serial, trim});
           asleep_next = exp.asleep;
+          awake_tag_next = (exp.tag + (has(timing.awake_skew, exp.serial) ? 1 : 0)) & kFrameTagMask;
           maps.push_back(exp);
         } else {
           asleep_next.clear();
+          if (issuing) awake_tag_next = epoch & kFrameTagMask;
         }
 
         // The power states of the frame settle a little after its snapshot
@@ -1113,10 +1288,12 @@ struct Bench::Impl {
       // Power states, calendar lists, report lists and trims
       if (cycle == pwr_ready_at) {
         set_awake(asleep_next);
+        top->onu_awake_tag_i = awake_tag_next;
         top->pwr_frame_ready_i = 1;
       }
+      pass_lost_lists();
       top->cal_grant_valid_i = !cal_lists.empty();
-      top->cal_grant_i = cal_lists.empty() ? kCalLast : cal_lists.front()[cal_pos];
+      top->cal_grant_i = cal_lists.empty() ? kCalLast : cal_lists.front().beats[cal_pos];
       if (!rep_offering && !rep_beats.empty() && rng.chance(timing.rep_valid)) {
         top->rep_grant_i = rep_beats.front();
         rep_offering = true;
@@ -1136,6 +1313,7 @@ struct Bench::Impl {
       if (rng.chance(timing.stall)) stalled_wb = !stalled_wb;
       top->map_tready_i = !holding && !stalled_map && rng.chance(timing.map_ready);
       top->hist_wb_ready_i = !stalled_wb && rng.chance(timing.wb_ready);
+      guard_tag_checks();
       top->eval();
 
       // Output holds while not ready
@@ -1158,12 +1336,19 @@ struct Bench::Impl {
 
       // Burst set of each map against the reference, answered with the map's report list
       if (top->onu_burst_valid_o) {
-        const size_t at = maps_pulsed - maps_done;
+        ExpMap* due = nullptr;
+        for (ExpMap& exp : maps) {
+          if (!exp.dropped && !exp.pulsed) {
+            due = &exp;
+            break;
+          }
+        }
         maps_pulsed++;
-        if (at >= maps.size()) {
+        if (!due) {
           error("onu_burst pulse with no map due");
         } else {
-          const ExpMap& exp = maps[at];
+          ExpMap& exp = *due;
+          exp.pulsed = true;
           pulses_checked++;
           for (int o = 0; o < kOnus; o++) {
             const bool seen = get_bits(top->onu_burst_o, unsigned(o), 1);
@@ -1183,7 +1368,9 @@ struct Bench::Impl {
         if (marks_due.empty()) {
           error("ranging mark with none due: " + mark.str());
         } else {
-          if (!(mark == marks_due.front())) error("ranging mark " + mark.str() + " expected " + marks_due.front().str());
+          if (!(mark == marks_due.front().second)) {
+            error("ranging mark " + mark.str() + " expected " + marks_due.front().second.str());
+          }
           marks_due.pop_front();
         }
       }
@@ -1192,7 +1379,8 @@ struct Bench::Impl {
         rep_offering = false;
       }
       if (top->cal_grant_valid_i && top->cal_grant_ready_o) {
-        if (++cal_pos == cal_lists.front().size()) {
+        if (cal_pos == 0) judge_list(cal_lists.front(), top->cal_grant_i);
+        if (++cal_pos == cal_lists.front().beats.size()) {
           cal_lists.pop_front();
           cal_pos = 0;
         }
@@ -1207,7 +1395,9 @@ struct Bench::Impl {
         if (trims_due.empty()) {
           error("history trim with none due: " + trim.str());
         } else {
-          if (!(trim == trims_due.front())) error("history trim " + trim.str() + " expected " + trims_due.front().str());
+          if (!(trim == trims_due.front().second)) {
+            error("history trim " + trim.str() + " expected " + trims_due.front().second.str());
+          }
           trims_due.pop_front();
         }
       }
@@ -1309,6 +1499,13 @@ struct Bench::Impl {
     }
     if (!rep_beats.empty()) error(std::to_string(rep_beats.size()) + " report list beats were never taken");
     if (!marks_due.empty()) error(std::to_string(marks_due.size()) + " ranging marks never came");
+    if (checks_off) checks_off_cycles += cycle - checks_off_since;
+    std::printf("burst: %s: %" PRIu64 " maps dropped on their frame tags, %" PRIu64 " calendar lists of earlier frames "
+                "dropped, assertions off in %" PRIu64 " windows of %" PRIu64 " cycles in all\n",
+                name.c_str(), maps_dropped, lists_discarded, checks_off_windows, checks_off_cycles);
+    const uint64_t faults = timing.awake_skew.size() + timing.list_lost.size();
+    if (maps_dropped < faults) error("fewer maps dropped than the frame tag faults of the test");
+    if (lists_discarded != timing.list_stale.size()) error("calendar lists of earlier frames not dropped as planned");
     std::printf("burst: %s: %" PRIu64 " ranging marks checked, %" PRIu64 " grants of ranged ONUs dropped\n",
                 name.c_str(), marks_checked, ranged_dropped);
     std::printf("burst: %s: %" PRIu64 " burst sets checked, %" PRIu64 " report grants, %" PRIu64

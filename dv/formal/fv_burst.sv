@@ -20,6 +20,7 @@ module fv_burst
   input win_grant_t                          win_i,
   input logic       [PieceCountW-1:0]        count_i,
   input frame_t                              frame_num_i,
+  input frame_tag_t                          frame_tag_i,
   input logic                                seen_i,
 
   // Pieces that the packer places, calendar and report lists, and the sinks
@@ -28,6 +29,7 @@ module fv_burst
   input cal_grant_t                          cal_grant_i,
   input logic                                cal_grant_valid_i,
   input logic       [         NUM_ONUS-1:0]  onu_awake_i,
+  input frame_tag_t                          onu_awake_tag_i,
   input logic                                pwr_frame_ready_i,
   input rep_grant_t                          rep_grant_i,
   input logic                                rep_grant_valid_i,
@@ -62,6 +64,7 @@ module fv_burst
   win_grant_t                           win_q;
   logic       [PieceCountW-1:0]         count_q;
   frame_t                               frame_num_q;
+  frame_tag_t                           frame_tag_q;
   logic                                 seen_q;
   logic       [PieceCountW-1:0]         written_q;
   logic                                 write_last_q;
@@ -82,6 +85,7 @@ module fv_burst
       win_q          <= '0;
       count_q        <= '0;
       frame_num_q    <= '0;
+      frame_tag_q    <= '0;
       seen_q         <= 1'b0;
       written_q      <= '0;
       write_last_q   <= 1'b0;
@@ -97,6 +101,7 @@ module fv_burst
         win_q          <= win_i;
         count_q        <= count_i;
         frame_num_q    <= frame_num_i;
+        frame_tag_q    <= frame_tag_i;
         seen_q         <= 1'b0;
         written_q      <= '0;
         placed_q       <= 1'b0;
@@ -132,12 +137,17 @@ module fv_burst
       assume (!ctx_start_i || !win_i.present);
       assume (!cal_grant_valid_i || cal_grant_i.last);
       assume (!rep_grant_valid_i || rep_grant_i.last);
+
+      // Give the one context its own calendar list and awake bits, so the map is never dropped
+      assume (!cal_grant_valid_i || (cal_grant_i.frame_tag == frame_tag_q));
+      assume (onu_awake_tag_i == frame_tag_q);
     end
   end
 
   // Context as the burst builder's context queue shows it
   logic        [               2:0]                  head_seen;
   frame_t      [MaxCycleFrames-1:0]                  head_frame_num;
+  frame_tag_t  [MaxCycleFrames-1:0]                  head_frame_tag;
   logic        [MaxCycleFrames-1:0][PieceCountW-1:0] head_count;
   dyn_starts_t                                       head_dyn_start;
   win_plan_t                                         head_win_plan;
@@ -146,6 +156,8 @@ module fv_burst
     head_seen         = {2'b00, seen_q};
     head_frame_num    = '0;
     head_frame_num[0] = frame_num_q;
+    head_frame_tag    = '0;
+    head_frame_tag[0] = frame_tag_q;
     head_count        = '0;
     head_count[0]     = count_q;
     head_dyn_start    = '0;
@@ -204,6 +216,7 @@ module fv_burst
     .head_frames_i      (3'd1),
     .head_seen_i        (head_seen),
     .head_frame_num_i   (head_frame_num),
+    .head_frame_tag_i   (head_frame_tag),
     .head_placed_i      (placed_q),
     .head_count_i       (head_count),
     .head_job_done_i    (placed_q),
@@ -226,6 +239,7 @@ module fv_burst
     .cal_grant_valid_i  (cal_grant_valid_i),
     .cal_grant_ready_o  (cal_grant_ready),
     .onu_awake_i        (onu_awake_i),
+    .onu_awake_tag_i    (onu_awake_tag_i),
     .pwr_frame_ready_i  (pwr_frame_ready_i),
     .onu_burst_o        (onu_burst),
     .onu_burst_valid_o  (onu_burst_valid),

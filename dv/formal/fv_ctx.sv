@@ -23,6 +23,7 @@ module fv_ctx
   input cal_grant_t                cal_grant_i,
   input logic                      cal_grant_valid_i,
   input logic       [NUM_ONUS-1:0] onu_awake_i,
+  input frame_tag_t                onu_awake_tag_i,
   input logic                      pwr_frame_ready_i,
   input rep_grant_t                rep_grant_i,
   input logic                      rep_grant_valid_i,
@@ -58,6 +59,8 @@ module fv_ctx
   logic                map_tvalid;
   logic                map_tlast;
   port_evt_t           port_evt;
+  logic                wb_done;
+  frame_t              wb_done_frame;
 
   gd_burst #(
     .PORT      (0),
@@ -80,10 +83,13 @@ module fv_ctx
     .hist_wb_o        (hist_wb),
     .hist_wb_valid_o  (hist_wb_valid),
     .hist_wb_ready_i  (hist_wb_ready_i),
+    .wb_done_o        (wb_done),
+    .wb_done_frame_o  (wb_done_frame),
     .cal_grant_i      (cal_grant_i),
     .cal_grant_valid_i(cal_grant_valid_i),
     .cal_grant_ready_o(cal_grant_ready),
     .onu_awake_i      (onu_awake_i),
+    .onu_awake_tag_i  (onu_awake_tag_i),
     .pwr_frame_ready_i(pwr_frame_ready_i),
     .onu_burst_o      (onu_burst),
     .onu_burst_valid_o(onu_burst_valid),

@@ -75,6 +75,7 @@ module fv_pwr
   dyn_starts_t dyn_start;
   logic        dyn_ready;
   logic [NUM_ONUS-1:0] onu_awake;
+  frame_tag_t          onu_awake_tag;
   logic [NUM_ONUS-1:0] onu_gather;
   logic        pwr_frame_ready;
   rep_grant_t  rep_grant;
@@ -152,6 +153,7 @@ module fv_pwr
     .dyn_ready_o      (dyn_ready),
     .rep_start_i      (rep_start_i),
     .onu_awake_o      (onu_awake),
+    .onu_awake_tag_o  (onu_awake_tag),
     .onu_gather_o     (onu_gather),
     .pwr_frame_ready_o(pwr_frame_ready),
     .onu_burst_i      (onu_burst_i),

@@ -63,6 +63,8 @@ module gd_asm_in_sva
   assign win_end     = line_t'(win_i.start) + wire_of(win_i.size, win_profile.fec);
 
   line_t lead_end_q;
+  logic  cal_fresh_q;
+  line_t cal_lead;
   logic  cal_any_q;
   onu_t  cal_onu_q;
   logic  rep_any_q;
@@ -70,16 +72,20 @@ module gd_asm_in_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_end_q <= '0;
-      cal_any_q  <= 1'b0;
-      cal_onu_q  <= '0;
-      rep_any_q  <= 1'b0;
-      rep_onu_q  <= '0;
+      lead_end_q  <= '0;
+      cal_fresh_q <= 1'b1;
+      cal_any_q   <= 1'b0;
+      cal_onu_q   <= '0;
+      rep_any_q   <= 1'b0;
+      rep_onu_q   <= '0;
     end else if (map_start_i) begin
       lead_end_q <= '0;
       cal_any_q  <= 1'b0;
       rep_any_q  <= 1'b0;
     end else begin
+      if (cal_grant_valid_i && cal_grant_ready_o) begin
+        cal_fresh_q <= cal_grant_i.last;
+      end
       if (cal_take) begin
         lead_end_q <= cal_end;
         cal_any_q  <= 1'b1;
@@ -140,12 +146,15 @@ module gd_asm_in_sva
 
   `GD_FV_CONTRACT(c_awake_stable, cal_open_q, onu_awake_i == awake_last_q, clk_i, rst_ni)
 
-  // Calendar grants from gd_cal
+  // Calendar grants from gd_cal, each list apart from the lists before it, since the assembly
+  // drops a list of an earlier frame whole
+  assign cal_lead = cal_fresh_q ? '0 : lead_end_q;
+
   `GD_FV_CONTRACT(c_cal_apart, cal_take && cal_grant_i.burst_first,
                   (line_t'(cal_grant_i.start) >= overhead_of(cal_profile)) &&
-                  (cal_first >= lead_end_q), clk_i, rst_ni)
+                  (cal_first >= cal_lead), clk_i, rst_ni)
   `GD_FV_CONTRACT(c_cal_joined, cal_take && !cal_grant_i.burst_first,
-                  cal_any_q && (line_t'(cal_grant_i.start) == lead_end_q) &&
+                  !cal_fresh_q && cal_any_q && (line_t'(cal_grant_i.start) == lead_end_q) &&
                   (cal_grant_i.onu == cal_onu_q), clk_i, rst_ni)
   `GD_FV_CONTRACT(c_cal_fields, cal_take,
                   (32'(cal_grant_i.profile) < NumProfiles) && (32'(cal_grant_i.onu) < NUM_ONUS),

@@ -60,10 +60,11 @@ module gd_map_sva
 
   assign grant_push = push_i && in_map_q;
 
-  // Every map is a header and its grants, and the last beat ends it
+  // Every map is a header and its grants, and the last beat ends it. A dropped map is one
+  // truncation marker.
   `GD_FV_ASSERT(a_fv_header_first, push_i && !in_map_q,
-                (header.dtype == DescMapHeader) && (push_last_i == (header.grant_count == '0)),
-                clk_i, rst_ni)
+                ((header.dtype == DescMapHeader) && (push_last_i == (header.grant_count == '0))) ||
+                ((header.dtype == DescMapTruncated) && push_last_i), clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_grant_count, grant_push,
                 (grant.dtype == DescGrant) && (left_q != '0) && (push_last_i == (left_q == count_t'(1))),
                 clk_i, rst_ni)
