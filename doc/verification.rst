@@ -338,6 +338,13 @@ there, the bench switches assertions off while the next map to take a list meets
 or awake bits of another frame, and prints each window. Verilator applies the switch to
 every assertion of the unit, so no assertion is checked in those windows.
 
+``test-out`` drives ``gd_out_emit`` alone with directed frame events and map beats. A map
+dropped before its deadline must give nothing until the deadline and then one marker
+with ``grants_sent = 0`` and ``maps_missed = 1``, and the next map must be sent whole. A
+map dropped after its deadline must give its marker at the deadline, and its late marker
+from the burst builder must be taken and dropped. The expected beats come from *Map
+emission and deadline*. The bench counts no coverage.
+
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
 accepted hint on its own from the specification's order of reasons, with the state of
