@@ -393,8 +393,8 @@ of the beat and ``m`` the tag of the map.
 
 While a list of the map is taken, ``onu_awake_tag_i`` must equal ``m``. When it does
 not, no grant of the list is kept, and the map is dropped after the end beat of the
-list. A list of an earlier frame reaches a map after a skipped cycle, for example, because
-``gd_cal`` walks at every snapshot of a port that is on.
+list. A list of an earlier frame reaches a map after a skipped cycle, for example,
+because ``gd_cal`` walks at every snapshot of a port that is on.
 
 A dropped map sends nothing of its own. Its pieces are skipped in the map RAM, and it
 gives no ``onu_burst_valid_o`` pulse, no trim and no ranging mark. In its place
