@@ -223,6 +223,17 @@ module gd_cal_walk
     end
   end
 
+  // Keep the frame tag of the walk until its end beat is out
+  frame_tag_t frame_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_tag_q <= '0;
+    end else if (walk_begin) begin
+      frame_tag_q <= request.epoch[FrameTagW-1:0];
+    end
+  end
+
   // W1: judge the stored hint and size the entry. The slot size is the fixed size of a
   // constant or periodic entry and the maximum of a low-latency entry.
   cal_slot_t                      slot;
@@ -326,6 +337,7 @@ module gd_cal_walk
 
   always_comb begin
     beat             = side_out.beat;
+    beat.frame_tag   = frame_tag_q;
     beat.last        = 1'b0;
     beat.burst_first = ~open;
     beat.start       = words_t'(base);
@@ -388,7 +400,8 @@ module gd_cal_walk
   always_comb begin
     out_beat = end_push ? cal_grant_t'('0) : beat;
     if (end_push) begin
-      out_beat.last = 1'b1;
+      out_beat.frame_tag = frame_tag_q;
+      out_beat.last      = 1'b1;
     end
   end
 
