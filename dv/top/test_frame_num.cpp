@@ -81,7 +81,7 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
     loads.push_back({3, -1, true, false});
     loads.push_back({3, 0, true, false});
   }
-  env.set_watchdog((loads.size() * 8 + 40) * 2 * kNominalPeriod);
+  env.set_watchdog((loads.size() * 8 + 30) * 2 * kNominalPeriod);
   env.reset();
   CalAgent agent(env);
   PlanShape shape;
@@ -97,49 +97,44 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
   traffic.per_frame = 3;
   traffic.max_ahead = 18;
   agent.set_traffic(traffic);
+
+  // Size the discovery windows from the slot layout to run into the next frame past the first two slots
+  const gd::Profile& profile = plan.setup.profile[0];
+  std::vector<uint32_t> anchors;
+  uint32_t region = 0;
+  for (const auto& entry : cal.entries) {
+    anchors.push_back(region);
+    const uint32_t largest = entry.second.interval == 0 && entry.second.fixed_size == 0 ? entry.second.max_size
+                                                                                          : entry.second.fixed_size;
+    region += profile.guard + profile.preamble + wire_words(largest, profile.fec);
+  }
+  const uint32_t spill = (anchors[1] + anchors[2]) / 2;
+  const uint32_t length = kFrameWords10G - region + spill;
+  env.write(port_reg(0, kPortDiscovery), 3u | (length << 16));
   apply_plan(env, 0, plan);
   env.start_sync(0, 100, kNominalPeriod);
   run_frames(env, 3, "lock");
   settle_commit(env, 0);
-
-  // Size the discovery windows to run into the next frame past the first two slots
   const gd::Calendar& calendar = env.model().calendar(0);
-  if (calendar.slots.size() != 4) rep().fatal("the calendar has %zu slots, not 4", calendar.slots.size());
-  const uint32_t spill = (calendar.slots[1].anchor + calendar.slots[2].anchor) / 2;
-  const uint32_t length = kFrameWords10G - calendar.region + spill;
-  env.write(port_reg(0, kPortDiscovery), 3u | (length << 16));
-  env.commit(0);
-  settle_commit(env, 0);
   rep().info("port 0: N 4, calendar region %u words with slots at %u, %u, %u and %u, discovery every third frame "
-             "with windows of %u words that run %u words into the next frame", calendar.region,
-             calendar.slots[0].anchor, calendar.slots[1].anchor, calendar.slots[2].anchor, calendar.slots[3].anchor,
-             length, spill);
-
-  // Calibrate the response time of a FRAME_NUM write away from the snapshots
-  fast_axil(env);
-  wait_quiet(env, 0);
-  uint64_t latency = 0;
-  {
-    const uint64_t posted = env.cycle();
-    AxilOpPtr op = env.axil().post_write(port_reg(0, kPortFrameNum), env.timer(0).frame());
-    env.wait_until([&] { return op->done; }, 10000, "the calibration write");
-    latency = op->resp_cycle - posted;
+             "with windows of %u words that run %u words into the next frame", region, anchors[0], anchors[1],
+             anchors[2], anchors[3], length, spill);
+  if (calendar.region != region || calendar.slots.size() != anchors.size()) {
+    rep().error("the model's calendar region is %u words in %zu slots", calendar.region, calendar.slots.size());
   }
-  env.model().advance(env.cycle());
-  env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * 4 * kNominalPeriod, "the calibration load");
-  rep().info("FRAME_NUM write answered %llu cycles after it was posted", static_cast<unsigned long long>(latency));
 
+  // Each round writes after a boundary, and the boundary that takes its write starts the next round
+  fast_axil(env);
   std::map<int64_t, uint64_t> landed;
+  uint64_t latency = 0;
   uint64_t held = 0;
   uint64_t checked_reads = 0;
+  const uint64_t start_id = env.cycle_id(0);
+  env.wait_until([&] { return env.cycle_id(0) > start_id; }, 2 * 4 * kNominalPeriod, "a boundary");
+  uint32_t boundary_epoch = env.timer(0).epoch();
   for (size_t round = 0; round < loads.size(); ++round) {
     const FrameLoad& load = loads[round];
-
-    // Wait for a boundary, then for the snapshot of the frame position
-    const uint64_t id = env.cycle_id(0);
-    env.wait_until([&] { return env.cycle_id(0) > id; }, 2 * 4 * kNominalPeriod, "a boundary");
-    const uint32_t epoch = env.timer(0).epoch();
-    env.wait_until([&] { return env.timer(0).epoch() >= epoch + static_cast<uint32_t>(load.position); },
+    env.wait_until([&] { return env.timer(0).epoch() >= boundary_epoch + static_cast<uint32_t>(load.position); },
                    5 * kNominalPeriod, "the frame position");
     const uint16_t value = static_cast<uint16_t>(env.rng().next());
     const uint64_t written_id = env.cycle_id(0);
@@ -147,27 +142,27 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
     uint64_t boundary = 0;
     uint64_t post = 0;
     if (load.aimed) {
+      if (latency == 0) rep().fatal("round %zu: no FRAME_NUM write has been timed", round);
       boundary = env.timer(0).next_snapshot_estimate();
       post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + load.aim) - latency;
       env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
-      op = env.axil().post_write(port_reg(0, kPortFrameNum), value);
     } else {
       wait_quiet(env, 0);
       if (load.twice) env.write(port_reg(0, kPortFrameNum), static_cast<uint16_t>(value ^ 0x5555));
-      op = env.axil().post_write(port_reg(0, kPortFrameNum), value);
+      post = env.cycle();
     }
+    op = env.axil().post_write(port_reg(0, kPortFrameNum), value);
     env.wait_until([&] { return op->done; }, kNominalPeriod, "the FRAME_NUM write");
     if (op->resp != kRespOkay) rep().error("round %zu: FRAME_NUM write answered %u", round, op->resp);
     const int64_t at = load.aimed ? static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(boundary) : 0;
-    if (load.aimed) {
-      ++landed[at];
-      if (at < 0) latency = op->resp_cycle - post;
-    }
+    if (load.aimed) ++landed[at];
+    if (!load.aimed || at < 0) latency = op->resp_cycle - post;
 
     // Follow the boundaries until the model takes the write, then read FRAME_NUM early in the next frame
     env.model().advance(env.cycle());
     env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * 4 * kNominalPeriod,
                    "the boundary that takes the write");
+    boundary_epoch = env.timer(0).epoch();
     const uint64_t boundaries = env.cycle_id(0) - written_id;
     held += boundaries > 1;
     const uint16_t before = env.timer(0).frame();
@@ -183,7 +178,7 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
       rep().error("round %zu: FRAME_NUM reads %u, the reference frame is %u", round, read, env.timer(0).frame());
     }
   }
-  run_frames(env, 6, "the last maps");
+  run_frames(env, 2, "the last maps");
   normal_axil(env);
 
   // Report the windows and the low-latency grants, which every map checks
