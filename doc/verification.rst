@@ -332,7 +332,10 @@ later. Its tests cover every drop reason at its bounds and against each later re
 the lowest of several matching entries, one hint per cycle without gaps, ready during
 calendar copies, reset in the middle of a stream, hints at S-1, S and S+1 of a snapshot,
 a hint in the boundary cycle against a copy that changes the view and the rate in the
-next cycle, and 20,000 random hints against views that change every cycle.
+next cycle, two hints that name one frame by its number before and after a renumbering,
+and 20,000 random hints against views that change every cycle, with the frames
+renumbered at every 64th snapshot. The epoch of each port starts away from its frame
+number, so a store write that carries the frame number in place of the epoch fails.
 
 ``test-pwr`` drives ``gd_pwr`` with 64 ONUs behind the wake intake of a two-port block,
 through a small wrapper that flattens the package types. It plays the frame timing with
@@ -388,7 +391,7 @@ rpt         ``gd_rpt``, its 64-entry    Every record and ranging result that is 
                                         never overflows.
 hint        ``gd_hint``, 2 ports        Every accepted hint has exactly one outcome two cycles      ABC PDR,
                                         later, in order: a store write on its own port with its     unbounded
-                                        alloc-ID, target frame and size, or one drop event.
+                                        alloc-ID, target epoch and size, or one drop event.
 wake        wake intake                 Every accepted wake request has exactly one outcome in the  ABC PDR,
             ``gd_pwr_wake``, 2 ports    next cycle: a request to its own port with its ONU and the  unbounded
             and 4 ONUs                  port's epoch at acceptance, a drop or a type event, as the
@@ -434,6 +437,10 @@ assumptions that are not written as checks on the driving unit are listed here.
   take an offered item within 3 cycles. In the proof the beats that are not tracked
   carry no payload (only their type), since the unit passes the payload through without
   reading it. The tracked beat carries any payload.
+* ``hint``: the epoch of each port equals its map frame, so that the store write
+  relates to the hint by equalities. Without this assumption a run was stopped
+  undecided after 740 s of CPU time. ``test-hint`` keeps the two apart and checks
+  that the target epoch is the stamped epoch plus ``target_frame - M``.
 * ``pwr``: the frame events come as ``gd_out`` gives them (the epoch counts snapshots and
   shows the new count in the snapshot cycle, a boundary only with a snapshot), a wake
   request carries the epoch of the cycle before it arrives, as the wake intake stamps it,
