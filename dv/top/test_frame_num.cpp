@@ -164,16 +164,16 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
                    "the boundary that takes the write");
     boundary_epoch = env.timer(0).epoch();
     const uint64_t boundaries = env.cycle_id(0) - written_id;
-    held += boundaries > 1;
+    held += boundaries > (at >= 0 && load.aimed ? 2u : 1u);
     const uint16_t before = env.timer(0).frame();
     env.wait_until([&] { return env.timer(0).frame() != before; }, 2 * kNominalPeriod, "the next frame start");
     env.wait_until([&] { return env.timer(0).count() >= 1000; }, kNominalPeriod, "the early part of the frame");
     const uint32_t read = env.read(port_reg(0, kPortFrameNum)) & 0xFFFF;
     ++checked_reads;
-    rep().info("round %zu: FRAME_NUM %u written after snapshot %d of a cycle%s%s, answered at S%+lld, taken %llu "
-               "boundaries later, FRAME_NUM reads %u in frame %u", round, value, load.position,
-               load.twice ? " after a first write" : "", load.aimed ? " aimed at a boundary" : "",
-               static_cast<long long>(at), static_cast<unsigned long long>(boundaries), read, env.timer(0).frame());
+    const std::string answered = load.aimed ? strf(", answered at S%+lld", static_cast<long long>(at)) : "";
+    rep().info("round %zu: FRAME_NUM %u written after snapshot %d of a cycle%s%s, taken %llu boundaries later, "
+               "FRAME_NUM reads %u in frame %u", round, value, load.position, load.twice ? " after a first write" : "",
+               answered.c_str(), static_cast<unsigned long long>(boundaries), read, env.timer(0).frame());
     if (read != env.timer(0).frame()) {
       rep().error("round %zu: FRAME_NUM reads %u, the reference frame is %u", round, read, env.timer(0).frame());
     }
