@@ -639,24 +639,35 @@ uint32_t Env::drain_eqd(int port) {
                (next == ~0ULL || next > cycle_ + kRangingSettle);
       },
       8 * kNominalPeriod, "a pause in the ranging results");
-  // Compare the ONU and delay fields only of a valid entry, which the specification defines
   uint32_t entries = 0;
   for (size_t i = 0; i <= gd::kEqdFifoDepth; ++i) {
-    const uint16_t addr = port_reg(port, kPortEqdFifo);
-    AxilOpPtr op = axil_->post_read(addr);
-    wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "an EQD_FIFO read");
-    uint32_t expected = 0;
-    int resp = 0;
-    model_->reg_read(addr, op->addr_cycle, expected, resp);
-    const bool valid = (op->rdata >> 31) != 0;
-    if (op->resp != resp || valid != ((expected >> 31) != 0) || (valid && op->rdata != expected)) {
-      rep().error("port %d: EQD_FIFO read 0x%08x resp %u, model 0x%08x resp %d", port, op->rdata, op->resp,
-                  expected, resp);
-    }
-    if (!valid) break;
+    const uint32_t data = check_eqd_read(port, axil_->post_read(port_reg(port, kPortEqdFifo)));
+    if ((data >> 31) == 0) break;
     ++entries;
   }
   return entries;
+}
+
+// Compare every bit of an EQD_FIFO read with the model. A read that finds the FIFO empty must also
+// read 0 in every bit below 31, whatever the model gives.
+uint32_t Env::check_eqd_read(int port, const AxilOpPtr& op) {
+  wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "an EQD_FIFO read");
+  if (op->aborted) {
+    rep().error("port %d: an EQD_FIFO read was aborted", port);
+    return 0;
+  }
+  uint32_t expected = 0;
+  int resp = 0;
+  model_->reg_read(op->addr, op->addr_cycle, expected, resp);
+  if (op->resp != resp || op->rdata != expected) {
+    rep().error("port %d: EQD_FIFO read 0x%08x resp %u, model 0x%08x resp %d", port, op->rdata, op->resp,
+                expected, resp);
+  }
+  if ((op->rdata >> 31) == 0 && op->rdata != 0) {
+    rep().error("port %d: EQD_FIFO read empty with bits 0x%08x set below bit 31, which must read 0", port,
+                op->rdata);
+  }
+  return op->rdata;
 }
 
 uint64_t Env::min_margin() const {

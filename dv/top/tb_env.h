@@ -123,6 +123,7 @@ class Env {
   void check_irq();
   void check_hint_registers();
   uint32_t drain_eqd(int port);
+  uint32_t check_eqd_read(int port, const AxilOpPtr& op);
   uint32_t expected_status(int port) const;
   uint32_t expected_irq() const;
   void summary();
