@@ -24,6 +24,7 @@ TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
 	commit_boundary_writes pwr_cmd_held_read wake_all_parked main_small:0.42 dr12_fec_packed:0.8 \
 	calendar_check overload_short axil_access \
 	window_model_check harness_selftest
+TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 
 # Runs that count coverage. With the unit benches they hit every line, branch and cover
 # point that the whole list hits, and the other runs use the harness without coverage,
@@ -47,7 +48,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
-TOP_TB_HAZARD :=
+TOP_TB_HAZARD := range_full_after_boundary
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
