@@ -133,7 +133,12 @@ enum PortStatusBit : int {
   kStLocked = 16,
 };
 
+// Refuse a port that this build of the harness leaves out, whose registers would answer as unmapped
 inline uint16_t port_reg(int port, uint16_t offset) {
+  if (port < 0 || port >= kPorts) {
+    throw std::out_of_range("port " + std::to_string(port) + " is not in this build of the harness, which has " +
+                            std::to_string(kPorts) + " ports");
+  }
   return static_cast<uint16_t>(0x0100 + 0x100 * port + offset);
 }
 

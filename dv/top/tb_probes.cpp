@@ -2,6 +2,8 @@
 
 #include "tb_probes.h"
 
+#include "tb_common.h"
+
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -14,6 +16,7 @@ bool Probes::resolve(VerilatedContext* context, std::string& reason) {
     return false;
   }
   for (const ProbeSpec& spec : probe_table()) {
+    if (spec.port >= kPorts) continue;
     const VerilatedScope* scope = context->scopeFind(spec.scope);
     if (!scope) {
       reason = std::string("no scope ") + spec.scope;

@@ -22,11 +22,13 @@ struct ProbeSpec {
   const char* module;
   const char* signal;
   const char* scope;
+  int port;
 };
 
 // Probes are on unless the harness is built without them, as it is for a netlist, whose internal
 // signals no longer exist. A test that measures through probes then fails, since resolve()
-// refuses an empty table.
+// refuses an empty table. An entry names the port of its scope, or -1 for a shared unit, and the
+// entries of ports that the harness does not build are left out.
 #ifndef GD_TB_PROBES
 #define GD_TB_PROBES 1
 #endif
@@ -37,35 +39,35 @@ struct ProbeSpec {
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
 #if GD_TB_PROBES
-    {"alloc_enable", ProbeKind::kActiveCycles, "gd_alloc", "stage_enable", "TOP.gd_top.u_alloc"},
-    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[0].u_burst"},
-    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[1].u_burst"},
-    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[2].u_burst"},
-    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[3].u_burst"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[0].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[1].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[0].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[1].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[0].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram"},
-    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram"},
-    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[0].u_est"},
-    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[1].u_est"},
-    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[2].u_est"},
-    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[3].u_est"},
-    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[0].u_est"},
-    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[1].u_est"},
-    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[2].u_est"},
-    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[3].u_est"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[0].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[1].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[0].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[1].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[0].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link"},
-    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link"},
+    {"alloc_enable", ProbeKind::kActiveCycles, "gd_alloc", "stage_enable", "TOP.gd_top.u_alloc", -1},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[0].u_burst", 0},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[1].u_burst", 1},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[2].u_burst", 2},
+    {"burst_enable", ProbeKind::kActiveCycles, "gd_burst", "stage_enable", "TOP.gd_top.g_port[3].u_burst", 3},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[0].u_ram", 0},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[0].u_est.g_half[1].u_ram", 0},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[0].u_ram", 1},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[1].u_est.g_half[1].u_ram", 1},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[0].u_ram", 2},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram", 2},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram", 3},
+    {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram", 3},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[0].u_est", 0},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[1].u_est", 1},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[2].u_est", 2},
+    {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[3].u_est", 3},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[0].u_est", 0},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[1].u_est", 1},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[2].u_est", 2},
+    {"park_return", ProbeKind::kBitCount, "gd_est", "park_ret", "TOP.gd_top.g_port[3].u_est", 3},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[0].u_link", 0},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[0].u_est.u_park.g_half[1].u_link", 0},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[0].u_link", 1},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[1].u_est.u_park.g_half[1].u_link", 1},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[0].u_link", 2},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link", 2},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link", 3},
+    {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link", 3},
 #endif
   };
   return table;
