@@ -7,6 +7,7 @@ TOP_MODEL_SRCS := $(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 TOP_TB_PROBES := $(TOP_TB_DIR)/probes.vlt
 TOP_RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 TOP_TB_EXTRA_FLAGS ?=
+TOP_TB_CXX_JOBS ?= 4
 
 # Continuous integration runs, a test name with an optional frame-count scale, longest first
 # so that the last runs to start are short ones
@@ -34,15 +35,39 @@ TOP_TB_COV := backpressure_hold dr11_commit_refused rate_switch_mid_cycle uc5_wi
 	eqd_back_to_back dr4_wake_all dr14_commit_window ranged_onu_n1 rate_switch_window \
 	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access
 
+# Runs on the two-port harnesses, which simulate about 1.7 times as fast as the four-port ones. A
+# test goes here when its code drives ports 0 and 1 only, and it counts coverage on the two-port
+# coverage harness when TOP_TB_COV names it. Every other run goes on a four-port harness, as do
+# the tests of the shared units' arbitration between more than two ports.
+TOP_TB_TWO :=
+
+# Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
+# the harness of the layout build, at full scale
+TOP_TB_MACROS := main_small dr4_wake_all uc5_windows
+TOP_TB_PNR_CI := main_full main_small
+
 TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))
 TOP_TB_TEST_DIR := $(TOP_TB_DIR)/tests
 TOP_TB_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/,$(addsuffix .result,$(TOP_TB_NAMES)))
+TOP_TB_MACRO_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/macros-,$(addsuffix .result,$(TOP_TB_MACROS)))
+TOP_TB_PNR_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/pnr-,$(addsuffix .result,$(TOP_TB_PNR_CI)))
+TOP_TB_RESULT_NAMES = $(TOP_TB_NAMES) $(addprefix macros-,$(TOP_TB_MACROS)) $(addprefix pnr-,$(TOP_TB_PNR_CI))
 TOP_TB_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_NAMES))
-ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV)),)
-$(error TOP_TB_COV names runs that are not in TOP_TB_CI: $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV)))
+ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)),)
+$(error TOP_TB_COV, TOP_TB_TWO or TOP_TB_MACROS names runs that are not in TOP_TB_CI: \
+  $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)))
 endif
 # Harness of the other runs, the one of make test when it does not count coverage
 TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_PLAIN_BIN),$(TOP_TB_BIN))
+TOP_TB_RUN_TWO_COV_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_TWO_COV_BIN),$(TOP_TB_TWO_BIN))
+TOP_TB_TWO_PLAIN_NAMES = $(filter-out $(TOP_TB_COV),$(TOP_TB_TWO))
+TOP_TB_TWO_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_TWO))
+TOP_TB_TWO_BINS = $(if $(strip $(TOP_TB_TWO_PLAIN_NAMES)),$(TOP_TB_TWO_BIN)) \
+	$(if $(strip $(TOP_TB_TWO_COV_NAMES)),$(TOP_TB_RUN_TWO_COV_BIN))
+
+# Harness of one run: coverage or not, two ports or four
+top_run_harness = $(if $(filter $(1),$(TOP_TB_TWO)),$(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_RUN_TWO_COV_BIN),$(TOP_TB_TWO_BIN)),$(if \
+	$(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(TOP_TB_RUN_PLAIN_BIN)))
 TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
@@ -62,7 +87,7 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 # harness and the model. Split the functions of the model, because the clock-edge function
 # with its coverage counters otherwise takes one compiler process 12 minutes or more.
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
-	--top-module gd_top -Mdir $(1) -o Vgd_top -j 4 --output-split-cfuncs 3000 \
+	--top-module gd_top -Mdir $(1) -o Vgd_top -j $(TOP_TB_CXX_JOBS) --output-split-cfuncs 3000 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
 
@@ -74,18 +99,31 @@ TOP_TB_PLAIN_BIN := $(TOP_TB_PLAIN_DIR)/Vgd_top
 TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
 TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
+# Harnesses of two ports at full size, with and without coverage, for the tests that drive ports
+# 0 and 1 only
+TOP_TB_TWO_DIR := build/top-tb-two
+TOP_TB_TWO_BIN := $(TOP_TB_TWO_DIR)/Vgd_top
+TOP_TB_TWO_COV_DIR := build/top-tb-two-cov
+TOP_TB_TWO_COV_BIN := $(TOP_TB_TWO_COV_DIR)/Vgd_top
+
+# Full-size harness with the macro models of the RAMs and register files
+TOP_TB_MACROS_DIR := build/top-tb-macros
+TOP_TB_MACROS_BIN := $(TOP_TB_MACROS_DIR)/Vgd_top
+
 # Harness of the layout build: one port, 64 ONUs and 256 allocs with the macro models, and no
 # probes, so that the same harness also builds against the netlist. Its test fills every ONU and
-# alloc entry of the build and checks every grant against the model. It is not part of make test.
+# alloc entry of the build and checks every grant against the model.
 TOP_TB_PNR_DIR := build/top-tb-pnr
 TOP_TB_PNR_BIN := $(TOP_TB_PNR_DIR)/Vgd_top
 TOP_TB_PNR_SIZES := -DGD_TB_PORTS=1 -DGD_TB_ONUS=64 -DGD_TB_ALLOCS=256 -DGD_TB_PROBES=0
 TOP_TB_PNR_TEST ?= main_full
 
 TESTS += test-top
-TEST_MODELS += top-tb $(if $(strip $(SIM_COVERAGE_FLAGS)),top-tb-plain)
+TEST_MODELS += top-tb $(if $(strip $(SIM_COVERAGE_FLAGS)),top-tb-plain) $(TOP_TB_TWO_BINS) \
+	$(if $(strip $(TOP_TB_MACROS)),top-tb-macros) $(if $(strip $(TOP_TB_PNR_CI)),top-tb-pnr)
 
-.PHONY: test-top $(TOP_TB_RUNS) top-tb top-tb-plain top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
+.PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-two-cov top-tb-macros \
+	top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
 	accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
 
@@ -99,8 +137,8 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 TOP_TB_DEPS = $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h $(TOP_TB_PROBES) \
 	$(TOP_RTL_FILES) $(SVA_SOURCES)
 
-# Verilate and compile one harness: folder, C++ defines, Verilator options
-top_harness = $(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(1),$(2)) $(TOP_TB_EXTRA_FLAGS) -f $(RTL_FLIST) \
+# Verilate and compile one harness: folder, C++ defines, Verilator options, options ahead of the RTL
+top_harness = $(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(1),$(2)) $(TOP_TB_EXTRA_FLAGS) $(4) -f $(RTL_FLIST) \
 	$(LINT_WAIVERS) $(SVA_FLAGS) $(3) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
 # The harness of make test counts coverage with the flags of dv/cover, and the other two do not
@@ -111,6 +149,18 @@ $(TOP_TB_BIN): $(TOP_TB_DEPS)
 $(TOP_TB_PLAIN_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness without coverage in $(TOP_TB_PLAIN_DIR)"
 	$(call top_harness,$(TOP_TB_PLAIN_DIR),,)
+
+$(TOP_TB_TWO_BIN): $(TOP_TB_DEPS)
+	@echo "top: building the gd_top harness of two ports without coverage in $(TOP_TB_TWO_DIR)"
+	$(call top_harness,$(TOP_TB_TWO_DIR),-DGD_TB_PORTS=2,-GNUM_PORTS=2)
+
+$(TOP_TB_TWO_COV_BIN): $(TOP_TB_DEPS)
+	@echo "top: building the gd_top harness of two ports with coverage in $(TOP_TB_TWO_COV_DIR)"
+	$(call top_harness,$(TOP_TB_TWO_COV_DIR),-DGD_TB_PORTS=2,-GNUM_PORTS=2 $(SIM_COVERAGE_FLAGS) $(COV_TOP_FLAGS))
+
+$(TOP_TB_MACROS_BIN): $(TOP_TB_DEPS)
+	@echo "top: building the gd_top harness with the macro models without coverage in $(TOP_TB_MACROS_DIR)"
+	$(call top_harness,$(TOP_TB_MACROS_DIR),,,$(addprefix -D,$(BUILD_DEFINES_pnr)) $(BUILD_FILES_pnr))
 
 $(TOP_TB_EPOCH9_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness with EPOCH_BITS = 9 in $(TOP_TB_EPOCH9_DIR)"
@@ -126,6 +176,12 @@ top-tb: $(TOP_TB_BIN)
 
 top-tb-plain: $(TOP_TB_PLAIN_BIN)
 
+top-tb-two: $(TOP_TB_TWO_BIN)
+
+top-tb-two-cov: $(TOP_TB_TWO_COV_BIN)
+
+top-tb-macros: $(TOP_TB_MACROS_BIN)
+
 top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
@@ -134,19 +190,30 @@ test-top-hazard: $(TOP_TB_BIN)
 	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
-# Run every top-level test of make test in its own process, each with its own log and result
-$(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN) $(TOP_TB_RUN_PLAIN_BIN)
-	@mkdir -p $(TOP_TB_TEST_DIR)
-	@rm -f $@
-	@entry="$(filter $* $*:%,$(TOP_TB_CI))"; log=$(TOP_TB_TEST_DIR)/$*.log; \
-	harness=$(if $(filter $*,$(TOP_TB_COV)),$(TOP_TB_BIN),$(TOP_TB_RUN_PLAIN_BIN)); \
-	echo "top: $$entry started on $$harness, log in $$log"; start=$$(date +%s); \
-	if $$harness +verilator+coverage+file+$(COV_DIR)/top-$*.dat $$entry > $$log 2>&1 && grep -q "^PASS $* " $$log; then \
-	  echo "top: $$(grep "^PASS $* " $$log) in $$(( $$(date +%s) - start )) s"; echo PASS > $@; \
-	else \
-	  tail -n $(TOP_TB_FAIL_LINES) $$log | sed 's/^/top: $*: /'; \
-	  echo "top: $* FAILED, log in $$log"; echo FAIL > $@; \
-	fi
+# Run one top-level test in its own process with its own log and result: harness, entry, log,
+# result, coverage file
+define top_run
+@mkdir -p $(TOP_TB_TEST_DIR)
+@rm -f $(4)
+@name=$(firstword $(subst :, ,$(2))); \
+echo "top: $(2) started on $(1), log in $(3)"; start=$$(date +%s); \
+if $(1) $(if $(5),+verilator+coverage+file+$(5)) $(2) > $(3) 2>&1 && grep -q "^PASS $$name " $(3); then \
+  echo "top: $$(grep "^PASS $$name " $(3)) on $(1) in $$(( $$(date +%s) - start )) s"; echo PASS > $(4); \
+else \
+  tail -n $(TOP_TB_FAIL_LINES) $(3) | sed "s/^/top: $$name: /"; \
+  echo "top: $$name FAILED on $(1), log in $(3)"; echo FAIL > $(4); \
+fi
+endef
+
+# Run every top-level test of make test on its harness
+$(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN) $(TOP_TB_RUN_PLAIN_BIN) $(TOP_TB_TWO_BINS)
+	$(call top_run,$(call top_run_harness,$*),$(filter $* $*:%,$(TOP_TB_CI)),$(TOP_TB_TEST_DIR)/$*.log,$@,$(if $(filter $*,$(TOP_TB_COV)),$(COV_DIR)/top-$*.dat))
+
+$(TOP_TB_MACRO_RUNS): $(TOP_TB_TEST_DIR)/macros-%.result: $(TOP_TB_MACROS_BIN)
+	$(call top_run,$(TOP_TB_MACROS_BIN),$(filter $* $*:%,$(TOP_TB_CI)),$(TOP_TB_TEST_DIR)/macros-$*.log,$@,)
+
+$(TOP_TB_PNR_RUNS): $(TOP_TB_TEST_DIR)/pnr-%.result: $(TOP_TB_PNR_BIN)
+	$(call top_run,$(TOP_TB_PNR_BIN),$*,$(TOP_TB_TEST_DIR)/pnr-$*.log,$@,)
 
 # Run the layout build's test on its RTL
 test-top-pnr: $(TOP_TB_PNR_BIN)
@@ -155,9 +222,9 @@ test-top-pnr: $(TOP_TB_PNR_BIN)
 	@grep -q "^PASS $(firstword $(subst :, ,$(TOP_TB_PNR_TEST))) " $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log
 
 # Count the results of every test, and fail when any test failed or left no result
-test-top: $(TOP_TB_RUNS)
+test-top: $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS)
 	@passed=0; failed=0; failures=""; \
-	for name in $(TOP_TB_NAMES); do \
+	for name in $(TOP_TB_RESULT_NAMES); do \
 	  if [ "$$(cat $(TOP_TB_TEST_DIR)/$$name.result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); failures="$$failures $$name"; fi; \
 	done; \
