@@ -40,5 +40,5 @@ COV_SOURCES := dv/cover/gd_cover.f $(shell sed -n 's/^\(dv\/cover\/.*\)/\1/p' dv
 $(foreach b,$(ALLOC_TB_BUILDS),$(ALLOC_TB_DIR)/$(b)/Vgd_alloc) \
 $(foreach b,$(BURST_TB_BUILDS),$(BURST_TB_DIR)/$(b)/Vgd_burst) \
 $(CAL_TB_DIR)/cal/Vgd_cal $(CAL_TB_DIR)/cfg/Vgd_cfg $(CAL_TB_DIR)/top/Vgd_top \
-build/hint-tb/four/Vgd_hint build/hint-tb/two/Vgd_hint build/pwr-tb/Vtb_pwr build/top-tb/Vgd_top build/top-tb-two-cov/Vgd_top: \
+build/hint-tb/four/Vgd_hint build/hint-tb/two/Vgd_hint build/pwr-tb/Vtb_pwr build/top-tb/Vgd_top: \
 	$(COV_SOURCES)

@@ -35,11 +35,14 @@ TOP_TB_COV := backpressure_hold dr11_commit_refused rate_switch_mid_cycle uc5_wi
 	eqd_back_to_back dr4_wake_all dr14_commit_window ranged_onu_n1 rate_switch_window \
 	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access
 
-# Runs on the two-port harnesses, which simulate about 1.7 times as fast as the four-port ones. A
-# test goes here when its code drives ports 0 and 1 only, and it counts coverage on the two-port
-# coverage harness when TOP_TB_COV names it. Every other run goes on a four-port harness, as do
-# the tests of the shared units' arbitration between more than two ports.
-TOP_TB_TWO :=
+# Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
+# when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a
+# four-port harness, as do the tests of the shared units' arbitration between more than two ports.
+TOP_TB_TWO := weight_sweep record_history_window late_demand dr1_snapshot_rule
+TOP_TB_TWO += dr3_idle_poll r2_5_sleepers r2_6_calendar_wake dr6_calendar_sleep pwr_state_walk
+TOP_TB_TWO += hint_backpressure hint_two_same hint_reset dr16_hint_horizon dr5_hint_stale
+TOP_TB_TWO += ranging_traffic dr13_window_wakes eqd_saturate window_rules reset_window
+TOP_TB_TWO += window_kind_field window_grant_words ranging_frame_load ranged_onu_n4
 
 # Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
 # the harness of the layout build, at full scale
@@ -53,21 +56,19 @@ TOP_TB_MACRO_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/macros-,$(addsuffix .result,$
 TOP_TB_PNR_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/pnr-,$(addsuffix .result,$(TOP_TB_PNR_CI)))
 TOP_TB_RESULT_NAMES = $(TOP_TB_NAMES) $(addprefix macros-,$(TOP_TB_MACROS)) $(addprefix pnr-,$(TOP_TB_PNR_CI))
 TOP_TB_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_NAMES))
+ifneq ($(filter $(TOP_TB_COV),$(TOP_TB_TWO)),)
+$(error TOP_TB_TWO names coverage runs, which count on the four-port harness: $(filter $(TOP_TB_COV),$(TOP_TB_TWO)))
+endif
 ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)),)
 $(error TOP_TB_COV, TOP_TB_TWO or TOP_TB_MACROS names runs that are not in TOP_TB_CI: \
   $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)))
 endif
 # Harness of the other runs, the one of make test when it does not count coverage
 TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_PLAIN_BIN),$(TOP_TB_BIN))
-TOP_TB_RUN_TWO_COV_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_TWO_COV_BIN),$(TOP_TB_TWO_BIN))
-TOP_TB_TWO_PLAIN_NAMES = $(filter-out $(TOP_TB_COV),$(TOP_TB_TWO))
-TOP_TB_TWO_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_TWO))
-TOP_TB_TWO_BINS = $(if $(strip $(TOP_TB_TWO_PLAIN_NAMES)),$(TOP_TB_TWO_BIN)) \
-	$(if $(strip $(TOP_TB_TWO_COV_NAMES)),$(TOP_TB_RUN_TWO_COV_BIN))
+TOP_TB_TWO_BINS = $(if $(strip $(TOP_TB_TWO)),$(TOP_TB_TWO_BIN))
 
-# Harness of one run: coverage or not, two ports or four
-top_run_harness = $(if $(filter $(1),$(TOP_TB_TWO)),$(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_RUN_TWO_COV_BIN),$(TOP_TB_TWO_BIN)),$(if \
-	$(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(TOP_TB_RUN_PLAIN_BIN)))
+# Harness of one run
+top_run_harness = $(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(if $(filter $(1),$(TOP_TB_TWO)),$(TOP_TB_TWO_BIN),$(TOP_TB_RUN_PLAIN_BIN)))
 TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
@@ -99,12 +100,9 @@ TOP_TB_PLAIN_BIN := $(TOP_TB_PLAIN_DIR)/Vgd_top
 TOP_TB_EPOCH9_DIR := build/top-tb-epoch9
 TOP_TB_EPOCH9_BIN := $(TOP_TB_EPOCH9_DIR)/Vgd_top
 
-# Harnesses of two ports at full size, with and without coverage, for the tests that drive ports
-# 0 and 1 only
+# Harness of two ports at full size without coverage, for the tests that drive ports 0 and 1 only
 TOP_TB_TWO_DIR := build/top-tb-two
 TOP_TB_TWO_BIN := $(TOP_TB_TWO_DIR)/Vgd_top
-TOP_TB_TWO_COV_DIR := build/top-tb-two-cov
-TOP_TB_TWO_COV_BIN := $(TOP_TB_TWO_COV_DIR)/Vgd_top
 
 # Full-size harness with the macro models of the RAMs and register files
 TOP_TB_MACROS_DIR := build/top-tb-macros
@@ -122,7 +120,7 @@ TESTS += test-top
 TEST_MODELS += top-tb $(if $(strip $(SIM_COVERAGE_FLAGS)),top-tb-plain) $(TOP_TB_TWO_BINS) \
 	$(if $(strip $(TOP_TB_MACROS)),top-tb-macros) $(if $(strip $(TOP_TB_PNR_CI)),top-tb-pnr)
 
-.PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-two-cov top-tb-macros \
+.PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-macros \
 	top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
 	accept-top \
 	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
@@ -154,10 +152,6 @@ $(TOP_TB_TWO_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness of two ports without coverage in $(TOP_TB_TWO_DIR)"
 	$(call top_harness,$(TOP_TB_TWO_DIR),-DGD_TB_PORTS=2,-GNUM_PORTS=2)
 
-$(TOP_TB_TWO_COV_BIN): $(TOP_TB_DEPS)
-	@echo "top: building the gd_top harness of two ports with coverage in $(TOP_TB_TWO_COV_DIR)"
-	$(call top_harness,$(TOP_TB_TWO_COV_DIR),-DGD_TB_PORTS=2,-GNUM_PORTS=2 $(SIM_COVERAGE_FLAGS) $(COV_TOP_FLAGS))
-
 $(TOP_TB_MACROS_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness with the macro models without coverage in $(TOP_TB_MACROS_DIR)"
 	$(call top_harness,$(TOP_TB_MACROS_DIR),,,$(addprefix -D,$(BUILD_DEFINES_pnr)) $(BUILD_FILES_pnr))
@@ -177,8 +171,6 @@ top-tb: $(TOP_TB_BIN)
 top-tb-plain: $(TOP_TB_PLAIN_BIN)
 
 top-tb-two: $(TOP_TB_TWO_BIN)
-
-top-tb-two-cov: $(TOP_TB_TWO_COV_BIN)
 
 top-tb-macros: $(TOP_TB_MACROS_BIN)
 
