@@ -43,7 +43,7 @@ TOP_TB_TWO += dr3_idle_poll r2_5_sleepers r2_6_calendar_wake dr6_calendar_sleep 
 TOP_TB_TWO += hint_backpressure hint_two_same hint_reset dr16_hint_horizon dr5_hint_stale
 TOP_TB_TWO += ranging_traffic dr13_window_wakes eqd_saturate window_rules reset_window
 TOP_TB_TWO += window_kind_field window_grant_words ranging_frame_load ranged_onu_n4 port_off_on
-TOP_TB_TWO += commit_boundary_writes pwr_cmd_held_read
+TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
 
 # Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
 # the harness of the layout build, at full scale
