@@ -140,7 +140,7 @@ TOP_TB_DEPS = $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/g
 top_harness = $(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(1),$(2)) $(TOP_TB_EXTRA_FLAGS) $(4) -f $(RTL_FLIST) \
 	$(LINT_WAIVERS) $(SVA_FLAGS) $(3) $(TOP_TB_PROBES) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
 
-# The harness of make test counts coverage with the flags of dv/cover, and the other two do not
+# The four-port harness of make test counts coverage with the flags of dv/cover, and the others do not
 $(TOP_TB_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness in $(TOP_TB_DIR)$(if $(strip $(SIM_COVERAGE_FLAGS)), with coverage)"
 	$(call top_harness,$(TOP_TB_DIR),,$(SIM_COVERAGE_FLAGS) $(if $(strip $(SIM_COVERAGE_FLAGS)),$(COV_TOP_FLAGS)))
