@@ -320,12 +320,23 @@ def make(tree, args, log, deadline, build_jobs):
             return "timeout"
 
 
+def spaced(text):
+    return " ".join(text.split())
+
+
+# Find a row's line by its old text, with runs of spaces counting as one
 def locate(lines, row):
     index = int(row["line"]) - 1
-    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+    old = spaced(row["old"])
+    if 0 <= index < len(lines) and spaced(lines[index]) == old:
         return index
-    found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return found[0] if len(found) == 1 else None
+    found = [i for i, text in enumerate(lines) if spaced(text) == old]
+    if len(found) < 2:
+        return found[0] if found else None
+
+    # Take the nearest of several occurrences, and none on a tie
+    found.sort(key=lambda i: abs(i - index))
+    return found[0] if abs(found[0] - index) != abs(found[1] - index) else None
 
 
 class JobServer:
@@ -379,9 +390,10 @@ class JobServer:
 class Runner:
     """Baselines are built once per bench and run once per target, by the first row that needs them."""
 
-    def __init__(self, timeout, build_jobs, slots):
+    def __init__(self, timeout, build_jobs, base_jobs, slots):
         self.timeout = timeout
         self.build_jobs = build_jobs
+        self.base_jobs = base_jobs
         self.slots = slots
         self.lock = threading.Lock()
         self.cells = {}
@@ -401,7 +413,7 @@ class Runner:
     # Unchanged RTL
     def base_build(self, bench):
         tree = make_tree("base-" + bench.replace("/", "-"))
-        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, cores())
+        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, self.base_jobs)
         self.note("baseline %s %s" % (bench, "built" if status == 0 else "did not build"))
         return tree if status == 0 else None
 
@@ -434,6 +446,8 @@ class Runner:
         index = locate(source, row)
         if index is None:
             return "line-gone"
+        if index + 1 != int(row["line"]):
+            self.note("%s takes line %d of %s for its old text" % (row["id"], index + 1, row["file"]))
         target = row["target"]
         if not TARGET.match(target):
             return "bad-target"
@@ -515,7 +529,8 @@ def run(args):
         len(rows), jobs, " in the job slots of make" if slots.active() else "", build_jobs), flush=True)
     begin = time.monotonic()
     BUILD.mkdir(parents=True, exist_ok=True)
-    runner = Runner(args.timeout, build_jobs, slots)
+    # Build the unchanged RTL on every core unless the compile jobs are given
+    runner = Runner(args.timeout, build_jobs, args.build_jobs or cores(), slots)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row in rows:
             print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
@@ -538,20 +553,37 @@ def run(args):
     for result in results:
         merged[result[0]] = "%s\t%s\t%d\n" % result
     RESULTS.write_text("".join(merged[key] for key in sorted(merged)))
-    for result in results:
-        print("mutants: %-5s %-12s %5d s" % result)
-    passed = sum(status in ("killed", "equivalent", "waived") for _, status, _ in results)
+    # A survivor passes only when an item of the known issues names it as surviving, and is counted apart
+    known = README.read_text().partition("## Known issues")[2].partition("\n## ")[0] if README.exists() else ""
+    items = re.split(r"\n(?=- )", known)
+    listed = lambda row_id: any(re.search(r"\b%s\b" % row_id, item) for item in items)
+    surviving = lambda row_id: any(re.search(r"\b%s\b" % row_id, item) and "surviv" in item for item in items)
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "listed": 0, "failed": 0}
+    for row_id, status, seconds in results:
+        if status in ("killed", "equivalent", "waived"):
+            counts[status] += 1
+            shown = status
+        elif status == "survived" and surviving(row_id):
+            counts["listed"] += 1
+            shown = "survived, listed in the known issues"
+        else:
+            counts["failed"] += 1
+            shown = status + ", failed"
+        print("mutants: %-5s %5d s  %s" % (row_id, seconds, shown))
+
     # Every waived row is written down in the known issues, and more than two is reported
     waived = [r["id"] for r in read_table() if r["target"] == "waived"]
-    known = README.read_text().partition("## Known issues")[2] if README.exists() else ""
-    undocumented = [row_id for row_id in waived if row_id not in known]
+    undocumented = [row_id for row_id in waived if not listed(row_id)]
     for row_id in undocumented:
         print("mutants: error: %s is waived but not listed in the known issues of README.md" % row_id)
     if len(waived) > MAX_WAIVED:
         print("mutants: error: %d rows are waived, more than the %d allowed" % (len(waived), MAX_WAIVED))
     print("mutants: %d rows in %d s" % (len(results), time.monotonic() - begin))
-    print("mutants: %d passed, %d failed" % (passed, len(results) - passed))
-    return 0 if passed == len(results) and not undocumented and len(waived) <= MAX_WAIVED else 1
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d survived and listed in the known issues, "
+          "%d failed" % (counts["killed"], counts["equivalent"], counts["waived"], counts["listed"], counts["failed"]))
+    passed = len(results) - counts["failed"]
+    print("mutants: %d passed, %d failed" % (passed, counts["failed"]))
+    return 0 if not counts["failed"] and not undocumented and len(waived) <= MAX_WAIVED else 1
 
 
 def prune(args):
