@@ -124,6 +124,28 @@ class Bench {
   void table_write(unsigned table, unsigned index, const uint32_t words[4]) {
     cal_bench::table_write(*top, [&] { tick(); }, [&](const std::string& why) { fail(why); }, table,
                            index, words);
+    std::copy(words, words + 4, written[table][index]);
+  }
+
+  // Read every entry of the three tables back and compare it with the words written
+  void check_tables() {
+    const int sizes[3] = {kAllocs, kOnus, kEntries};
+    for (unsigned t = 0; t < 3; t++) {
+      for (int i = 0; i < sizes[t]; i++) {
+        write(0x20, t | (unsigned(i) << 16));
+        if (write(0x24, 1) != 0) {
+          fail("read of table " + std::to_string(t) + " entry " + std::to_string(i) + " refused");
+        }
+        for (unsigned w = 0; w < 4; w++) {
+          const uint32_t data = read(0x30 + 4 * w);
+          if (data != written[t][i][w]) {
+            fail("table " + std::to_string(t) + " entry " + std::to_string(i) + " word " +
+                 std::to_string(w) + " reads " + std::to_string(data) + ", written " +
+                 std::to_string(written[t][i][w]));
+          }
+        }
+      }
+    }
   }
 
   void random_state() {
@@ -258,6 +280,7 @@ class Bench {
   Onu onu[kOnus];
   Sla sla[kAllocs];
   Cal cal[kEntries];
+  uint32_t written[3][std::max({kAllocs, kOnus, kEntries})][4] = {};
   std::vector<std::vector<uint64_t>> beats;
   unsigned copy_done = 0;
   uint64_t cycle = 0;
@@ -276,6 +299,7 @@ int main(int argc, char** argv) {
   for (int r = 0; r < rounds; r++) {
     bench.random_state();
     bench.write_state();
+    bench.check_tables();
     const unsigned expect = bench.expected_reason();
     const uint32_t before = bench.read(0x104);
     bench.beats.clear();
@@ -297,7 +321,7 @@ int main(int argc, char** argv) {
       if (!bench.beats.empty() || bench.copy_done != 0) bench.fail("copy after a refusal");
       refused[reason]++;
     }
-    std::printf("cfg_cal: round %d: reason %u as expected\n", r, reason);
+    std::printf("cfg_cal: round %d: tables read back, reason %u as expected\n", r, reason);
   }
   gd_cover::write(bench.context.get());
   std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
