@@ -299,7 +299,6 @@ int main(int argc, char** argv) {
   for (int r = 0; r < rounds; r++) {
     bench.random_state();
     bench.write_state();
-    bench.check_tables();
     const unsigned expect = bench.expected_reason();
     const uint32_t before = bench.read(0x104);
     bench.beats.clear();
@@ -321,8 +320,13 @@ int main(int argc, char** argv) {
       if (!bench.beats.empty() || bench.copy_done != 0) bench.fail("copy after a refusal");
       refused[reason]++;
     }
-    std::printf("cfg_cal: round %d: tables read back, reason %u as expected\n", r, reason);
+    std::printf("cfg_cal: round %d: reason %u as expected\n", r, reason);
   }
+
+  // Read the tables back only after the last round. A read command clears the table unit's
+  // relevance flag of the last write, so a read inside the rounds would change what follows.
+  bench.check_tables();
+  std::printf("cfg_cal: every entry of the last round read back as written\n");
   gd_cover::write(bench.context.get());
   std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
               applied, refused[1], refused[2]);
