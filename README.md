@@ -99,7 +99,8 @@ of its own, and only the 26 tests that `TOP_TB_COV` names run on the coverage ha
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
 release with an empty HOME, on the 8-core machine, while two layouts of lower priority
 shared it. That run took 1,867 s in all, and its checks used 12,115 s of CPU time. The
-four mutant rows M041, M042, M043 and M046 joined the table after it.
+mutant rows M041, M042, M043 and M046 and the nine rows that came back to the table
+joined it after that run.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
@@ -107,7 +108,7 @@ four mutant rows M041, M042, M043 and M046 joined the table after it.
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 98 s (57 s CPU) |
 | models of `make test` | every bench, the reference model's self-test and the two top-level harnesses, with and without coverage, built before the checks | 481 s (2,007 s CPU) |
 | `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,380 s (7,390 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench or one top-level test, one row per core, failing on any row that is not killed or waived | 650 s (1,940 s CPU) for the 25 rows of the time |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 650 s (1,940 s CPU) for the 25 rows of the time |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (3 s CPU) after `make test` |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 508 s (693 s CPU) |
 | `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,864 s (12,115 s CPU) |
@@ -438,37 +439,36 @@ a test, a probe or by reasoning.
   regions of the job's own cycle. A job that starts after the port's next boundary is
   allocated with the next cycle's regions, so it could be shortened at packing. No rule
   bounds the job start, and no test makes a job start that late.
-- The mutant table holds 29 rows, three for each unit but `gd_qwin`, which has two. The
-  six rows proved equivalent with eqy (M012, M019, M024, M025, M039 and M045) and M044
-  left it for `dv/mutants/pruned.tsv`, and M041 to M043 and M046 were drawn in their
-  place. M008, M020, M026, M032 and M037 did
-  not build, and the lines of M007, M011, M013 and M031 are gone (M031's text now occurs
-  twice in its file). M032 and M037 each gave a state the encoding of another state. M034,
-  M039 and M040 were drawn in place of M032, M037 and M031. M037 was pruned on Verilator's
-  lint of its faulty copy rather than on a run of the script.
+- The mutant table holds 38 rows. The six rows that eqy proves equivalent (M012, M019,
+  M024, M025, M039 and M045), M044, and M011 and M031, whose statements are still in the
+  design, had left it for `dv/mutants/pruned.tsv` and came back in this release with
+  their own faults. The rows drawn in their place stay, so `gd_alloc` and `gd_cal` have
+  five rows and `gd_cfg`, `gd_out`, `gd_est` and `gd_qwin` four. M008, M020, M026, M032
+  and M037 do not build, and the lines of M007 and M013 are gone. The six proofs add
+  1,925 s of row time to `make mutants`, 874 s of it for M039.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
   value in the allocator's item pipeline) cannot change an output by reasoning, but no
   test can kill them and no eqy proof was finished. For M006 the induction of depth 10
   over the packer found a counterexample that was not analysed, and a PDR run that left
   the cut size unit unmatched still had 11 of 1,460 partitions open when it was stopped
-  after about 40 minutes. M010's fault reaches the outputs of the item pipeline, so a
-  proof needs the gather sums and the job control of `gd_alloc` as well. The rows that
-  survived their tests and were proved equivalent with eqy left the table instead.
+  after about 40 minutes. A third script read the packer as the map RAM takes its
+  entries and proved 1,931 of 1,943 partitions, and the 12 that read the size result
+  were still open when it was stopped. M010's fault reaches the outputs of the item
+  pipeline, so a proof needs the gather sums and the job control of `gd_alloc` as well.
   *Gerygone-DBA verification* gives the reasons.
-- M044 (the reset value of the ranged flag of the window placement) cannot change an
-  output by reasoning. The first report plan that the placement takes clears the flag,
-  and the gather of `gd_est`, its only reader, starts only after the placement is ready
-  for that plan. No eqy proof was written, because it would need `gd_qwin`, `gd_alloc`
-  and `gd_est` together, and no waiver is left. It survived `reset_window` and
-  `ranged_onu_n1`, each in a run of its own, and left the mutant table for
-  `dv/mutants/pruned.tsv` without a proof, so `gd_qwin` has two rows (M036, M038)
-  where the draw aims at three, and no row was drawn in its place.
-- M011 left the table because its old text no longer occurs. The statement it changed,
-  the default of the marker in `gd_out_emit`, is still there with aligned spacing. A row
-  matches its line by the exact text apart from the spaces at either end, and that rule
-  is kept, so the fault that `truncation_markers` was added to catch is no longer run,
-  and a reformatting of the RTL can prune rows in the same way.
+- M044 (the reset value of the ranged flag of the window placement) survives
+  `reset_window`, its target, and no kill or proof covers it. By reasoning it cannot
+  change an output. The first report plan that the placement takes clears the flag, and
+  the gather of `gd_est`, its only reader, starts only after the placement is ready for
+  that plan. No eqy proof was written, because it would need `gd_qwin`, `gd_alloc` and
+  `gd_est` together. No waiver is left, so it stays in the table as a survivor, and
+  `make mutants` passes it only because this item lists it.
+- A mutant row matches its line with every run of spaces counted as one. When its old
+  text occurs more than once in the file, it takes the occurrence nearest its line
+  number. The texts of M031 and M039 each occur twice, so their line numbers must follow
+  their lines when lines above them are added or removed, or a row can take the other
+  statement.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
   240 allocs of about 0.05 words a cycle each, 2 allocs got 2 and 3 words over 64 cycles
   against water-filling shares of 3.28 and 4.03 words, 1.28 and 1.03 words short where
