@@ -531,8 +531,9 @@ a test, a probe or by reasoning.
   the six checks took 1,867 s (31.1 minutes) against the target of 30 minutes, in a clean
   clone on the 8-core machine while two layouts of lower priority shared it. The checks
   used 12,115 s of CPU time, so a 2-core machine needs at least 101 minutes against the
-  target of 100, and more with the four mutant rows added after that run (282 s on their
-  own). That figure is worked out from the CPU time, and no run on 2 cores was made. A
+  target of 100, and more with the mutant rows added after that run (282 s for M041,
+  M042, M043 and M046 on their own, and 1,925 s of row time for the six eqy proofs that
+  came back). That figure is worked out from the CPU time, and no run on 2 cores was made. A
   run in which every top-level test counted coverage and eqy proved the equivalent mutant
   rows used 16,855 s of CPU time. The largest parts left are `make test` (61% of the CPU
   time, most of it the top-level tests) and the builds of the models (17%).
