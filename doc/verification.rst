@@ -852,6 +852,7 @@ Before a row's target was changed, the row was run against the new target with
 Row    New target          How the new target caught it
 =====  ==================  ===========================================================
 M001   ``test-cal-cfg``    The assertion ``a_one_shadow_write`` of ``gd_cfg_port``.
+M010   ``test-alloc-two``  The assertion ``a_lane_parity`` of ``gd_alloc_gather`` in cycle 10 of each test.
 M030   ``test-cal-cfg``    No write response by cycle 5,068.
 M031   ``test-cal-cfg``    SLA entry 0 read back after the last round with other data than written, at cycle 711,787.
 M040   ``test-cal-cfg``    The write of calendar entry 0 refused at cycle 1,862.
@@ -927,8 +928,8 @@ still in the design, so all nine came back in this release with their own ids an
 faults. M011 keeps its old text, which matches the realigned statement under the
 spacing rule above. M031 carries line 321, the SLA read from which it was drawn, and the
 other occurrence, at line 326, is the SLA read for a calendar entry. The six proved rows
-run their eqy scripts again in ``make mutants``. M044 runs ``reset_window``, survives it
-and is listed in the known issues of the README, because both waivers are taken. The
+run their eqy scripts again in ``make mutants``. M044 survived ``reset_window`` again in
+this release and is waived, with the waiver that M010 freed (see below). The
 rows drawn in place of rows that left (M034, M039, M040 and M041 to M046) stay, because
 the table only grows. ``gd_cfg``, ``gd_out``, ``gd_est`` and ``gd_qwin`` therefore have
 four rows, ``gd_alloc`` and ``gd_cal`` five, and the table 38. No row's fault text has
@@ -943,7 +944,7 @@ an overlapping enumeration value for M032 and M037), and the unchanged copy pass
 the five stay in ``dv/mutants/pruned.tsv`` with M007 and M013. This check is a lint run
 outside the script, not a run of ``make mutants``.
 
-The results below are from five runs on the RTL of this release, on the shared 8-core
+The results below are from six runs on the RTL of this release, on the shared 8-core
 machine while other jobs kept its load between 14 and 34. A row's time includes the build
 of its faulty copy, and for the first row of each bench in a run also the build and run of
 the unchanged RTL, so the times are longer than on an idle machine. No single
@@ -961,7 +962,11 @@ the unchanged RTL, so the times are longer than on an idle machine. No single
 4. ``scripts/mutants.py run --ids M003 M004 M017 M036 M038 M043 --jobs 1 --build-jobs 2``
    ran the rows of the full top-level harness. @RUN4@
 5. ``scripts/mutants.py run --ids M006 M010 M014 M015 M016 M018 M034 --jobs 1
-   --build-jobs 2`` ran the rows of the one-port top level and the two waived rows. @RUN5@
+   --build-jobs 2`` ran the rows of the one-port top level, with M006 and M010 then
+   waived. @RUN5@
+6. ``scripts/mutants.py run --ids M010 --target test-alloc-two --jobs 1 --build-jobs 1``
+   took 196 s and killed M010, which then took that target. M044 became the second waived
+   row after runs 1 to 5.
 
 A row marked R in the run column was not run on this branch. Its result and time are
 those of the final ``.ci/run`` of this release (for M043, of the run of its own draw), on
@@ -1117,12 +1122,18 @@ unit and the nets that read its result unmatched. SAT with induction of depth 10
 step, because the result valid bit feeds the packer's next request, so an induction that
 starts from two unequal valid chains keeps them unequal. PDR had not decided the first two
 of the 12 after 8 minutes on the shared machine when the run was stopped, and the script
-was not kept. M010 sets the stage-15 valid bit of the allocator's item pipeline at reset,
-which sends one item with the pipeline's old contents into the gather sums in the first
-cycle after reset. The gather clear at the start of the first job, at least three cycles
-later, removes it, so no grant or summary changes. An eqy run on ``gd_alloc_item`` alone
-fails at the stage-16 outputs, as it must, so a proof needs the gather and the job control
-of ``gd_alloc`` as well.
+was not kept. M044, the other waived row, is described above.
+
+M010 was waived until this release. It sets the stage-15 valid bit of the allocator's item
+pipeline at reset, which sends one item with the pipeline's old contents into the gather
+in the first cycle after reset. The gather clear at the start of the first job removes
+the item from the sums, which is why the row was waived. The item is also stored in the
+work list when its old work bit is set, though. The bench of ``test-alloc-two`` starts
+every register without a reset from random values, and the stored item trips the
+assertion ``a_lane_parity`` of ``gd_alloc_gather`` in cycle 10 of each of its tests,
+because the item's index has the parity of the other lane. ``scripts/mutants.py run --ids
+M010 --target test-alloc-two`` killed it in 196 s, and ``test-alloc-two`` is now its
+target.
 
 The proofs use the SAT strategy of eqy, and SymbiYosys with Bitwuzla or with the PDR
 engine of ABC. M012 (the reset value of the running weight sum of the level scan) is

@@ -440,30 +440,29 @@ a test, a probe or by reasoning.
   allocated with the next cycle's regions, so it could be shortened at packing. No rule
   bounds the job start, and no test makes a job start that late.
 - The mutant table holds 38 rows. The six rows that eqy proves equivalent (M012, M019,
-  M024, M025, M039 and M045), M044, and M011 and M031, whose statements are still in the
-  design, had left it for `dv/mutants/pruned.tsv` and came back in this release with
-  their own faults. The rows drawn in their place stay, so `gd_alloc` and `gd_cal` have
-  five rows and `gd_cfg`, `gd_out`, `gd_est` and `gd_qwin` four. M008, M020, M026, M032
+  M024, M025, M039 and M045), M044, which no test kills, and M011 and M031, whose
+  statements are still in the design, had left it for `dv/mutants/pruned.tsv` and came
+  back in this release with their own faults. The rows drawn in their place stay, so
+  `gd_alloc` and `gd_cal` have five rows and `gd_cfg`, `gd_out`, `gd_est` and `gd_qwin`
+  four. M008, M020, M026, M032
   and M037 do not build, and the lines of M007 and M013 are gone. The six proofs add
   1,925 s of row time to `make mutants`, 874 s of it for M039.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
-  flag of the burst builder's cut size unit while it takes no request) and M010 (a reset
-  value in the allocator's item pipeline) cannot change an output by reasoning, but no
-  test can kill them and no eqy proof was finished. For M006 the induction of depth 10
-  over the packer found a counterexample that was not analysed, and a PDR run that left
-  the cut size unit unmatched still had 11 of 1,460 partitions open when it was stopped
-  after about 40 minutes. A third script read the packer as the map RAM takes its
-  entries and proved 1,931 of 1,943 partitions, and the 12 that read the size result
-  were still open when it was stopped. M010's fault reaches the outputs of the item
-  pipeline, so a proof needs the gather sums and the job control of `gd_alloc` as well.
-  *Gerygone-DBA verification* gives the reasons.
-- M044 (the reset value of the ranged flag of the window placement) survives
-  `reset_window`, its target, and no kill or proof covers it. By reasoning it cannot
-  change an output. The first report plan that the placement takes clears the flag, and
-  the gather of `gd_est`, its only reader, starts only after the placement is ready for
-  that plan. No eqy proof was written, because it would need `gd_qwin`, `gd_alloc` and
-  `gd_est` together. No waiver is left, so it stays in the table as a survivor, and
-  `make mutants` passes it only because this item lists it.
+  flag of the burst builder's cut size unit while it takes no request) cannot change an
+  output by reasoning, but no test can kill it and no eqy proof was finished. The
+  induction of depth 10 over the packer found a counterexample that was not analysed, and
+  a PDR run that left the cut size unit unmatched still had 11 of 1,460 partitions open
+  when it was stopped after about 40 minutes. A third script read the packer as the map
+  RAM takes its entries and proved 1,931 of 1,943 partitions, and the 12 that read the
+  size result were still open when it was stopped. *Gerygone-DBA verification* gives the
+  reasons.
+- M044 (the reset value of the ranged flag of the window placement) is waived, with the
+  waiver that M010 freed when `test-alloc-two` killed it. It survived `reset_window` and
+  `ranged_onu_n1`, and no proof covers it. By reasoning it cannot change an output. The
+  first report plan that the placement takes clears the flag, and the gather of
+  `gd_est`, its only reader, starts only after the placement is ready for that plan. No
+  eqy proof was written, because it would need `gd_qwin`, `gd_alloc` and `gd_est`
+  together.
 - A mutant row matches its line with every run of spaces counted as one. When its old
   text occurs more than once in the file, it takes the occurrence nearest its line
   number. The texts of M031 and M039 each occur twice, so their line numbers must follow
