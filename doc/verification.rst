@@ -960,10 +960,11 @@ the unchanged RTL, so the times are longer than on an idle machine. No single
    M031 M033 M035 M040 M041 M042 M046 --jobs 2 --build-jobs 1"`` ran the rows of the unit
    benches with the final configuration bench. It took 689 s and killed all 17 rows.
 4. ``scripts/mutants.py run --ids M003 M004 M017 M036 M038 M043 --jobs 1 --build-jobs 2``
-   ran the rows of the full top-level harness. @RUN4@
+   ran the rows of the full top-level harness. It was stopped after 31 minutes, when
+   M003, M004, M017 and M036 were killed and M038 and M043 had not run.
 5. ``scripts/mutants.py run --ids M006 M010 M014 M015 M016 M018 M034 --jobs 1
    --build-jobs 2`` ran the rows of the one-port top level, with M006 and M010 then
-   waived. @RUN5@
+   waived. It took 1,185 s and killed the other five rows.
 6. ``scripts/mutants.py run --ids M010 --target test-alloc-two --jobs 1 --build-jobs 1``
    took 196 s and killed M010, which then took that target. M044 became the second waived
    row after runs 1 to 5.
@@ -977,18 +978,18 @@ Row    Unit      Class    Result      Time (s)  Run  Target
 =====  ========  =======  ==========  ========  ===  =============================================
 M001   gd_cfg    control  killed      59        3    ``test-cal-cfg``
 M002   gd_alloc  control  killed      164       3    ``test-alloc-two``
-M003   gd_est    data     killed      180       R    ``main_small``
-M004   gd_est    control  killed      119       R    ``main_small``
-M006   gd_burst  data     waived      0         5    none, see below
+M003   gd_est    data     killed      968       4    ``main_small``
+M004   gd_est    control  killed      270       4    ``main_small``
+M006   gd_burst  data     waived      0         -    none, see below
 M009   gd_burst  data     killed      371       3    ``test-burst-small``
-M010   gd_alloc  control  waived      0         5    none, see below
+M010   gd_alloc  control  killed      196       6    ``test-alloc-two``
 M011   gd_out    data     killed      668       2    ``truncation_markers``
 M012   gd_alloc  data     equivalent  13        1    ``equivalent:dv/mutants/M012.eqy``
-M014   gd_out    data     killed      127       R    ``test-cal-top``
-M015   gd_out    control  killed      155       R    ``test-cal-top``
-M016   gd_rpt    control  killed      127       R    ``test-cal-top``
-M017   gd_rpt    data     killed      155       R    ``axil_access``
-M018   gd_rpt    control  killed      25        R    ``test-cal-top``
+M014   gd_out    data     killed      501       5    ``test-cal-top``
+M015   gd_out    control  killed      203       5    ``test-cal-top``
+M016   gd_rpt    control  killed      197       5    ``test-cal-top``
+M017   gd_rpt    data     killed      212       4    ``axil_access``
+M018   gd_rpt    control  killed      142       5    ``test-cal-top``
 M019   gd_est    data     equivalent  154       1    ``equivalent:dv/mutants/M019.eqy``
 M021   gd_hint   control  killed      67        3    ``test-hint-four``
 M022   gd_hint   data     killed      28        3    ``test-hint-four``
@@ -1001,16 +1002,16 @@ M029   gd_pwr    control  killed      34        3    ``test-pwr``
 M030   gd_cfg    control  killed      37        3    ``test-cal-cfg``
 M031   gd_cfg    data     killed      41        3    ``test-cal-cfg``
 M033   gd_cal    control  killed      65        3    ``test-cal-cal``
-M034   gd_out    data     killed      25        R    ``test-cal-top``
+M034   gd_out    data     killed      140       5    ``test-cal-top``
 M035   gd_burst  control  killed      112       3    ``test-burst-small``
-M036   gd_qwin   control  killed      151       R    ``dr14_commit_window``
+M036   gd_qwin   control  killed      263       4    ``dr14_commit_window``
 M038   gd_qwin   data     killed      415       R    ``eqd_saturate``
 M039   gd_qwin   data     equivalent  874       1    ``equivalent:dv/mutants/M039.eqy``
 M040   gd_cfg    data     killed      40        3    ``test-cal-cfg``
 M041   gd_cal    data     killed      35        3    ``test-cal-cal``
 M042   gd_cal    control  killed      33        3    ``test-cal-cal``
 M043   gd_est    data     killed      270       R    ``dr4_wake_all``
-M044   gd_qwin   data     survived    546       2    ``reset_window``
+M044   gd_qwin   data     waived      0         -    none, see above
 M045   gd_alloc  data     equivalent  219       1    ``equivalent:dv/mutants/M045.eqy``
 M046   gd_alloc  data     killed      86        3    ``test-alloc-two``
 =====  ========  =======  ==========  ========  ===  =============================================

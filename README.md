@@ -284,7 +284,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.1% of lines and 98.0% of branches of `rtl/`. Every unit at least 98.5% of lines and 96.3% of branches, 1 line excluded, all 32 cover points hit | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 27 killed and 2 waived of 29. The 25 older rows passed in one `make mutants` of 649 s in the final `.ci/run` of this release, and M041, M042, M043 and M046 in a run of their own (282 s). Six rows proved equivalent with eqy and M044, which no test kills and no proof covers, left the table | `make mutants`, `scripts/mutants.py run --ids` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr` on this release, before placement, is below. It was
 run on the final RTL of the release, after `gnt_tlast_o` was gated with valid. An earlier
