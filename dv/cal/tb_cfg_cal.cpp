@@ -133,6 +133,28 @@ class Bench {
   void table_write(unsigned table, unsigned index, const uint32_t words[4]) {
     cal_bench::table_write(*top, [&] { tick(); }, [&](const std::string& why) { fail(why); }, table,
                            index, words);
+    std::copy(words, words + 4, written[table][index]);
+  }
+
+  // Read every entry of the three tables back and compare it with the words written
+  void check_tables() {
+    const int sizes[3] = {kAllocs, kOnus, kEntries};
+    for (unsigned t = 0; t < 3; t++) {
+      for (int i = 0; i < sizes[t]; i++) {
+        write(0x20, t | (unsigned(i) << 16));
+        if (write(0x24, 1) != 0) {
+          fail("read of table " + std::to_string(t) + " entry " + std::to_string(i) + " refused");
+        }
+        for (unsigned w = 0; w < 4; w++) {
+          const uint32_t data = read(0x30 + 4 * w);
+          if (data != written[t][i][w]) {
+            fail("table " + std::to_string(t) + " entry " + std::to_string(i) + " word " +
+                 std::to_string(w) + " reads " + std::to_string(data) + ", written " +
+                 std::to_string(written[t][i][w]));
+          }
+        }
+      }
+    }
   }
 
   void random_state() {
@@ -344,6 +366,7 @@ class Bench {
   Onu onu[kOnus];
   Sla sla[kAllocs];
   Cal cal[kEntries];
+  uint32_t written[3][std::max({kAllocs, kOnus, kEntries})][4] = {};
   std::vector<std::vector<uint64_t>> beats;
   std::vector<bool> active = std::vector<bool>(kOnus, false);
   unsigned copy_done = 0;
@@ -409,6 +432,11 @@ int main(int argc, char** argv) {
     std::printf("cfg_cal: round %d: reason %u as expected, %u ranging requests refused\n", r, reason,
                 refusals);
   }
+
+  // Read the tables back only after the last round. A read command clears the table unit's
+  // relevance flag of the last write, so a read inside the rounds would change what follows.
+  bench.check_tables();
+  std::printf("cfg_cal: every entry of the last round read back as written\n");
   gd_cover::write(bench.context.get());
   std::printf("cfg_cal: PASS, %d commits applied, %d refused for the region, %d for movement\n",
               applied, refused[1], refused[2]);
