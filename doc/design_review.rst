@@ -226,9 +226,10 @@ where the specification was at fault, then in the RTL and the reference model.
      - ``ranging_frame_load`` (top), ``FRAME_NUM`` writes before and after the window's map
    * - RV-5
      - A ranging grant gave its ONU a second burst in a frame.
-     - fixed, with a known issue for ranged calendar ONUs
-     - A ranged ONU is left out of its cycle's allocation and gets no calendar or report
-       grant in the frame of its window.
+     - fixed
+     - A ranged ONU is left out of its cycle's allocation and gets no report grant in the
+       frame of its window. It holds no calendar entry (see RV-8), so it has no calendar
+       grant there either.
      - ``ranged_onu_n1`` and ``ranged_onu_n4`` (top), and the one-burst check of the framer in every test
    * - RV-6
      - At the top, N = 4, 2 of 240 best-effort allocs ended 1.47 words short of
@@ -242,3 +243,81 @@ where the specification was at fault, then in the RTL and the reference model.
      - fixed
      - A read during the walk is answered when the walk has finished.
      - ``pwr_state_walk`` (top)
+
+Second review of the RTL
+------------------------
+
+A later review of the RTL and its known issues found the faults and gaps below. Faults 1
+to 3 were fixed in the specification, the RTL and the reference model, each with a test
+that failed on the earlier RTL. The others are gaps in the tests and in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+   * - RV-8
+     - A ranged calendar ONU lost its due calendar grants, low-latency ones included, in
+       the frame of its ranging window, so not every low-latency grant was delivered while
+       windows ran.
+     - fixed
+     - A ``RANGE_CMD`` write for an ONU that holds a used entry of the active calendar of
+       its port gets SLVERR, is counted in ``CNT_RANGE_REFUSED`` and sets ``STATUS`` [11]
+       with port event 7. A queued request whose ONU a later commit gives calendar entries
+       is refused the same way at the head of the queue. No calendar grant is dropped
+       because of ranging.
+     - ``ranged_onu_n1``, ``ranged_onu_n4``, ``ranged_onu_commit_n1`` and
+       ``ranged_onu_commit_n4`` (top), ``test-cal-cfg``, and the framer's count of every
+       due low-latency grant, ranged ONUs included, in every top-level test
+   * - RV-9
+     - A ``FRAME_NUM`` write inside a cycle renumbered the frames after the boundary that
+       placed the cycle's windows, so a window that ran into the next frame could cover a
+       calendar slot that the new number made due there.
+     - fixed
+     - A write to a locked port takes effect at the port's next cycle boundary, one cycle
+       later when a window of the last cycle runs into the first frame of the new cycle.
+       Stored hints are kept by the epoch of their frame.
+     - ``frame_num_cycle`` (top), writes in every frame position of an N = 4 cycle and in
+       its boundary cycle, ``frame_timing`` and ``ranging_frame_load`` (top), ``test-hint``
+   * - RV-10
+     - The calendar grant lists and the awake bits paired with maps by order only, so a
+       burst builder a whole frame behind its snapshots took those of the next frame.
+     - fixed, tested in the unit testbenches
+     - Every list and awake-bit set carries the frame tag of its snapshot. A map whose list
+       or awake bits are of another frame is dropped with a truncation marker and missed at
+       its deadline, and ``a_cal_tag`` and ``a_awake_tag`` fail.
+     - ``frame_tags``, ``held_output`` and ``windows_held`` (``test-burst``), ``test-out``
+   * - RV-11
+     - A record of the newest cycle applied before that cycle's write-back, and an
+       allocation job that starts after its port's next boundary, were excluded by the
+       timing rules but checked nowhere.
+     - checked
+     - ``a_record_after_wb`` in ``gd_est`` and ``a_job_in_cycle`` in ``gd_alloc``.
+     - every top-level test
+   * - RV-12
+     - No test of ``make test`` ran the macro models, so the read timing of the macro tiles
+       and the output buffer of the FIFO were simulated only outside CI.
+     - fixed
+     - ``make test`` runs five tests with the macro models.
+     - ``main_full`` and ``main_small`` on the harness of the layout build, and
+       ``main_small``, ``dr4_wake_all`` and ``uc5_windows`` on the full-size harness built
+       with ``GD_ASAP7_MACROS``
+   * - RV-13
+     - Cases that the known issues named had no test: a commit copy of a parked entry
+       followed by wakes, ``RANGE_CMD`` with a full queue and ``EQD_FIFO`` reads at the
+       snapshot and boundary cycles, and the fields of an empty ``EQD_FIFO`` read.
+     - tested, one test fails and one target is missed
+     - Tests added. The harness compares every bit of every ``EQD_FIFO`` read.
+     - ``commit_parked_reads`` (reports a missed read target, see the README),
+       ``range_full_edges`` and ``eqd_read_edges`` (top). ``range_full_after_boundary``
+       fails and runs in ``make test-top-hazard``, outside ``make test``
+   * - RV-14
+     - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
+       CI.
+     - not fixed
+     - 27 top-level tests that drive ports 0 and 1 only run on a two-port harness.
+     - ``make ci``, figures in the README

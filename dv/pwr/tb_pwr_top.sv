@@ -58,6 +58,7 @@ module tb_pwr_top
 
   // Settled frame and report list
   output logic [NUM_ONUS-1:0] onu_awake_o,
+  output gd_pkg::frame_tag_t  onu_awake_tag_o,
   output logic [NUM_ONUS-1:0] onu_gather_o,
   output logic                frame_ready_o,
   input  logic [NUM_ONUS-1:0] onu_burst_i,
@@ -166,6 +167,7 @@ module tb_pwr_top
     .dyn_ready_o      (dyn_ready_o),
     .rep_start_i      (cal_start),
     .onu_awake_o      (onu_awake_o),
+    .onu_awake_tag_o  (onu_awake_tag_o),
     .onu_gather_o     (onu_gather_o),
     .pwr_frame_ready_o(frame_ready_o),
     .onu_burst_i      (onu_burst_i),
