@@ -51,9 +51,12 @@ the window grant words ``Wg`` of ``REPORT`` [15:8]. The placement sets ``rs(k)``
 and the window grant goes into the map after the report grants that start before it.
 The window grant carries ``Wg`` words and the window field, with bit 53 set for a
 ranging grant. The ONU of a placed ranging window is ranged for the cycle. The model
-leaves it out of the cycle's gather, drops its calendar grants and its report grant in
-the window's frame, and sets its ranging flag from the frame of the map header that
-carries the grant, when that map is assembled. Ranging results are applied, saturated
+leaves it out of the cycle's gather, drops its report grant in the window's frame, and
+sets its ranging flag from the frame of the map header that carries the grant, when that
+map is assembled. The model refuses a ranging request for an ONU of the active calendar
+at its write and at the head of the queue, takes a ``FRAME_NUM`` write at the next
+boundary and holds it under a window of the last cycle, and stores hints by the snapshot
+count of their frame. Ranging results are applied, saturated
 and posted to ``EQD_FIFO`` at acceptance, and a read of ``EQD_FIFO`` pops the model's
 copy. Its self-test places windows worked out by hand (a window that fits, spills
 inside a cycle and into the next, a due slot under a spill, a carried window and the
