@@ -231,9 +231,15 @@ Test                        What it covers
 ``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
 ``window_kind_field``       ONU 255 and ONU 0, both provisioned, are ranged in turn at N = 2 beside a discovery window in the first frame of every cycle. The framer tells the kinds apart by bit 53, and every result is applied and read back from ``EQD_FIFO``.
 ``window_grant_words``      ``REPORT`` [7:0] 0 with 9 and then 200 window grant words, discovery windows of 1 and 100 words, ranging, and woken ONUs. No report grant is sent, every window grant has ``Wg`` words, the window length is ``OH0 + wire0(Wg)``, and a ``REPORT`` write with [15:8] 0 is refused and changes nothing.
-``ranging_frame_load``      At N = 4 a ``FRAME_NUM`` load renumbers the frames between the boundary that places a ranging window and its map, and again after its map. Each result is applied and read back from ``EQD_FIFO``, and ``CNT_RANGING`` stays 0.
-``ranged_onu_n1``           Calendar ONUs and dynamic ONUs are ranged in turn at N = 1, every other pair put to sleep and woken just before the boundary, so that the ranged ONU had a calendar grant, dynamic grants or a report grant due in the window's frame. The one-burst check covers the ranging grant.
+``ranging_frame_load``      At N = 4 ``FRAME_NUM`` writes are made between the boundary that places a ranging window and its map, and after its map. Each write takes effect at the next boundary, each result is applied and read back from ``EQD_FIFO``, and ``CNT_RANGING`` stays 0.
+``ranged_onu_n1``           Calendar ONUs and dynamic ONUs are queued for ranging in turn at N = 1, every other pair put to sleep and woken just before the boundary. A request for a calendar ONU gets SLVERR, ``CNT_RANGE_REFUSED`` and ``STATUS`` [11], and that ONU's calendar grants are checked in the next cycle. A ranged dynamic ONU had dynamic grants or a report grant due in the window's frame. The one-burst check covers the ranging grant.
 ``ranged_onu_n4``           The same at N = 4, where a woken ranged ONU also gets report grants in the other frames of its cycle.
+``ranged_onu_commit_n1``    A ranging request for a dynamic ONU is queued, and a commit gives that ONU a calendar entry before its window is placed. The request is refused at the head of the queue with its count and flag, no ranging grant is sent, and the ONU's calendar grants are delivered. N = 1.
+``ranged_onu_commit_n4``    The same at N = 4.
+``frame_num_cycle``         At N = 4, with calendar entries of intervals 2, 4 and 8 and windows that run into the next frame, ``FRAME_NUM`` is written after each snapshot of the cycle and in the boundary cycle. No grant falls inside a window, every low-latency grant is delivered and every map matches the model.
+``commit_parked_reads``     A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules.
+``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
+``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
 ==========================  ==============================================================
 
 Reprovisioning tests
@@ -613,7 +619,7 @@ counts the lines of the bound checks of ``dv/formal`` or of the cover modules
 
 Of the top-level tests, only those that ``TOP_TB_COV`` in ``dv/top/test.mk`` names run on
 the coverage harness, and the others run on the harness without coverage
-(``build/top-tb-plain``). The list holds 26 of the 65 tests. It was chosen from a
+(``build/top-tb-plain``). The list holds 27 of the 71 tests. It was chosen from a
 ``make ci`` in which every top-level test counted coverage: a greedy choice, by new points
 per cycle of run time, of the tests that together hit every line, branch and cover point
 that the 62 tests of that run hit beyond the benches (21 tests), plus the five tests named
@@ -621,6 +627,11 @@ after a corner case of the cover points (``rate_switch_mid_cycle``, ``deleted_al
 ``big_onu``, ``hint_window``, ``dr1_wake_edges``) and ``r2_2_window_skip``. The next
 ``make ci`` with the list gave the same hit lines and branches, unit for unit. A test that
 is added later and reaches new logic must be added to the list to count.
+``frame_num_cycle`` joined it because it alone hits the cover points of a held, a
+replaced and a boundary-cycle ``FRAME_NUM`` load. The other five tests added with it
+(``ranged_onu_commit_n1``, ``ranged_onu_commit_n4``, ``commit_parked_reads``,
+``range_full_edges`` and ``eqd_read_edges``) run without coverage, and no run measured
+what they would add.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
 of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,

@@ -11,7 +11,7 @@ TOP_TB_CXX_JOBS ?= 4
 
 # Continuous integration runs, a test name with an optional frame-count scale, longest first
 # so that the last runs to start are short ones
-TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
+TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
 	record_history_window:0.5 power_states uc4_fronthaul_short uc5_windows r2_6_calendar_wake \
 	dr1_wake_edges reset_asleep pwr_state_walk eqd_overflow eqd_saturate uc6_reprovision:0.08 \
 	hint_window dr13_window_wakes dr6_calendar_sleep r2_2_window_skip hint_deleted_alloc \
@@ -25,17 +25,18 @@ TOP_TB_CI := backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
 	commit_boundary_writes pwr_cmd_held_read wake_all_parked main_small:0.42 dr12_fec_packed:0.8 \
 	calendar_check overload_short axil_access \
 	window_model_check harness_selftest
-TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4 frame_num_cycle
+TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 
-# Runs that count coverage. With the unit benches they hit every line, branch and cover
-# point that the whole list hits, and the other runs use the harness without coverage,
-# which runs them in a little over half the time.
+# Runs that count coverage, chosen from a run in which every test of the time counted it.
+# A later test counts only once it is listed here. The other runs use the harness without
+# coverage, which runs them in a little over half the time.
 TOP_TB_COV := backpressure_hold dr11_commit_refused rate_switch_mid_cycle uc5_windows \
 	dr1_wake_edges reset_asleep eqd_overflow hint_window r2_2_window_skip hint_deleted_alloc \
 	frame_timing error_records hint_snapshot_edges truncation_markers deleted_alloc_record \
 	eqd_back_to_back dr4_wake_all dr14_commit_window ranged_onu_n1 rate_switch_window \
-	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access
+	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access \
+	frame_num_cycle
 
 # Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
 # when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a

@@ -102,7 +102,7 @@ tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, a
 every Verilator build compiles through ccache (cache in `build/ccache`). The builds of
 `make test` count coverage, so `make coverage` only adds the report of the files that
 the runs of `make test` write. The top-level tests run longest first, each in a process
-of its own, and only the 26 tests that `TOP_TB_COV` names run on the coverage harness.
+of its own, and only the 27 tests that `TOP_TB_COV` names run on the coverage harness.
 
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
 release with an empty HOME, on the 8-core machine, while two layouts of lower priority
@@ -114,8 +114,8 @@ joined it after that run.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 47 s (25 s CPU) |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 98 s (57 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and the two top-level harnesses, with and without coverage, built before the checks | 481 s (2,007 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake and the power unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own | 1,380 s (7,390 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and five top-level harnesses (four ports with and without coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 481 s (2,007 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 27 tests that drive ports 0 and 1 only and count no coverage run on the two-port harness (`build/top-tb-two`). `main_small`, `dr4_wake_all` and `uc5_windows` run again on the full-size harness with the macro models (`build/top-tb-macros`), and `main_full` and `main_small` on the harness of the layout build | 1,380 s (7,390 s CPU) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 650 s (1,940 s CPU) for the 25 rows of the time |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (3 s CPU) after `make test` |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 508 s (693 s CPU) |
@@ -126,7 +126,7 @@ joined it after that run.
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build | not run in CI |
 | `make pnr-report` | one table of the finished layouts of `PNR_REPORT_UNITS`, timed at both corners with their extracted parasitics, failing on a missing report or a unit that misses | not run in CI |
 | `make gl` | the synthesized netlist of the layout build in Icarus with the ASAP7 cell models, started from unknown flip-flops and macros, checking every control output through reset and the initialization sweep | not run in CI |
-| `make test-top-pnr` | `main_full` of the top-level harness on the RTL of the layout build (every ONU and alloc entry of that build), with the macro models and a harness built at that build's sizes without probes | not run in CI |
+| `make test-top-pnr` | `main_full` of the top-level harness on the RTL of the layout build (every ONU and alloc entry of that build), with the macro models and a harness built at that build's sizes without probes | also run by `make test` |
 | `make gl-top` | the same harness and test in Verilator on the synthesized netlist of the layout build | not run in CI |
 
 ## Synthesis and layout
@@ -197,14 +197,19 @@ violation and every net is routed.
 | `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 
-The other units have no finished layout on this release.
+The five layouts above are of the RTL before the review fixes of this release. Since
+then the ranging refusal changed `gd_qwin`, the frame number load changed `gd_out`,
+`gd_qwin` and `gd_hint`, and the frame tags changed `gd_out`, so only the layouts of
+`gd_rpt` and the wake intake are of the final RTL. The other units have no finished
+layout on this release.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
 | `gd_cal` | in the first pass of detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
 | `gd_pwr` | in the first pass of detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
 | `gd_cfg` | placed and through clock-tree synthesis (`cts` of the flow) at 32% utilization, with +307.7 ps setup and no negative hold slack estimated there, and not routed | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
-| `gd_alloc`, `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and `gd_cal` held the one place for a unit above 20,000 cells until the end of the release |
+| `gd_alloc` | through global routing with no overflow (9.9% of the routing resources used) at 30% utilization, 51,863 cells and 10,091 um^2 after synthesis, with +594.1 ps setup slack estimated there. Stopped in the first pass of detailed routing, at 30% of it with 2,413 violations and 14.7 GB, to free memory for the checks of the release | on the shared machine, global routing alone took 59.5 minutes at about 1.1 cores. The RTL of `gd_alloc` changed after this run only by a register that feeds an assertion and nothing else |
+| `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and one unit above 20,000 cells routes at a time |
 
 ### Gate-level simulation
 
@@ -291,7 +296,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.1% of lines and 98.0% of branches of `rtl/`. Every unit at least 98.5% of lines and 96.3% of branches, 1 line excluded, all 32 cover points hit | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr` on this release, before placement, is below. It was
@@ -484,15 +489,21 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- Coverage counts the top-level tests of `TOP_TB_COV` only (26 of 65), which hit every
-  line, branch and cover point that all top-level tests hit in a run that counted every
-  one. A test added later that reaches new logic counts only once it joins that list.
+- Coverage counts the top-level tests of `TOP_TB_COV` only (27 of 71). The list was
+  chosen from a run in which every test of the time counted coverage, and a test added
+  later counts only once it joins it. Of the six tests added in this release only
+  `frame_num_cycle` is on it, so what the other five reach is not counted. The return of
+  every parked entry after a commit copy wrote a parked entry is reached by
+  `commit_parked_reads`, which is not on the list.
   No test of `make test` reaches these paths (`make coverage`, `build/cov/holes.tsv`): the
   return of every parked entry of a port after a commit copy wrote a parked entry, the
   wait limit of the generation requests of `gd_est`, a map dropped at assembly with the
   map RAM skipping its pieces, a commit copy owed while another runs, and a discovery
   countdown above a period that a commit shortened. `c_calendar_grant_beside_window` does
   not tell a hinted low-latency grant from a fixed-interval one.
+- The hint proof of `make formal` assumes that each port's epoch equals its map frame,
+  because without it the prover was stopped undecided after 740 s of CPU time.
+  `test-hint` checks the epoch arithmetic in simulation only.
 - Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
   cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
   settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
@@ -569,16 +580,17 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- Five units have a finished layout on this release, and all five met: `gd_hint`,
-  `gd_qwin`, `gd_out`, `gd_rpt` and the wake intake (see *Layout*). `gd_cal` and `gd_pwr`
-  were in their first pass of detailed routing and `gd_cfg` had been run only up to
-  clock-tree synthesis when the release was made, and `gd_alloc`, `gd_est` and `gd_burst` were not run. The layouts
-  ran at nice 15 beside simulations and builds at normal priority. No run failed, but
-  six units did not finish in the time.
+- Five units have a finished layout, and all five met: `gd_hint`, `gd_qwin`, `gd_out`,
+  `gd_rpt` and the wake intake (see *Layout*). The layouts of `gd_hint`, `gd_qwin` and
+  `gd_out` are of the RTL before the review fixes of this release. `gd_cal` and `gd_pwr`
+  had reached their first pass of detailed routing and `gd_cfg` clock-tree synthesis in
+  earlier runs, `gd_alloc` was stopped in its first pass of detailed routing, and
+  `gd_est` and `gd_burst` were not run. The layouts ran beside simulations and builds
+  on the shared machine. No run failed, but six units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
-- `make gl` passed on the netlist of the final RTL of this release, with `gnt_tlast_o`
-  gated with valid. It checks the control outputs only through reset, the sweep and two
+- `make gl` passed on the netlist of the RTL before the review fixes of this release,
+  with `gnt_tlast_o` gated with valid, and was not run again after them. It checks the control outputs only through reset, the sweep and two
   register reads with every stream input quiet, so an unknown that only traffic reaches
   is not looked for at gate level. The `gd_out` layout above is of the gated RTL.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
