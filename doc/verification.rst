@@ -664,32 +664,31 @@ holes.
 Figures
 ~~~~~~~
 
-The figures below are from the ``make coverage`` of the final ``.ci/run`` in a clean clone
-of this release, over the 264 files of the unit benches and the 26 of the top-level tests
-of ``TOP_TB_COV``. The run before it, with three top-level tests fewer, gave the same
-figures and counts.
+The figures below are from a ``make coverage`` after ``make test`` on the final RTL of
+this release, over the 268 files of the unit benches and the 27 of the top-level tests
+of ``TOP_TB_COV``.
 Every unit and the whole reach the 90% target, no figure is listed as missed, and the
 target passed.
 
 =========  ======  ======  =========  ========  ======  ============
 Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
 =========  ======  ======  =========  ========  ======  ============
-alloc      846     836     98.8       314       308     98.1
-burst      884     876     99.1       274       269     98.2
-cal        339     336     99.1       122       118     96.7
-cfg        1,082   1,074   99.3       280       273     97.5
-est        727     716     98.5       176       172     97.7
-hint       84      84      100.0      18        18      100.0
+alloc      851     841     98.8       316       310     98.1
+burst      929     922     99.2       288       285     99.0
+cal        348     345     99.1       124       120     96.8
+cfg        1,105   1,097   99.3       290       283     97.6
+est        736     725     98.5       178       174     97.8
+hint       87      87      100.0      18        18      100.0
 lib        94      94      100.0      54        54      100.0
-out        256     256     100.0      82        79      96.3
-pwr        338     338     100.0      144       144     100.0
-qwin       232     230     99.1       88        86      97.7
+out        286     285     99.7       94        90      95.7
+pwr        343     343     100.0      146       146     100.0
+qwin       238     236     99.2       90        88      97.8
 rpt        37      37      100.0      8         8       100.0
 top        4       4       100.0      0         0       100.0
-all        4,923   4,881   99.1       1,560     1,529   98.0
+all        5,058   5,016   99.2       1,606     1,576   98.1
 =========  ======  ======  =========  ========  ======  ============
 
-Of the 73 holes, 17 lines are default arms of state machines. The others worth knowing
+Of the 72 holes, 17 lines are default arms of state machines. The others worth knowing
 are logic that no test of ``make test`` reaches:
 
 * the return of every parked entry of a port after a commit copy wrote a parked entry
@@ -697,6 +696,8 @@ are logic that no test of ``make test`` reaches:
 * the wait of the generation requests of ``gd_est`` that reaches its limit;
 * a map dropped at assembly with the map RAM skipping its pieces (``gd_burst_asm`` and
   ``gd_burst_map``);
+* the dropped-map marker of ``gd_out_emit``, which only ``make test-out`` reaches, and
+  that bench counts no coverage;
 * a commit copy owed while another copy runs (``gd_cfg_shadow``);
 * a discovery countdown above a discovery period that a commit made shorter
   (``gd_qwin_place``);
@@ -739,19 +740,24 @@ The counts of the same run are below. Every point was hit.
 Cover point                                               Count
 ========================================================  ======
 ``gd_burst.c_cycle_skipped``                              16
-``gd_burst_asm_cover.c_calendar_grant_beside_window``     1,098
-``gd_burst_pack_cover.c_burst_cut_at_cycle_end``          2,277
-``gd_burst_pack_cover.c_burst_cut_at_frame_end``          501
+``gd_burst_asm.c_map_dropped``                            8
+``gd_burst_asm_cover.c_calendar_grant_beside_window``     1,089
+``gd_burst_pack_cover.c_burst_cut_at_cycle_end``          2,234
+``gd_burst_pack_cover.c_burst_cut_at_frame_end``          517
 ``gd_cal_walk_cover.c_hint_stale_at_use``                 2,113
-``gd_cal_walk_cover.c_hint_used``                         543
+``gd_cal_walk_cover.c_hint_used``                         577
 ``gd_cfg_port_cover.c_rate_commit``                       3
 ``gd_cfg_port_cover.c_rate_write_mid_cycle``              3
 ``gd_est_apply_cover.c_record_deleted_alloc``             37
 ``gd_est_apply_cover.c_record_old_generation``            28
-``gd_hint.c_back_to_back``                                35,181
-``gd_hint.c_drop``                                        40,335
-``gd_hint.c_store``                                       9,146
+``gd_hint.c_back_to_back``                                35,183
+``gd_hint.c_drop``                                        40,371
+``gd_hint.c_store``                                       9,245
 ``gd_out_emit.c_marker_merged``                           8
+``gd_out_timing.c_load_held``                             2
+``gd_out_timing.c_load_in_boundary_cycle``                1
+``gd_out_timing.c_load_replaced``                         1
+``gd_out_timing.c_load_taken``                            7
 ``gd_pwr.c_enter_sleep``                                  9,115
 ``gd_pwr.c_phase_flip``                                   7,706
 ``gd_pwr.c_slot_left_out``                                824
@@ -762,14 +768,14 @@ Cover point                                               Count
 ``gd_pwr_wake_cover.c_wake_before_snapshot``              423
 ``gd_qwin_eqd.c_forward``                                 3
 ``gd_qwin_eqd.c_post_lost``                               6
-``gd_qwin_eqd.c_saturate``                                14
-``gd_qwin_place.c_moved``                                 24
-``gd_qwin_place.c_skip``                                  31
-``gd_qwin_place.c_spill_in_cycle``                        5
-``gd_qwin_place.c_spill_next_cycle``                      23
-``gd_qwin_place_cover.c_window_into_next_cycle``          8
-``gd_qwin_place_cover.c_window_moved``                    24
-``gd_qwin_place_cover.c_window_skipped``                  31
+``gd_qwin_eqd.c_saturate``                                13
+``gd_qwin_place.c_moved``                                 27
+``gd_qwin_place.c_skip``                                  34
+``gd_qwin_place.c_spill_in_cycle``                        13
+``gd_qwin_place.c_spill_next_cycle``                      27
+``gd_qwin_place_cover.c_window_into_next_cycle``          12
+``gd_qwin_place_cover.c_window_moved``                    27
+``gd_qwin_place_cover.c_window_skipped``                  34
 ========================================================  ======
 
 Gate-level simulation

@@ -295,7 +295,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.1% of lines and 98.0% of branches of `rtl/`. Every unit at least 98.5% of lines and 96.3% of branches, 1 line excluded, all 32 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.1% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 72 holes | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
@@ -498,8 +498,9 @@ a test, a probe or by reasoning.
   No test of `make test` reaches these paths (`make coverage`, `build/cov/holes.tsv`): the
   return of every parked entry of a port after a commit copy wrote a parked entry, the
   wait limit of the generation requests of `gd_est`, a map dropped at assembly with the
-  map RAM skipping its pieces, a commit copy owed while another runs, and a discovery
-  countdown above a period that a commit shortened. `c_calendar_grant_beside_window` does
+  map RAM skipping its pieces, the dropped-map marker of `gd_out_emit` (reached only by
+  `make test-out`, which counts no coverage), a commit copy owed while another runs, and
+  a discovery countdown above a period that a commit shortened. `c_calendar_grant_beside_window` does
   not tell a hinted low-latency grant from a fixed-interval one.
 - The hint proof of `make formal` assumes that each port's epoch equals its map frame,
   because without it the prover was stopped undecided after 740 s of CPU time.
