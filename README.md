@@ -299,39 +299,40 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
-The layout build after `make synth-pnr` on this release, before placement, is below. It was
-run on the final RTL of the release, after `gnt_tlast_o` was gated with valid. An earlier
-run on this release, before its last RTL changes, gave 217,535 cells and 69 macros, and the
-same target on the previous release gave 197,854 cells, without the window unit and the
-parked bitmap.
+The layout build after `make synth-pnr` on the final RTL of this release, with the review
+fixes, before placement, is below. The run took 20 minutes and at most 1.0 GB on the
+shared 8-core machine. The same target before the review fixes gave 230,263 cells and
+35,474 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 23,530 | 3,664 | 7 |
-| `gd_alloc` | 52,013 | 8,841 | 11 |
-| `gd_hint` | 9,241 | 254 | 0 |
-| wake intake | 208 | 40 | 0 |
-| `gd_est` | 51,847 | 7,868 | 22 |
-| `gd_cal` | 21,261 | 3,605 | 11 |
-| `gd_pwr` | 14,789 | 2,086 | 2 |
-| `gd_qwin` | 11,815 | 1,265 | 1 |
-| `gd_burst` | 40,298 | 7,124 | 16 |
-| `gd_rpt` | 1,141 | 160 | 1 |
-| `gd_out` | 4,048 | 565 | 0 |
-| top-level glue | 72 | 2 | 0 |
-| total | 230,263 | 35,474 | 71 |
+| `gd_cfg` | 24,776 | 3,762 | 7 |
+| `gd_alloc` | 51,947 | 8,841 | 11 |
+| `gd_hint` | 9,456 | 270 | 0 |
+| wake intake | 226 | 40 | 0 |
+| `gd_est` | 51,940 | 7,868 | 22 |
+| `gd_cal` | 20,933 | 3,633 | 11 |
+| `gd_pwr` | 14,524 | 2,090 | 2 |
+| `gd_qwin` | 11,838 | 1,266 | 1 |
+| `gd_burst` | 40,805 | 7,213 | 16 |
+| `gd_rpt` | 1,142 | 160 | 1 |
+| `gd_out` | 4,305 | 600 | 0 |
+| top-level glue | 76 | 2 | 0 |
+| total | 231,968 | 35,745 | 71 |
 
 `gd_alloc` and `gd_est` are now just above 50,000 cells, and every other unit is below.
 Each level histogram of `gd_alloc`
 sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two
-register files. Of the calendar's 3,605 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
+register files. Of the calendar's 3,633 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
-register file. The worst data-path setup slack at the slow (WC) corner is +694.2 ps at
+register file. The worst data-path setup slack at the slow (WC) corner is +664.3 ps at
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
-power unit's report list to an extra-words output of the burst assembly's report unit.
+power unit's report list to an extra-words register of the burst assembly's report unit
+(+694.2 ps before the review fixes).
 
-The full-size build after `make synth` on this release is below, each port's units
-summed. These are pre-placement figures.
+The full-size build after `make synth` on the RTL of this release before its review fixes
+is below, each port's units summed. These are pre-placement figures, and the target was
+not run again after the fixes.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
@@ -381,8 +382,8 @@ a test, a probe or by reasoning.
   top level.
 - The calendar ONU sets of `gd_cfg` add `NUM_ONUS` flip-flops per port (1,024 at full
   size), and the ranging refusal adds a `NUM_ONUS`-to-1 multiplexer to the write path of
-  `gd_cfg_port` and another to the window placement of `gd_qwin`. The figures are
-  counted from the RTL, and no synthesis has been run with them.
+  `gd_cfg_port` and another to the window placement of `gd_qwin`. The full-size build
+  was not synthesized with them. In the layout build `gd_cfg` grew by 1,246 cells.
 - The refusal of a queued ranging request at the head of the queue relies on the report
   plan waiting for the calendar of its boundary. An assertion checks this in simulation
   only.
@@ -480,8 +481,9 @@ a test, a probe or by reasoning.
   dropped-map marker of `gd_out`. `burst`, `burst-deep` and `ctx` of `make formal`
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
-- The tag check, the map drop, the ranging refusal and the frame number load were added
-  after the last synthesis and are timed only by reasoning.
+- The tag check, the map drop, the ranging refusal and the frame number load are timed
+  only in `make synth-pnr` of the layout build, before placement. The full-size build
+  was not synthesized again after them.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
