@@ -105,21 +105,20 @@ the runs of `make test` write. The top-level tests run longest first, each in a 
 of its own, and only the 27 tests that `TOP_TB_COV` names run on the coverage harness.
 
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
-release with an empty HOME, on the 8-core machine, while two layouts of lower priority
-shared it. That run took 1,867 s in all, and its checks used 12,115 s of CPU time. The
-mutant rows M041, M042, M043 and M046 and the nine rows that came back to the table
-joined it after that run.
+release with an empty HOME, on the 8-core machine, while a synthesis and a gate-level
+simulation at lower priority shared it. That run took 2,177 s in all, and its checks used
+15,519 s of CPU time.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 47 s (25 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 98 s (57 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and five top-level harnesses (four ports with and without coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 481 s (2,007 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 27 tests that drive ports 0 and 1 only and count no coverage run on the two-port harness (`build/top-tb-two`). `main_small`, `dr4_wake_all` and `uc5_windows` run again on the full-size harness with the macro models (`build/top-tb-macros`), and `main_full` and `main_small` on the harness of the layout build | 1,380 s (7,390 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 650 s (1,940 s CPU) for the 25 rows of the time |
-| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (3 s CPU) after `make test` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 508 s (693 s CPU) |
-| `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,864 s (12,115 s CPU) |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 49 s (25 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 116 s (54 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and five top-level harnesses (four ports with and without coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 542 s (2,772 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 27 tests that drive ports 0 and 1 only and count no coverage run on the two-port harness (`build/top-tb-two`). `main_small`, `dr4_wake_all` and `uc5_windows` run again on the full-size harness with the macro models (`build/top-tb-macros`), and `main_full` and `main_small` on the harness of the layout build | 1,626 s (7,133 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 1,219 s (4,836 s CPU) for the 38 rows |
+| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (2 s CPU) after `make test` |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 529 s (697 s CPU) |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 2,171 s (15,519 s CPU) |
 | `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -246,8 +245,11 @@ edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
 `DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, are written there with the function
 of their tables. The combinational cells are the library's own.
 
-The gate-level results below are from one `make synth-pnr` of the final RTL of this release
-(230,192 cells and 71 macros in `1_2_yosys.v`).
+The `make gl` rows below are from the netlist of the final RTL of this release, with the
+review fixes (231,968 cells and 71 macros). The `make test-top-pnr` and `make gl-top` rows
+are from the netlist of the RTL before the review fixes (230,192 cells and 71 macros in
+`1_2_yosys.v`), and `make gl-top` was not run again. `make test` now runs `main_full` and
+`main_small` on the RTL of the layout build, and both passed in the final `.ci/run`.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -270,12 +272,16 @@ before a waiver that only the harness build reads was moved out of
 
 ## Measured results
 
-The figures below were measured on this release with the make targets named, unless the
-row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per frame.
+Each row names the make target that measured it. The rows of `make accept` were measured
+on the RTL of this release before its review fixes (the ranging refusal, the frame number
+load and the frame tags) and were not run again. The figures of the `make test` rows were
+read from runs before those fixes too, and the tests behind them passed again in the
+final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
+and mutant rows are from the final RTL. Cycle counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 65 tests of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on this release (0 mismatches, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the review fixes (0 mismatches, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -296,7 +302,7 @@ row says otherwise. Cycle counts are at the nominal period of 53,125 cycles per 
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.1% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 72 holes | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 6 min 54 s on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 529 s in the final `.ci/run` on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
 The layout build after `make synth-pnr` on the final RTL of this release, with the review
@@ -592,8 +598,8 @@ a test, a probe or by reasoning.
   on the shared machine. No run failed, but six units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
-- `make gl` passed on the netlist of the RTL before the review fixes of this release,
-  with `gnt_tlast_o` gated with valid, and was not run again after them. It checks the control outputs only through reset, the sweep and two
+- `make gl` passed on the netlist of the final RTL of this release, with `gnt_tlast_o`
+  gated with valid. `make gl-top` was run only on the netlist before the review fixes. It checks the control outputs only through reset, the sweep and two
   register reads with every stream input quiet, so an unknown that only traffic reaches
   is not looked for at gate level. The `gd_out` layout above is of the gated RTL.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
@@ -628,16 +634,17 @@ a test, a probe or by reasoning.
 - The two-port harness built with coverage stops with a segmentation fault in its first
   evaluation, in the code that Verilator generates to sample the concurrent assertions,
   so the coverage runs stay on the four-port coverage harness. The cause was not found.
-- The CI time targets are missed as far as they were measured. The final `.ci/run` of
-  the six checks took 1,867 s (31.1 minutes) against the target of 30 minutes, in a clean
-  clone on the 8-core machine while two layouts of lower priority shared it. The checks
-  used 12,115 s of CPU time, so a 2-core machine needs at least 101 minutes against the
-  target of 100, and more with the mutant rows added after that run (282 s for M041,
-  M042, M043 and M046 on their own, and 1,925 s of row time for the six eqy proofs that
-  came back). That figure is worked out from the CPU time, and no run on 2 cores was made. A
-  run in which every top-level test counted coverage and eqy proved the equivalent mutant
-  rows used 16,855 s of CPU time. The largest parts left are `make test` (61% of the CPU
-  time, most of it the top-level tests) and the builds of the models (17%).
+- The CI time target is missed, and CI does not fit a 2-core machine. The final
+  `.ci/run` of this release took 2,177 s (36.3 minutes) against the target of 30 minutes,
+  in a clean clone on the 8-core machine while a synthesis and a gate-level simulation at
+  lower priority shared it. Its checks used 15,519 s of CPU time against the target of
+  10,000 s, so a 2-core machine needs at least 129 minutes, past the 120 minutes of CI.
+  That figure is worked out from the CPU time, and no run on 2 cores (`taskset -c 0,1`)
+  was made. The largest parts are `make test` (7,133 s), `make mutants` (4,836 s, of
+  which the six eqy proofs that came back to the table took about 1,900 s in an earlier
+  run) and the builds of the models (2,772 s, five top-level harnesses). Moving 27 tests
+  to the two-port harness saved about 1,700 s, and the five macro-model runs, their two
+  harnesses and the six new tests added about as much.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
