@@ -310,11 +310,12 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - Cases that the known issues named had no test: a commit copy of a parked entry
        followed by wakes, ``RANGE_CMD`` with a full queue and ``EQD_FIFO`` reads at the
        snapshot and boundary cycles, and the fields of an empty ``EQD_FIFO`` read.
-     - tested, one test fails and one target is missed
-     - Tests added. The harness compares every bit of every ``EQD_FIFO`` read.
+     - tested, one target is missed
+     - Tests added. The harness compares every bit of every ``EQD_FIFO`` read. A
+       ``RANGE_CMD`` write is held until the window placement of its boundary has ended,
+       so a write after the boundary finds the queue that the placement left.
      - ``commit_parked_reads`` (reports a missed read target, see the README),
-       ``range_full_edges`` and ``eqd_read_edges`` (top). ``range_full_after_boundary``
-       fails and runs in ``make test-top-hazard``, outside ``make test``
+       ``range_full_edges``, ``range_full_after_boundary`` and ``eqd_read_edges`` (top)
    * - RV-14
      - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
        CI.

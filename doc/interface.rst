@@ -675,6 +675,7 @@ Wake request and a commit copy that removes its ONU         The wake is judged a
 Commit pending while a window runs into the next cycle      Held at that boundary (reason 3). No window of the new cycle runs into the cycle after it.
 ``RANGE_CMD`` write response valid in the boundary cycle    Judged with the calendar before that boundary's commit, and judged again at the head of the queue at the next boundary.
 ``RANGE_CMD`` write during the calendar copy of its port    Held until the copy ends, then judged with the new calendar.
+``RANGE_CMD`` write with 8 queued, after a boundary         Held until the window placement has ended, then judged with the queue that the placement left.
 Commit gives a queued ranging ONU calendar entries          Refused at the head of the queue at the first boundary with that calendar, counted in ``CNT_RANGE_REFUSED``.
 Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
 ``PWR_STATE`` read accepted in the cycle before a snapshot  Answered at once with the state settled at the snapshot before.
@@ -1058,8 +1059,12 @@ of the queue (see *Placement*). From the boundary cycle until the calendar copy 
 commit applied at that boundary has ended, and in the boundary cycle and the cycle after
 it when no commit applies, a ``RANGE_CMD`` write of the port is held, and its response
 follows the hold, so every write whose response is first valid after the boundary cycle
-is judged with the calendar of that boundary. The hold delays only the response, as for
-a ``TBL_CMD`` write during a copy (see *Commit*).
+is judged with the calendar of that boundary. While windows can open (``L`` not 0 and
+the port on), the hold also lasts until the window placement of the boundary has ended,
+so a write whose response is first valid after the boundary cycle finds the queue
+without a head that the placement took off, and a request queued after the boundary is
+never judged at it. The hold delays only the response, as for a ``TBL_CMD`` write
+during a copy (see *Commit*).
 
 Placement
 ^^^^^^^^^

@@ -82,6 +82,7 @@ class Bench {
     top->map_end_i = 0;
     top->min_margin_i = 0;
     top->range_full_i = 0;
+    top->range_busy_i = 0;
     top->eqd_head_i = 0;
     top->eqd_valid_i = 0;
     top->win_spill_i = 0;

@@ -27,6 +27,7 @@ TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_swit
 	window_model_check harness_selftest
 TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
+TOP_TB_CI += range_full_after_boundary
 
 # Runs that count coverage, chosen from a run in which every test of the time counted it.
 # A later test counts only once it is listed here. The other runs use the harness without
@@ -77,7 +78,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
-TOP_TB_HAZARD := range_full_after_boundary
+TOP_TB_HAZARD :=
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.

@@ -466,8 +466,9 @@ void range_full(Env& env, const std::vector<RangeAim>& aims) {
   env.wait_until([&] { return timed->done; }, 10000, "the timed RANGE_CMD write");
   normal_axil(env);
   uint64_t latency = timed->resp_cycle - posted;
-  rep().info("RANGE_CMD write answered %u, %llu cycles after it was posted", timed->resp,
-             static_cast<unsigned long long>(latency));
+  uint64_t lead = std::max(timed->addr_cycle, timed->data_cycle) - posted;
+  rep().info("RANGE_CMD write answered %u, %llu cycles after it was posted and accepted after %llu", timed->resp,
+             static_cast<unsigned long long>(latency), static_cast<unsigned long long>(lead));
   if (timed->resp != kRespOkay) rep().error("RANGE_CMD with an empty queue answered %u", timed->resp);
   size_t next = 1;
 
@@ -492,40 +493,45 @@ void range_full(Env& env, const std::vector<RangeAim>& aims) {
       rep().error("round %zu: RANGE_CMD for ONU %d with 8 queued answered %u, SLVERR expected", round, onu, full);
     }
 
-    // Aim the same request at a cycle around the snapshot
+    // Aim the same request at a cycle around the snapshot. A write accepted after a boundary is
+    // held until the window placement has ended, so those aims are at the cycle of acceptance.
     env.model().advance(env.cycle());
     const size_t queued = env.model().range_queue(kRangePort);
-    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim.offset) - latency;
+    const bool held = boundary && aim.offset > 0;
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim.offset) - (held ? lead : latency);
     env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
     fast_axil(env);
     AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
     env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
     normal_axil(env);
-    const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
+    const int64_t answered = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
+    const int64_t accepted = static_cast<int64_t>(std::max(op->addr_cycle, op->data_cycle)) - static_cast<int64_t>(snap);
+    const int64_t at = held ? accepted : answered;
     ++(op->resp == kRespOkay ? taken_at : refused_at)[aim.kind][at];
-    rep().info("round %zu: RANGE_CMD for ONU %d with %zu queued in the model, aimed at S%+lld of a %s, answered %u "
-               "at S%+lld", round, onu, queued, static_cast<long long>(aim.offset), kRangeAimNames[aim.kind],
-               op->resp, static_cast<long long>(at));
+    rep().info("round %zu: RANGE_CMD for ONU %d with %zu queued in the model, aimed at S%+lld of a %s, accepted at "
+               "S%+lld and answered %u at S%+lld", round, onu, queued, static_cast<long long>(aim.offset),
+               kRangeAimNames[aim.kind], static_cast<long long>(accepted), op->resp, static_cast<long long>(answered));
     snapshots.check(snap, boundary);
     if (queued != gd::kRangeQueueDepth) {
       rep().error("round %zu: the model holds %zu requests before the aimed write, not 8", round, queued);
     }
-    if ((at <= 0 || !boundary) && op->resp != kRespSlverr) {
+    if ((answered <= 0 || !boundary) && op->resp != kRespSlverr) {
       rep().error("round %zu: RANGE_CMD answered %u at S%+lld with 8 queued and none taken off, SLVERR expected",
-                  round, op->resp, static_cast<long long>(at));
+                  round, op->resp, static_cast<long long>(answered));
     }
     if (aim.kind == kAimCommit) settle_commit(env, kRangePort);
     env.drain_eqd(kRangePort);
 
-    // Try an aim again when the answer came in another cycle
-    if (at != aim.offset) latency = static_cast<uint64_t>(static_cast<int64_t>(latency) + at - aim.offset);
+    // Try an aim again when the write came in another cycle
+    uint64_t& timing = held ? lead : latency;
+    if (at != aim.offset) timing = static_cast<uint64_t>(static_cast<int64_t>(timing) + at - aim.offset);
     if (at == aim.offset || ++attempt == kAttempts) {
       ++index;
       attempt = 0;
     }
   }
 
-  // Print where the aimed requests were answered, and fail an aim that no request reached
+  // Print where the aimed requests were answered, or accepted when held, and fail an aim that no request reached
   rep().info("%llu ninth requests refused away from the snapshots", static_cast<unsigned long long>(refused_quiet));
   for (int kind = 0; kind < 3; ++kind) {
     rep().info("aimed requests of a %s refused at%s and taken at%s", kRangeAimNames[kind],
@@ -550,8 +556,8 @@ TB_TEST(test_range_full_edges, "range_full_edges", 902) {
   range_full(env, {{kAimBoundary, 0}, {kAimBoundary, -1}, {kAimSnapshot, 0}, {kAimSnapshot, -1}, {kAimSnapshot, 1}});
 }
 
-// A full ranging queue answered in the cycles after a boundary, before and after the window
-// placement takes the head off the queue, at boundaries without and with a commit
+// A full ranging queue written in the cycles after a boundary, while the window placement takes
+// the head off the queue and after it, at boundaries without and with a commit
 TB_TEST(test_range_full_after_boundary, "range_full_after_boundary", 904) {
   (void)args;
   range_full(env, {{kAimBoundary, 1},

@@ -60,6 +60,7 @@ module gd_cfg
   output onu_t      [NUM_PORTS-1:0] range_cmd_o,
   output logic      [NUM_PORTS-1:0] range_cmd_valid_o,
   input  logic      [NUM_PORTS-1:0] range_full_i,
+  input  logic      [NUM_PORTS-1:0] range_busy_i,
   input  eqd_post_t [NUM_PORTS-1:0] eqd_head_i,
   input  logic      [NUM_PORTS-1:0] eqd_valid_i,
   output logic      [NUM_PORTS-1:0] eqd_pop_o,
@@ -107,8 +108,8 @@ module gd_cfg
                     (wr_addr[15:2] == gd_reg_pkg::RegTblCmd[15:2]) |
                     (wr_addr[15:4] == gd_reg_pkg::RegTblData0[15:4]);
 
-  // Hold a RANGE_CMD write while its port copies a calendar into use, so that the write is
-  // judged with the calendar of the boundary
+  // Hold a RANGE_CMD write while its port copies a calendar into use or judges the head of its
+  // ranging queue, so that the write is judged with the calendar and the queue of the boundary
   logic [NUM_PORTS-1:0] range_hold;
   logic                 wr_range_hold;
 
@@ -370,8 +371,9 @@ module gd_cfg
     // Hold table commands from the boundary until both copies have ended
     assign tbl_hold[p] = frame_evt_i[p].boundary | copy_start[p] | copy_busy[p] | cal_copy_busy[p];
 
-    // Hold ranging requests from the boundary until the calendar copy has ended
-    assign range_hold[p] = frame_evt_i[p].boundary | copy_start[p] | cal_copy_busy[p];
+    // Hold ranging requests from the boundary until the calendar copy and the placement have ended
+    assign range_hold[p] = frame_evt_i[p].boundary | copy_start[p] | cal_copy_busy[p] |
+                           range_busy_i[p];
 
     // Send the done pulse of an applied boundary after the calendar copy
     assign copy_done_o[p] = (shadow_copy_done[p] & ~cal_copy_busy[p]) | cal_copy_done_o[p];

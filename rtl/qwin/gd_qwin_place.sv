@@ -35,6 +35,7 @@ module gd_qwin_place
   input  logic head_valid_i,
   input  onu_t head_onu_i,
   output logic head_pop_o,
+  output logic head_busy_o,
 
   // Regions and windows of the cycle
   output dyn_starts_t rep_start_o,
@@ -424,6 +425,12 @@ module gd_qwin_place
 
   // Take the ranging head off the queue when it is placed, refused or asleep
   assign head_pop_o = head_judged && (head_calendar || head_asleep || place);
+
+  // Flag the placement that will judge the head, from the cycle after the boundary. A port whose
+  // windows cannot open keeps its queue, so its placement is not waited for.
+  assign head_busy_o = (state_q inside {PlaceCount, PlacePrep, PlaceDiscover, PlaceRange}) ||
+                       ((state_q == PlaceWait) && (port_cfg_i.rate != RateOff) &&
+                        (port_cfg_i.window_len != '0));
 
   // Keep the ranged ONU of the cycle for the gather and the assembly
   always_ff @(posedge clk_i or negedge rst_ni) begin

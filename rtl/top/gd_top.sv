@@ -174,6 +174,7 @@ module gd_top
   onu_t         [NUM_PORTS-1:0]                 range_cmd;
   logic         [NUM_PORTS-1:0]                 range_cmd_valid;
   logic         [NUM_PORTS-1:0]                 range_full;
+  logic         [NUM_PORTS-1:0]                 range_busy;
   logic         [NUM_PORTS-1:0][  NUM_ONUS-1:0] cal_onus;
   logic         [NUM_PORTS-1:0]                 cal_onus_valid;
   eqd_post_t    [NUM_PORTS-1:0]                 eqd_head;
@@ -273,6 +274,7 @@ module gd_top
     .range_cmd_o       (range_cmd),
     .range_cmd_valid_o (range_cmd_valid),
     .range_full_i      (range_full),
+    .range_busy_i      (range_busy),
     .eqd_head_i        (eqd_head),
     .eqd_valid_i       (eqd_valid),
     .eqd_pop_o         (eqd_pop),
@@ -636,6 +638,7 @@ module gd_top
       .range_cmd_i      (range_cmd[p]),
       .range_cmd_valid_i(range_cmd_valid[p]),
       .range_full_o     (range_full[p]),
+      .range_busy_o     (range_busy[p]),
       .rng_i            (rng[p]),
       .rng_valid_i      (rng_valid[p]),
       .rng_ready_o      (rng_ready[p]),

@@ -367,22 +367,15 @@ on the shared 8-core machine, while two layouts were routing.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
-- `range_full_after_boundary` fails and runs only in `make test-top-hazard`, outside
-  `make test`. With 8 ranging requests queued, a `RANGE_CMD` answered 1 to 12 cycles
-  after a boundary that takes the head off the queue gets SLVERR from the design and
-  OKAY from the reference model, which takes the head off at the boundary snapshot. Both
-  take it from 16 cycles on. At a boundary with a commit the design still refused it at
-  300 cycles and took it at 1,000. The specification does not say in which cycle the
-  head leaves the queue. `range_full_edges` checks SLVERR with 8 queued away from the
-  snapshots, in the boundary cycle and the cycle before it, and in the cycle of a
-  snapshot that is not a boundary and the cycles beside it.
 - The model counts a ranging request refused at the head of the queue in the boundary
   cycle, and the design some cycles later. The specification gives no cycle for this
   count, so `ranged_onu_commit_n1` and `ranged_onu_commit_n4` read the counters 10,000
   cycles after the boundary.
 - A `RANGE_CMD` write of a port is held from the port's boundary cycle until its calendar
-  copy has ended, and that copy waits for the SLA and ONU copies of the same commit, so
-  every register write behind it waits as well. No run measures the longest hold. A
+  copy and its window placement have ended, and that copy waits for the SLA and ONU copies
+  of the same commit, so every register write behind it waits as well. In
+  `range_full_after_boundary` the hold ended 15 cycles after a boundary without a commit
+  and 989 cycles after one with a commit. No run measures the longest hold. A
   `RANGE_CMD` write answered in the boundary cycle of a commit that gives its ONU
   calendar entries is tested in the model's self-test and in `test-cal-cfg`, not at the
   top level.
