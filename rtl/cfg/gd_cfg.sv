@@ -511,6 +511,9 @@ module gd_cfg
     `GD_ASSERT(a_range_judged_after_copy,
                port_wr_en[p] && (port_wr_offset == gd_reg_pkg::OffRangeCmd) |-> cal_onus_valid_o[p],
                clk_i, rst_ni)
+    `GD_ASSERT(a_range_judged_after_place,
+               port_wr_en[p] && (port_wr_offset == gd_reg_pkg::OffRangeCmd) |-> !range_busy_i[p],
+               clk_i, rst_ni)
   end
   `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_copy_ready_known, {sla_copy_ready_i, onu_copy_ready_i, cal_copy_ready_i},
