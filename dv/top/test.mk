@@ -28,15 +28,14 @@ TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_swit
 TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 
-# Runs that count coverage, chosen from a run in which every test of the time counted it.
-# A later test counts only once it is listed here. The other runs use the harness without
-# coverage, which runs them in a little over half the time.
-TOP_TB_COV := backpressure_hold dr11_commit_refused rate_switch_mid_cycle uc5_windows \
-	dr1_wake_edges reset_asleep eqd_overflow hint_window r2_2_window_skip hint_deleted_alloc \
-	frame_timing error_records hint_snapshot_edges truncation_markers deleted_alloc_record \
-	eqd_back_to_back dr4_wake_all dr14_commit_window ranged_onu_n1 rate_switch_window \
-	commit_during_table_command big_onu table_write_held main_full calendar_check axil_access \
-	frame_num_cycle
+# Runs that count coverage. With the files of the unit benches, these runs hit every point,
+# instance by instance, that an earlier and larger set of coverage runs hit, and no smaller set of
+# those runs does. A later test counts only once it is listed here. The other runs use a harness
+# without coverage, which runs them in a little over half the time.
+TOP_TB_COV := axil_access backpressure_hold commit_during_table_command deleted_alloc_record
+TOP_TB_COV += dr11_commit_refused eqd_back_to_back eqd_overflow error_records frame_num_cycle
+TOP_TB_COV += frame_timing hint_deleted_alloc hint_snapshot_edges rate_switch_window reset_asleep
+TOP_TB_COV += table_write_held truncation_markers uc5_windows
 
 # Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
 # when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a
@@ -47,6 +46,9 @@ TOP_TB_TWO += hint_backpressure hint_two_same hint_reset dr16_hint_horizon dr5_h
 TOP_TB_TWO += ranging_traffic dr13_window_wakes eqd_saturate window_rules reset_window
 TOP_TB_TWO += window_kind_field window_grant_words ranging_frame_load ranged_onu_n4 port_off_on
 TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
+TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip dr4_wake_all
+TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
+TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges
 
 # Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
 # the harness of the layout build, at full scale
