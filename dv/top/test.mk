@@ -49,7 +49,7 @@ TOP_TB_TWO += window_kind_field window_grant_words ranging_frame_load ranged_onu
 TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
 TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip dr4_wake_all
 TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
-TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges
+TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
 
 # Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
 # the harness of the layout build, at full scale
