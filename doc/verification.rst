@@ -619,19 +619,21 @@ counts the lines of the bound checks of ``dv/formal`` or of the cover modules
 
 Of the top-level tests, only those that ``TOP_TB_COV`` in ``dv/top/test.mk`` names run on
 the coverage harness, and the others run on the harness without coverage
-(``build/top-tb-plain``). The list holds 27 of the 71 tests. It was chosen from a
-``make ci`` in which every top-level test counted coverage: a greedy choice, by new points
-per cycle of run time, of the tests that together hit every line, branch and cover point
-that the 62 tests of that run hit beyond the benches (21 tests), plus the five tests named
-after a corner case of the cover points (``rate_switch_mid_cycle``, ``deleted_alloc_record``,
-``big_onu``, ``hint_window``, ``dr1_wake_edges``) and ``r2_2_window_skip``. The next
-``make ci`` with the list gave the same hit lines and branches, unit for unit. A test that
-is added later and reaches new logic must be added to the list to count.
-``frame_num_cycle`` joined it because it alone hits the cover points of a held, a
-replaced and a boundary-cycle ``FRAME_NUM`` load. The other five tests added with it
-(``ranged_onu_commit_n1``, ``ranged_onu_commit_n4``, ``commit_parked_reads``,
-``range_full_edges`` and ``eqd_read_edges``) run without coverage, and no run measured
-what they would add.
+(``build/top-tb-plain``), or on the two-port harness when ``TOP_TB_TWO`` names them.
+The list holds 17 of the 72 tests. It is the smallest set of the 27 tests of an earlier
+list whose merged coverage, with the files of the unit benches, hits every point that the
+27 hit, instance by instance. Each of the 17 hits at least one point that no other run
+hits, and a ``make coverage`` over the coverage files of the 27 and over those of the 17
+gave the same hit points, the same holes and the same unit table. The tests that never
+counted coverage were not in the choice. A test that is added later and reaches new logic
+must be added to the list to count. ``frame_num_cycle`` is in it because it alone hits
+the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load.
+
+A test runs on the two-port harness (``build/top-tb-two``) when its code drives ports 0
+and 1 only and it counts no coverage. The tests of the shared units' arbitration between
+more than two ports, and the tests that load every port, stay on four ports. A test moved
+there runs other stimulus from the same seed, because the harness draws for two ports
+(``dr1_wake_edges`` sent 262 records on port 1 on two ports and 298 on four).
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
 of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,
@@ -665,7 +667,7 @@ Figures
 ~~~~~~~
 
 The figures below are from a ``make coverage`` after ``make test`` on the final RTL of
-this release, over the 268 files of the unit benches and the 27 of the top-level tests
+this release, over the 268 files of the unit benches and the 17 of the top-level tests
 of ``TOP_TB_COV``.
 Every unit and the whole reach the 90% target, no figure is listed as missed, and the
 target passed.
