@@ -440,17 +440,13 @@ pwr         ``gd_pwr``, 4 ONUs and 8    Only the transitions of *Power states*: 
                                         sleeping ONU. A walk starts three cycles after a snapshot
                                         that is not a boundary, and the frame is settled at most
                                         ``NUM_ONUS + 4`` cycles after the walk starts.
-burst       burst assembly              No two bursts of a map overlap, the guard, preamble and     BMC with ABC, 30
+burst       burst assembly              No two bursts of a map overlap, the guard, preamble and     BMC with ABC, 34
             ``gd_burst_asm`` with the   delimiter included. Each burst starts at or after word 0,   cycles
             map RAM, 4 ONUs and 8       the grants of one burst are contiguous and of one ONU, no
             allocs, one frame per       grant ends past the frame, and every map is a header with
             cycle, frames of at most    exactly ``grant_count`` grants and the last beat on the
             63 words, the dynamic       last.
             region only
-burst-deep  the same                    The same checks in cycles 29 to 33, in which the first      BMC with Yices,
-                                        grants of a map can leave.                                  34 cycles,
-                                                                                                    checked from
-                                                                                                    cycle 29
 ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings of the cycle after  k-induction of
             allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
                                         and keeps them unchanged until it is opened again, so that  Yices, unbounded
@@ -506,12 +502,12 @@ What the proofs leave out
   cycles ``pwr`` puts an ONU to sleep (cycle 9), ends a report list of a frame in which
   an ONU sleeps outside its aware phase (cycle 14), and changes a phase and wakes a
   sleeping ONU (cycle 17). It does not reach a report grant to an ONU in its aware
-  phase. A cover run of ``burst`` with frames of up to 255 words pushed its first map
-  with a grant in cycle 30, one cycle past the depth of ``burst``, so ``burst`` checks
-  only maps without grants. ``burst-deep`` adds cycles 29 to 33, in which the
-  same cover run with the proof's frames of at most 63 words pushed a map of one grant
-  in cycle 30 and a map that ends with a second burst in cycle 33.
-  An ABC run of 48 cycles did not finish cycle 30 within 15 minutes.
+  phase. A cover run with the proof's frames of at most 63 words pushed a map of one
+  grant in cycle 30 and a map that ends with a second burst in cycle 33, so ``burst``
+  runs 34 cycles, in which the first grants of a map can leave. An ABC run of 48 cycles
+  did not finish cycle 30 within 15 minutes. An earlier form of the proof ran 30 cycles
+  with ABC and cycles 29 to 33 with Yices as a second proof, which took 461 s of
+  processor time against 147 s for one ABC run of 34 cycles.
 * The FIFO proofs are at 4 entries. The 64-entry queue of ``gd_rpt`` is proved only to
   the depth of its bounded proof, so no proof fills it.
 * ``burst`` proves the assembly of the dynamic grants, not the packer that places
@@ -554,7 +550,6 @@ hint        PASS    35
 wake        PASS    3
 pwr         PASS    62
 burst       PASS    156
-burst-deep  PASS    413
 ctx         PASS    146
 ==========  ======  ========
 
@@ -563,7 +558,7 @@ to catch: a read pointer that stands still on a push for ``fifo-flops``, a wrong
 the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU that
 enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
 on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
-``fifo-ram``, ``burst`` and ``burst-deep`` were not run against a planted fault. The simulation builds
+``fifo-ram`` and ``burst`` were not run against a planted fault. The simulation builds
 with the bound checks passed ``test-pwr``, ``test-hint``, both ``test-burst`` benches
 and all 51 top-level tests of ``make test-top`` at their scales, run in four groups
 directly from the harness binary.

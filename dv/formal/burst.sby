@@ -1,19 +1,11 @@
 # Burst assembly map layout of the dynamic region at a short frame, 4 ONUs and 8 allocs
 
-[tasks]
-base
-deep
-
-# The deep task checks cycles 29 to 33 only, past the reach of the base task
 [options]
 mode bmc
-base: depth 30
-deep: depth 34
-deep: skip 29
+depth 34
 
 [engines]
-base: abc bmc3
-deep: smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D GD_FORMAL --top fv_burst gd_pkg.sv gd_macro_pkg.sv gd_ram_1rw_macro.sv gd_ram_1r1w_macro.sv gd_ram_1rw.sv gd_ram_1r1w.sv gd_fifo.sv gd_burst_pkg.sv gd_burst_wire.sv gd_burst_map.sv gd_burst_dyn.sv gd_burst_rep.sv gd_burst_tag.sv gd_burst_asm.sv gd_fv_pkg.sv gd_map_sva.sv gd_asm_in_sva.sv gd_burst_bind.sv fv_burst.sv

@@ -5,15 +5,14 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS ?= $(shell nproc)
 
 # Each proof is a script with an optional task
-FORMAL_PROOFS := fifo-flops fifo-ram rpt hint wake pwr burst burst-deep ctx
+FORMAL_PROOFS := fifo-flops fifo-ram rpt hint wake pwr burst ctx
 FORMAL_SBY_fifo-flops := dv/formal/fifo.sby flops
 FORMAL_SBY_fifo-ram := dv/formal/fifo.sby ram
 FORMAL_SBY_rpt := dv/formal/rpt.sby
 FORMAL_SBY_hint := dv/formal/hint.sby
 FORMAL_SBY_wake := dv/formal/wake.sby
 FORMAL_SBY_pwr := dv/formal/pwr.sby
-FORMAL_SBY_burst := dv/formal/burst.sby base
-FORMAL_SBY_burst-deep := dv/formal/burst.sby deep
+FORMAL_SBY_burst := dv/formal/burst.sby
 FORMAL_SBY_ctx := dv/formal/ctx.sby
 
 FORMAL_TARGETS += formal-proofs

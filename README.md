@@ -477,7 +477,7 @@ a test, a probe or by reasoning.
   whole frame behind. The drop is tested in `make test-burst` (`frame_tags` and the held
   tests), and the marker that it leaves in `gd_out` in `make test-out`, which counts no
   coverage. No mutant row covers the tag checks, the drop path of `gd_burst` or the
-  dropped-map marker of `gd_out`. `burst`, `burst-deep` and `ctx` of `make formal`
+  dropped-map marker of `gd_out`. `burst` and `ctx` of `make formal`
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
 - The tag check, the map drop, the ranging refusal and the frame number load are timed
@@ -506,12 +506,12 @@ a test, a probe or by reasoning.
 - The hint proof of `make formal` assumes that each port's epoch equals its map frame,
   because without it the prover was stopped undecided after 740 s of CPU time.
   `test-hint` checks the epoch arithmetic in simulation only.
-- Four of the nine proofs of `make formal` are bounded and short. `rpt` runs 10
+- Three of the eight proofs of `make formal` are bounded and short. `rpt` runs 10
   cycles, so no proof fills the 64-entry ingest queue. `pwr` runs 24 cycles, about two
-  settled frames, and reaches no report grant to an ONU in its aware phase. `burst` and
-  `burst-deep` run 30 and 34 cycles on the dynamic region only, with empty calendar and
-  report lists, no window, FEC off, frames of at most 63 words and at most 2 pieces, so
-  they check the grants of the first map only. Runs with the lists, the window and FEC
+  settled frames, and reaches no report grant to an ONU in its aware phase. `burst` runs
+  34 cycles on the dynamic region only, with empty calendar and report lists, no window,
+  FEC off, frames of at most 63 words and at most 2 pieces, so it checks the grants of
+  the first map only. Runs with the lists, the window and FEC
   did not get past a depth of 20 within 10 minutes. Non-overlap of calendar, report and
   window bursts, and of the trims and shifts behind extra report slots, rests on
   simulation and on the input contracts that simulation asserts. The `gd_fifo` proofs
