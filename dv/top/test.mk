@@ -88,12 +88,14 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 # Compile the code that runs once at -O0. The coverage table of a coverage build is one
 # function of about 16,000 calls, which took 889 s at -O1 and 13 s at -O0. Leave -O out of
-# CFLAGS, which would come after OPT_SLOW and override it. OPT_FAST also compiles the
-# harness and the model. Split the functions of the model, because the clock-edge function
-# with its coverage counters otherwise takes one compiler process 12 minutes or more.
+# CFLAGS, which would come after OPT_SLOW and override it. The options of the code that
+# runs in every cycle, and of the harness and the model, are in dv/top/harness_cxx.mk. Split
+# the functions of the model, because the clock-edge function with its coverage counters
+# otherwise takes one compiler process 12 minutes or more.
+TOP_CXX_MAKEFILE := $(CURDIR)/dv/top/harness_cxx.mk
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
 	--top-module gd_top -Mdir $(1) -o Vgd_top -j $(TOP_TB_CXX_JOBS) --output-split-cfuncs 3000 \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
+	-MAKEFLAGS "OPT_SLOW=-O0 TOP_LTO_JOBS=$(TOP_TB_CXX_JOBS) -f $(TOP_CXX_MAKEFILE)" \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
 
 # Harness without coverage for the acceptance runs
@@ -137,7 +139,7 @@ $(TOP_TB_PROBES): dv/top/tb_probes.h
 	  sed -n 's/^ *{"[^"]*", *ProbeKind::[A-Za-z]*, *"\([^"]*\)", *"\([^"]*\)".*/public_flat_rd -module "\1" -var "\2"/p' >> $@
 
 TOP_TB_DEPS = $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h $(TOP_TB_PROBES) \
-	$(TOP_RTL_FILES) $(SVA_SOURCES)
+	$(TOP_CXX_MAKEFILE) $(TOP_RTL_FILES) $(SVA_SOURCES)
 
 # Verilate and compile one harness: folder, C++ defines, Verilator options, options ahead of the RTL
 top_harness = $(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(1),$(2)) $(TOP_TB_EXTRA_FLAGS) $(4) -f $(RTL_FLIST) \
@@ -165,7 +167,7 @@ $(TOP_TB_EPOCH9_BIN): $(TOP_TB_DEPS)
 	$(call top_harness,$(TOP_TB_EPOCH9_DIR),-DGD_TB_EPOCH_BITS=9,-GEPOCH_BITS=9)
 
 $(TOP_TB_PNR_BIN): $(TOP_TB_SRCS) $(wildcard dv/top/*.h) $(TOP_MODEL_SRCS) dv/model/gd_model.h \
-		$(TOP_RTL_FILES) $(SVA_SOURCES)
+		$(TOP_CXX_MAKEFILE) $(TOP_RTL_FILES) $(SVA_SOURCES)
 	@echo "top: building the gd_top harness of the layout build in $(TOP_TB_PNR_DIR)"
 	$(VERILATOR) $(call TOP_VERILATOR_FLAGS,$(TOP_TB_PNR_DIR),$(TOP_TB_PNR_SIZES)) $(call verilator_args,pnr) \
 		$(BUILD_FILES_pnr) -f $(RTL_FLIST) $(LINT_WAIVERS) $(SVA_FLAGS) $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS))
