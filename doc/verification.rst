@@ -644,7 +644,12 @@ coverage.
 The harness compiles the code that runs once (construction, the settle at start and the
 coverage table) at ``-O0``, because the coverage table of the four-port harness is one
 function of 15,726 calls, which took 889 s of compile time at ``-O1`` and 12.5 s at
-``-O0``. The code that runs in every cycle keeps ``-O2``, and
+``-O0``. The code that runs in every cycle is compiled at ``-O2`` with link-time
+optimization, together with the Verilator runtime library. The model calls the runtime's
+check of the assertion enables, which Verilator 5.052 keeps out of line, for every assertion
+in every cycle, and without link-time optimization that call took 14 % of the processor
+time of the coverage run of ``table_write_held`` in ``make test``. The harness and the
+reference model take about 2 % of a simulated cycle and are compiled at ``-O1``.
 ``--output-split-cfuncs 3000`` splits the clock-edge function, which with its counters
 otherwise kept one compiler process busy for 12 minutes or more.
 
