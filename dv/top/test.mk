@@ -51,9 +51,10 @@ TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip 
 TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
 
-# Runs on the full-size harness built with the macro models, with the scale of TOP_TB_CI, and on
-# the harness of the layout build, at full scale
-TOP_TB_MACROS := main_small dr4_wake_all uc5_windows
+# Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
+# and on the harness of the layout build, at full scale. The four-port runs that count no
+# coverage run on the harness with the macro models as well, main_small among them.
+TOP_TB_MACROS := dr4_wake_all uc5_windows
 TOP_TB_PNR_CI := main_full main_small
 
 TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))
@@ -71,7 +72,7 @@ $(error TOP_TB_COV, TOP_TB_TWO or TOP_TB_MACROS names runs that are not in TOP_T
   $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)))
 endif
 # Harness of the other runs, the one of make test when it does not count coverage
-TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_PLAIN_BIN),$(TOP_TB_BIN))
+TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_MACROS_BIN),$(TOP_TB_BIN))
 TOP_TB_TWO_BINS = $(if $(strip $(TOP_TB_TWO)),$(TOP_TB_TWO_BIN))
 
 # Harness of one run
@@ -126,8 +127,7 @@ TOP_TB_PNR_SIZES := -DGD_TB_PORTS=1 -DGD_TB_ONUS=64 -DGD_TB_ALLOCS=256 -DGD_TB_P
 TOP_TB_PNR_TEST ?= main_full
 
 TESTS += test-top
-TEST_MODELS += top-tb $(if $(strip $(SIM_COVERAGE_FLAGS)),top-tb-plain) $(TOP_TB_TWO_BINS) \
-	$(if $(strip $(TOP_TB_MACROS)),top-tb-macros) $(if $(strip $(TOP_TB_PNR_CI)),top-tb-pnr)
+TEST_MODELS += top-tb $(TOP_TB_TWO_BINS) top-tb-macros $(if $(strip $(TOP_TB_PNR_CI)),top-tb-pnr)
 
 .PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-macros \
 	top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
