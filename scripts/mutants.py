@@ -24,7 +24,7 @@ SEED = b"gerygone-dba mutants"
 HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts into a copy of the RTL, "
           "and the test target of the row must catch it.\n"
           "# Targets: test-alloc, test-burst, test-hint, test-cal, test-pwr or test-top; one bench such as test-alloc-two or test-cal-cfg; one top-level test "
-          "of make test as test-top:NAME; equivalent:FILE for an eqy proof; waived.\n")
+          "of make test as test-top:NAME, or as test-top-two:NAME when make test runs it on the two-port harness; equivalent:FILE for an eqy proof; waived.\n")
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
 
@@ -264,10 +264,12 @@ def draw(args):
 
 # Row targets: a make target of make test, a single bench or a single top-level test
 TARGET = re.compile(r"^(test-alloc(-(full|pnr|two))?|test-burst(-(full|small))?|test-hint(-(four|two))?|test-cal(-(cal|cfg|top))?|"
-                    r"test-pwr|test-top(:\w+)?|equivalent:[\w./-]+|waived)$")
+                    r"test-out|test-pwr|test-top(:\w+)?|test-top-two:\w+|equivalent:[\w./-]+|waived)$")
 
 
 def build_target(target):
+    if target.startswith("test-top-two:"):
+        return "top-tb-two"
     if target.startswith("test-top"):
         return "top-tb"
     if target.startswith("equivalent:") or target == "waived":
@@ -281,6 +283,8 @@ def build_target(target):
 
 
 def test_command(target):
+    if target.startswith("test-top-two:"):
+        return ["mutants-top-test", "MUTANT_TOP_TEST=" + target.partition(":")[2], "MUTANT_TOP_HARNESS=two"]
     if target.startswith("test-top:"):
         return ["mutants-top-test", "MUTANT_TOP_TEST=" + target.partition(":")[2]]
     return [target]

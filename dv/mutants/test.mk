@@ -25,14 +25,25 @@ mutants-draw:
 mutants-prune:
 	$(PYTHON) scripts/mutants.py prune
 
-# Run one top-level test of make test with its continuous integration scale
+# Run one top-level test of make test with its continuous integration scale, on the harness
+# that make test runs it on (MUTANT_TOP_HARNESS=two for the two-port harness)
+MUTANT_TOP_HARNESS ?= four
+MUTANT_TOP_BIN = $(if $(filter two,$(MUTANT_TOP_HARNESS)),$(TOP_TB_TWO_BIN),$(TOP_TB_BIN))
+
 mutants-top-test:
 	@entry="$(filter $(MUTANT_TOP_TEST) $(MUTANT_TOP_TEST):%,$(TOP_TB_CI))"; \
 	if [ -z "$(MUTANT_TOP_TEST)" ] || [ -z "$$entry" ]; then \
 	  echo "error: '$(MUTANT_TOP_TEST)' is not a top-level test of make test" >&2; exit 1; fi; \
-	test -x $(TOP_TB_BIN) || { echo "error: $(TOP_TB_BIN) is not built" >&2; exit 1; }; \
-	echo "mutants: top-level test $$entry"; \
-	$(TOP_TB_BIN) $$entry
+	case "$(MUTANT_TOP_HARNESS)" in \
+	  two) test -n "$(filter $(MUTANT_TOP_TEST),$(TOP_TB_TWO))" || { \
+	    echo "error: make test does not run '$(MUTANT_TOP_TEST)' on the two-port harness" >&2; exit 1; } ;; \
+	  four) test -z "$(filter $(MUTANT_TOP_TEST),$(TOP_TB_TWO))" || { \
+	    echo "error: make test runs '$(MUTANT_TOP_TEST)' on the two-port harness, so its row takes test-top-two:$(MUTANT_TOP_TEST)" >&2; exit 1; } ;; \
+	  *) echo "error: '$(MUTANT_TOP_HARNESS)' is not a harness of the mutant runs" >&2; exit 1 ;; \
+	esac; \
+	test -x $(MUTANT_TOP_BIN) || { echo "error: $(MUTANT_TOP_BIN) is not built" >&2; exit 1; }; \
+	echo "mutants: top-level test $$entry on $(MUTANT_TOP_BIN)"; \
+	$(MUTANT_TOP_BIN) $$entry
 
 # Prove a mutant copy equivalent to the unchanged RTL in MUTANT_GOLD
 mutants-equivalence:
