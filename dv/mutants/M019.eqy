@@ -1,4 +1,5 @@
-# M019: the default value of the slot frame in the est record apply stage
+# M019 proof on gd_est_apply, the product module that holds the line, at full-build parameters
+# The fault steps the default value of the slot frame of the est record apply stage.
 # The slot frame is a temporary that is assigned before every read, in the write-back
 # branch only, so its default value is never used.
 
@@ -17,3 +18,9 @@ opt_clean
 [strategy sat]
 use sat
 depth 2
+
+# Merge the bit partitions of the wide buses, which saves a solver run per bit
+[partition gd_est_apply]
+merge write_data_o,a3_result
+merge *_entry_q
+merge *_pos_o

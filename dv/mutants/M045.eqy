@@ -1,4 +1,5 @@
-# M045: the read data hold of the park register file of the allocator item pipeline
+# M045 proof on gd_alloc_item, the product module that holds the line, at full-build parameters
+# The fault sets the read data hold of the park register file of the allocator item pipeline.
 # The pipeline takes the parked entry only in the cycle after its read, when a held and an
 # unheld read register give the same data. The designs are flattened because the changed
 # parameter renames the register file's module. The proof keeps the read register, the
@@ -37,3 +38,13 @@ gate-nomatch valid15_q
 [strategy sat]
 use sat
 depth 3
+
+# Merge the bit partitions of the wide buses, which saves a solver run per bit. The
+# multiplier's buses stay apart, because one SAT run over all of its bits takes longer than
+# one run per bit.
+[partition gd_alloc_item]
+merge entry16_q,entry_o,item3_q
+merge park_d,u_park.wdata_i
+merge item1_q,item2_q
+merge u_wire_*
+merge side4_d,wire_*
