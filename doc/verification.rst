@@ -881,9 +881,10 @@ counts as passed. CI runs ``make mutants`` beside ``make test`` once the models 
 Target                            What the row runs
 ================================  ============================================================
 ``test-alloc``, ``test-burst``    The whole unit testbench, as ``make test`` runs it (also ``test-hint``, ``test-cal`` and ``test-pwr``).
-``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``, ``test-cal-cal``, ``test-cal-cfg``, ``test-cal-top``).
+``test-alloc-two``                One bench of a unit testbench (also ``-full``, ``-pnr``, ``test-burst-small``, ``test-burst-full``, ``test-hint-four``, ``test-hint-two``, ``test-cal-cal``, ``test-cal-cfg``, ``test-cal-top``, ``test-out``).
 ``test-top``                      Every top-level test of ``make test``.
-``test-top:NAME``                 One top-level test of ``make test`` at its CI scale.
+``test-top:NAME``                 One top-level test of ``make test`` at its CI scale, on the four-port harness. It fails for a test that ``make test`` runs on the two-port harness.
+``test-top-two:NAME``             One top-level test of ``make test`` at its CI scale, on the two-port harness. It fails for a test that ``make test`` does not run on that harness.
 ``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
 ``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.
 ================================  ============================================================
@@ -893,33 +894,104 @@ top-level harness takes one to two minutes of compiling when ccache finds the ob
 the unchanged RTL, but a fault that renumbers Verilator's temporaries throughout the
 model (M015 did) recompiles all of it. The one-port top level of ``test-cal-top`` (16
 ONUs, 64 allocs) builds in a fraction of that time, so the rows that it kills run there.
+A row that needs a top-level test runs it on the harness that ``make test`` runs it on.
+The two-port harness (the tests of ``TOP_TB_TWO``) has about half the generated code of
+the four-port one, so a row takes a test of that list when one kills it. The runner
+builds ``build/top-tb-two`` for ``test-top-two:NAME`` and ``build/top-tb`` for
+``test-top:NAME``, and it checks the name against ``TOP_TB_TWO`` both ways.
 Before a row's target was changed, the row was run against the new target with
 ``scripts/mutants.py run --ids ... --target ...``, on its own:
 
-=====  ==================  ===========================================================
-Row    New target          How the new target caught it
-=====  ==================  ===========================================================
-M001   ``test-cal-cfg``    The assertion ``a_one_shadow_write`` of ``gd_cfg_port``.
-M010   ``test-alloc-two``  The assertion ``a_lane_parity`` of ``gd_alloc_gather`` in cycle 10 of each test.
-M030   ``test-cal-cfg``    No write response by cycle 5,068.
-M031   ``test-cal-cfg``    SLA entry 0 read back after the last round with other data than written, at cycle 711,787.
-M040   ``test-cal-cfg``    The write of calendar entry 0 refused at cycle 1,862.
-M033   ``test-cal-cal``    The assertion ``a_grants_apart`` of ``gd_cal_walk``.
-M014   ``test-cal-top``    A beat of type 14 on ``gnt`` at cycle 99,613.
-M015   ``test-cal-top``    The assertion ``a_own_start_at_period`` of ``gd_out_timing``.
-M016   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
-M018   ``test-cal-top``    The assertion ``a_marker_event`` of ``gd_est``.
-M034   ``test-cal-top``    A beat of type 14 on ``gnt`` at cycle 152,738.
-M041   ``test-cal-cal``    The assertion ``a_sorted`` of ``gd_cal_order``.
-M042   ``test-cal-cal``    The assertion ``a_sorted`` of ``gd_cal_order``.
-M043   ``dr4_wake_all``    The assertion ``a_return_listed`` of ``gd_est`` at cycle 466,593.
-M046   ``test-alloc-two``  The assertion ``a_no_read_at_clear`` of ``gd_alloc_hist`` in cycle 17 of ``all-fit``.
-=====  ==================  ===========================================================
+=====  ======================  ===========================================================
+Row    New target              How the new target caught it
+=====  ======================  ===========================================================
+M001   ``test-cal-cfg``        The assertion ``a_one_shadow_write`` of ``gd_cfg_port``.
+M010   ``test-alloc-two``      The assertion ``a_lane_parity`` of ``gd_alloc_gather`` in cycle 10 of each test.
+M030   ``test-cal-cfg``        No write response by cycle 5,068.
+M031   ``test-cal-cfg``        SLA entry 0 read back after the last round with other data than written, at cycle 711,787.
+M040   ``test-cal-cfg``        The write of calendar entry 0 refused at cycle 1,862.
+M033   ``test-cal-cal``        The assertion ``a_grants_apart`` of ``gd_cal_walk``.
+M014   ``test-cal-top``        A beat of type 14 on ``gnt`` at cycle 99,613.
+M015   ``test-cal-top``        The assertion ``a_own_start_at_period`` of ``gd_out_timing``.
+M016   ``test-cal-top``        The assertion ``a_marker_event`` of ``gd_est``.
+M018   ``test-cal-top``        The assertion ``a_marker_event`` of ``gd_est``.
+M034   ``test-cal-top``        A beat of type 14 on ``gnt`` at cycle 152,738.
+M041   ``test-cal-cal``        The assertion ``a_sorted`` of ``gd_cal_order``.
+M042   ``test-cal-cal``        The assertion ``a_sorted`` of ``gd_cal_order``.
+M043   ``dr4_wake_all``        The assertion ``a_return_listed`` of ``gd_est`` at cycle 466,593.
+M046   ``test-alloc-two``      The assertion ``a_no_read_at_clear`` of ``gd_alloc_hist`` in cycle 17 of ``all-fit``.
+M011   ``test-out``            The marker of frame 5 at its deadline at cycle 47 differs from the expected beat.
+M003   ``weight_sweep``        The map of frame 9 of port 0 differs from the model at beat 0 (257 beats seen, 105 expected).
+M004   ``weight_sweep``        The assertion ``a_fetch_nonzero`` of ``gd_est_bitmap`` in cycle 15,429.
+M017   ``weight_sweep``        The assertion ``a_marker_event`` of ``gd_est`` in cycle 123,191.
+M038   ``eqd_saturate``        ``EQD_FIFO`` read 0x8d900000 where the model gives 0x8d9fffff.
+M036   ``reset_window``        Register 0x0168 read 1 where the model gives 0, at cycle 801,271.
+M043   ``dr13_window_wakes``   The assertion ``a_return_listed`` of ``gd_est`` in cycle 447,840.
+=====  ======================  ===========================================================
 
-M003, M004, M017, M036 and M038 survived ``test-cal-top``, and M003, M004, M014 and M018
-survived ``axil_access``, the shortest top-level test. M003, M004, M017, M036 and M038
-keep their top-level tests, each under a minute of CPU time at its CI scale
-(``eqd_saturate``, the longest, about 60 s).
+M003, M004, M011, M017, M036, M038 and M043 survived ``test-cal-top``, and M003, M004,
+M014 and M018 survived ``axil_access``, the shortest top-level test. M011 changes the
+marker record of ``gd_out_emit``, which ``test-out`` checks on its own. The other six
+need the top level, because ``gd_est``, ``gd_rpt`` and ``gd_qwin`` have no bench of their
+own. ``weight_sweep``, ``reset_window``, ``eqd_saturate`` and ``dr13_window_wakes`` run on
+the two-port harness and kill all six there. M043 survived ``r2_5_sleepers`` on that
+harness before ``dr13_window_wakes`` killed it, so no row needs the four-port harness.
+
+The rows that changed were measured on their own, before and after the change, with
+``/usr/bin/time -f "%U %S"`` around ``scripts/mutants.py run --ids ID --jobs 1
+--build-jobs 2``. The runs before the change used the script, table and proofs of the
+previous commit in a copy of the tree that shared the compiler cache. Each time includes
+the build and run of the unchanged RTL of the row's bench, which the cache mostly served.
+The exception is M003 before the change, whose first run also compiled the four-port
+harness of the unchanged RTL from an empty cache (617 s), so it was run again (the value
+in the table). The machine was shared with a load of 14 to 18, which lengthens the
+wall-clock time but not much the CPU time.
+
+=====  ================================  ==========  ==================================  ==========
+Row    Target before                     CPU (s)     Target after                        CPU (s)
+=====  ================================  ==========  ==================================  ==========
+M003   ``test-top:main_small``           144         ``test-top-two:weight_sweep``       84
+M004   ``test-top:main_small``           139         ``test-top-two:weight_sweep``       58
+M011   ``test-top:truncation_markers``   160         ``test-out``                        14
+M017   ``test-top:axil_access``          155         ``test-top-two:weight_sweep``       79
+M036   ``test-top:dr14_commit_window``   159         ``test-top-two:reset_window``       94
+M038   ``test-top:eqd_saturate``         441         ``test-top-two:eqd_saturate``       169
+M043   ``test-top:dr4_wake_all``         185         ``test-top-two:dr13_window_wakes``  96
+M019   ``M019.eqy``                      190         ``M019.eqy``, merged buses          50
+M024   ``M024.eqy``                      407         ``M024.eqy``, merged and pinned     175
+M025   ``M025.eqy``                      410         ``M025.eqy``, merged and pinned     178
+M045   ``M045.eqy``                      190         ``M045.eqy``, merged buses          77
+=====  ================================  ==========  ==================================  ==========
+
+Over these eleven rows the CPU time went from 2,580 s to 1,074 s.
+
+The proofs spent most of their time on partitions of one bit each and on SAT runs that
+could not succeed. M019, M024, M025 and M045 now merge the bit partitions of their wide
+buses with the ``merge`` rules of a ``[partition]`` section, which cuts their partitions
+from 955 to 1,205 each to 61 (M019), 345 (M024), 326 (M025) and 469 (M045). M024 and
+M025 also pin the partitions that hold the sort state to PDR by name. SAT failed on each of them after about 5 s of CPU
+time, and PDR then proved all 58 of M024 in 25 s in all. A pinned name that a later RTL
+change no longer produces only costs time, because such a partition goes through SAT and
+then PDR as before. Each script proves a submodule alone, which is valid because the
+module holds the faulty line and is the module that the product instantiates, with the
+parameters of the full build, as the title line of each script states.
+
+Other partitions were tried and not kept. One partition for all of ``gd_est_apply``
+made M019 take 195 s, because a single SAT run over the whole unit is larger than the sum
+of the small ones. The words of the register file of ``gd_cal_order`` merged into one
+partition made one SAT run of M024 take more than 100 s of CPU time before it was stopped. M039 keeps its
+script. One partition for all of ``gd_qwin_place`` left PDR undecided after 5 minutes of
+CPU time and was stopped, and a merge of its wide buses into 101 partitions took 554 s of CPU time
+before it was stopped at 76 of them, which is no gain over the 965 s of the whole proof.
+M039 is now the most expensive row, and M012 was not changed.
+
+The whole table, run once with ``scripts/mutants.py run --jobs 2 --build-jobs 2`` after
+these changes, took 2,684 s of CPU time and 1,080 s of wall-clock time, and it ended
+with ``mutants: 38 passed, 0 failed`` (30 killed, 6 proved equivalent, 2 waived). The
+final CI run before these changes gave ``make mutants`` 4,836 s of CPU time, with eight
+rows at a time. The run built the unchanged RTL of every bench once, as ``make mutants``
+does, and M039 took 475 s of its wall-clock time. The results tables further below are from the runs before these
+changes and give the targets of that time.
 
 The six units built first have 15 rows. M005 was pruned before the table was first
 committed, and M008 and M020 left it because their faults did not build (each stepped a
