@@ -961,9 +961,10 @@ M019   ``M019.eqy``                      190         ``M019.eqy``, merged buses 
 M024   ``M024.eqy``                      407         ``M024.eqy``, merged and pinned     175
 M025   ``M025.eqy``                      410         ``M025.eqy``, merged and pinned     178
 M045   ``M045.eqy``                      190         ``M045.eqy``, merged buses          77
+M039   ``M039.eqy``                      965         ``M039.eqy``, merged quick nets     828
 =====  ================================  ==========  ==================================  ==========
 
-Over these eleven rows the CPU time went from 2,580 s to 1,074 s.
+Over these twelve rows the CPU time went from 3,545 s to 1,902 s.
 
 The proofs spent most of their time on partitions of one bit each and on SAT runs that
 could not succeed. M019, M024, M025 and M045 now merge the bit partitions of their wide
@@ -979,18 +980,27 @@ parameters of the full build, as the title line of each script states.
 Other partitions were tried and not kept. One partition for all of ``gd_est_apply``
 made M019 take 195 s, because a single SAT run over the whole unit is larger than the sum
 of the small ones. The words of the register file of ``gd_cal_order`` merged into one
-partition made one SAT run of M024 take more than 100 s of CPU time before it was stopped. M039 keeps its
-script. One partition for all of ``gd_qwin_place`` left PDR undecided after 5 minutes of
-CPU time and was stopped, and a merge of its wide buses into 101 partitions took 554 s of CPU time
-before it was stopped at 76 of them, which is no gain over the 965 s of the whole proof.
-M039 is now the most expensive row, and M012 was not changed.
+partition made one SAT run of M024 take more than 100 s of CPU time before it was
+stopped. One partition for all of ``gd_qwin_place`` left PDR undecided after 5 minutes of
+CPU time and was stopped, and a merge of its wide buses into 101 partitions took 554 s of
+CPU time before it was stopped at 76 of them.
+
+M039 needs PDR on every partition, because each one holds the placement state. In the run
+before the change, PDR proved 130 of its 242 partitions (the bits of 31 nets) in under a
+second each, and the start of each solver run cost more than the proof. The script now
+merges those 31 nets into one partition, which leaves 113. The other 112 partitions still
+take most of the 828 s, so M039 stays the most expensive row. The merged list comes from
+one run, and a net that a later RTL change makes hard to prove makes the merged partition
+hard as well. M012 was not changed.
 
 The whole table, run once with ``scripts/mutants.py run --jobs 2 --build-jobs 2`` after
-these changes, took 2,684 s of CPU time and 1,080 s of wall-clock time, and it ended
-with ``mutants: 38 passed, 0 failed`` (30 killed, 6 proved equivalent, 2 waived). The
-final CI run before these changes gave ``make mutants`` 4,836 s of CPU time, with eight
-rows at a time. The run built the unchanged RTL of every bench once, as ``make mutants``
-does, and M039 took 475 s of its wall-clock time. The results tables further below are from the runs before these
+these changes but before the merge of M039, took 2,684 s of CPU time and 1,080 s of
+wall-clock time, and it ended with ``mutants: 38 passed, 0 failed`` (30 killed, 6 proved
+equivalent, 2 waived). The run built the unchanged RTL of every bench once, as ``make
+mutants`` does, and M039 took 475 s of its wall-clock time. The whole table was not run
+again after the merge of M039, which took that row from 965 s to 828 s when run alone.
+The final CI run before these changes gave ``make mutants`` 4,836 s of CPU time, with
+eight rows at a time. The results tables further below are from the runs before these
 changes and give the targets of that time.
 
 The six units built first have 15 rows. M005 was pruned before the table was first

@@ -1,4 +1,5 @@
-# M039: the reset value of the frame count of the discovery countdown
+# M039 proof on gd_qwin_place, the product module that holds the line, at full-build parameters
+# The fault sets the frame count of the discovery countdown to all ones at reset.
 # The count is loaded with 0 in the cycle that leaves the wait state, and only the count
 # state reads it, which is entered from the wait state alone. The placement state is
 # decoded into named nets, so the proof keeps the count, the placement state and the
@@ -53,3 +54,8 @@ gate-nomatch range_due
 [strategy pdr]
 use sby
 engine abc pdr
+
+# Merge the partitions that PDR proved at once in an earlier run, which saves the
+# start-up of a solver run for each of them
+[partition gd_qwin_place]
+merge codewords,commit_sample_q,discover_on,dyn_ready_o,evt_refused_o,first_frame_q,g_judge*,grant_parity,grant_slot,grant_wire,head_asleep,head_calendar,overhead0,plan_ready_o,plan_start_o,request_hold_q,spill_words,win_spill_o,window_len
