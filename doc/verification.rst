@@ -615,12 +615,15 @@ counts the lines of the bound checks of ``dv/formal`` or of the cover modules
 Of the top-level tests, only those that ``TOP_TB_COV`` in ``dv/top/test.mk`` names run on
 the coverage harness, and the others run on the harness without coverage
 (``build/top-tb-plain``), or on the two-port harness when ``TOP_TB_TWO`` names them.
-The list holds 17 of the 72 tests. It is the smallest set of the 27 tests of an earlier
-list whose merged coverage, with the files of the unit benches, hits every point that the
-27 hit, instance by instance. Each of the 17 hits at least one point that no other run
-hits, and a ``make coverage`` over the coverage files of the 27 and over those of the 17
-gave the same hit points, the same holes and the same unit table. The tests that never
-counted coverage were not in the choice. A test that is added later and reaches new logic
+The list holds 15 of the 72 tests. It was chosen from the coverage files of the 27 tests
+of an earlier list. The smallest set of them whose merged coverage, with the files of the
+unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
+those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single
+instances (of the map emission of ports 1 and 3, the commit check and the port registers
+of ``gd_cfg``) whose lines and branches other instances hit, so they were left out. A
+``make coverage`` over the files of the 27 and over those of the 15 gave the same report,
+unit by unit and line by line, and the same holes. The tests that never counted coverage
+were not in the choice. A test that is added later and reaches new logic
 must be added to the list to count. ``frame_num_cycle`` is in it because it alone hits
 the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load.
 
@@ -667,7 +670,7 @@ Figures
 ~~~~~~~
 
 The figures below are from a ``make coverage`` after ``make test`` on the final RTL of
-this release, over the 268 files of the unit benches and the 17 of the top-level tests
+this release, over the 268 files of the unit benches and the 15 of the top-level tests
 of ``TOP_TB_COV``.
 Every unit and the whole reach the 90% target, no figure is listed as missed, and the
 target passed.

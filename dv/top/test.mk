@@ -29,12 +29,12 @@ TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 TOP_TB_CI += range_full_after_boundary
 
-# Runs that count coverage. With the files of the unit benches, these runs hit every point,
-# instance by instance, that an earlier and larger set of coverage runs hit, and no smaller set of
-# those runs does. A later test counts only once it is listed here. The other runs use a harness
-# without coverage, which runs them in a little over half the time.
-TOP_TB_COV := axil_access backpressure_hold commit_during_table_command deleted_alloc_record
-TOP_TB_COV += dr11_commit_refused eqd_back_to_back eqd_overflow error_records frame_num_cycle
+# Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
+# and cover point of the report that an earlier and larger set of coverage runs hit. A later test
+# counts only once it is listed here. The other runs use a harness without coverage, which runs
+# them in a little over half the time.
+TOP_TB_COV := axil_access commit_during_table_command deleted_alloc_record
+TOP_TB_COV += eqd_back_to_back eqd_overflow error_records frame_num_cycle
 TOP_TB_COV += frame_timing hint_deleted_alloc hint_snapshot_edges rate_switch_window reset_asleep
 TOP_TB_COV += table_write_held truncation_markers uc5_windows
 
@@ -50,6 +50,7 @@ TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
 TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip dr4_wake_all
 TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
+TOP_TB_TWO += dr11_commit_refused
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
