@@ -313,7 +313,7 @@ def make(tree, args, log, deadline, build_jobs):
     if left <= 0:
         return "timeout"
     command = ["make", "-C", str(tree), "-j%d" % build_jobs, "JOBS=%d" % build_jobs,
-               "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs, "SIM_COVERAGE_FLAGS="] + args
+               "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs, "SIM_COVERAGE_FLAGS=", "TOP_TB_LTO="] + args
     with open(log, "a") as out:
         proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
         try:

@@ -97,10 +97,16 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 # runs in every cycle, and of the harness and the model, are in dv/top/harness_cxx.mk. Split
 # the functions of the model, because the clock-edge function with its coverage counters
 # otherwise takes one compiler process 12 minutes or more.
+# make mutants sets TOP_TB_LTO empty, because a link-time optimized build compiles the whole
+# model again at its link, where the compiler cache gives a mutant copy the objects of every
+# file that its fault left unchanged. The two-port harness, which ran no faster with it, is
+# built the same way, so that the mutant rows of make mutants reuse its objects.
+TOP_TB_LTO ?= 1
 TOP_CXX_MAKEFILE := $(CURDIR)/dv/top/harness_cxx.mk
+TOP_CXX_MAKEFLAGS = $(if $(TOP_TB_LTO),TOP_LTO_JOBS=$(TOP_TB_CXX_JOBS) -f $(TOP_CXX_MAKEFILE),OPT_FAST=-O2)
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
 	--top-module gd_top -Mdir $(1) -o Vgd_top -j $(TOP_TB_CXX_JOBS) --output-split-cfuncs 3000 \
-	-MAKEFLAGS "OPT_SLOW=-O0 TOP_LTO_JOBS=$(TOP_TB_CXX_JOBS) -f $(TOP_CXX_MAKEFILE)" \
+	-MAKEFLAGS "OPT_SLOW=-O0 $(TOP_CXX_MAKEFLAGS)" \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
 
 # Harness without coverage for the acceptance runs
@@ -158,6 +164,7 @@ $(TOP_TB_PLAIN_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness without coverage in $(TOP_TB_PLAIN_DIR)"
 	$(call top_harness,$(TOP_TB_PLAIN_DIR),,)
 
+$(TOP_TB_TWO_BIN): TOP_TB_LTO :=
 $(TOP_TB_TWO_BIN): $(TOP_TB_DEPS)
 	@echo "top: building the gd_top harness of two ports without coverage in $(TOP_TB_TWO_DIR)"
 	$(call top_harness,$(TOP_TB_TWO_DIR),-DGD_TB_PORTS=2,-GNUM_PORTS=2)
