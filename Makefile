@@ -56,6 +56,11 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# Compile the code of the unit benches that runs once at -O0, because with coverage its
+# counter table takes most of the compile time at -O2. Leave -O out of their CFLAGS, which would
+# come after OPT_SLOW and override it.
+BENCH_CXX_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
+
 # Simulation options for test fragments
 VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique -j 2 $(LINT_WAIVERS)
 

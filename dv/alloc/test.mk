@@ -36,7 +36,7 @@ $(ALLOC_TB_DIR)/%/Vgd_alloc: $(ALLOC_RTL_FLIST) $(ALLOC_RTL_FILES) $(ALLOC_TB_SR
 	@echo "alloc: building the $* bench in $(ALLOC_TB_DIR)/$* with $(ALLOC_CREDIT_W)-bit credits"
 	verilator $(ALLOC_VERILATOR_FLAGS) -Mdir $(ALLOC_TB_DIR)/$* \
 	  $(addprefix -G,$(ALLOC_TB_PARAMS_$*)) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/alloc $(call alloc_tb_defines,$*)" \
+	  $(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/alloc $(call alloc_tb_defines,$*)" \
 	  $(LINT_WAIVERS) dv/alloc/tb_alloc.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(ALLOC_RTL_FLIST) $(SIM_COVERAGE_FLAGS) $(abspath $(ALLOC_TB_SRCS)) \
 	  > $(ALLOC_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(ALLOC_TB_DIR)/$*/build.log; exit 1; }
 

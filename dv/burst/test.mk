@@ -37,7 +37,7 @@ $(BURST_TB_DIR)/%/Vgd_burst: $(BURST_RTL_FLIST) $(BURST_RTL_FILES) $(BURST_TB_SR
 	@echo "burst: building the $* bench in $(BURST_TB_DIR)/$* (CreditW $(BURST_CREDIT_W))"
 	$(VERILATOR) $(BURST_VERILATOR_FLAGS) -Mdir $(BURST_TB_DIR)/$* \
 	  $(addprefix -G,$(BURST_TB_PARAMS_$*)) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/burst $(call burst_tb_defines,$*)" \
+	  $(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/burst $(call burst_tb_defines,$*)" \
 	  $(LINT_WAIVERS) dv/burst/tb_burst.vlt -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(BURST_RTL_FLIST) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) \
 	  $(abspath $(BURST_TB_SRCS)) \
 	  > $(BURST_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(BURST_TB_DIR)/$*/build.log; exit 1; }

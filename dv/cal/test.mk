@@ -5,7 +5,7 @@ CAL_TB_VLT := dv/cal/tb_cal.vlt
 CAL_RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 CAL_TB_DEPS := $(CAL_RTL_FILES) dv/cal/cal_bench.h $(CAL_TB_VLT)
 CAL_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-assign unique -j 2 \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/cal" $(LINT_WAIVERS) $(CAL_TB_VLT)
+	$(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/cal" $(LINT_WAIVERS) $(CAL_TB_VLT)
 CAL_UNIT_FILES := -f $(LIB_FLIST) rtl/gd_pkg.sv rtl/alloc/gd_alloc_wire.sv
 
 TESTS += test-cal

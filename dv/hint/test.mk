@@ -29,7 +29,7 @@ $(HINT_TB_DIR)/%/Vgd_hint: $(HINT_RTL_FLIST) $(HINT_RTL_FILES) $(HINT_TB_SRCS) $
 	@echo "hint: building the $* bench in $(HINT_TB_DIR)/$*"
 	$(VERILATOR) $(HINT_VERILATOR_FLAGS) -Mdir $(HINT_TB_DIR)/$* \
 	  $(addprefix -G,$(HINT_TB_PARAMS_$*)) \
-	  -CFLAGS "-O2 -std=c++17 $(addprefix -DTB_,$(HINT_TB_PARAMS_$*))" \
+	  $(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17 $(addprefix -DTB_,$(HINT_TB_PARAMS_$*))" \
 	  $(LINT_WAIVERS) dv/hint/tb_hint.vlt +incdir+rtl/lib rtl/gd_pkg.sv -f $(HINT_RTL_FLIST) $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) \
 	  $(abspath $(HINT_TB_SRCS)) \
 	  > $(HINT_TB_DIR)/$*/build.log 2>&1 || { tail -n 40 $(HINT_TB_DIR)/$*/build.log; exit 1; }

@@ -3,7 +3,7 @@
 OUT_TB_DIR := build/out-tb
 OUT_RTL_FILES := rtl/gd_pkg.sv rtl/out/gd_out_emit.sv $(wildcard rtl/lib/*.sv rtl/lib/*.svh)
 OUT_VERILATOR_FLAGS := --cc --exe --build -Wall --assert --x-initial unique --x-assign unique -j 2 \
-	--top-module gd_out_emit -o Vgd_out_emit -GPORT=1 -CFLAGS "-O2 -std=c++17"
+	--top-module gd_out_emit -o Vgd_out_emit -GPORT=1 $(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17"
 
 TESTS += test-out
 TEST_MODELS += out-tb

@@ -22,7 +22,7 @@ $(PWR_RTL_FLIST):
 $(PWR_TB_DIR)/Vtb_pwr: $(PWR_RTL_FLIST) $(PWR_RTL_FILES) $(PWR_TB_SRCS) $(SVA_SOURCES)
 	@mkdir -p $(PWR_TB_DIR)
 	@echo "pwr: building the bench in $(PWR_TB_DIR)"
-	$(VERILATOR) $(PWR_VERILATOR_FLAGS) -Mdir $(PWR_TB_DIR) -CFLAGS "-O2 -std=c++17" \
+	$(VERILATOR) $(PWR_VERILATOR_FLAGS) -Mdir $(PWR_TB_DIR) $(BENCH_CXX_FLAGS) -CFLAGS "-std=c++17" \
 	  $(LINT_WAIVERS) dv/pwr/tb_pwr.vlt +incdir+rtl/lib -f $(LIB_FLIST) rtl/gd_pkg.sv -f $(PWR_RTL_FLIST) \
 	  dv/pwr/tb_pwr_top.sv $(SVA_FLAGS) $(SIM_COVERAGE_FLAGS) $(abspath $(PWR_TB_SRCS)) \
 	  > $(PWR_TB_DIR)/build.log 2>&1 || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
