@@ -88,8 +88,8 @@ timing), `allocation.rst` (demand, allocation and packing to the bit), `units.rs
 
 ## Building and testing
 
-You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwuzla, a
-C++ compiler, ccache and GNU make. The checks that CI runs are
+You need Verilator, slang, Verible, Yosys, eqy and SymbiYosys with ABC and Bitwuzla, GCC
+with `gcc-ar` for link-time optimization, ccache and GNU make. The checks that CI runs are
 
 ```
 make lint test elab mutants coverage formal
@@ -102,7 +102,7 @@ tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, a
 every Verilator build compiles through ccache (cache in `build/ccache`). The builds of
 `make test` count coverage, so `make coverage` only adds the report of the files that
 the runs of `make test` write. The top-level tests run longest first, each in a process
-of its own, and only the 27 tests that `TOP_TB_COV` names run on the coverage harness.
+of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness.
 
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
 release with an empty HOME, on the 8-core machine, while a synthesis and a gate-level
@@ -490,9 +490,13 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- Coverage counts the top-level tests of `TOP_TB_COV` only (27 of 71). The list was
-  chosen from a run in which every test of the time counted coverage, and a test added
-  later counts only once it joins it. Of the six tests added in this release only
+- Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 72). The list was
+  chosen from the coverage files of the 27 tests of an earlier list, and gives the same
+  report, unit by unit and line by line, and the same holes. It leaves out 13 points of
+  single instances (of the map emission of ports 1 and 3, the commit check and the port
+  registers of `gd_cfg`) whose lines and branches other instances hit. The tests that
+  never counted coverage were not in the choice, and a test added later counts only once
+  it joins the list. Of the six tests added in the release before this one only
   `frame_num_cycle` is on it, so what the other five reach is not counted. The return of
   every parked entry after a commit copy wrote a parked entry is reached by
   `commit_parked_reads`, which is not on the list.
@@ -615,15 +619,18 @@ a test, a probe or by reasoning.
   `uc5_windows` on the full-size harness with the macro models (`build/top-tb-macros`),
   and `main_full` and `main_small` on the harness of the layout build. The allocator
   benches have no such option.
-- 27 top-level tests that drive ports 0 and 1 only run on a two-port harness
+- 42 top-level tests that drive ports 0 and 1 only run on a two-port harness
   (`build/top-tb-two`). There they do not check that ports 2 and 3 stay quiet, and the
   shared units arbitrate between two ports. The two builds are not cycle-identical
   (`weight_sweep` ran 662,491 cycles on two ports and 662,498 on four). The harness
   refuses a port outside its build when a test uses that port's agents or register
   addresses, but hint and wake descriptors for such a port are sent without a check, so
-  `power_states`, which sends a wake to port 2, stays on four ports. `make mutants` runs
-  a row's top-level test on the four-port harness, also when `make test` runs that test
-  on two ports.
+  `power_states`, which sends a wake to port 2, stays on four ports. A test moved there
+  runs other stimulus from the same seed (`dr1_wake_edges` sent 262 records on port 1 on
+  two ports and 298 on four). `make mutants` runs a row's top-level test on the harness
+  that `make test` runs it on, and the six rows that need the top level (M003, M004,
+  M017, M036, M038 and M043) run tests of the two-port harness, so no mutant row checks
+  ports 2 and 3.
 - The two-port harness built with coverage stops with a segmentation fault in its first
   evaluation, in the code that Verilator generates to sample the concurrent assertions,
   so the coverage runs stay on the four-port coverage harness. The cause was not found.
