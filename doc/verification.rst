@@ -613,8 +613,11 @@ counts the lines of the bound checks of ``dv/formal`` or of the cover modules
 (``dv/cover/coverage.vlt``), which the report leaves out.
 
 Of the top-level tests, only those that ``TOP_TB_COV`` in ``dv/top/test.mk`` names run on
-the coverage harness, and the others run on the harness without coverage
-(``build/top-tb-plain``), or on the two-port harness when ``TOP_TB_TWO`` names them.
+the coverage harness. The others run on the two-port harness when ``TOP_TB_TWO`` names
+them, and otherwise on the four-port harness built with the macro models and without
+coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
+than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
+side by side) and saves one harness build.
 The list holds 15 of the 72 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
