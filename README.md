@@ -305,36 +305,38 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 529 s in the final `.ci/run` on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
 
-The layout build after `make synth-pnr` on the final RTL of this release, with the review
-fixes, before placement, is below. The run took 20 minutes and at most 1.0 GB on the
-shared 8-core machine. The same target before the review fixes gave 230,263 cells and
-35,474 flip-flops.
+The layout build after `make synth-pnr` on the final RTL of this release, before
+placement, is below. The run took 10 minutes and at most 1.0 GB on the shared 8-core
+machine. The same target before the `RANGE_CMD` hold of this release gave 231,968 cells
+and 35,745 flip-flops, and before the review fixes of the release before 230,263 cells
+and 35,474 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 24,776 | 3,762 | 7 |
+| `gd_cfg` | 24,546 | 3,762 | 7 |
 | `gd_alloc` | 51,947 | 8,841 | 11 |
 | `gd_hint` | 9,456 | 270 | 0 |
 | wake intake | 226 | 40 | 0 |
 | `gd_est` | 51,940 | 7,868 | 22 |
-| `gd_cal` | 20,933 | 3,633 | 11 |
-| `gd_pwr` | 14,524 | 2,090 | 2 |
-| `gd_qwin` | 11,838 | 1,266 | 1 |
-| `gd_burst` | 40,805 | 7,213 | 16 |
+| `gd_cal` | 20,926 | 3,633 | 11 |
+| `gd_pwr` | 14,596 | 2,090 | 2 |
+| `gd_qwin` | 12,187 | 1,266 | 1 |
+| `gd_burst` | 40,940 | 7,213 | 16 |
 | `gd_rpt` | 1,142 | 160 | 1 |
 | `gd_out` | 4,305 | 600 | 0 |
 | top-level glue | 76 | 2 | 0 |
-| total | 231,968 | 35,745 | 71 |
+| total | 232,287 | 35,745 | 71 |
 
 `gd_alloc` and `gd_est` are now just above 50,000 cells, and every other unit is below.
 Each level histogram of `gd_alloc`
 sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two
 register files. Of the calendar's 3,633 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
-register file. The worst data-path setup slack at the slow (WC) corner is +664.3 ps at
+register file. The worst data-path setup slack at the slow (WC) corner is +650.2 ps at
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
-power unit's report list to an extra-words register of the burst assembly's report unit
-(+694.2 ps before the review fixes).
+power unit's report list to the write enable of a register-file macro of the burst
+assembly's report unit (+664.3 ps before the `RANGE_CMD` hold and +694.2 ps before the
+review fixes of the release before).
 
 The full-size build after `make synth` on the RTL of this release before its review fixes
 is below, each port's units summed. These are pre-placement figures, and the target was
