@@ -195,19 +195,25 @@ violation and every net is routed.
 | `gd_out` | 4,823 | 0 | 1,731.1 | 34.0% | +431.2 | 0.0 | +23.9 | +715.1 | +11.7 | 0 | 0 | yes |
 | `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
+| `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
 
-The five layouts above are of the RTL before the review fixes of this release. Since
-then the ranging refusal changed `gd_qwin`, the frame number load changed `gd_out`,
-`gd_qwin` and `gd_hint`, and the frame tags changed `gd_out`, so only the layouts of
-`gd_rpt` and the wake intake are of the final RTL. The other units have no finished
-layout on this release.
+The layout of `gd_alloc` is of the final RTL of this release. It was run alone with
+`make pnr UNIT=gd_alloc NUM_CORES=6` at nice 10 on six of the eight cores, while the
+checks of this release ran on the other two, and its row is the output of `make
+pnr-report PNR_REPORT_UNITS=gd_alloc`. It took 9,962 s (2 hours 46 minutes), 5,023 s of
+them in detailed routing, and the router peaked at 20.2 GB. The first pass of detailed
+routing left 13,923 violations, and the seventh none. The other five layouts above
+are of the RTL before the review fixes of the release before. Since then the ranging
+refusal and the `RANGE_CMD` hold changed `gd_qwin`, the frame number load changed
+`gd_out`, `gd_qwin` and `gd_hint`, and the frame tags changed `gd_out`, so of those only
+the layouts of `gd_rpt` and the wake intake are of the final RTL. The other units have
+no finished layout on this release.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
 | `gd_cal` | in the first pass of detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
 | `gd_pwr` | in the first pass of detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
 | `gd_cfg` | placed and through clock-tree synthesis (`cts` of the flow) at 32% utilization, with +307.7 ps setup and no negative hold slack estimated there, and not routed | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
-| `gd_alloc` | through global routing with no overflow (9.9% of the routing resources used) at 30% utilization, 51,863 cells and 10,091 um^2 after synthesis, with +594.1 ps setup slack estimated there. Stopped in the first pass of detailed routing, at 30% of it with 2,413 violations and 14.7 GB, to free memory for the checks of the release | on the shared machine, global routing alone took 59.5 minutes at about 1.1 cores. The RTL of `gd_alloc` changed after this run only by a register that feeds an assertion and nothing else |
 | `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and one unit above 20,000 cells routes at a time |
 
 ### Gate-level simulation
