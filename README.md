@@ -252,9 +252,9 @@ edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
 of their tables. The combinational cells are the library's own.
 
 The `make gl` rows below are from the netlist of the final RTL of this release, with the
-review fixes (231,968 cells and 71 macros). The `make test-top-pnr` and `make gl-top` rows
-are from the netlist of the RTL before the review fixes (230,192 cells and 71 macros in
-`1_2_yosys.v`), and `make gl-top` was not run again. `make test` now runs `main_full` and
+`RANGE_CMD` hold (232,287 cells and 71 macros). The `make test-top-pnr` and `make gl-top`
+rows are from the netlist of the RTL before the review fixes of the release before
+(230,192 cells and 71 macros in `1_2_yosys.v`), and `make gl-top` was not run again. `make test` now runs `main_full` and
 `main_small` on the RTL of the layout build, and both passed in the final `.ci/run`.
 
 | Check | Result | Make target |
