@@ -594,17 +594,18 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- Five units have a finished layout, and all five met: `gd_hint`, `gd_qwin`, `gd_out`,
-  `gd_rpt` and the wake intake (see *Layout*). The layouts of `gd_hint`, `gd_qwin` and
-  `gd_out` are of the RTL before the review fixes of this release. `gd_cal` and `gd_pwr`
-  had reached their first pass of detailed routing and `gd_cfg` clock-tree synthesis in
-  earlier runs, `gd_alloc` was stopped in its first pass of detailed routing, and
-  `gd_est` and `gd_burst` were not run. The layouts ran beside simulations and builds
-  on the shared machine. No run failed, but six units did not finish in the time.
+- Six units have a finished layout, and all six met: `gd_alloc`, `gd_hint`, `gd_qwin`,
+  `gd_out`, `gd_rpt` and the wake intake (see *Layout*). The layouts of `gd_hint`,
+  `gd_qwin` and `gd_out` are of the RTL before the review fixes of the release before.
+  `gd_cal` and `gd_pwr` had reached their first pass of detailed routing and `gd_cfg`
+  clock-tree synthesis in earlier runs, and `gd_est` and `gd_burst` were not run. The
+  router of `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size
+  can only be laid out alone. No run failed, but five units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
 - `make gl` passed on the netlist of the final RTL of this release, with `gnt_tlast_o`
-  gated with valid. `make gl-top` was run only on the netlist before the review fixes. It checks the control outputs only through reset, the sweep and two
+  gated with valid. `make gl-top` was run only on the netlist before the review fixes of
+  the release before. It checks the control outputs only through reset, the sweep and two
   register reads with every stream input quiet, so an unknown that only traffic reaches
   is not looked for at gate level. The `gd_out` layout above is of the gated RTL.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
