@@ -536,21 +536,21 @@ built without them.
 Results
 ~~~~~~~
 
-The run below was made with ``make formal`` on 8 cores shared with other jobs, at a
-load average of about 30. Every proof passed, and the target took 6 minutes 54
-seconds.
+The run below is the ``make formal`` of the final ``.ci/run`` of this release, on two
+cores (``taskset -c 0,1``) beside the other checks. Every proof passed, and the target
+took 265 seconds.
 
 ==========  ======  ========
 Proof       Result  Time (s)
 ==========  ======  ========
-fifo-flops  PASS    13
-fifo-ram    PASS    255
-rpt         PASS    74
-hint        PASS    35
-wake        PASS    3
-pwr         PASS    62
-burst       PASS    156
-ctx         PASS    146
+fifo-flops  PASS    6
+fifo-ram    PASS    198
+rpt         PASS    18
+hint        PASS    22
+wake        PASS    2
+pwr         PASS    13
+burst       PASS    186
+ctx         PASS    67
 ==========  ======  ========
 
 Each proof was also run against a copy of the RTL with one planted fault, which it had
