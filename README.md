@@ -654,6 +654,11 @@ a test, a probe or by reasoning.
   run) and the builds of the models (2,772 s, five top-level harnesses). Moving 27 tests
   to the two-port harness saved about 1,700 s, and the five macro-model runs, their two
   harnesses and the six new tests added about as much.
+- The acceptance harness (`build/top-tb-plain`) and the harness with `EPOCH_BITS` = 9
+  were not built or run since the harness builds gained link-time optimization, and
+  `make accept` was not run on this release. `make mutants` builds each top-level mutant
+  copy without link-time optimization, so the mutant rows run on a harness compiled
+  otherwise than the one of `make test`.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
