@@ -319,6 +319,10 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
    * - RV-14
      - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
        CI.
-     - not fixed
-     - 27 top-level tests that drive ports 0 and 1 only run on a two-port harness.
-     - ``make ci``, figures in the README
+     - fixed for the 120 minutes of CI, CPU target missed
+     - 42 top-level tests that drive ports 0 and 1 only run on a two-port harness, 15
+       instead of 27 count coverage, no separate four-port harness without coverage is
+       built, the coverage and macro-model harnesses are optimized at link time, the unit
+       benches compile their run-once code at -O0, the burst proof is one ABC run, and
+       the mutant rows run on benches and two-port tests.
+     - ``.ci/run`` under ``taskset -c 0,1``: 6,656 s, 10,857 s of CPU time (README)

@@ -105,20 +105,21 @@ the runs of `make test` write. The top-level tests run longest first, each in a 
 of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness.
 
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
-release with an empty HOME, on the 8-core machine, while a synthesis and a gate-level
-simulation at lower priority shared it. That run took 2,177 s in all, and its checks used
-15,519 s of CPU time.
+release with an empty HOME, on two cores of the 8-core machine (`taskset -c 0,1`, so
+`nproc` gave 2), while a layout, a synthesis and a gate-level simulation ran on the other
+six. That run took 6,656 s (110.9 minutes) from the start of `.ci/run`, 6,654 s of it in the
+checks, and its checks used 10,857 s of CPU time.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 49 s (25 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 116 s (54 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 542 s (2,772 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 42 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 1,626 s (7,133 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 1,219 s (4,836 s CPU) for the 38 rows |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 23 s (22 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 55 s (55 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 1,290 s (2,102 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 42 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 5,361 s (3,205 s CPU) for the 38 rows |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (2 s CPU) after `make test` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 529 s (697 s CPU) |
-| `make ci` | the checks above, side by side, with the wall and CPU time of each | 2,171 s (15,519 s CPU) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 265 s (372 s CPU) |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 6,654 s (10,857 s CPU) |
 | `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -308,8 +309,8 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.1% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 72 holes | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 9 of 9 proofs pass, 529 s in the final `.ci/run` on 8 shared cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044). The proofs and 28 of the kills come from six runs of `scripts/mutants.py run --ids` and `make mutants` on the RTL of this release, and the other 2 kills from the final `.ci/run` of this release. No single `make mutants` over all 38 rows was run | `make mutants`, `scripts/mutants.py run --ids` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 265 s in the final `.ci/run` on 2 cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the final `.ci/run` of this release | `make mutants` |
 
 The layout build after `make synth-pnr` on the final RTL of this release, before
 placement, is below. The run took 10 minutes and at most 1.0 GB on the shared 8-core
@@ -548,8 +549,8 @@ a test, a probe or by reasoning.
   back in this release with their own faults. The rows drawn in their place stay, so
   `gd_alloc` and `gd_cal` have five rows and `gd_cfg`, `gd_out`, `gd_est` and `gd_qwin`
   four. M008, M020, M026, M032
-  and M037 do not build, and the lines of M007 and M013 are gone. The six proofs add
-  1,925 s of row time to `make mutants`, 874 s of it for M039.
+  and M037 do not build, and the lines of M007 and M013 are gone. In the final `.ci/run`
+  on 2 cores the six proofs took 1,252 s of row time, 798 s of it for M039.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) cannot change an
   output by reasoning, but no test can kill it and no eqy proof was finished. The
@@ -643,22 +644,16 @@ a test, a probe or by reasoning.
 - The two-port harness built with coverage stops with a segmentation fault in its first
   evaluation, in the code that Verilator generates to sample the concurrent assertions,
   so the coverage runs stay on the four-port coverage harness. The cause was not found.
-- The CI time target is missed, and CI does not fit a 2-core machine. The final
-  `.ci/run` of this release took 2,177 s (36.3 minutes) against the target of 30 minutes,
-  in a clean clone on the 8-core machine while a synthesis and a gate-level simulation at
-  lower priority shared it. Its checks used 15,519 s of CPU time against the target of
-  10,000 s, so a 2-core machine needs at least 129 minutes, past the 120 minutes of CI.
-  That figure is worked out from the CPU time, and no run on 2 cores (`taskset -c 0,1`)
-  was made. The largest parts are `make test` (7,133 s), `make mutants` (4,836 s, of
-  which the six eqy proofs that came back to the table took about 1,900 s in an earlier
-  run) and the builds of the models (2,772 s, five top-level harnesses). Moving 27 tests
-  to the two-port harness saved about 1,700 s, and the five macro-model runs, their two
-  harnesses and the six new tests added about as much.
-- The acceptance harness (`build/top-tb-plain`) and the harness with `EPOCH_BITS` = 9
-  were not built or run since the harness builds gained link-time optimization, and
-  `make accept` was not run on this release. `make mutants` builds each top-level mutant
-  copy without link-time optimization, so the mutant rows run on a harness compiled
-  otherwise than the one of `make test`.
+- The CPU time target of CI is missed after two attempts, with a best figure of 10,857 s
+  against at most 10,000 s, measured in the final `.ci/run` on 2 cores (`taskset -c 0,1`),
+  which took 6,656 s (110.9 minutes), within the 120 minutes of CI. The largest parts are
+  `make test` (5,099 s), `make mutants` (3,205 s, of which 798 s for the eqy proof of M039) and
+  the builds of the models (2,102 s). The run shared the machine with a layout, a
+  synthesis and a gate-level simulation on the other six cores, which may have added to
+  the CPU time through the shared memory and caches. The target of 30 minutes on the
+  8-core machine was last measured on the release before (2,177 s, missed). The run
+  left 9 minutes of the 120, so a slower 2-core machine or a few more tests would pass
+  the limit of CI.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
