@@ -647,7 +647,7 @@ a test, a probe or by reasoning.
 - The CPU time target of CI is missed after two attempts, with a best figure of 10,857 s
   against at most 10,000 s, measured in the final `.ci/run` on 2 cores (`taskset -c 0,1`),
   which took 6,656 s (110.9 minutes), within the 120 minutes of CI. The largest parts are
-  `make test` (5,099 s), `make mutants` (3,205 s, of which 798 s for the eqy proof of M039) and
+  `make test` (5,099 s), `make mutants` (3,205 s, with 798 s of row time for the eqy proof of M039) and
   the builds of the models (2,102 s). The run shared the machine with a layout, a
   synthesis and a gate-level simulation on the other six cores, which may have added to
   the CPU time through the shared memory and caches. The target of 30 minutes on the
