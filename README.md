@@ -345,31 +345,37 @@ power unit's report list to the write enable of a register-file macro of the bur
 assembly's report unit (+664.3 ps before the `RANGE_CMD` hold and +694.2 ps before the
 review fixes of the release before).
 
-The full-size build after `make synth` on the RTL of this release before its review fixes
-is below, each port's units summed. These are pre-placement figures, and the target was
-not run again after the fixes.
+The full-size build after `make synth` on the final RTL of this release is below, each
+port's units summed. These are pre-placement figures. The same target on the RTL of this
+release before its review fixes gave 1,024,999 cells and 144,921 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 98,536 | 15,003 | 32 |
-| `gd_alloc` | 56,895 | 9,104 | 23 |
-| `gd_hint` | 12,946 | 257 | 0 |
+| `gd_cfg` | 108,086 | 16,163 | 32 |
+| `gd_alloc` | 56,392 | 9,104 | 23 |
+| `gd_hint` | 13,472 | 273 | 0 |
 | wake intake | 377 | 43 | 0 |
-| `gd_est` | 337,840 | 39,776 | 104 |
-| `gd_cal` | 85,430 | 14,420 | 44 |
-| `gd_pwr` | 174,861 | 26,120 | 16 |
-| `gd_qwin` | 49,070 | 5,152 | 8 |
-| `gd_burst` | 188,214 | 32,144 | 84 |
-| `gd_rpt` | 4,577 | 640 | 4 |
-| `gd_out` | 15,979 | 2,260 | 0 |
-| top-level glue | 274 | 2 | 0 |
-| total | 1,024,999 | 144,921 | 315 |
+| `gd_est` | 338,361 | 39,776 | 104 |
+| `gd_cal` | 85,994 | 14,532 | 44 |
+| `gd_pwr` | 173,816 | 26,136 | 16 |
+| `gd_qwin` | 50,892 | 5,156 | 8 |
+| `gd_burst` | 192,352 | 32,500 | 84 |
+| `gd_rpt` | 4,581 | 640 | 4 |
+| `gd_out` | 16,631 | 2,400 | 0 |
+| top-level glue | 290 | 2 | 0 |
+| total | 1,041,244 | 146,725 | 315 |
 
-Its worst data-path setup slack at the slow corner is +593.6 ps, on the same path as in
-the layout build, from the read pointer of port 3's power unit report list to the write
-enable of its burst assembly's report slot file. The largest single unit is a port's
-`gd_est`, at about 84,600 cells. The run took 54 minutes and at most 5.1 GB of memory
-on the shared 8-core machine, while two layouts were routing.
+Its worst data-path setup slack at the slow (WC) corner is +594.8 ps at the 2,353 ps
+clock, with ideal clocks and no wire load. The path runs from the read pointer of port 1's
+power unit report list to bit 15 of the extra report words of its burst assembly's report
+unit (`u_asm.u_rep.extra_words_o`). The next three paths end in other bits of that
+register at +595.1 to +595.5 ps, and the fifth runs the same way in port 2 at +618.5 ps.
+Before the review fixes it was +593.6 ps, from the same read pointer of port 3 to the
+write enable of its report slot file. No data path has negative slack. The largest
+single unit is port 0's `gd_est`, at 85,654 cells. The run took 57 minutes (3,428 s, 52
+minutes of synthesis and 5 of timing) and at most 5.2 GB of memory, with
+`NUM_CORES=2 JOBS=2` at nice 5 on the shared 8-core machine, while layouts, harness
+builds and gate-level simulations ran beside it.
 
 ## Known issues
 
@@ -390,8 +396,10 @@ a test, a probe or by reasoning.
   top level.
 - The calendar ONU sets of `gd_cfg` add `NUM_ONUS` flip-flops per port (1,024 at full
   size), and the ranging refusal adds a `NUM_ONUS`-to-1 multiplexer to the write path of
-  `gd_cfg_port` and another to the window placement of `gd_qwin`. The full-size build
-  was not synthesized with them. In the layout build `gd_cfg` grew by 1,246 cells.
+  `gd_cfg_port` and another to the window placement of `gd_qwin`. In the layout build
+  `gd_cfg` grew by 1,246 cells. In `make synth` of the full-size build on the final RTL of
+  this release it has 108,086 cells and 16,163 flip-flops, 9,550 cells and 1,160
+  flip-flops more than before the review fixes of this release.
 - The refusal of a queued ranging request at the head of the queue relies on the report
   plan waiting for the calendar of its boundary. An assertion checks this in simulation
   only.
@@ -490,8 +498,8 @@ a test, a probe or by reasoning.
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
 - The tag check, the map drop, the ranging refusal and the frame number load are timed
-  only in `make synth-pnr` of the layout build, before placement. The full-size build
-  was not synthesized again after them.
+  only before placement, in `make synth-pnr` of the layout build and `make synth` of the
+  full-size build, both on the final RTL of this release.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
