@@ -252,30 +252,31 @@ edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
 `DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, are written there with the function
 of their tables. The combinational cells are the library's own.
 
-The `make gl` rows below are from the netlist of the final RTL of this release, with the
-`RANGE_CMD` hold (232,287 cells and 71 macros). The `make test-top-pnr` and `make gl-top`
-rows are from the netlist of the RTL before the review fixes of the release before
-(230,192 cells and 71 macros in `1_2_yosys.v`), and `make gl-top` was not run again. `make test` now runs `main_full` and
-`main_small` on the RTL of the layout build, and both passed in the final `.ci/run`.
+Every row below is of the final RTL of this release, with the `RANGE_CMD` hold. The
+`make gl` rows are from its netlist (232,287 cells and 71 macros). The `make gl-top` rows
+are from the netlist of a second `make synth-pnr` of the same RTL, which gave the same
+cells, flip-flops, macros and worst slack. The `make test-top-pnr` rows were measured again
+on the same RTL. `make test` runs `main_full` and `main_small` on the RTL of the layout
+build, and both passed in the final `.ci/run`.
 
 | Check | Result | Make target |
 |---|---|---|
 | Control outputs known from the second cycle of reset, 1,508 checked cycles | all 11 known in every cycle (`s_axil_awready_o`, `s_axil_wready_o`, `s_axil_bvalid_o`, `s_axil_arready_o`, `s_axil_rvalid_o`, `irq_o`, `rpt_tready_o`, `gnt_tvalid_o`, `gnt_tlast_o`, `hint_tready_o`, `wake_tready_o`), passed | `make gl` |
 | Readies, `gnt_tvalid_o` and `irq_o` low through the sweep | passed | `make gl` |
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
-| `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,213 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
-| `main_full` of the harness on the netlist, every grant against the model | passed. 6 maps, 408 grants, 0 mismatched, 326,213 cycles, as on the RTL | `make gl-top` |
-| `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,382 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
+| `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,218 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
+| `main_full` of the harness on the netlist, every grant against the model | passed. 6 maps, 408 grants, 0 mismatched, 326,218 cycles, as on the RTL | `make gl-top` |
+| `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
 
 `make gl` took 2.7 minutes to compile and 34 minutes to run in Icarus on the loaded
-machine. `make gl-top` verilated the 11 units one at a time and compiled each with three
-jobs. Verilator took 665 s for the 11 units together and at most 1.64 GB for one, and
-wrote 108 MB of C++ without a warning. With the harness objects of an earlier build in
-place, the whole of `make gl-top` took 14.0 minutes, of which `main_full` ran 138.5 s
-(11.4 s on the RTL of the layout build). The harness on its own builds in 2.6 minutes.
-`main_small` ran 668.9 s on the netlist (43.7 s on the RTL), on unit libraries built
-before a waiver that only the harness build reads was moved out of
-`dv/gl/gd_gl_cells.vlt`, so that run was made with `make -o dv/gl/gd_gl_cells.vlt`.
+machine. `make gl-top` verilated the 11 units one at a time and compiled each with two
+jobs (`GL_TOP_CC_JOBS=2`). Verilator took 637 s for the 11 units together and at most
+1.64 GB for one, and wrote 113 MB of C++ without a warning. From an empty build folder,
+at nice 5 on the shared machine while the full-size synthesis and layouts ran, the whole
+of `make gl-top` took 32.0 minutes and at most 1.7 GB, of which `main_full` ran 174.2 s
+(4.9 s on the RTL of the layout build). The harness on its own built in 3.6 minutes.
+`make gl-top GL_TOP_TEST=main_small` then ran `main_small` in 622.0 s on the netlist
+(20.2 s on the RTL) and 10.4 minutes in all.
 
 ## Measured results
 
@@ -314,7 +315,8 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 
 The layout build after `make synth-pnr` on the final RTL of this release, before
 placement, is below. The run took 10 minutes and at most 1.0 GB on the shared 8-core
-machine. The same target before the `RANGE_CMD` hold of this release gave 231,968 cells
+machine. A second run of the same RTL, which `make gl-top` simulates, gave the same table
+and worst slack in 11.2 minutes and at most 1.4 GB with `NUM_CORES=2`. The same target before the `RANGE_CMD` hold of this release gave 231,968 cells
 and 35,745 flip-flops, and before the review fixes of the release before 230,263 cells
 and 35,474 flip-flops.
 
@@ -371,11 +373,12 @@ power unit report list to bit 15 of the extra report words of its burst assembly
 unit (`u_asm.u_rep.extra_words_o`). The next three paths end in other bits of that
 register at +595.1 to +595.5 ps, and the fifth runs the same way in port 2 at +618.5 ps.
 Before the review fixes it was +593.6 ps, from the same read pointer of port 3 to the
-write enable of its report slot file. No data path has negative slack. The largest
-single unit is port 0's `gd_est`, at 85,654 cells. The run took 57 minutes (3,428 s, 52
-minutes of synthesis and 5 of timing) and at most 5.2 GB of memory, with
-`NUM_CORES=2 JOBS=2` at nice 5 on the shared 8-core machine, while layouts, harness
-builds and gate-level simulations ran beside it.
+write enable of its report slot file. No data path has negative slack. The recovery
+checks on the reset net, which is one unbuffered net before layout, fail by up to
+580,698.6 ps. The largest single unit is port 0's `gd_est`, at 85,654 cells. The run
+took 57 minutes (3,428 s, 52 minutes of synthesis and 5 of timing) and at most 5.2 GB of
+memory, with `NUM_CORES=2 JOBS=2` at nice 5 on the shared 8-core machine, while layouts,
+harness builds and gate-level simulations ran beside it.
 
 ## Known issues
 
@@ -612,11 +615,11 @@ a test, a probe or by reasoning.
   can only be laid out alone. No run failed, but five units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
-- `make gl` passed on the netlist of the final RTL of this release, with `gnt_tlast_o`
-  gated with valid. `make gl-top` was run only on the netlist before the review fixes of
-  the release before. It checks the control outputs only through reset, the sweep and two
-  register reads with every stream input quiet, so an unknown that only traffic reaches
-  is not looked for at gate level. The `gd_out` layout above is of the gated RTL.
+- `make gl` and `make gl-top` (`main_full` and `main_small`) passed on netlists of the
+  final RTL of this release, with `gnt_tlast_o` gated with valid. `make gl` checks the
+  control outputs only through reset, the sweep and two register reads with every
+  stream input quiet, so an unknown that only traffic reaches is not looked for at gate
+  level. The `gd_out` layout above is of the gated RTL.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
   written from the tables of the two ASAP7 flip-flop cells, because the library's own
   models pass data through more than one flip-flop on a clock edge in Verilator (see
