@@ -290,8 +290,8 @@ Park pipelines          about 70 flops                  about 60 flops
 ======================  ==============================  ==============================
 
 The parked bitmap of 1,024 flops and the gather bits of the last gather (256 flops) are
-kept from the earlier design. The figures are counted from the RTL, and no synthesis
-has been run since the lists were added.
+kept from the earlier design. The figures are counted from the RTL, because synthesis
+counts only whole units.
 
 gd_alloc
 --------
