@@ -316,9 +316,9 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 The layout build after `make synth-pnr` on the final RTL of this release, before
 placement, is below. The run took 10 minutes and at most 1.0 GB on the shared 8-core
 machine. A second run of the same RTL, which `make gl-top` simulates, gave the same table
-and worst slack in 11.2 minutes and at most 1.4 GB with `NUM_CORES=2`. The same target before the `RANGE_CMD` hold of this release gave 231,968 cells
-and 35,745 flip-flops, and before the review fixes of the release before 230,263 cells
-and 35,474 flip-flops.
+and worst slack in 11.2 minutes and at most 1.35 GB with `NUM_CORES=2`. The same target
+before the `RANGE_CMD` hold of this release gave 231,968 cells and 35,745 flip-flops, and
+before the review fixes of the release before 230,263 cells and 35,474 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
