@@ -33,8 +33,8 @@ struct ProbeSpec {
 #define GD_TB_PROBES 1
 #endif
 
-// Probe table: allocator enable, burst builder enables, est table reads, and the parked entries
-// and list reads of each port
+// Probe table: allocator enable, burst builder enables, est table reads, the parked entries and
+// list reads of each port, and the events and EQD_FIFO pops of each window unit
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
@@ -68,6 +68,14 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link", 2},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link", 3},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link", 3},
+    {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[0].u_qwin", 0},
+    {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[1].u_qwin", 1},
+    {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[2].u_qwin", 2},
+    {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[3].u_qwin", 3},
+    {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[0].u_qwin", 0},
+    {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[1].u_qwin", 1},
+    {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[2].u_qwin", 2},
+    {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[3].u_qwin", 3},
 #endif
   };
   return table;

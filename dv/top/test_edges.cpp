@@ -661,4 +661,369 @@ TB_TEST(test_eqd_read_edges, "eqd_read_edges", 903) {
   final_checks(env, {kRangePort});
 }
 
+// A RANGE_CMD write accepted in the cycle after the boundary of a commit that copies every SLA and
+// ONU entry and the whole calendar of port 0, so that its hold is the longest that the port allows
+TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
+  constexpr int kCalOnus = kCalEntries / 4;
+  constexpr int64_t kAim = 1;
+  constexpr int kAttempts = 3;
+  (void)args;
+  env.set_watchdog((kAttempts * 8 + 16) * 2 * kNominalPeriod);
+  env.reset();
+  SnapshotBook snapshots(env);
+
+  // Fill every ONU and alloc entry and every calendar entry of the port, with light traffic
+  PlanShape shape;
+  shape.onus = kOnus - kCalOnus;
+  shape.allocs_per_onu = kAllocs / kOnus;
+  shape.cycle_code = 0;
+  shape.snapshot_offset = 20000;
+  shape.load = 0.3;
+  const PortPlan plan = make_plan(env.rng(), shape);
+  CalShape cal_shape;
+  cal_shape.onus = kCalOnus;
+  cal_shape.entries_per_onu = 4;
+  cal_shape.max_low_latency = 100;
+  const CalPlan cal = make_cal_plan(env.rng(), kRangePort, plan, cal_shape);
+  fast_axil(env);
+  for (const OnuSpec& onu : cal.onus) env.provision_onu(kRangePort, onu);
+  for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(kRangePort, alloc);
+  for (const auto& entry : cal.entries) env.calendar_write(kRangePort, entry.first, entry.second);
+  env.write(port_reg(kRangePort, kPortDiscovery), 1500u << 16);
+  env.onus(kRangePort).set_ranging_errors(false);
+  apply_plan(env, kRangePort, plan);
+  env.start_sync(kRangePort, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, kRangePort);
+  rep().info("port %d: %zu ONUs and %zu allocs, %zu calendar entries, N 1", kRangePort,
+             plan.onus.size() + cal.onus.size(), plan.allocs.size() + cal.allocs.size(), cal.entries.size());
+  if (plan.onus.size() + cal.onus.size() != static_cast<size_t>(kOnus) ||
+      plan.allocs.size() + cal.allocs.size() != static_cast<size_t>(kAllocs) ||
+      cal.entries.size() != static_cast<size_t>(kCalEntries)) {
+    rep().error("the tables of port %d are not full, so the longest copy is not reached", kRangePort);
+  }
+
+  // Time a RANGE_CMD write away from the snapshots, and take it off the queue at the next boundary
+  const int ranged = plan.onus[0].onu;
+  wait_quiet(env, kRangePort);
+  fast_axil(env);
+  const uint64_t posted = env.cycle();
+  AxilOpPtr timed = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(ranged));
+  env.wait_until([&] { return timed->done; }, 10000, "the timed RANGE_CMD write");
+  normal_axil(env);
+  uint64_t lead = std::max(timed->addr_cycle, timed->data_cycle) - posted;
+  rep().info("RANGE_CMD write answered %u, %llu cycles after it was posted and accepted after %llu", timed->resp,
+             static_cast<unsigned long long>(timed->resp_cycle - posted), static_cast<unsigned long long>(lead));
+
+  // Mark every entry of the port for a commit, then aim the write at the cycle after its boundary
+  std::map<uint64_t, int> ranged_at;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port == kRangePort && info.boundary) ranged_at[event.cycle] = env.model().ranged_onu(kRangePort);
+  });
+  uint64_t longest = 0;
+  bool reached = false;
+  for (int attempt = 0; attempt < kAttempts && !reached; ++attempt) {
+    wait_quiet(env, kRangePort);
+    fast_axil(env);
+    const uint64_t marked = env.cycle();
+    for (const OnuSpec& onu : plan.onus) env.provision_onu(kRangePort, onu);
+    for (const OnuSpec& onu : cal.onus) env.provision_onu(kRangePort, onu);
+    for (const AllocSpec& alloc : plan.allocs) env.provision_alloc(kRangePort, alloc);
+    for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(kRangePort, alloc);
+    for (const auto& entry : cal.entries) env.calendar_write(kRangePort, entry.first, entry.second);
+    env.commit(kRangePort);
+    const uint64_t snap = env.timer(kRangePort).next_snapshot_estimate();
+    rep().info("attempt %d: every entry of port %d written in %llu cycles, commit requested %llu cycles before "
+               "the boundary", attempt, kRangePort, static_cast<unsigned long long>(env.cycle() - marked),
+               static_cast<unsigned long long>(snap - env.cycle()));
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + kAim) - lead;
+    if (env.cycle() >= post) rep().fatal("attempt %d: the entries were written too late for the aim", attempt);
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(ranged));
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
+    normal_axil(env);
+    snapshots.check(snap, true);
+    const int64_t accepted = static_cast<int64_t>(std::max(op->addr_cycle, op->data_cycle)) - static_cast<int64_t>(snap);
+    const int64_t answered = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
+    const bool applied = (env.read_checked(port_reg(kRangePort, kPortCommit)) & 1) == 0;
+    rep().info("attempt %d: RANGE_CMD for ONU %d accepted at S%+lld and answered %u at S%+lld, held %lld cycles, "
+               "commit %s", attempt, ranged, static_cast<long long>(accepted), op->resp,
+               static_cast<long long>(answered), static_cast<long long>(answered - accepted),
+               applied ? "applied" : "still pending");
+    if (op->resp != kRespOkay) rep().error("attempt %d: RANGE_CMD for dynamic ONU %d answered %u", attempt, ranged,
+                                           op->resp);
+    if (!applied) rep().error("attempt %d: the commit of every entry was not applied at its boundary", attempt);
+    longest = std::max<uint64_t>(longest, static_cast<uint64_t>(std::max<int64_t>(0, answered)));
+    reached = accepted == kAim;
+    if (!reached) lead = static_cast<uint64_t>(static_cast<int64_t>(lead) + accepted - kAim);
+
+    // Follow the request to its window at the next boundary and read back its result
+    const uint64_t id = env.cycle_id(kRangePort);
+    env.wait_until([&] { return env.cycle_id(kRangePort) > id; }, 2 * kNominalPeriod, "the next boundary");
+    const uint64_t boundary = env.timer(kRangePort).last_snapshot();
+    rep().info("attempt %d: the boundary after the write ranges ONU %d", attempt,
+               ranged_at.count(boundary) ? ranged_at[boundary] : -2);
+    if (!ranged_at.count(boundary) || ranged_at[boundary] != ranged) {
+      rep().error("attempt %d: the boundary after the write does not range ONU %d in the model", attempt, ranged);
+    }
+    run_frames(env, 2, "the ranging result");
+    env.drain_eqd(kRangePort);
+  }
+  env.set_snap_hook(nullptr);
+  rep().info("longest RANGE_CMD hold: answered %llu cycles after the boundary of a commit of %d ONU entries, %d "
+             "SLA entries and %d calendar entries", static_cast<unsigned long long>(longest), kOnus, kAllocs,
+             kCalEntries);
+  if (!reached) rep().error("no aimed RANGE_CMD write was accepted at S%+lld", static_cast<long long>(kAim));
+  final_checks(env, {kRangePort});
+}
+
+namespace {
+
+constexpr unsigned kEventEqdLost = 7;
+constexpr unsigned kEventEqdPosted = 8;
+
+// Ranging results accepted on rpt, delay events and EQD_FIFO pops of the ranging port, by cycle.
+// The window unit's events and pops come from its probes, read at the start of each cycle.
+class DelayWatch {
+ public:
+  explicit DelayWatch(Env& env) : env_(env) {
+    std::string reason;
+    if (!env.probes().resolve(env.context(), reason)) rep().fatal("probes cannot be read: %s", reason.c_str());
+    event_ = find("qwin_event");
+    pop_ = find("eqd_pop");
+    env.set_step_hook([this](uint64_t cycle) {
+      const uint64_t event = read(event_);
+      if ((event >> kEventEqdPosted) & 1) posts.push_back(cycle);
+      if ((event >> kEventEqdLost) & 1) losses.push_back(cycle);
+      if (read(pop_)) pops.push_back(cycle);
+    });
+    env.set_record_hook([this](int port, uint64_t beat, uint64_t cycle) {
+      if (port == kRangePort && bits(beat, 63, 60) == kDescRanging) results.push_back(cycle);
+    });
+  }
+  ~DelayWatch() {
+    env_.set_step_hook(nullptr);
+    env_.set_record_hook(nullptr);
+  }
+  DelayWatch(const DelayWatch&) = delete;
+  DelayWatch& operator=(const DelayWatch&) = delete;
+
+  // Cycle of the first delay event at or after a cycle, 0 when none has come
+  uint64_t event_after(uint64_t cycle, bool& posted) const {
+    uint64_t first = 0;
+    for (uint64_t c : posts) {
+      if (c >= cycle && (first == 0 || c < first)) {
+        first = c;
+        posted = true;
+      }
+    }
+    for (uint64_t c : losses) {
+      if (c >= cycle && (first == 0 || c < first)) {
+        first = c;
+        posted = false;
+      }
+    }
+    return first;
+  }
+
+  // Cycle of the first pop at or after a cycle, 0 when none has come
+  uint64_t pop_after(uint64_t cycle) const {
+    for (uint64_t c : pops) {
+      if (c >= cycle) return c;
+    }
+    return 0;
+  }
+
+  size_t events() const { return posts.size() + losses.size(); }
+
+  std::vector<uint64_t> results;
+  std::vector<uint64_t> posts;
+  std::vector<uint64_t> losses;
+  std::vector<uint64_t> pops;
+
+ private:
+  const ProbeValue* find(const char* label) const {
+    int seen = 0;
+    for (const ProbeValue& value : env_.probes().values()) {
+      if (value.label == label && seen++ == kRangePort) return &value;
+    }
+    rep().fatal("no probe %s for port %d", label, kRangePort);
+  }
+
+  static uint64_t read(const ProbeValue* value) {
+    if (value->width <= 8) return *static_cast<const uint8_t*>(value->data);
+    if (value->width <= 16) return *static_cast<const uint16_t*>(value->data);
+    if (value->width <= 32) return *static_cast<const uint32_t*>(value->data);
+    return *static_cast<const uint64_t*>(value->data);
+  }
+
+  Env& env_;
+  const ProbeValue* event_ = nullptr;
+  const ProbeValue* pop_ = nullptr;
+};
+
+// Wait until no ranging result of the port is on its way
+void results_quiet(Env& env) {
+  env.wait_until(
+      [&] {
+        const uint64_t next = env.onus(kRangePort).next_ranging();
+        return !env.rpt(kRangePort).carries(kDescRanging) && (next == ~0ULL || next > env.cycle() + kRangingSettle);
+      },
+      4 * kNominalPeriod, "a pause in the ranging results");
+}
+
+}  // namespace
+
+// Ranging results posted in the cycle in which an EQD_FIFO read is taken, and one cycle before and
+// after it, with the FIFO empty, holding one entry and full, every read compared with the model
+TB_TEST(test_eqd_read_at_post, "eqd_read_at_post", 906) {
+  struct Aim {
+    size_t held;
+    int64_t offset;
+  };
+  static const Aim kAims[] = {{0, -1}, {0, 0}, {0, 1}, {1, -1}, {1, 0}, {1, 1}, {8, -1}, {8, 0}, {8, 1}};
+  constexpr int kAttempts = 3;
+  constexpr uint64_t kAccessCycles = 200000;
+  (void)args;
+  env.set_watchdog((std::size(kAims) * kAttempts * 2 + 30) * 2 * kNominalPeriod);
+  env.reset();
+
+  // Range one ONU a frame at N = 1, with every result applied and no gaps on rpt
+  PlanShape shape;
+  shape.onus = 8;
+  shape.allocs_per_onu = 2;
+  shape.cycle_code = 0;
+  shape.snapshot_offset = 20000;
+  shape.load = 1.0;
+  const PortPlan plan = make_plan(env.rng(), shape);
+  env.write(port_reg(kRangePort, kPortDiscovery), 1500u << 16);
+  env.onus(kRangePort).set_ranging_errors(false);
+  apply_plan(env, kRangePort, plan);
+  env.start_sync(kRangePort, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, kRangePort);
+  std::vector<int> onus;
+  for (const OnuSpec& onu : plan.onus) onus.push_back(onu.onu);
+  size_t next = 0;
+  DelayWatch watch(env);
+  env.rpt(kRangePort).set_gap_prob(0.0);
+
+  // Time a result from its acceptance to its post, and a read from its address to its pop
+  fill_queue(env, onus, next, 6);
+  const size_t events = watch.events();
+  env.wait_until([&] { return watch.events() > events; }, 4 * kNominalPeriod, "the first post");
+  bool posted = false;
+  const uint64_t first_post = watch.event_after(watch.results.back(), posted);
+  const int64_t latency = static_cast<int64_t>(first_post) - static_cast<int64_t>(watch.results.back());
+  results_quiet(env);
+  fast_axil(env);
+  const uint64_t read_posted = env.cycle();
+  AxilOpPtr timed = env.axil().post_read(port_reg(kRangePort, kPortEqdFifo));
+  env.check_eqd_read(kRangePort, timed);
+  int64_t lead = static_cast<int64_t>(timed->addr_cycle) - static_cast<int64_t>(read_posted);
+  const int64_t pop = static_cast<int64_t>(watch.pop_after(timed->addr_cycle)) - static_cast<int64_t>(timed->addr_cycle);
+  rep().info("a ranging result accepted on rpt was posted %lld cycles later, and an EQD_FIFO read was accepted %lld "
+             "cycles after it was posted and popped %lld cycles after its address", static_cast<long long>(latency),
+             static_cast<long long>(lead), static_cast<long long>(pop));
+  if (!posted || latency <= 0 || pop < 0) rep().fatal("the post or the pop was not seen");
+
+  // Bring the FIFO to its count while no result is on its way, then aim a read at the next result
+  std::map<int64_t, uint64_t> landed[std::size(kAims)];
+  uint64_t round = 0;
+  for (size_t index = 0, attempt = 0; index < std::size(kAims); ++round) {
+    const Aim& aim = kAims[index];
+    for (;;) {
+      if (env.model().range_queue(kRangePort) < 3) fill_queue(env, onus, next, 6);
+      fast_axil(env);
+      results_quiet(env);
+      env.model().advance(env.cycle());
+      const size_t held = env.model().eqd_fifo(kRangePort);
+      if (held == aim.held) break;
+      if (held > aim.held) {
+        env.check_eqd_read(kRangePort, env.axil().post_read(port_reg(kRangePort, kPortEqdFifo)));
+        continue;
+      }
+      const size_t count = watch.events();
+      env.wait_until([&] { return watch.events() > count; }, 4 * kNominalPeriod, "a post");
+    }
+    // Post the read after the result's acceptance, or from its due cycle when the read must come first
+    const size_t count = watch.results.size();
+    const int64_t after = latency - aim.offset - pop - lead;
+    int64_t post = 0;
+    if (after > 0) {
+      env.wait_until([&] { return watch.results.size() > count; }, 4 * kNominalPeriod, "the aimed result");
+      post = static_cast<int64_t>(watch.results.back()) + after;
+    } else {
+      env.wait_until([&] { return env.onus(kRangePort).next_ranging() != ~0ULL; }, 4 * kNominalPeriod,
+                     "the aimed result's due cycle");
+      post = static_cast<int64_t>(env.onus(kRangePort).next_ranging()) + after;
+    }
+    env.wait_until([&] { return static_cast<int64_t>(env.cycle()) >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    AxilOpPtr op = env.axil().post_read(port_reg(kRangePort, kPortEqdFifo));
+    env.wait_until([&] { return op->done || op->aborted; }, kAccessCycles, "the aimed EQD_FIFO read");
+    env.wait_until([&] { return watch.results.size() > count; }, 4 * kNominalPeriod, "the aimed result");
+    const uint64_t accepted = watch.results.back();
+    env.wait_until([&] { return watch.event_after(accepted, posted) != 0; }, kNominalPeriod, "the aimed post");
+    const uint64_t event = watch.event_after(accepted, posted);
+    const uint64_t popped = watch.pop_after(op->addr_cycle);
+    const uint64_t read_at = popped ? popped : op->addr_cycle + static_cast<uint64_t>(pop);
+    const int64_t at = static_cast<int64_t>(event) - static_cast<int64_t>(read_at);
+    ++landed[index][at];
+    uint32_t expected = 0;
+    int resp = 0;
+    env.model().reg_read(op->addr, op->addr_cycle, expected, resp);
+    rep().info("round %llu: %zu held, result accepted in cycle %llu and %s in cycle %llu, read accepted in cycle "
+               "%llu and taken in cycle %llu%s (post at read %+lld, aimed at %+lld), read 0x%08x, model 0x%08x",
+               static_cast<unsigned long long>(round), aim.held, static_cast<unsigned long long>(accepted),
+               posted ? "posted" : "lost", static_cast<unsigned long long>(event),
+               static_cast<unsigned long long>(op->addr_cycle), static_cast<unsigned long long>(read_at),
+               popped ? " with a pop" : " without a pop", static_cast<long long>(at), static_cast<long long>(aim.offset),
+               op->rdata, expected);
+
+    // A read that finds the FIFO empty where the model pops an entry leaves that entry in the FIFO,
+    // so read it once more and compare it with the entry that the model gave
+    if (op->rdata != expected || op->resp != resp) {
+      rep().error("round %llu: EQD_FIFO read accepted %llu cycles after a ranging result with %zu held read 0x%08x "
+                  "resp %u, model 0x%08x resp %d", static_cast<unsigned long long>(round),
+                  static_cast<unsigned long long>(op->addr_cycle - accepted), aim.held, op->rdata, op->resp, expected,
+                  resp);
+      if ((op->rdata >> 31) == 0 && (expected >> 31) != 0) {
+        results_quiet(env);
+        AxilOpPtr again = env.axil().post_read(port_reg(kRangePort, kPortEqdFifo));
+        env.wait_until([&] { return again->done || again->aborted; }, kAccessCycles, "the next EQD_FIFO read");
+        rep().info("round %llu: the next read gives 0x%08x", static_cast<unsigned long long>(round), again->rdata);
+        if (again->rdata != expected) {
+          rep().error("round %llu: the next read gives 0x%08x, not the model's entry 0x%08x",
+                      static_cast<unsigned long long>(round), again->rdata, expected);
+        }
+      }
+    }
+    env.read_checked(port_reg(kRangePort, kPortCntEqdLost));
+
+    // Try an aim again when the post came in another cycle
+    if (at != aim.offset) lead += aim.offset - at;
+    if (at == aim.offset || ++attempt == kAttempts) {
+      ++index;
+      attempt = 0;
+    }
+  }
+  normal_axil(env);
+
+  // Print where the posts landed, and fail an aim that no round reached
+  for (size_t index = 0; index < std::size(kAims); ++index) {
+    std::string line;
+    for (const auto& entry : landed[index]) {
+      line += strf(" %+lld:%llu", static_cast<long long>(entry.first), static_cast<unsigned long long>(entry.second));
+    }
+    rep().info("%zu held, post aimed at pop %+lld: posts at%s", kAims[index].held,
+               static_cast<long long>(kAims[index].offset), line.c_str());
+    if (!landed[index].count(kAims[index].offset)) {
+      rep().error("no post with %zu held came at pop %+lld", kAims[index].held,
+                  static_cast<long long>(kAims[index].offset));
+    }
+  }
+  env.drain_eqd(kRangePort);
+  final_checks(env, {kRangePort});
+}
+
 }  // namespace tb

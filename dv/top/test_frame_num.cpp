@@ -1,5 +1,6 @@
 // FRAME_NUM writes inside a DBA cycle
 
+#include <iterator>
 #include <map>
 #include <set>
 #include <vector>
@@ -200,6 +201,126 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
   if (s.spilled_windows == 0) rep().error("no window ran into the next frame");
   if (s.low_latency_expected == 0) rep().error("no low-latency grant was due");
   env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+namespace {
+
+// One map of port 0: the cycle of its snapshot and its frame number
+struct MapName {
+  uint64_t snapshot = 0;
+  uint16_t frame = 0;
+};
+
+// Records of one renumbering that carry the frame bits of a map before it
+struct OldRecords {
+  uint64_t records = 0;
+  uint64_t reports = 0;
+  uint64_t slots = 0;
+  uint64_t stale = 0;
+};
+
+}  // namespace
+
+// FRAME_NUM writes that renumber port 0 while the records and reports of the frames before are on
+// their way, so that for the 8 frames after each renumbering records meet the history slots and
+// reports are judged stale by the new numbers
+TB_TEST(test_frame_num_history, "frame_num_history", 872) {
+  static const int kJumps[] = {5, 128, -3};
+  constexpr uint8_t kStale = 4;
+  constexpr uint64_t kAfterFrames = 8;
+  (void)args;
+  env.set_watchdog((std::size(kJumps) * (kAfterFrames + 3) + 12) * 2 * kNominalPeriod);
+  env.reset();
+  PlanShape shape;
+  shape.onus = 8;
+  shape.allocs_per_onu = 2;
+  shape.cycle_code = 0;
+  shape.snapshot_offset = 20000;
+  shape.load = 1.2;
+  PortPlan plan = make_plan(env.rng(), shape);
+  plan.setup.stale = kStale;
+  apply_plan(env, 0, plan);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  rep().info("port 0: %zu ONUs, %zu allocs, N 1, stale limit %u, equalization delays of one to two frames",
+             plan.onus.size(), plan.allocs.size(), kStale);
+
+  // Name every map by its snapshot, and mark the renumbering boundary of each round
+  std::vector<MapName> maps;
+  uint64_t renumbered = ~0ULL;
+  OldRecords counts;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    (void)info;
+    if (port == 0) maps.push_back({event.cycle, event.map_frame});
+  });
+  const uint64_t named = env.cycle_id(0);
+  env.wait_until([&] { return env.cycle_id(0) > named; }, 2 * kNominalPeriod, "a boundary");
+
+  // Count the records accepted after the renumbering whose frame bits name a map before it. A
+  // record of a later map with the same bits comes at least a frame after that map's snapshot,
+  // since every equalization delay is a frame or more.
+  env.set_record_hook([&](int port, uint64_t beat, uint64_t cycle) {
+    if (port != 0 || renumbered == ~0ULL || cycle <= renumbered || bits(beat, 63, 60) != kDescRecord) return;
+    const uint8_t frame = static_cast<uint8_t>(bits(beat, 43, 36));
+    bool old = false;
+    for (const MapName& map : maps) {
+      if ((map.frame & 0xFF) != frame) continue;
+      if (map.snapshot < renumbered) old = true;
+      if (map.snapshot >= renumbered && map.snapshot + kNominalPeriod <= cycle) return;
+    }
+    if (!old) return;
+    const uint8_t newest = static_cast<uint8_t>(maps.back().frame);
+    ++counts.records;
+    counts.slots += static_cast<uint8_t>(newest - frame) < 8;
+    if (bits(beat, 58, 58)) {
+      ++counts.reports;
+      counts.stale += static_cast<uint8_t>(newest - frame) > kStale;
+    }
+  });
+
+  // Write each jump away from the snapshot, then follow the 8 frames after the boundary that takes it
+  uint64_t total_records = 0;
+  uint64_t total_slots = 0;
+  uint64_t total_stale = 0;
+  for (size_t round = 0; round < std::size(kJumps); ++round) {
+    wait_quiet(env, 0);
+    const uint16_t value = static_cast<uint16_t>(env.timer(0).frame() + 1 + kJumps[round]);
+    const uint16_t last_old = maps.back().frame;
+    if (env.write(port_reg(0, kPortFrameNum), value) != kRespOkay) rep().error("round %zu: FRAME_NUM refused", round);
+    env.model().advance(env.cycle());
+    env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * kNominalPeriod,
+                   "the boundary that takes the write");
+    renumbered = maps.back().snapshot;
+    const uint16_t first_new = maps.back().frame;
+    counts = OldRecords();
+    const uint64_t mismatched = env.framer(0).stats().mismatched_maps;
+    run_frames(env, kAfterFrames, "after the renumbering");
+    rep().info("round %zu: FRAME_NUM %u, map %u followed by map %u (a jump of %d), then %llu records with the frame "
+               "bits of a map before the renumbering, %llu of them in the history window of the newest cycle, "
+               "%llu reports, %llu of them older than the stale limit by the new numbers, %llu maps differ from the "
+               "model", round, value, last_old, first_new, static_cast<int16_t>(first_new - last_old - 1),
+               static_cast<unsigned long long>(counts.records), static_cast<unsigned long long>(counts.slots),
+               static_cast<unsigned long long>(counts.reports), static_cast<unsigned long long>(counts.stale),
+               static_cast<unsigned long long>(env.framer(0).stats().mismatched_maps - mismatched));
+    total_records += counts.records;
+    total_slots += counts.slots;
+    total_stale += counts.stale;
+    renumbered = ~0ULL;
+  }
+  env.set_record_hook(nullptr);
+  env.set_snap_hook(nullptr);
+
+  // Fail a run that did not reach the case
+  const FramerStats& s = env.framer(0).stats();
+  rep().info("port 0: %llu records of frames before a renumbering, %llu in the history window, %llu reports older "
+             "than the stale limit, %llu maps compared, %llu differ from the model",
+             static_cast<unsigned long long>(total_records), static_cast<unsigned long long>(total_slots),
+             static_cast<unsigned long long>(total_stale), static_cast<unsigned long long>(s.maps),
+             static_cast<unsigned long long>(s.mismatched_maps));
+  if (total_slots == 0) rep().error("no record of a frame before a renumbering met a history slot");
+  if (total_stale == 0) rep().error("no report of a frame before a renumbering was older than the stale limit");
   final_checks(env, {0});
 }
 

@@ -988,4 +988,77 @@ TB_TEST(test_commit_boundary_writes, "commit_boundary_writes", 711) {
   check_all_held(env, 0);
 }
 
+// PROFILE0 and PORT_CTRL writes answered in the cycle before a boundary with a commit, in the
+// boundary cycle and in the cycle after it
+TB_TEST(test_boundary_profile_ctrl, "boundary_profile_ctrl", 712) {
+  static const int kKinds[] = {3, 4};
+  static const int64_t kAims[] = {-1, 0, 1};
+  constexpr int kAttempts = 3;
+  (void)args;
+  PortBook book = warm_up_port(env, 2);
+  env.set_watchdog((std::size(kKinds) * std::size(kAims) * kAttempts + 12) * 2 * kNominalPeriod);
+  BoundaryChanges changes(env, book);
+
+  // Time both writes away from the snapshot
+  env.run(2000);
+  std::array<uint64_t, kBoundaryKinds> latency{};
+  for (int kind : kKinds) {
+    latency[kind] = write_latency(env, changes, kind);
+    rep().info("%s: write answered %llu cycles after it was posted", kBoundaryNames[kind],
+               static_cast<unsigned long long>(latency[kind]));
+  }
+
+  // Request a commit early in each frame, then aim one changed write at the next boundary, and
+  // aim again when the response came in another cycle
+  std::array<std::map<int64_t, uint64_t>, kBoundaryKinds> landed;
+  uint64_t round = 0;
+  for (size_t index = 0, attempt = 0; index < std::size(kKinds) * std::size(kAims); ++round) {
+    const int kind = kKinds[index / std::size(kAims)];
+    const int64_t aim = kAims[index % std::size(kAims)];
+    if (env.cycle() > env.timer(0).last_snapshot() + kNominalPeriod / 2) wait_after_snapshot(env, 0);
+    env.commit(0);
+    const std::pair<uint16_t, uint32_t> write = changes.prepare(kind, true);
+    const uint64_t boundary = env.timer(0).next_snapshot_estimate();
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + aim) - latency[kind];
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    AxilOpPtr op = env.axil().post_write(write.first, write.second);
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed write");
+    if (op->resp != kRespOkay) rep().error("%s: aimed write response %u", kBoundaryNames[kind], op->resp);
+    const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(boundary);
+    ++landed[kind][at];
+    rep().info("round %llu: %s, %s, aimed at S%+lld, answered at S%+lld", static_cast<unsigned long long>(round),
+               kBoundaryNames[kind], changes.describe(kind).c_str(), static_cast<long long>(aim),
+               static_cast<long long>(at));
+    if (at != aim) latency[kind] = static_cast<uint64_t>(static_cast<int64_t>(latency[kind]) + at - aim);
+    if (at == aim || ++attempt == kAttempts) {
+      ++index;
+      attempt = 0;
+    }
+  }
+
+  // Commit the writes of the last boundary and check the maps that use them
+  if (env.cycle() > env.timer(0).last_snapshot() + kNominalPeriod / 2) wait_after_snapshot(env, 0);
+  env.commit(0);
+  env.run(kNominalPeriod + 10000);
+
+  // Print where the responses landed, and fail an aim that no response reached
+  for (int kind : kKinds) {
+    std::string line;
+    for (const auto& entry : landed[kind]) {
+      line += strf(" S%+lld:%llu", static_cast<long long>(entry.first),
+                   static_cast<unsigned long long>(entry.second));
+    }
+    rep().info("%s: responses at%s", kBoundaryNames[kind], line.c_str());
+    for (int64_t aim : kAims) {
+      if (!landed[kind].count(aim)) {
+        rep().error("%s: no write response landed at S%+lld", kBoundaryNames[kind], static_cast<long long>(aim));
+      }
+    }
+  }
+  normal_axil(env);
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+  check_all_held(env, 0);
+}
+
 }  // namespace tb
