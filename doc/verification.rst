@@ -207,6 +207,7 @@ Test                        What it covers
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
+``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. It fails after the renumbering by -4, and ``make test-top-hazard`` runs it.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
@@ -240,6 +241,8 @@ Test                        What it covers
 ``commit_parked_reads``     A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules.
 ``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
 ``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
+``range_hold_longest``      Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
+``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry. The test fails with the FIFO empty and the post in the cycle of the read, and ``make test-top-hazard`` runs it.
 ==========================  ==============================================================
 
 Reprovisioning tests
@@ -258,6 +261,7 @@ Test                                What it covers
 ``sla_write_held``                  An SLA write of port 0 posted in the boundary cycle of a port 0 commit, to the last of the 16 allocs that the copy takes, which raises the alloc's fixed words by 500. It is answered only after the copy, and every map matches the model, which puts the new entry in use at the next commit.
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
 ``commit_boundary_writes``          At N = 1 with a commit requested early in every frame, one write a frame changes an SLA entry's fixed words, an ONU entry's profile, the size of an every-frame calendar entry, the guard words of ``PROFILE0`` or the rate in ``PORT_CTRL``. Its response is aimed at the boundary cycle S for each kind, then at S-1 or S+1 for the SLA, ONU and calendar entries, from the write latency measured away from the snapshot. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles of each kind and fails a kind that never answered in S.
+``boundary_profile_ctrl``           At N = 1 with a commit requested early in every frame, a ``PROFILE0`` write of the guard words and a ``PORT_CTRL`` write of the rate are each aimed at S-1, S and S+1 of the boundary, from the write latency measured away from the snapshot, with up to three attempts an aim. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles and fails an aim that no response reached.
 ==================================  ==============================================================
 
 These run in ``make test``, each in a process of its own and side by side, one per core.

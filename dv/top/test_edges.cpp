@@ -662,13 +662,14 @@ TB_TEST(test_eqd_read_edges, "eqd_read_edges", 903) {
 }
 
 // A RANGE_CMD write accepted in the cycle after the boundary of a commit that copies every SLA and
-// ONU entry and the whole calendar of port 0, so that its hold is the longest that the port allows
+// ONU entry and the whole calendar of port 0 at N = 4 with discovery windows every other frame, so
+// that its hold is the longest that the port allows
 TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
   constexpr int kCalOnus = kCalEntries / 4;
   constexpr int64_t kAim = 1;
   constexpr int kAttempts = 3;
   (void)args;
-  env.set_watchdog((kAttempts * 8 + 16) * 2 * kNominalPeriod);
+  env.set_watchdog((kAttempts * 20 + 30) * 2 * kNominalPeriod);
   env.reset();
   SnapshotBook snapshots(env);
 
@@ -676,10 +677,11 @@ TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
   PlanShape shape;
   shape.onus = kOnus - kCalOnus;
   shape.allocs_per_onu = kAllocs / kOnus;
-  shape.cycle_code = 0;
+  shape.cycle_code = 2;
   shape.snapshot_offset = 20000;
   shape.load = 0.3;
   const PortPlan plan = make_plan(env.rng(), shape);
+  const int frames = cycle_frames_of(shape.cycle_code);
   CalShape cal_shape;
   cal_shape.onus = kCalOnus;
   cal_shape.entries_per_onu = 4;
@@ -689,13 +691,13 @@ TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
   for (const OnuSpec& onu : cal.onus) env.provision_onu(kRangePort, onu);
   for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(kRangePort, alloc);
   for (const auto& entry : cal.entries) env.calendar_write(kRangePort, entry.first, entry.second);
-  env.write(port_reg(kRangePort, kPortDiscovery), 1500u << 16);
+  env.write(port_reg(kRangePort, kPortDiscovery), 2u | (1500u << 16));
   env.onus(kRangePort).set_ranging_errors(false);
   apply_plan(env, kRangePort, plan);
   env.start_sync(kRangePort, 100, kNominalPeriod);
   run_frames(env, 3, "lock");
   settle_commit(env, kRangePort);
-  rep().info("port %d: %zu ONUs and %zu allocs, %zu calendar entries, N 1", kRangePort,
+  rep().info("port %d: %zu ONUs and %zu allocs, %zu calendar entries, N 4, discovery every other frame", kRangePort,
              plan.onus.size() + cal.onus.size(), plan.allocs.size() + cal.allocs.size(), cal.entries.size());
   if (plan.onus.size() + cal.onus.size() != static_cast<size_t>(kOnus) ||
       plan.allocs.size() + cal.allocs.size() != static_cast<size_t>(kAllocs) ||
@@ -717,8 +719,11 @@ TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
 
   // Mark every entry of the port for a commit, then aim the write at the cycle after its boundary
   std::map<uint64_t, int> ranged_at;
+  int frame_index = 0;
   env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
-    if (port == kRangePort && info.boundary) ranged_at[event.cycle] = env.model().ranged_onu(kRangePort);
+    if (port != kRangePort) return;
+    frame_index = info.frame_index;
+    if (info.boundary) ranged_at[event.cycle] = env.model().ranged_onu(kRangePort);
   });
   uint64_t longest = 0;
   bool reached = false;
@@ -731,14 +736,22 @@ TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
     for (const AllocSpec& alloc : plan.allocs) env.provision_alloc(kRangePort, alloc);
     for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(kRangePort, alloc);
     for (const auto& entry : cal.entries) env.calendar_write(kRangePort, entry.first, entry.second);
+    const uint64_t written = env.cycle();
+    for (;;) {
+      wait_quiet(env, kRangePort);
+      if (frame_index == frames - 1) break;
+      const uint64_t last = env.timer(kRangePort).last_snapshot();
+      env.wait_until([&] { return env.timer(kRangePort).last_snapshot() != last; }, 2 * kNominalPeriod,
+                     "the next snapshot");
+    }
     env.commit(kRangePort);
     const uint64_t snap = env.timer(kRangePort).next_snapshot_estimate();
     rep().info("attempt %d: every entry of port %d written in %llu cycles, commit requested %llu cycles before "
-               "the boundary", attempt, kRangePort, static_cast<unsigned long long>(env.cycle() - marked),
+               "the boundary", attempt, kRangePort, static_cast<unsigned long long>(written - marked),
                static_cast<unsigned long long>(snap - env.cycle()));
     const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + kAim) - lead;
     if (env.cycle() >= post) rep().fatal("attempt %d: the entries were written too late for the aim", attempt);
-    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    env.wait_until([&] { return env.cycle() >= post; }, 5 * kNominalPeriod, "the aimed cycle");
     AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(ranged));
     env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
     normal_axil(env);
@@ -758,15 +771,21 @@ TB_TEST(test_range_hold_longest, "range_hold_longest", 905) {
     if (!reached) lead = static_cast<uint64_t>(static_cast<int64_t>(lead) + accepted - kAim);
 
     // Follow the request to its window at the next boundary and read back its result
+    const uint64_t results = env.model().counters(kRangePort).eqd_posted;
     const uint64_t id = env.cycle_id(kRangePort);
-    env.wait_until([&] { return env.cycle_id(kRangePort) > id; }, 2 * kNominalPeriod, "the next boundary");
+    env.wait_until([&] { return env.cycle_id(kRangePort) > id; }, 5 * kNominalPeriod, "the next boundary");
     const uint64_t boundary = env.timer(kRangePort).last_snapshot();
     rep().info("attempt %d: the boundary after the write ranges ONU %d", attempt,
                ranged_at.count(boundary) ? ranged_at[boundary] : -2);
     if (!ranged_at.count(boundary) || ranged_at[boundary] != ranged) {
       rep().error("attempt %d: the boundary after the write does not range ONU %d in the model", attempt, ranged);
     }
-    run_frames(env, 2, "the ranging result");
+    env.wait_until(
+        [&] {
+          env.model().advance(env.cycle());
+          return env.model().counters(kRangePort).eqd_posted > results;
+        },
+        8 * kNominalPeriod, "the ranging result");
     env.drain_eqd(kRangePort);
   }
   env.set_snap_hook(nullptr);

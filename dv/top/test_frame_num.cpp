@@ -226,7 +226,7 @@ struct OldRecords {
 // their way, so that for the 8 frames after each renumbering records meet the history slots and
 // reports are judged stale by the new numbers
 TB_TEST(test_frame_num_history, "frame_num_history", 872) {
-  static const int kJumps[] = {5, 128, -3};
+  static const int kJumps[] = {4, 128, -4};
   constexpr uint8_t kStale = 4;
   constexpr uint64_t kAfterFrames = 8;
   (void)args;
@@ -286,8 +286,8 @@ TB_TEST(test_frame_num_history, "frame_num_history", 872) {
   uint64_t total_stale = 0;
   for (size_t round = 0; round < std::size(kJumps); ++round) {
     wait_quiet(env, 0);
-    const uint16_t value = static_cast<uint16_t>(env.timer(0).frame() + 1 + kJumps[round]);
     const uint16_t last_old = maps.back().frame;
+    const uint16_t value = static_cast<uint16_t>(last_old + 1 + kJumps[round]);
     if (env.write(port_reg(0, kPortFrameNum), value) != kRespOkay) rep().error("round %zu: FRAME_NUM refused", round);
     env.model().advance(env.cycle());
     env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * kNominalPeriod,
