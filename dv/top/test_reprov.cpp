@@ -835,6 +835,8 @@ TB_TEST(test_commit_during_table_command, "commit_during_table_command", 705) {
 namespace {
 
 constexpr int kBoundaryKinds = 5;
+constexpr int kKindProfile0 = 3;
+constexpr int kKindPortCtrl = 4;
 const char* const kBoundaryNames[kBoundaryKinds] = {"SLA entry", "ONU entry", "calendar entry", "PROFILE0",
                                                     "PORT_CTRL"};
 
@@ -991,7 +993,7 @@ TB_TEST(test_commit_boundary_writes, "commit_boundary_writes", 711) {
 // PROFILE0 and PORT_CTRL writes answered in the cycle before a boundary with a commit, in the
 // boundary cycle and in the cycle after it
 TB_TEST(test_boundary_profile_ctrl, "boundary_profile_ctrl", 712) {
-  static const int kKinds[] = {3, 4};
+  static const int kKinds[] = {kKindProfile0, kKindPortCtrl};
   static const int64_t kAims[] = {-1, 0, 1};
   constexpr int kAttempts = 3;
   (void)args;
