@@ -81,8 +81,11 @@ top_run_harness = $(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(if $(filter 
 TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
-# above once they pass
+# above once they pass. Those of TOP_TB_HAZARD_TWO drive ports 0 and 1 only and run on the
+# two-port harness.
 TOP_TB_HAZARD :=
+TOP_TB_HAZARD_TWO := range_cmd_at_boundary
+TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD_TWO)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
@@ -195,9 +198,19 @@ top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
-test-top-hazard: $(TOP_TB_BIN)
-	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
+# Run the hazard tests of the two-port harness each in its own process, and fail when any failed
+.PHONY: $(TOP_TB_HAZARD_RUNS)
+$(TOP_TB_HAZARD_RUNS): $(TOP_TB_TEST_DIR)/hazard-%.result: $(TOP_TB_TWO_BIN)
+	$(call top_run,$(TOP_TB_TWO_BIN),$*,$(TOP_TB_TEST_DIR)/hazard-$*.log,$@,)
+
+test-top-hazard: $(if $(strip $(TOP_TB_HAZARD)),$(TOP_TB_BIN)) $(TOP_TB_HAZARD_RUNS)
+	@echo "top: running the hazard tests: $(or $(strip $(TOP_TB_HAZARD) $(TOP_TB_HAZARD_TWO)),none are listed)"
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
+	@failed=0; for name in $(TOP_TB_HAZARD_TWO); do \
+	  if [ "$$(cat $(TOP_TB_TEST_DIR)/hazard-$$name.result 2>/dev/null)" != PASS ]; then failed=$$((failed + 1)); fi; \
+	done; \
+	echo "top: $$failed of $(words $(TOP_TB_HAZARD_TWO)) hazard tests of the two-port harness failed"; \
+	test $$failed -eq 0
 
 # Run one top-level test in its own process with its own log and result: harness, entry, log,
 # result, coverage file

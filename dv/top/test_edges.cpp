@@ -661,4 +661,136 @@ TB_TEST(test_eqd_read_edges, "eqd_read_edges", 903) {
   final_checks(env, {kRangePort});
 }
 
+
+// RANGE_CMD written with an empty queue and answered in the cycle before a boundary and in the
+// boundary cycle. A request answered in the boundary cycle takes part at the next boundary, so
+// the boundary at which the design sends its ranging grant is compared with the model's.
+TB_TEST(test_range_cmd_at_boundary, "range_cmd_at_boundary", 905) {
+  static const int64_t kAims[] = {-1, 0, -1, 0};
+  constexpr int kAttempts = 3;
+  constexpr uint64_t kSettleCycles = 10000;
+  (void)args;
+  env.set_watchdog((std::size(kAims) * kAttempts * 6 + 20) * 2 * kNominalPeriod);
+  env.reset();
+  SnapshotBook snapshots(env);
+  const PortPlan plan = start_ranging_port(env);
+  const int frames = 2;
+  std::vector<int> onus;
+  for (const OnuSpec& onu : plan.onus) onus.push_back(onu.onu);
+
+  // Follow the first frame of every boundary, the ONU that the model ranges there, and the ranging
+  // grants of the design's maps
+  std::vector<uint16_t> boundaries;
+  std::map<int, uint16_t> model_boundary;
+  std::map<int, uint16_t> design_frame;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port != kRangePort || !info.boundary) return;
+    boundaries.push_back(event.map_frame);
+    const int onu = env.model().ranged_onu(kRangePort);
+    if (onu >= 0 && !model_boundary.count(onu)) model_boundary[onu] = event.map_frame;
+  });
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != kRangePort || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    const uint16_t frame = static_cast<uint16_t>(bits(beats[0], 55, 40));
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (bits(beats[i], 63, 60) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      const int onu = static_cast<int>(g.onu);
+      if (g.kind == 3 && ((g.tag >> 13) & 1) && !design_frame.count(onu)) design_frame[onu] = frame;
+    }
+  });
+  const auto boundary_of = [&](uint16_t frame) -> int {
+    for (auto it = boundaries.rbegin(); it != boundaries.rend(); ++it) {
+      if (static_cast<uint16_t>(frame - *it) < frames) return *it;
+    }
+    return -1;
+  };
+
+  // Time a RANGE_CMD write away from the snapshots
+  wait_quiet(env, kRangePort);
+  fast_axil(env);
+  size_t next = 0;
+  const uint64_t posted = env.cycle();
+  AxilOpPtr timed = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onus[next++]));
+  env.wait_until([&] { return timed->done; }, 10000, "the timed RANGE_CMD write");
+  normal_axil(env);
+  uint64_t latency = timed->resp_cycle - posted;
+  rep().info("RANGE_CMD write answered %u, %llu cycles after it was posted", timed->resp,
+             static_cast<unsigned long long>(latency));
+  if (timed->resp != kRespOkay) rep().error("RANGE_CMD with an empty queue answered %u", timed->resp);
+
+  struct Aimed {
+    int onu = 0;
+    int64_t at = 0;
+    uint16_t boundary = 0;
+  };
+  std::vector<Aimed> aimed;
+  std::map<int64_t, uint64_t> landed;
+  for (size_t index = 0, attempt = 0, round = 0; index < std::size(kAims); ++round) {
+    // Wait until both queues are empty, one boundary and its placement after the last request
+    for (;;) {
+      const uint64_t id = env.cycle_id(kRangePort) + 1;
+      env.wait_until([&] { return env.cycle_id(kRangePort) >= id; }, 2 * frames * kNominalPeriod, "a boundary");
+      env.run(kSettleCycles);
+      env.model().advance(env.cycle());
+      if (env.model().range_queue(kRangePort) == 0) break;
+    }
+    env.drain_eqd(kRangePort);
+
+    // Aim a request for a new ONU at the cycle before the next boundary or at the boundary cycle
+    const int64_t aim = kAims[index];
+    const uint64_t snap = snapshots.next(true);
+    const int onu = onus[next++ % onus.size()];
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim) - latency;
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    fast_axil(env);
+    AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
+    normal_axil(env);
+    snapshots.check(snap, true);
+    const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
+    ++landed[at];
+    const uint16_t aimed_boundary = boundaries.empty() ? 0 : boundaries.back();
+    rep().info("round %zu: RANGE_CMD for ONU %d with an empty queue, aimed at S%+lld of a boundary, answered %u at "
+               "S%+lld", round, onu, static_cast<long long>(aim), op->resp, static_cast<long long>(at));
+    if (op->resp != kRespOkay) rep().error("round %zu: RANGE_CMD for ONU %d answered %u", round, onu, op->resp);
+    aimed.push_back({onu, at, aimed_boundary});
+
+    // Try an aim again when the write was answered in another cycle
+    if (at != aim) latency = static_cast<uint64_t>(static_cast<int64_t>(latency) + at - aim);
+    if (at == aim || ++attempt == kAttempts) {
+      ++index;
+      attempt = 0;
+    }
+  }
+
+  // Let the last request be ranged, then compare the boundary that ranged each aimed request
+  for (int b = 0; b < 3; ++b) {
+    const uint64_t id = env.cycle_id(kRangePort) + 1;
+    env.wait_until([&] { return env.cycle_id(kRangePort) >= id; }, 2 * frames * kNominalPeriod, "a boundary");
+  }
+  run_frames(env, 2, "the last maps");
+  env.set_snap_hook(nullptr);
+  env.set_map_hook(nullptr);
+  for (const Aimed& a : aimed) {
+    const auto m = model_boundary.find(a.onu);
+    const auto d = design_frame.find(a.onu);
+    const int model = m == model_boundary.end() ? -1 : m->second;
+    const int design = d == design_frame.end() ? -1 : boundary_of(d->second);
+    rep().info("ONU %d, answered at S%+lld of the boundary of frame %u: the model ranges it at the boundary of frame "
+               "%d, the design at the boundary of frame %d", a.onu, static_cast<long long>(a.at), a.boundary, model,
+               design);
+    if (model != design) {
+      rep().error("ONU %d answered at S%+lld: ranged at the boundary of frame %d, the model ranges it at %d", a.onu,
+                  static_cast<long long>(a.at), design, model);
+    }
+  }
+  rep().info("aimed requests answered at%s", offsets_line(landed).c_str());
+  for (const int64_t aim : kAims) {
+    if (!landed.count(aim)) rep().error("no aimed RANGE_CMD was answered at S%+lld of a boundary", static_cast<long long>(aim));
+  }
+  env.drain_eqd(kRangePort);
+  final_checks(env, {kRangePort});
+}
+
 }  // namespace tb
