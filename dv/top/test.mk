@@ -84,7 +84,7 @@ TOP_TB_FAIL_LINES := 40
 # above once they pass. Those of TOP_TB_HAZARD_TWO drive ports 0 and 1 only and run on the
 # two-port harness.
 TOP_TB_HAZARD :=
-TOP_TB_HAZARD_TWO := range_cmd_at_boundary
+TOP_TB_HAZARD_TWO := range_cmd_at_boundary report_plan_overflow
 TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD_TWO)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch

@@ -1059,4 +1059,65 @@ TB_TEST(test_pwr_cmd_held_read, "pwr_cmd_held_read", 712) {
   final_checks(env, {0});
 }
 
+
+// A planned set that overfills a 2.5G frame, with a small report slot behind the first slot that
+// does not fit. The plan stops at the first ONU whose slot does not fit, so the small slot is not
+// planned and that ONU takes no extra slot either.
+TB_TEST(test_report_plan_overflow, "report_plan_overflow", 713) {
+  constexpr int kBig = 19;
+  constexpr int kSmall = 3;
+  (void)args;
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  PowerShape shape;
+  shape.rate = 1;
+  shape.cycle_code = 0;
+  shape.onus = kBig + kSmall;
+  shape.allocs_per_onu = 1;
+  shape.load = 0.2;
+  shape.sleep_min = 200;
+  shape.sleep_max = 400;
+  shape.aware_max = 0;
+  PortPlan plan = power_plan(env, shape);
+
+  // Profile 0 has the largest overhead, and the ONUs of the highest indices take the smallest one
+  plan.setup.profile[0].guard = 255;
+  plan.setup.profile[0].preamble = 255;
+  plan.setup.profile[0].fec = false;
+  plan.setup.profile[1].guard = 4;
+  plan.setup.profile[1].preamble = 8;
+  plan.setup.profile[1].fec = false;
+  std::vector<int> onus = onus_of(plan);
+  for (OnuSpec& onu : plan.onus) {
+    const size_t rank = static_cast<size_t>(std::find(onus.begin(), onus.end(), onu.onu) - onus.begin());
+    onu.profile = rank < static_cast<size_t>(kBig) ? 0 : 1;
+    onu.sleep_frames = 300;
+    onu.doze_frames = 300;
+  }
+  apply_plan(env, 0, plan);
+  const uint32_t big_slot = 255 + 255 + 4;
+  const uint32_t small_slot = 4 + 8 + 4;
+  rep().info("port 0: 2.5G, N 1, %d ONUs with report slots of %u words, then %d with slots of %u words, frame of %u "
+             "words", kBig, big_slot, kSmall, small_slot, frame_words_of(1));
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  sleep_onus(env, 0, onus, 1);
+  run_frames(env, 4, "every ONU asleep");
+  rep().info("port 0: %s", state_census(env, 0).c_str());
+
+  // Wake every ONU at once, so that every one is planned at the next boundary
+  WakeTracker tracker(env);
+  for (int onu : onus) tracker.offer(0, onu, env.cycle());
+  env.wait_until([&] { return env.wake().pending() == 0 && tracker.accepted().size() == onus.size(); },
+                 kNominalPeriod, "every wake accepted");
+  uint64_t report_before = env.framer(0).stats().report_grants;
+  const uint64_t mismatched_before = env.framer(0).stats().mismatched_maps;
+  run_frames(env, 3, "woken");
+  rep().info("port 0: %s, %llu report grants after the wakes, %llu maps differ from the model",
+             state_census(env, 0).c_str(),
+             static_cast<unsigned long long>(env.framer(0).stats().report_grants - report_before),
+             static_cast<unsigned long long>(env.framer(0).stats().mismatched_maps - mismatched_before));
+  final_checks(env, {0});
+}
+
 }  // namespace tb
