@@ -2,6 +2,7 @@
 
 #include <map>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "tb_cal.h"
@@ -200,6 +201,125 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
   if (s.spilled_windows == 0) rep().error("no window ran into the next frame");
   if (s.low_latency_expected == 0) rep().error("no low-latency grant was due");
   env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+
+// Discovery windows at N = 1 that run exactly as many words into the next frame as the anchor of
+// a calendar slot, and one word more, so that the due slot check of the spill meets its bound on
+// both sides
+TB_TEST(test_window_spill_bound, "window_spill_bound", 872) {
+  const uint64_t frames = scaled(16, args);
+  env.set_watchdog((4 * frames + 40) * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  PlanShape shape;
+  shape.onus = 8;
+  shape.allocs_per_onu = 2;
+  shape.cycle_code = 0;
+  shape.snapshot_offset = 20000;
+  shape.load = 0.8;
+  PortPlan plan = make_plan(env.rng(), shape);
+  const CalPlan cal = frame_num_calendar(env, plan);
+  apply_cal_plan(env, agent, 0, cal);
+
+  // Lay out the slots as the calendar places them
+  const gd::Profile& profile = plan.setup.profile[0];
+  const uint32_t overhead = profile.guard + profile.preamble;
+  std::vector<uint32_t> anchors;
+  uint32_t region = 0;
+  for (const auto& entry : cal.entries) {
+    anchors.push_back(region);
+    const uint32_t largest = entry.second.interval == 0 && entry.second.fixed_size == 0 ? entry.second.max_size
+                                                                                          : entry.second.fixed_size;
+    region += overhead + wire_words(largest, profile.fec);
+  }
+  const auto first_due = [&](uint16_t frame) -> uint32_t {
+    for (size_t i = 0; i < cal.entries.size(); ++i) {
+      const gd::CalEntry& e = cal.entries[i].second;
+      const bool low_latency = e.interval == 0 && e.fixed_size == 0;
+      if (low_latency || (frame & ((1u << e.interval) - 1)) == e.phase) return anchors[i];
+    }
+    return 0xFFFF;
+  };
+  apply_plan(env, 0, plan);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+  settle_commit(env, 0);
+  rep().info("port 0: N 1, calendar region %u words with slots at %u, %u, %u and %u", region, anchors[0], anchors[1],
+             anchors[2], anchors[3]);
+
+  // Follow the discovery grants of the design's maps and the words that each runs into the next frame
+  uint32_t length = 0;
+  std::map<uint16_t, uint32_t> spilled;
+  std::set<uint16_t> headers;
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port != 0 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    const uint16_t frame = static_cast<uint16_t>(bits(beats[0], 55, 40));
+    headers.insert(frame);
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (bits(beats[i], 63, 60) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.kind != 3 || g.onu != 0xFF) continue;
+      const uint32_t end = g.start - overhead + length;
+      spilled[frame] = end > kFrameWords10G ? end - kFrameWords10G : 0;
+    }
+  });
+
+  // Run each spill, the anchor of the third and the fourth slot and one word more. At N = 1 a
+  // placed window covers the next frame, so windows start every second frame while they are
+  // placed, and the slot of interval 2 decides which frames those are.
+  uint64_t exact_placed = 0;
+  uint64_t over_skipped = 0;
+  for (const uint32_t bound : {anchors[2], anchors[3]}) {
+    for (const uint32_t extra : {0u, 1u}) {
+      const uint32_t spill = bound + extra;
+      length = kFrameWords10G - region + spill;
+      env.write(port_reg(0, kPortDiscovery), 1u | (length << 16));
+      env.commit(0);
+      settle_commit(env, 0);
+      spilled.clear();
+      headers.clear();
+      run_frames(env, frames, "discovery windows");
+
+      // A frame without a window start that no window ran into had its window skipped
+      uint64_t placed_at_bound = 0;
+      uint64_t skipped_at_bound = 0;
+      std::map<uint32_t, uint64_t> placed_due;
+      for (const uint16_t frame : headers) {
+        const uint16_t next = static_cast<uint16_t>(frame + 1);
+        const uint32_t due = first_due(next);
+        const auto it = spilled.find(frame);
+        if (it != spilled.end()) ++placed_due[due];
+        const auto before = spilled.find(static_cast<uint16_t>(frame - 1));
+        const bool covered = before != spilled.end() && before->second > 0;
+        if (it != spilled.end() && it->second == spill && due == spill) ++placed_at_bound;
+        if (it == spilled.end() && !covered && headers.count(static_cast<uint16_t>(frame - 1)) && due + 1 == spill) {
+          ++skipped_at_bound;
+        }
+      }
+      rep().info("windows of %u words running %u words into the next frame: %llu placed where the next frame's first "
+                 "due slot starts at %u, %llu skipped where it starts at %u", length, spill,
+                 static_cast<unsigned long long>(placed_at_bound), spill, static_cast<unsigned long long>(skipped_at_bound),
+                 spill - 1);
+      std::string line;
+      for (const auto& entry : placed_due) {
+        line += strf(" %u:%llu", entry.first, static_cast<unsigned long long>(entry.second));
+      }
+      rep().info("windows placed by the first due slot of the next frame:%s", line.empty() ? " none" : line.c_str());
+      if (extra == 0) exact_placed += placed_at_bound;
+      if (extra == 1) over_skipped += skipped_at_bound;
+    }
+  }
+  env.set_map_hook(nullptr);
+  const FramerStats& s = env.framer(0).stats();
+  rep().info("port 0: %llu windows, %llu run into the next frame, %llu grant words inside a window, %llu of %llu "
+             "low-latency grants missing, %llu maps differ from the model", static_cast<unsigned long long>(s.windows),
+             static_cast<unsigned long long>(s.spilled_windows), static_cast<unsigned long long>(s.window_violations),
+             static_cast<unsigned long long>(s.low_latency_missing),
+             static_cast<unsigned long long>(s.low_latency_expected), static_cast<unsigned long long>(s.mismatched_maps));
+  if (exact_placed == 0) rep().error("no window ran exactly up to the first due slot of the next frame");
+  if (over_skipped == 0) rep().error("no window was skipped for running one word onto a due slot");
   final_checks(env, {0});
 }
 
