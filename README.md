@@ -713,3 +713,23 @@ a test, a probe or by reasoning.
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
   that end after the next snapshot, and the reference model does not follow one.
+- `range_cmd_at_boundary` fails and runs in `make test-top-hazard`, not in `make test`.
+  `gd_cfg` passes a `RANGE_CMD` request to the ranging queue of `gd_qwin` in the cycle
+  before its write response, so a request answered in the boundary cycle is already in the
+  queue when the window placement of that boundary judges the head. With an empty queue it
+  is ranged at that boundary, one DBA cycle before the next boundary at which *Windows due*
+  in *Gerygone-DBA interface specification* has it take part. In that test both requests
+  answered at S+0 were ranged one boundary before the model ranged them, and both answered
+  at S-1 matched.
+- `report_plan_overflow` fails and runs in `make test-top-hazard`, not in `make test`.
+  When the planned report slots of a frame do not all fit, `gd_pwr` leaves out each ONU
+  whose slot does not fit and still plans later ONUs with smaller slots, while the
+  reference model stops at the first ONU that does not fit. In that test, at 2.5G with 19
+  woken ONUs of 514-word slots ahead of 3 of 16 words, the design planned the 3 small
+  slots behind the first 18 and sent 21 report grants in each map where the model sent 18.
+- `gd_burst` has no input that tells it when the window placement of a cycle has ended.
+  It copies the regions and window grants of `gd_qwin` into its newest cycle context until
+  the next boundary, and relies on the allocator, whose gather waits for `dyn_ready_o` of
+  `gd_qwin`, to send a job's records only once they are final. No assertion checks this.
+- `gd_qwin` has no unit testbench. Its window placement is checked only through the maps
+  and counters of the top-level tests against the reference model.
