@@ -27,7 +27,7 @@ TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_swit
 	window_model_check harness_selftest
 TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
-TOP_TB_CI += range_full_after_boundary
+TOP_TB_CI += range_full_after_boundary window_spill_bound:0.5
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
@@ -51,7 +51,7 @@ TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
 TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip dr4_wake_all
 TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
-TOP_TB_TWO += dr11_commit_refused
+TOP_TB_TWO += dr11_commit_refused window_spill_bound
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
@@ -83,8 +83,11 @@ top_run_harness = $(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(if $(filter 
 TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
-# above once they pass
+# above once they pass. Those of TOP_TB_HAZARD_TWO drive ports 0 and 1 only and run on the
+# two-port harness.
 TOP_TB_HAZARD := frame_num_history eqd_read_at_post
+TOP_TB_HAZARD_TWO := range_cmd_at_boundary report_plan_overflow
+TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD_TWO)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
@@ -197,9 +200,19 @@ top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
-test-top-hazard: $(TOP_TB_BIN)
-	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
+# Run the hazard tests of the two-port harness each in its own process, and fail when any failed
+.PHONY: $(TOP_TB_HAZARD_RUNS)
+$(TOP_TB_HAZARD_RUNS): $(TOP_TB_TEST_DIR)/hazard-%.result: $(TOP_TB_TWO_BIN)
+	$(call top_run,$(TOP_TB_TWO_BIN),$*,$(TOP_TB_TEST_DIR)/hazard-$*.log,$@,)
+
+test-top-hazard: $(if $(strip $(TOP_TB_HAZARD)),$(TOP_TB_BIN)) $(TOP_TB_HAZARD_RUNS)
+	@echo "top: running the hazard tests: $(or $(strip $(TOP_TB_HAZARD) $(TOP_TB_HAZARD_TWO)),none are listed)"
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
+	@failed=0; for name in $(TOP_TB_HAZARD_TWO); do \
+	  if [ "$$(cat $(TOP_TB_TEST_DIR)/hazard-$$name.result 2>/dev/null)" != PASS ]; then failed=$$((failed + 1)); fi; \
+	done; \
+	echo "top: $$failed of $(words $(TOP_TB_HAZARD_TWO)) hazard tests of the two-port harness failed"; \
+	test $$failed -eq 0
 
 # Run one top-level test in its own process with its own log and result: harness, entry, log,
 # result, coverage file
