@@ -31,7 +31,11 @@ COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "tar
 UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst", "gd_cal", "gd_hint", "gd_pwr", "gd_qwin"]
 PER_UNIT = 3
 TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst", "gd_hint": "test-hint"}
-SHARED = ["Makefile", "dv", "doc", "include", "scripts", "syn"]
+SHARED = ["Makefile", "doc", "include", "scripts", "syn"]
+# Copy the testbenches rather than link them. ccache resolves a link before it makes a path
+# relative to the tree, so the objects of a linked testbench do not match those of the main
+# build, whose two-port harness and gd_out_emit bench are built with the same options here.
+COPIED = ["dv"]
 
 SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|wire|reg|parameter|localparam|"
                   r"typedef|import|package|endpackage|function|endfunction|task|endtask|genvar|struct|enum|"
@@ -297,6 +301,8 @@ def make_tree(name):
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", tree / "rtl")
+    for item in COPIED:
+        shutil.copytree(ROOT / item, tree / item, symlinks=True)
     for item in SHARED:
         if (ROOT / item).exists():
             os.symlink(ROOT / item, tree / item)
