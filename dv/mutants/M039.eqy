@@ -51,9 +51,12 @@ gate-nomatch due_frame
 gold-nomatch range_due
 gate-nomatch range_due
 
+# Merge the nets of gold and gate that induction proves equal (signal correspondence, scorr)
+# before PDR. Each partition holds both copies of the placement state, and PDR otherwise
+# proves their equality again in every partition.
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr
 
 # Merge the partitions that PDR proved at once in an earlier run, which saves the
 # start-up of a solver run for each of them
