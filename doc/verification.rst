@@ -858,8 +858,12 @@ keeps it.
 Every Verilator build compiles through ccache when it is installed, with the cache in
 ``build/ccache`` and paths taken relative to the tree. A faulty copy therefore compiles
 only the C++ files that its fault changed, and takes every other object, the testbench's
-among them, from the build of the unchanged RTL. ``scripts/mutants.py run --ids M014
---target test-top:axil_access`` tries rows against another target without changing the
+among them, from the build of the unchanged RTL. Each tree holds its own copy of ``dv``
+rather than a link to it, because ccache resolves a link before it makes a path relative,
+and the linked testbench files then matched no object of the main tree. With the copy,
+the unchanged RTL of ``build/top-tb-two`` and ``out-tb``, which ``make mutants`` builds
+with the options of ``make test``, takes every object from the models that CI builds
+first. ``scripts/mutants.py run --ids M014 --target test-top:axil_access`` tries rows against another target without changing the
 table or the results, which is how a new target is shown to kill a row before the row
 is changed.
 
@@ -1010,6 +1014,57 @@ again after the merge of M039, which took that row from 965 s to 828 s when run 
 The final CI run before these changes gave ``make mutants`` 4,836 s of CPU time, with
 eight rows at a time. The results tables further below are from the runs before these
 changes and give the targets of that time.
+
+Each partition of M039 holds both copies of the placement state, so PDR proved again in
+every partition that the two copies agree outside the count. The PDR strategy of the
+script now runs signal correspondence (``scorr`` of ABC) ahead of PDR (``engine abc scorr;
+pdr``). It merges the nets of gold and gate that an induction from the initial state
+proves equal, which keeps the result sound, and PDR then proves the rest. The merged
+list of nets and the 114 partitions are unchanged.
+
+The figures below were measured on the shared 8-core machine under a load of 15 to 27,
+with ``/usr/bin/time -f "%U %S"`` or the process times that eqy and SymbiYosys print. Each
+pair except the first was measured side by side or one run after the other. The load
+lengthens the wall-clock time about twofold but changes the CPU time much less.
+
+===========================================  ==========  =========  ==================================================
+Run                                          Before (s)  After (s)  How it was measured
+===========================================  ==========  =========  ==================================================
+M039, ``scorr`` ahead of PDR                 883         408        After: CPU time of ``eqy -j 1`` of the script on the faulty copy. Before: the process time of the row in the final ``.ci/run``.
+M039, the 14 partitions that both finished   140         51         Sum of the process times that SymbiYosys printed for each partition, both scripts run side by side.
+M039, partition ``covered_q`` alone          11.0        4.6        CPU time of ``sby`` on the partition's script.
+Unchanged ``top-tb-two`` in a mutant tree    111         13         CPU time of ``make -j2 top-tb-two`` in a tree made as the script makes it, with the compiler cache of the main tree's build, ``dv`` linked before and copied after. 49 of 70 compiles came from the cache before and 70 of 70 after.
+===========================================  ==========  =========  ==================================================
+
+The unchanged script was stopped after 14 of its 114 partitions, because beside the new
+one it would have taken about an hour and a half of wall-clock time on the loaded
+machine, so its full figure is the one of the CI run. The new script was also run on a
+copy whose count load in the wait state is stepped the same way, which does change the
+outputs. It failed there, with a counterexample from PDR in 89 of its 114 partitions.
+
+Other changes were measured and not kept. One partition for all of ``gd_qwin_place``
+with ``scorr`` ahead of PDR was still open after 3 minutes of CPU time in PDR, with 16
+of its outputs timed out, and was stopped. Pairs of buses merged into 34 partitions
+took 30 s for the two due buses (22 s apart) and 26 s for the two start buses (46 s
+apart), and the run was stopped. ``scorr`` ahead of PDR in the ``fifo-ram`` proof took
+149 s of CPU time, against 144 s of process time in the final ``.ci/run``. The harness
+files of ``build/top-tb-two`` compiled at ``-O1`` instead of ``-O2`` gave 307.7 s of CPU
+time for the build against 307.8 s. The harness of the layout build without link-time
+optimization took 237 s against 255 s, which is within the spread of the machine and
+would give up the run-time gain of the optimization, so both harnesses are built as
+before.
+
+The whole table was then run once with ``make JOBS=2 mutants MUTANT_ARGS="--jobs 2
+--build-jobs 1 --timeout 1800"``, with a compiler cache that held the main tree's
+``build/top-tb-two`` and ``out-tb``, as the cache of CI does when ``make mutants`` starts.
+It took 2,654 s of CPU time and 1,535 s of wall-clock time and ended with ``mutants: 38
+passed, 0 failed`` (30 killed, 6 proved equivalent, 2 waived). The time-out was raised to
+30 minutes a row for this run alone, because the load about doubled the wall-clock time,
+and the longest row (M039) took 423 s. The unchanged RTL of ``build/top-tb-two``
+compiled for 6.5 s of Verilator's build time in that run, against 273 s in the final
+``.ci/run``, and M039 took 524 s of process time with two eqy jobs. The final ``.ci/run``
+gave ``make mutants`` 3,205 s of CPU time on two cores pinned with ``taskset``, so the
+two totals were not measured under the same conditions.
 
 The six units built first have 15 rows. M005 was pruned before the table was first
 committed, and M008 and M020 left it because their faults did not build (each stepped a
