@@ -80,9 +80,9 @@ TOP_TB_TWO_BINS = $(if $(strip $(TOP_TB_TWO)),$(TOP_TB_TWO_BIN))
 top_run_harness = $(if $(filter $(1),$(TOP_TB_COV)),$(TOP_TB_BIN),$(if $(filter $(1),$(TOP_TB_TWO)),$(TOP_TB_TWO_BIN),$(TOP_TB_RUN_PLAIN_BIN)))
 TOP_TB_FAIL_LINES := 40
 
-# Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
-# above once they pass
-TOP_TB_HAZARD :=
+# Hazard tests that do not pass yet, run by make test-top-hazard on the two-port harness and
+# moved into the lists above once they pass. Each drives ports 0 and 1 only.
+TOP_TB_HAZARD := range_cmd_empty_boundary report_plan_profiles
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
@@ -195,9 +195,9 @@ top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
-test-top-hazard: $(TOP_TB_BIN)
+test-top-hazard: $(TOP_TB_TWO_BIN)
 	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
-	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
+	@$(if $(TOP_TB_HAZARD),$(TOP_TB_TWO_BIN) $(TOP_TB_HAZARD),true)
 
 # Run one top-level test in its own process with its own log and result: harness, entry, log,
 # result, coverage file

@@ -661,4 +661,88 @@ TB_TEST(test_eqd_read_edges, "eqd_read_edges", 903) {
   final_checks(env, {kRangePort});
 }
 
+// RANGE_CMD writes with an empty queue answered in the cycle before a boundary and in the boundary
+// cycle. The request answered in the cycle before is ranged at that boundary, and the one answered
+// in the boundary cycle at the next boundary, so its window is never in the map of that boundary's
+// first frame.
+TB_TEST(test_range_cmd_empty_boundary, "range_cmd_empty_boundary", 905) {
+  constexpr int kAttempts = 3;
+  static const int64_t kAims[] = {-1, 0};
+  (void)args;
+  env.set_watchdog((std::size(kAims) * kAttempts * 6 + 20) * 2 * kNominalPeriod);
+  env.reset();
+  SnapshotBook snapshots(env);
+  const PortPlan plan = start_ranging_port(env);
+  std::vector<int> onus;
+  for (const OnuSpec& onu : plan.onus) onus.push_back(onu.onu);
+
+  // Print the ONU that the model ranges at each boundary
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port != kRangePort || !info.boundary) return;
+    rep().info("boundary in cycle %llu: model ranges ONU %d in frame index %d, %zu requests queued",
+               static_cast<unsigned long long>(event.cycle), env.model().ranged_onu(port),
+               env.model().ranged_frame(port), env.model().range_queue(port));
+  });
+
+  // Time a RANGE_CMD write away from the snapshots
+  wait_quiet(env, kRangePort);
+  fast_axil(env);
+  const uint64_t posted = env.cycle();
+  AxilOpPtr timed = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onus[0]));
+  env.wait_until([&] { return timed->done; }, 10000, "the timed RANGE_CMD write");
+  normal_axil(env);
+  uint64_t latency = timed->resp_cycle - posted;
+  rep().info("RANGE_CMD write answered %u, %llu cycles after it was posted", timed->resp,
+             static_cast<unsigned long long>(latency));
+  if (timed->resp != kRespOkay) rep().error("RANGE_CMD with an empty queue answered %u", timed->resp);
+
+  std::map<int64_t, uint64_t> answered_at;
+  size_t next = 1;
+  for (size_t index = 0, attempt = 0; index < std::size(kAims);) {
+    const int64_t aim = kAims[index];
+
+    // Wait for an empty queue away from the snapshots, then aim the write at the next boundary
+    for (int wait = 0; wait < 8; ++wait) {
+      wait_quiet(env, kRangePort);
+      env.model().advance(env.cycle());
+      if (env.model().range_queue(kRangePort) == 0) break;
+      run_frames(env, 1, "drain the ranging queue");
+    }
+    if (env.model().range_queue(kRangePort) != 0) rep().error("the model's ranging queue did not drain");
+    const uint64_t snap = snapshots.next(true);
+    const int onu = onus[next++ % onus.size()];
+    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim) - latency;
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    fast_axil(env);
+    AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
+    normal_axil(env);
+    const int64_t answered = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
+    rep().info("RANGE_CMD for ONU %d with an empty queue aimed at S%+lld of a boundary, answered %u at S%+lld",
+               onu, static_cast<long long>(aim), op->resp, static_cast<long long>(answered));
+    snapshots.check(snap, true);
+    if (op->resp != kRespOkay) rep().error("RANGE_CMD for ONU %d with an empty queue answered %u", onu, op->resp);
+    ++answered_at[answered];
+
+    // Let both boundaries that can take the request pass, every map checked against the model
+    run_frames(env, 5, "the aimed request");
+    if (answered != aim) latency = static_cast<uint64_t>(static_cast<int64_t>(latency) + answered - aim);
+    if (answered == aim || ++attempt == kAttempts) {
+      ++index;
+      attempt = 0;
+    }
+  }
+  env.set_snap_hook(nullptr);
+
+  // Fail an aim that no write reached
+  rep().info("aimed requests with an empty queue answered at%s", offsets_line(answered_at).c_str());
+  for (int64_t aim : kAims) {
+    if (!answered_at.count(aim)) {
+      rep().error("no RANGE_CMD with an empty queue was answered at S%+lld of a boundary", static_cast<long long>(aim));
+    }
+  }
+  env.drain_eqd(kRangePort);
+  final_checks(env, {kRangePort});
+}
+
 }  // namespace tb

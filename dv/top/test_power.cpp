@@ -1059,4 +1059,70 @@ TB_TEST(test_pwr_cmd_held_read, "pwr_cmd_held_read", 712) {
   final_checks(env, {0});
 }
 
+// Report plan at 2.5G with ONUs of a large burst overhead ahead of an ONU of a small one. The
+// planned set of every frame is 21 aware ONUs: 20 with slots of 514 words, of which 18 fit the
+// frame, then one with a slot of 6 words. The plan stops at the first ONU whose slot does not
+// fit, so the last ONU gets no planned slot, and every map is compared with the model.
+TB_TEST(test_report_plan_profiles, "report_plan_profiles", 713) {
+  constexpr int kLarge = 20;
+  const uint64_t frames = scaled(8, args);
+  env.set_watchdog((frames + 20) * 2 * kNominalPeriod);
+  env.reset();
+  PortPlan plan;
+  plan.setup.rate = 1;
+  plan.setup.cycle_code = 0;
+  plan.setup.snapshot_offset = 20000;
+  plan.setup.profile[0].guard = 255;
+  plan.setup.profile[0].preamble = 255;
+  plan.setup.profile[1].guard = 1;
+  plan.setup.profile[1].preamble = 1;
+  plan.setup.profile[2].guard = 4;
+  plan.setup.profile[2].preamble = 8;
+  std::vector<int> sleepers;
+  for (int i = 0; i <= kLarge; ++i) {
+    OnuSpec onu;
+    onu.onu = i;
+    onu.profile = static_cast<uint8_t>(i < kLarge ? 0 : 1);
+    onu.report_alloc = static_cast<uint16_t>(i);
+    onu.eqd = kNominalPeriod;
+    onu.doze_frames = 1;
+    onu.aware_frames = 5000;
+    plan.onus.push_back(onu);
+    AllocSpec a;
+    a.index = i;
+    a.onu = i;
+    a.alloc_id = static_cast<uint16_t>(0x100 + i);
+    a.elig = 1;
+    a.weight = 10;
+    a.maximum = 200;
+    a.rate = 20;
+    plan.allocs.push_back(a);
+    sleepers.push_back(i);
+  }
+  apply_plan(env, 0, plan);
+  sleep_onus(env, 0, sleepers, 1);
+  env.start_sync(0, 100, kNominalPeriod);
+
+  // Print the model's plan end and report grants of each map
+  uint64_t maps = 0;
+  uint64_t short_plans = 0;
+  env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
+    if (port != 0 || !info.boundary || !info.job) return;
+    const uint16_t frame = env.model().last_job(port).first_frame;
+    const gd::MapInfo map = env.model().map_info(port, frame);
+    ++maps;
+    short_plans += env.model().last_job(port).dyn_start[0] < 9720 - 6;
+    rep().info("cycle %llu: model plan end %u of 9,720 words, %u report grants, %u refused",
+               static_cast<unsigned long long>(event.cycle), env.model().last_job(port).dyn_start[0],
+               map.report_grants, map.refused_reports);
+  });
+  run_frames(env, frames, "aware ONUs of two overheads");
+  env.set_snap_hook(nullptr);
+  rep().info("port 0: %s, %llu maps, %llu with room for the small slot after the plan",
+             state_census(env, 0).c_str(), static_cast<unsigned long long>(maps),
+             static_cast<unsigned long long>(short_plans));
+  if (short_plans == 0) rep().error("no map planned the large slots with room left for the small one");
+  final_checks(env, {0});
+}
+
 }  // namespace tb
