@@ -359,6 +359,46 @@ class Bench {
     for (int i = 0; i < 600; i++) tick();
   }
 
+  // Pulse a boundary and count the copy_done_o pulses of the cycles after it
+  unsigned boundary_done(int cycles) {
+    top->frame_evt_i = (1ull << 50) | (1ull << 49);
+    tick();
+    top->frame_evt_i = 0;
+    unsigned pulses = 0;
+    for (int i = 0; i < cycles; i++) {
+      tick();
+      pulses += top->copy_done_o & 1;
+    }
+    return pulses;
+  }
+
+  // A second boundary while the SLA copy of an applied commit is held by its reader. Every
+  // boundary gets one copy_done_o pulse, so the two boundaries get two.
+  void owed_done() {
+    write(0x100, 2);
+    for (unsigned a = 0; a < 8; a++) {
+      const uint32_t words[4] = {a | ((a % kOnus) << 16) | (1u << 24), 0, 0, 1000};
+      table_write(0, a, words);
+    }
+    write(0x104, 1);
+    top->sla_copy_ready_i = 0;
+    const unsigned first = boundary_done(300);
+    const unsigned second = boundary_done(300);
+    top->sla_copy_ready_i = 1;
+    unsigned after = 0;
+    for (int i = 0; i < 2000; i++) {
+      tick();
+      after += top->copy_done_o & 1;
+    }
+    const uint32_t commit = read(0x104);
+    std::printf("cfg_cal: copy_done_o pulses %u after the first boundary, %u after the second with the SLA "
+                "copy held, %u after the release, COMMIT 0x%08x\n", first, second, after, commit);
+    if ((commit >> 16) != 1) fail("the commit of the first boundary was not applied");
+    if (first + second + after != 2) {
+      fail("two boundaries gave " + std::to_string(first + second + after) + " copy_done_o pulses, expected 2");
+    }
+  }
+
   std::mt19937_64 rng;
   std::mt19937_64 range_rng;
   std::unique_ptr<VerilatedContext> context;
@@ -381,6 +421,14 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   gd_cover::start(argc, argv);
   Bench bench(11);
+  bool owed_case = false;
+  for (int i = 1; i < argc; i++) owed_case |= std::string(argv[i]) == "+case=owed_done";
+  if (owed_case) {
+    bench.owed_done();
+    gd_cover::write(bench.context.get());
+    std::printf("cfg_cal: PASS, the owed copy done pulse was sent\n");
+    return 0;
+  }
   const int rounds = 30;
   int applied = 0;
   int refused[3] = {};
