@@ -399,6 +399,72 @@ class Bench {
     }
   }
 
+  // A calendar write to a port without a valid calendar entry, answered in the cycle of a
+  // boundary whose commit applies, so that its entry is stored after the copies, then a profile
+  // write while the copies run. The next commit is judged by the region with the new profile,
+  // 510 words of overhead and 9,500 payload words against 9,720 words at 2.5G, so it is refused
+  // for reason 1.
+  void profile_behind_store() {
+    write(0x100, 1);
+    write(0x114, 0);
+    const uint32_t onu_words[4] = {1u | (1u << 3), 0, 0, 0};
+    table_write(1, 0, onu_words);
+    const uint32_t sla_words[4] = {5u | (1u << 24) | (1u << 28), 0, 0, 10000};
+    table_write(0, 0, sla_words);
+    write(0x104, 1);
+    write(0x20, 2u);
+    write(0x30, 1u << 16);
+    write(0x34, 9500);
+    write(0x38, 0);
+    write(0x3C, 0);
+
+    // Pulse the boundary in the cycle in which the TBL_CMD response is first valid
+    bool pulsed = false;
+    bool clear = false;
+    copy_done = 0;
+    const unsigned cmd = cal_bench::axil_write(
+        *top,
+        [&] {
+          if (clear) {
+            top->frame_evt_i = 0;
+            clear = false;
+          }
+          top->eval();
+          if (!pulsed && top->s_axil_bvalid_o) {
+            top->frame_evt_i = (1ull << 50) | (1ull << 49);
+            pulsed = true;
+            clear = true;
+          }
+          tick();
+          if (clear) {
+            top->frame_evt_i = 0;
+            clear = false;
+          }
+        },
+        [&](const std::string& why) { fail(why); }, 0x24, 2);
+    const uint64_t cmd_cycle = cycle;
+    const unsigned profile = write(0x114, 255u | (255u << 8));
+    const unsigned done_at_profile = copy_done;
+    std::printf("cfg_cal: calendar write answered %u with the boundary in its response cycle, PROFILE0 write "
+                "answered %u %" PRIu64 " cycles later, %u calendar copies ended by then\n",
+                cmd, profile, cycle - cmd_cycle, done_at_profile);
+    if (!pulsed || cmd != 0 || profile != 0) fail("the calendar or the profile write was refused");
+    if (done_at_profile != 0) fail("the calendar copy had ended before the profile write, so the case was not reached");
+    for (int i = 0; i < 2000; i++) tick();
+    const uint32_t first = read(0x104);
+    std::printf("cfg_cal: COMMIT 0x%08x after the boundary of the calendar write\n", first);
+    if ((first >> 16) != 1) fail("the first commit was not applied");
+
+    // Commit the shadow state and expect reason 1
+    write(0x104, 1);
+    boundary();
+    const uint32_t second = read(0x104);
+    std::printf("cfg_cal: COMMIT 0x%08x after the next boundary, expected refused for reason 1\n", second);
+    if ((second >> 16) != 1 || ((second >> 1) & 1) != 1 || ((second >> 4) & 0xF) != 1) {
+      fail("a calendar region of 10,010 words at 2.5G was not refused for reason 1");
+    }
+  }
+
   std::mt19937_64 rng;
   std::mt19937_64 range_rng;
   std::unique_ptr<VerilatedContext> context;
@@ -422,7 +488,17 @@ int main(int argc, char** argv) {
   gd_cover::start(argc, argv);
   Bench bench(11);
   bool owed_case = false;
-  for (int i = 1; i < argc; i++) owed_case |= std::string(argv[i]) == "+case=owed_done";
+  bool profile_case = false;
+  for (int i = 1; i < argc; i++) {
+    owed_case |= std::string(argv[i]) == "+case=owed_done";
+    profile_case |= std::string(argv[i]) == "+case=profile_behind_store";
+  }
+  if (profile_case) {
+    bench.profile_behind_store();
+    gd_cover::write(bench.context.get());
+    std::printf("cfg_cal: PASS, the commit after a profile write behind a held store was judged with the profile\n");
+    return 0;
+  }
   if (owed_case) {
     bench.owed_done();
     gd_cover::write(bench.context.get());

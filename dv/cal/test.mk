@@ -59,12 +59,15 @@ test-cal: test-cal-cal test-cal-cfg test-cal-top
 	@echo "cal: every bench passed"
 
 # Hazard cases of the gd_cfg calendar bench that do not pass yet, not run by make test
-CAL_TB_HAZARD := owed_done
+CAL_TB_HAZARD := owed_done profile_behind_store
 
 .PHONY: test-cal-hazard
 
 test-cal-hazard: $(CAL_TB_DIR)/cfg/Vgd_cfg
-	@for name in $(CAL_TB_HAZARD); do \
+	@failed=""; for name in $(CAL_TB_HAZARD); do \
 	  echo "cal: running the gd_cfg hazard case $$name"; \
-	  $< +verilator+rand+reset+2 +verilator+seed+3 +case=$$name 2>&1 | tee $(CAL_TB_DIR)/cfg/$$name.log; \
-	done
+	  $< +verilator+rand+reset+2 +verilator+seed+3 +case=$$name 2>&1 | tee $(CAL_TB_DIR)/cfg/$$name.log \
+	    || failed="$$failed $$name"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "cal: hazard cases failed:$$failed"; exit 1; fi; \
+	echo "cal: every hazard case passed"
