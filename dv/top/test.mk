@@ -82,7 +82,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard on the two-port harness and
 # moved into the lists above once they pass. Each drives ports 0 and 1 only.
-TOP_TB_HAZARD := range_cmd_empty_boundary report_plan_profiles
+TOP_TB_HAZARD := range_cmd_empty_boundary report_plan_profiles calendar_store_profile
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.

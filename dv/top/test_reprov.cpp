@@ -988,4 +988,115 @@ TB_TEST(test_commit_boundary_writes, "commit_boundary_writes", 711) {
   check_all_held(env, 0);
 }
 
+// A calendar write that gives port 0 its first valid calendar entry, answered in the boundary
+// cycle of a commit so that the entry is stored after the copies, then a PROFILE0 write while the
+// copies run. The next commit is judged with the new profile: 12 words of overhead and 9,300
+// payload words fit the 9,720 words of a 2.5G frame, so the commit applies. With the profile
+// before the write, 510 words of overhead, it would not fit.
+TB_TEST(test_calendar_store_profile, "calendar_store_profile", 714) {
+  constexpr int kAttempts = 4;
+  constexpr uint32_t kSize = 9300;
+  (void)args;
+  env.set_watchdog(60 * 2 * kNominalPeriod);
+  env.reset();
+  PlanShape shape = small_shape(0, 20000);
+  shape.rate = 1;
+  shape.load = 0.3;
+  PortPlan plan = make_plan(env.rng(), shape);
+  plan.setup.profile[0] = gd::Profile{};
+  plan.setup.profile[0].guard = 255;
+  plan.setup.profile[0].preamble = 255;
+  std::set<int> used_allocs;
+  std::set<int> used_onus;
+  for (size_t i = 0; i < plan.onus.size(); ++i) {
+    plan.onus[i].profile = static_cast<uint8_t>(1 + i % 2);
+    used_onus.insert(plan.onus[i].onu);
+    used_allocs.insert(plan.onus[i].report_alloc);
+  }
+  for (const AllocSpec& a : plan.allocs) used_allocs.insert(a.index);
+  int cal_onu = kOnus - 1;
+  while (used_onus.count(cal_onu)) --cal_onu;
+  std::vector<int> free;
+  for (int i = kAllocs - 1; i >= 0 && free.size() < 2; --i) {
+    if (!used_allocs.count(i)) free.push_back(i);
+  }
+  apply_plan(env, 0, plan);
+  fast_axil(env);
+  OnuSpec onu;
+  onu.onu = cal_onu;
+  onu.profile = 0;
+  onu.calendar = true;
+  onu.report_alloc = static_cast<uint16_t>(free[1]);
+  onu.eqd = kNominalPeriod;
+  env.provision_onu(0, onu);
+  AllocSpec cal_alloc;
+  cal_alloc.index = free[0];
+  cal_alloc.onu = cal_onu;
+  cal_alloc.alloc_id = 0x3000;
+  cal_alloc.timing = 1;
+  cal_alloc.maximum = 20000;
+  env.provision_alloc(0, cal_alloc);
+  env.commit(0);
+  normal_axil(env);
+  env.start_sync(0, 100, kNominalPeriod);
+  run_frames(env, 3, "lock");
+
+  // Time a calendar command that leaves entry 1 invalid, away from the snapshots
+  wait_after_snapshot(env, 0);
+  fast_axil(env);
+  const EntryWords unused = cal_words({static_cast<uint32_t>(free[0]), false, 0, kSize, 0, 0, 0});
+  select_entry(env, 0, 2, 1, unused);
+  uint64_t posted = env.cycle();
+  AxilOpPtr timed = env.axil().post_write(kRegTblCmd, 2);
+  env.wait_until([&] { return timed->done; }, 10000, "the timed calendar command");
+  uint64_t latency = timed->resp_cycle - posted;
+  rep().info("calendar command answered %u, %llu cycles after it was posted", timed->resp,
+             static_cast<unsigned long long>(latency));
+
+  // Aim the command that makes entry 0 valid at the boundary cycle of a commit, then write PROFILE0
+  bool reached = false;
+  for (int attempt = 0; attempt < kAttempts && !reached; ++attempt) {
+    wait_after_snapshot(env, 0);
+    env.commit(0);
+    select_entry(env, 0, 2, 0, cal_words({static_cast<uint32_t>(free[0]), true, 0, kSize, 0, 0, 0}));
+    const uint64_t boundary = env.timer(0).next_snapshot_estimate();
+    const uint64_t post = boundary - latency;
+    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+    AxilOpPtr op = env.axil().post_write(kRegTblCmd, 2);
+    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed calendar command");
+    const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(boundary);
+    rep().info("attempt %d: calendar entry 0 of %u words made valid, answered %u at S%+lld", attempt, kSize,
+               op->resp, static_cast<long long>(at));
+    if (at == 0) {
+      AxilOpPtr prof = env.axil().post_write(port_reg(0, kPortProfile0), 4u | (8u << 8));
+      env.wait_until([&] { return prof->done; }, kNominalPeriod, "the PROFILE0 write");
+      rep().info("PROFILE0 guard 4 preamble 8 answered %u at S%+lld", prof->resp,
+                 static_cast<long long>(static_cast<int64_t>(prof->resp_cycle) - static_cast<int64_t>(boundary)));
+      reached = true;
+      break;
+    }
+
+    // Make entry 0 invalid again and follow the latency
+    latency = static_cast<uint64_t>(static_cast<int64_t>(latency) + at);
+    wait_after_snapshot(env, 0);
+    select_entry(env, 0, 2, 0, unused);
+    AxilOpPtr undo = env.axil().post_write(kRegTblCmd, 2);
+    env.wait_until([&] { return undo->done; }, kNominalPeriod, "the undo command");
+    env.commit(0);
+    run_frames(env, 1, "undo");
+  }
+  if (!reached) rep().error("no calendar command was answered in the boundary cycle");
+
+  // Commit the entry and the profile, and compare COMMIT and the maps with the model
+  run_frames(env, 1, "the copies of the aimed boundary");
+  wait_after_snapshot(env, 0);
+  env.commit(0);
+  run_frames(env, 2, "the commit of the entry and the profile");
+  const uint32_t commit = env.read_checked(port_reg(0, kPortCommit));
+  rep().info("COMMIT 0x%08x after the commit of the entry and the profile", commit);
+  normal_axil(env);
+  final_checks(env, {0});
+  check_commit_count(env, 0);
+}
+
 }  // namespace tb
