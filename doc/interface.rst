@@ -960,13 +960,13 @@ words, with the guard, preamble and delimiter ``OH`` and the FEC setting of its 
 The plan of frame ``F + k`` starts at ``b(k)``, which is the
 calendar region ``C``, except that ``b(0)`` is ``max(C, s)`` when a window of the last
 cycle runs ``s`` words into frame ``F``. The planned slots lie in ascending ONU order
-from ``b(k)``, and ONUs are taken while the next slot ends at or before the frame end
-``FL``. An ONU of the planned set that does not fit is left out of the plan. The
-planned region ``rp(k)`` is the sum of the planned slots. The windows of the cycle are
-then placed (see *Quiet windows*), and they set the report region start ``rs(k)`` and
-the dynamic region start ``ds(k)`` of each frame. In a frame without a window,
-``rs(k) = b(k)`` and ``ds(k) = rs(k) + rp(k)``. The allocation and the packing of the
-cycle use ``ds(k)``.
+from ``b(k)``. An ONU whose slot would end after the frame end ``FL`` is left out of the
+plan, and every later ONU whose slot still ends at or before ``FL`` is planned after the
+slots taken so far. The planned region ``rp(k)`` is the sum of the planned slots. The
+windows of the cycle are then placed (see *Quiet windows*), and they set the report
+region start ``rs(k)`` and the dynamic region start ``ds(k)`` of each frame. In a frame
+without a window, ``rs(k) = b(k)`` and ``ds(k) = rs(k) + rp(k)``. The allocation and the
+packing of the cycle use ``ds(k)``.
 
 When frame ``F + k`` is assembled, an ONU that gets a report grant and has a planned slot
 in that frame gets it in its slot, with ``start`` at the slot's start plus ``OH``. The

@@ -1062,7 +1062,9 @@ void Model::plan_reports(int port, uint32_t carry) {
       if (!onu.valid || !(ahead[i].woken || (ahead[i].sleeping() && ahead[i].aware))) continue;
       const Profile& prof = cfg.profile[onu.profile];
       const int64_t slot = int64_t(prof.guard) + prof.preamble + wire_words(cfg.report_words, prof.fec);
-      if (pos + slot > frame_len) break;
+
+      // Leave out a slot past the frame end, and go on to the later ONUs
+      if (pos + slot > frame_len) continue;
       state.plan[k].push_back({uint8_t(i), uint32_t(pos)});
       pos += slot;
     }
