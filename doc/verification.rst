@@ -37,7 +37,9 @@ snapshot, plans the report region of each frame of a new cycle, leaves sleeping 
 of the gather and the poll sweep, drops the calendar grants of sleeping ONUs, places the
 report grants and trims and shifts the dynamic grants for extra report slots, and takes
 the trimmed words off the history. Its self-test checks the trims of two frames worked
-out by hand and the phases of a cyclic sleep.
+out by hand, the phases of a cyclic sleep, and a report plan at 2.5G in which two slots
+of 514 words that do not fit are left out and the 6-word slot of a later ONU is planned
+after the 18 that fit.
 
 For quiet windows the model keeps each port's discovery countdown, ranging queue, the
 window that the last cycle runs into the next, and per ONU the equalization delay and

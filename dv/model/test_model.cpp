@@ -1081,6 +1081,63 @@ void test_power_block() {
   printf("test power block: done\n");
 }
 
+// Report plan at 2.5G with 20 slots of 514 words ahead of one of 6 words, computed by hand
+void test_report_plan() {
+  printf("test report plan: slots that do not fit are left out and a later slot that fits is planned\n");
+  const std::string name = "report plan";
+  Model model(4, 256, 1024);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  const uint16_t base = 0x100;
+  constexpr int kLarge = 20;
+  write(base + 0x00, 1);
+  write(base + 0x14, 255 | (255u << 8));
+  write(base + 0x18, 1 | (1u << 8));
+  for (int i = 0; i <= kLarge; i++) {
+    OnuEntry onu;
+    onu.valid = true;
+    onu.profile = uint8_t(i < kLarge ? 0 : 1);
+    onu.report_alloc = uint16_t(i);
+    onu.doze_frames = 1;
+    onu.aware_frames = 100;
+    uint32_t words[4];
+    onu.encode(words);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x20, (uint32_t(i) << 16) | 1u);
+    write(0x24, 2);
+  }
+  write(base + 0x04, 1);
+  for (int i = 0; i <= kLarge; i++) write(base + 0x80, uint32_t(i) | (1u << 8));
+
+  // Slots of 514 words end at 514 (i + 1), so ONUs 0 to 17 fit in 9,720 words and 18 and 19 do not
+  int planned_frames = 0;
+  for (uint16_t frame = 1; frame <= 4; frame++) {
+    cycle += 1000;
+    model.snapshot(0, cycle, frame);
+    cycle += 10;
+    const MapInfo info = model.map_info(0, frame);
+    std::vector<GrantDesc> reports;
+    for (uint64_t beat : model.expected_map(0, frame)) {
+      const GrantDesc grant = GrantDesc::decode(beat);
+      if ((beat >> 60) == kDescGrant && grant.kind == 2) reports.push_back(grant);
+    }
+    printf("  frame %u: %zu report grants, %u refused, ds %u\n", frame, reports.size(), info.refused_reports,
+           info.dyn_start);
+    if (info.dyn_start == 0) continue;
+    planned_frames++;
+    bool slots_ok = reports.size() == 19 && info.dyn_start == 18 * 514 + 6 && info.refused_reports == 2;
+    for (size_t r = 0; slots_ok && r < 18; r++) {
+      slots_ok = reports[r].onu == r && reports[r].start == 514 * r + 510;
+    }
+    if (!slots_ok || reports.back().onu != kLarge || reports.back().start != 18 * 514 + 2) {
+      fail(name, "plan of frame " + std::to_string(frame));
+    }
+  }
+  if (planned_frames == 0) fail(name, "no frame planned the aware ONUs");
+  printf("test report plan: done\n");
+}
+
 // Place windows by hand: fit, spill into the next frame, spill into the next cycle, carry and skips
 void test_window_placement() {
   printf("test window placement: fits, spills, moves and skips at 2.5G\n");
@@ -1766,6 +1823,7 @@ int main(int argc, char** argv) {
   test_epoch_refresh();
   test_report_trim();
   test_power_block();
+  test_report_plan();
   test_window_placement();
   test_window_block();
   test_window_review();
