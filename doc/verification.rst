@@ -193,6 +193,7 @@ Test                        What it covers
 ``pwr_cmd_held_read``       A ``PWR_STATE`` read at N = 2 with 192 of 256 ONUs asleep, its address accepted 0, 2 or 20 cycles after a snapshot, and a ``PWR_CMD`` for the read's ONU written 1, 6 or 40 cycles after the address, before the answer. Every other snapshot is a boundary with a commit. The answer must match the model's settled state with the command pending, and a second read after the walk is compared with the model, which keeps the command pending. The test counts the rounds whose command response came between the address and the answer of a held read, and fails when there are none.
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
 ``wake_all_parked``         All 256 ONUs of port 0 in cyclic sleep with every one of its 1,024 alloc entries parked, each ONU's entries in one RAM half, then woken by requests accepted before one boundary snapshot while the other three ports are overloaded, three rounds. Each round fails unless the probes count 1,024 entries parked before the snapshot and 1,024 returned after it and the model has all 256 ONUs woken in it, and it checks the span of the returns against the walk bound of ``NUM_ONUS + NUM_ALLOCS + 6`` cycles.
+``report_plan_profiles``    21 ONUs of port 0 in their aware phase at 2.5G, N = 1: 20 with report slots of 514 words, of which 18 fit the frame, then one with a slot of 6 words. Every map is compared with the model, and the test fails unless a map plans the small slot after the two large slots left out.
 ==========================  ==============================================================
 
 ==========================  ==============================================================
@@ -620,7 +621,7 @@ them, and otherwise on the four-port harness built with the macro models and wit
 coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
 than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
 side by side) and saves one harness build.
-The list holds 15 of the 72 tests. It was chosen from the coverage files of the 27 tests
+The list holds 15 of the 73 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
 those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single

@@ -1061,8 +1061,8 @@ TB_TEST(test_pwr_cmd_held_read, "pwr_cmd_held_read", 712) {
 
 // Report plan at 2.5G with ONUs of a large burst overhead ahead of an ONU of a small one. The
 // planned set of every frame is 21 aware ONUs: 20 with slots of 514 words, of which 18 fit the
-// frame, then one with a slot of 6 words. The plan stops at the first ONU whose slot does not
-// fit, so the last ONU gets no planned slot, and every map is compared with the model.
+// frame, then one with a slot of 6 words. The two large slots that do not fit are left out and
+// the small one is planned after the 18 that fit, and every map is compared with the model.
 TB_TEST(test_report_plan_profiles, "report_plan_profiles", 713) {
   constexpr int kLarge = 20;
   const uint64_t frames = scaled(8, args);
@@ -1104,24 +1104,25 @@ TB_TEST(test_report_plan_profiles, "report_plan_profiles", 713) {
   env.start_sync(0, 100, kNominalPeriod);
 
   // Print the model's plan end and report grants of each map
+  constexpr uint32_t kFit = 9720 / 514;
   uint64_t maps = 0;
-  uint64_t short_plans = 0;
+  uint64_t planned_past = 0;
   env.set_snap_hook([&](int port, const FrameEvent& event, const gd::SnapInfo& info) {
     if (port != 0 || !info.boundary || !info.job) return;
     const uint16_t frame = env.model().last_job(port).first_frame;
     const gd::MapInfo map = env.model().map_info(port, frame);
     ++maps;
-    short_plans += env.model().last_job(port).dyn_start[0] < 9720 - 6;
+    planned_past += map.report_grants == kFit + 1 && map.refused_reports == kLarge - kFit;
     rep().info("cycle %llu: model plan end %u of 9,720 words, %u report grants, %u refused",
                static_cast<unsigned long long>(event.cycle), env.model().last_job(port).dyn_start[0],
                map.report_grants, map.refused_reports);
   });
   run_frames(env, frames, "aware ONUs of two overheads");
   env.set_snap_hook(nullptr);
-  rep().info("port 0: %s, %llu maps, %llu with room for the small slot after the plan",
+  rep().info("port 0: %s, %llu maps, %llu with the small slot planned after the large ones left out",
              state_census(env, 0).c_str(), static_cast<unsigned long long>(maps),
-             static_cast<unsigned long long>(short_plans));
-  if (short_plans == 0) rep().error("no map planned the large slots with room left for the small one");
+             static_cast<unsigned long long>(planned_past));
+  if (planned_past == 0) rep().error("no map planned the small slot after the large ones left out");
   final_checks(env, {0});
 }
 

@@ -115,7 +115,7 @@ checks, and its checks used 10,857 s of CPU time.
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 23 s (22 s CPU) |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 55 s (55 s CPU) |
 | models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 1,290 s (2,102 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 42 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 43 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 5,361 s (3,205 s CPU) for the 38 rows |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (2 s CPU) after `make test` |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 265 s (372 s CPU) |
@@ -451,12 +451,11 @@ a test, a probe or by reasoning.
   36 wakes ahead of the edge wakes never stall it. The test prints the stalled cycles of
   its flood rounds and says when the case of edge wakes behind a full queue was not
   reached.
-- The reference model takes three readings of the power-state rules that the
+- The reference model takes two readings of the power-state rules that the
   specification leaves open. Several wake requests for an ONU that is not provisioned,
-  pending at one snapshot, count once in `WAKE_DROP`. The report plan of a frame stops
-  at the first ONU whose slot does not fit, so no later ONU with a smaller slot is
-  planned. A trim of frame F of a cycle is taken off the history after the write-back
-  of that cycle, which the rule that the slot must still hold the frame needs.
+  pending at one snapshot, count once in `WAKE_DROP`. A trim of frame F of a cycle is
+  taken off the history after the write-back of that cycle, which the rule that the slot
+  must still hold the frame needs.
 - The harness compares a `PWR_STATE` read with the model when the read completes. A read
   whose address is accepted in the cycle before a snapshot is answered with the earlier
   state, which the model no longer holds by then, so `pwr_state_walk` aims its reads at
@@ -499,7 +498,7 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 72). The list was
+- Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 73). The list was
   chosen from the coverage files of the 27 tests of an earlier list, and gives the same
   report, unit by unit and line by line, and the same holes. It leaves out 13 points of
   single instances (of the map emission of ports 1 and 3, the commit check and the port
@@ -629,7 +628,7 @@ a test, a probe or by reasoning.
   `uc5_windows` on the full-size harness with the macro models (`build/top-tb-macros`),
   and `main_full` and `main_small` on the harness of the layout build. The allocator
   benches have no such option.
-- 42 top-level tests that drive ports 0 and 1 only run on a two-port harness
+- 43 top-level tests that drive ports 0 and 1 only run on a two-port harness
   (`build/top-tb-two`). There they do not check that ports 2 and 3 stay quiet, and the
   shared units arbitrate between two ports. The two builds are not cycle-identical
   (`weight_sweep` ran 662,491 cycles on two ports and 662,498 on four). The harness
