@@ -382,8 +382,8 @@ random ONUs and the whole report list, and at the end the wake drop, type and ro
 counts. It runs 1,200 frames and fails unless it has seen every command in every state,
 both phase changes and a wake out of each sleep state, wakes at S-1, S and S+1,
 commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep command
-at one boundary, every drop reason, planned slots in each frame of a cycle and one that
-does not fit, and both planned and extra report grants.
+at one boundary, every drop reason, planned slots in each frame of a cycle, one that
+does not fit and a later one planned after it, and both planned and extra report grants.
 
 Formal proofs
 -------------

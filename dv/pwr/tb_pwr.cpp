@@ -183,6 +183,7 @@ class Model {
     for (int k = 0; k < 4; ++k) {
       planned[k].assign(kOnus, -1);
       uint32_t pos = cfg.cal_start;
+      bool left_out = false;
       if (k < cfg.frames() && cfg.report != 0) {
         for (int o = 0; o < kOnus; ++o) {
           const Onu& u = onu[o];
@@ -198,8 +199,10 @@ class Model {
             planned[k][o] = int32_t(pos);
             pos += slot;
             ++seen["planned slot in frame " + std::to_string(k)];
+            if (left_out) ++seen["planned slot after one that does not fit"];
           } else if (want) {
             ++seen["planned slot that does not fit"];
+            left_out = true;
           }
         }
       }
@@ -659,7 +662,7 @@ void Bench::run(int frames) {
       "command during a commit copy", "wake and sleep command at one boundary",
       "wake of an ONU not provisioned", "wake while the port is off", "wake for an ONU out of range",
       "wake of a wrong type", "wake for a port out of range", "planned slot that does not fit",
-      "planned report grant", "extra report grant"};
+      "planned slot after one that does not fit", "planned report grant", "extra report grant"};
   for (int k = 0; k < 4; ++k) cases.push_back("planned slot in frame " + std::to_string(k));
   for (int st = 1; st < 4; ++st) {
     cases.push_back("woken from state " + std::to_string(st));
