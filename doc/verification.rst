@@ -37,7 +37,9 @@ snapshot, plans the report region of each frame of a new cycle, leaves sleeping 
 of the gather and the poll sweep, drops the calendar grants of sleeping ONUs, places the
 report grants and trims and shifts the dynamic grants for extra report slots, and takes
 the trimmed words off the history. Its self-test checks the trims of two frames worked
-out by hand and the phases of a cyclic sleep.
+out by hand, the phases of a cyclic sleep, and a report plan at 2.5G in which two slots
+of 514 words that do not fit are left out and the 6-word slot of a later ONU is planned
+after the 18 that fit.
 
 For quiet windows the model keeps each port's discovery countdown, ranging queue, the
 window that the last cycle runs into the next, and per ONU the equalization delay and
@@ -191,6 +193,7 @@ Test                        What it covers
 ``pwr_cmd_held_read``       A ``PWR_STATE`` read at N = 2 with 192 of 256 ONUs asleep, its address accepted 0, 2 or 20 cycles after a snapshot, and a ``PWR_CMD`` for the read's ONU written 1, 6 or 40 cycles after the address, before the answer. Every other snapshot is a boundary with a commit. The answer must match the model's settled state with the command pending, and a second read after the walk is compared with the model, which keeps the command pending. The test counts the rounds whose command response came between the address and the answer of a held read, and fails when there are none.
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
 ``wake_all_parked``         All 256 ONUs of port 0 in cyclic sleep with every one of its 1,024 alloc entries parked, each ONU's entries in one RAM half, then woken by requests accepted before one boundary snapshot while the other three ports are overloaded, three rounds. Each round fails unless the probes count 1,024 entries parked before the snapshot and 1,024 returned after it and the model has all 256 ONUs woken in it, and it checks the span of the returns against the walk bound of ``NUM_ONUS + NUM_ALLOCS + 6`` cycles.
+``report_plan_profiles``    21 ONUs of port 0 in their aware phase at 2.5G, N = 1: 20 with report slots of 514 words, of which 18 fit the frame, then one with a slot of 6 words. Every map is compared with the model, and the test fails unless a map plans the small slot after the two large slots left out.
 ==========================  ==============================================================
 
 ==========================  ==============================================================
@@ -383,8 +386,8 @@ random ONUs and the whole report list, and at the end the wake drop, type and ro
 counts. It runs 1,200 frames and fails unless it has seen every command in every state,
 both phase changes and a wake out of each sleep state, wakes at S-1, S and S+1,
 commands at S-2, S-1 and S, commands during a commit copy, a wake and a sleep command
-at one boundary, every drop reason, planned slots in each frame of a cycle and one that
-does not fit, and both planned and extra report grants.
+at one boundary, every drop reason, planned slots in each frame of a cycle, one that
+does not fit and a later one planned after it, and both planned and extra report grants.
 
 Formal proofs
 -------------
@@ -622,7 +625,7 @@ them, and otherwise on the four-port harness built with the macro models and wit
 coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
 than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
 side by side) and saves one harness build.
-The list holds 15 of the 72 tests. It was chosen from the coverage files of the 27 tests
+The list holds 15 of the 73 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
 those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single
