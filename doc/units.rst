@@ -54,7 +54,10 @@ shadow calendar in a 1R1W RAM, the written-entry marks, the commit logic and the
 status. It drives the active port configuration ``port_cfg_o`` and, per port, the copy
 streams ``sla_copy_o``, ``onu_copy_o`` and ``cal_copy_o``. At every boundary pulse it
 sends the marked entries of the port when a commit applies, and then a ``copy_done_o``
-pulse, which it sends at every boundary even when nothing was copied.
+pulse, which it sends at every boundary even when nothing was copied. Every boundary gets
+exactly one pulse. The pulse of a boundary that comes while a copy of the port runs is sent
+once that copy has ended, so the pulses keep the order of the boundaries, and no two pulses
+come in consecutive cycles.
 
 When a commit applies at a boundary in cycle t, ``cal_copy_start_o`` pulses in cycle
 t + 1. Once the marked entries have been sent, ``gd_cfg`` sends all 64 calendar entries
@@ -79,7 +82,9 @@ the entry is stored after the copies of that boundary, so that it goes to the ne
 commit, and a write to ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3`` or ``TBL_CMD`` waits
 until it is stored. A write to a shadow port register is stored in the same way, in
 the cycle in which its response is valid. A profile write that waits for the check is
-read by the check from a pending register until then. The port keeps the check result
+read by the check from a pending register until then. A profile write waits for the check
+when its port has a valid calendar entry, stored or in a calendar write that waits for its
+store. The port keeps the check result
 of its shadow state as answered writes have made it. While a command or a register
 write waits for its check or its store, the commit of a boundary is judged by that kept
 result, and it is applied or refused at that boundary.
@@ -95,7 +100,12 @@ gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its wri
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU. A read
 of ``PWR_STATE`` is held before it starts while ``pwr_status_valid_i`` of its port is
 low.
-A ``RANGE_CMD`` write gives a ``range_cmd_valid_o`` pulse the same way. It gets SLVERR
+A ``RANGE_CMD`` write that is queued gives a ``range_cmd_valid_o`` pulse in the cycle in
+which its write response is first valid. When the hold of ``RANGE_CMD`` writes described
+below covers that cycle, the request waits in a register of the port until the hold ends,
+so that a request answered in the boundary cycle reaches the queue after the window
+placement of that boundary. Further ``RANGE_CMD`` writes of the port are held while a
+request waits, so that the queue-full check counts it. A write gets SLVERR
 for an ONU at or above ``NUM_ONUS``, then for an ONU whose bit of ``cal_onus_o`` is set,
 which counts as a refusal, and then when ``range_full_i`` is high. ``cal_onus_o`` holds
 one bit per ONU of each port, set for every ONU with a used entry of the active
@@ -104,7 +114,8 @@ of every beat of the calendar copy, and ``cal_onus_valid_o`` is low from
 ``cal_copy_start_o`` until ``cal_copy_done_o``. The set is kept in flip-flops,
 ``NUM_ONUS`` per port. A ``RANGE_CMD`` write of a port is held before it starts, from
 the port's boundary cycle until its calendar copy has ended, or for two cycles when no
-commit applies, so that every write is judged with a complete set. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
+commit applies, and while windows can open also until the window placement of the boundary
+has ended, so that every write is judged with a complete set and the queue of the boundary. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
 set when ``eqd_valid_i`` is high, and then pulses ``eqd_pop_o`` in the cycle in which
 the read data is taken. It returns 0 when ``eqd_valid_i`` is low. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
 held at a boundary where ``win_spill_i`` is high. The hold comes before the check of

@@ -109,15 +109,18 @@ module gd_cfg
                     (wr_addr[15:4] == gd_reg_pkg::RegTblData0[15:4]);
 
   // Hold a RANGE_CMD write while its port copies a calendar into use or judges the head of its
-  // ranging queue, so that the write is judged with the calendar and the queue of the boundary
+  // ranging queue, so that the write is judged with the calendar and the queue of the boundary.
+  // Hold it too while an earlier request of the port waits to be queued, so that the queue-full
+  // check of the write counts that request.
   logic [NUM_PORTS-1:0] range_hold;
+  logic [NUM_PORTS-1:0] range_wait;
   logic                 wr_range_hold;
 
   always_comb begin
     wr_range_hold = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if ((32'(wr_addr[15:8]) == p + 1) && (wr_addr[7:2] == gd_reg_pkg::OffRangeCmd[7:2]) &&
-          range_hold[p]) begin
+          (range_hold[p] || range_wait[p])) begin
         wr_range_hold = 1'b1;
       end
     end
@@ -307,7 +310,6 @@ module gd_cfg
   logic     [NUM_PORTS-1:0]                  copy_busy;
   logic     [NUM_PORTS-1:0]                  copy_apply;
   logic     [NUM_PORTS-1:0]                  cal_copy_busy;
-  logic     [NUM_PORTS-1:0]                  shadow_copy_done;
   region_t  [NUM_PORTS-1:0]                  region_words;
   logic     [NUM_PORTS-1:0]                  jitter_ok;
   logic     [NUM_PORTS-1:0]                  check_dirty;
@@ -317,8 +319,12 @@ module gd_cfg
   logic     [NUM_PORTS-1:0]                  check_onu_req;
   logic     [ OnuAddrW-1:0]                  check_onu_addr;
   logic     [NUM_PORTS-1:0]                  check_grant;
+  logic     [NUM_PORTS-1:0]                  check_cal_valid;
 
   assign check_dirty = tbl_check_dirty | port_check_dirty;
+
+  // Count a calendar write that waits for its store as a valid entry of its port
+  assign check_cal_valid = cal_any_valid | tbl_over_cal_valid;
 
   gd_cfg_check #(
     .NUM_PORTS (NUM_PORTS),
@@ -338,7 +344,7 @@ module gd_cfg
     .over_onu_i      (tbl_onu_wdata),
     .over_cal_i      (tbl_cal_wdata),
     .profile_i       (shadow_profile),
-    .cal_any_valid_i (cal_any_valid | tbl_over_cal_valid),
+    .cal_any_valid_i (check_cal_valid),
     .cal_read_o      (check_cal_read),
     .cal_index_o     (check_cal_index),
     .cal_entry_i     (cal_rdata),
@@ -362,11 +368,20 @@ module gd_cfg
   logic [NUM_PORTS-1:0] init_done;
   logic [NUM_PORTS-1:0] cal_init_done;
   logic [NUM_PORTS-1:0] copy_start;
+  onu_t [NUM_PORTS-1:0] port_range_cmd;
+  logic [NUM_PORTS-1:0] port_range_valid;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic check_stale;
-    logic rd_en;
-    logic frame_evt_unused;
+    localparam int unsigned DoneOwedW = 2;
+
+    logic                 check_stale;
+    logic                 rd_en;
+    logic                 frame_evt_unused;
+    logic                 copy_running;
+    logic [DoneOwedW-1:0] done_owed_q;
+    logic                 done_last_q;
+    logic                 range_wait_q;
+    onu_t                 range_onu_q;
 
     // Hold table commands from the boundary until both copies have ended
     assign tbl_hold[p] = frame_evt_i[p].boundary | copy_start[p] | copy_busy[p] | cal_copy_busy[p];
@@ -375,8 +390,47 @@ module gd_cfg
     assign range_hold[p] = frame_evt_i[p].boundary | copy_start[p] | cal_copy_busy[p] |
                            range_busy_i[p];
 
-    // Send the done pulse of an applied boundary after the calendar copy
-    assign copy_done_o[p] = (shadow_copy_done[p] & ~cal_copy_busy[p]) | cal_copy_done_o[p];
+    // Owe every boundary one done pulse, and send the pulses one at a time once no copy of the
+    // port runs. A boundary that comes during a copy gets its pulse after that copy, so the
+    // pulses keep the order of the boundaries.
+    assign copy_running = copy_apply[p] | copy_busy[p] | cal_copy_busy[p];
+    assign copy_done_o[p] = (done_owed_q != '0) & ~copy_running & ~done_last_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_owed_q <= '0;
+        done_last_q <= 1'b0;
+      end else begin
+        done_owed_q <= done_owed_q + DoneOwedW'(copy_start[p]) - DoneOwedW'(copy_done_o[p]);
+        done_last_q <= copy_done_o[p];
+      end
+    end
+
+    `GD_ASSERT(a_done_is_pulse, copy_done_o[p] |=> !copy_done_o[p], clk_i, rst_ni)
+    `GD_ASSERT(a_done_after_copies, copy_done_o[p] |-> !(copy_busy[p] || cal_copy_busy[p]), clk_i,
+               rst_ni)
+    `GD_ASSERT(a_done_owed_room, copy_start[p] && !copy_done_o[p] |-> done_owed_q != '1, clk_i,
+               rst_ni)
+
+    // Queue a ranging request in its response cycle. A request answered while the port holds
+    // RANGE_CMD writes waits in its register until the hold ends, so that it is not judged at
+    // the boundary of that cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        range_wait_q <= 1'b0;
+        range_onu_q  <= '0;
+      end else if (port_range_valid[p]) begin
+        range_wait_q <= 1'b1;
+        range_onu_q  <= port_range_cmd[p];
+      end else if (!range_hold[p]) begin
+        range_wait_q <= 1'b0;
+      end
+    end
+
+    assign range_wait[p] = range_wait_q;
+    assign range_cmd_o[p] = range_onu_q;
+    assign range_cmd_valid_o[p] = range_wait_q & ~range_hold[p];
+
     assign cal_copy_start_o[p] = copy_apply[p];
     assign check_stale = ~check_current[p] | tbl_check_relevant[p];
     assign rd_en = rd_start & (32'(rd_addr[15:8]) == p + 1);
@@ -415,8 +469,8 @@ module gd_cfg
       .pwr_cmd_valid_o   (pwr_cmd_valid_o[p]),
       .pwr_sel_o         (pwr_sel_o[p]),
       .pwr_status_i      (pwr_status_i[p]),
-      .range_cmd_o       (range_cmd_o[p]),
-      .range_cmd_valid_o (range_cmd_valid_o[p]),
+      .range_cmd_o       (port_range_cmd[p]),
+      .range_cmd_valid_o (port_range_valid[p]),
       .range_full_i      (range_full_i[p]),
       .eqd_head_i        (eqd_head_i[p]),
       .eqd_valid_i       (eqd_valid_i[p]),
@@ -424,7 +478,7 @@ module gd_cfg
       .win_spill_i       (win_spill_i[p]),
       .commit_pending_o  (commit_pending_o[p]),
       .shadow_profile_o  (shadow_profile[p]),
-      .cal_any_valid_i   (cal_any_valid[p]),
+      .cal_any_valid_i   (check_cal_valid[p]),
       .cal_onus_i        (cal_onus_o[p]),
       .check_stale_i     (check_stale),
       .region_words_i    (region_words[p]),
@@ -492,8 +546,7 @@ module gd_cfg
       .sla_copy_ready_i(sla_copy_ready_i[p]),
       .onu_copy_o      (onu_copy_o[p]),
       .onu_copy_valid_o(onu_copy_valid_o[p]),
-      .onu_copy_ready_i(onu_copy_ready_i[p]),
-      .copy_done_o     (shadow_copy_done[p])
+      .onu_copy_ready_i(onu_copy_ready_i[p])
     );
   end
 
@@ -514,7 +567,27 @@ module gd_cfg
     `GD_ASSERT(a_range_judged_after_place,
                port_wr_en[p] && (port_wr_offset == gd_reg_pkg::OffRangeCmd) |-> !range_busy_i[p],
                clk_i, rst_ni)
+    `GD_ASSERT(a_range_judged_alone,
+               port_wr_en[p] && (port_wr_offset == gd_reg_pkg::OffRangeCmd) |-> !range_wait[p],
+               clk_i, rst_ni)
+    `GD_ASSERT(a_range_queued_after_hold, range_cmd_valid_o[p] |-> !range_hold[p], clk_i, rst_ni)
+    `GD_ASSERT(a_range_queued_in_response,
+               port_range_valid[p] |=> s_axil_bvalid_o && (range_cmd_valid_o[p] || range_hold[p]),
+               clk_i, rst_ni)
   end
+
+  // Profile checks
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_profile_checks
+    logic profile_write;
+
+    assign profile_write = port_wr_en[p] && port_wr_full && !port_wr_error[p] &&
+                           (port_wr_offset inside {gd_reg_pkg::OffProfile0, gd_reg_pkg::OffProfile1,
+                                                   gd_reg_pkg::OffProfile2});
+
+    `GD_ASSERT(a_profile_dirty_with_calendar,
+               profile_write && check_cal_valid[p] |-> check_dirty[p], clk_i, rst_ni)
+  end
+
   `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_copy_ready_known, {sla_copy_ready_i, onu_copy_ready_i, cal_copy_ready_i},
                    clk_i, rst_ni)

@@ -344,7 +344,7 @@ module gd_cfg_port
   assign pwr_cmd_o.state   = pwr_state_e'(PwrCmdStateW'(wr_data_i >> PwrCmdStateLsb));
   assign pwr_cmd_valid_o   = write_pwr_cmd;
 
-  // Queue a ranging request in the cycle before its write response
+  // Pass a ranging request on in the cycle before its write response
   assign range_cmd_o       = onu_t'(range_onu);
   assign range_cmd_valid_o = write_range_cmd;
 

@@ -41,8 +41,7 @@ module gd_cfg_shadow
   input  logic      sla_copy_ready_i,
   output onu_copy_t onu_copy_o,
   output logic      onu_copy_valid_o,
-  input  logic      onu_copy_ready_i,
-  output logic      copy_done_o
+  input  logic      onu_copy_ready_i
 );
 
   localparam int unsigned InitCount = (NUM_ALLOCS > NUM_ONUS) ? NUM_ALLOCS : NUM_ONUS;
@@ -53,7 +52,6 @@ module gd_cfg_shadow
   localparam int unsigned OnuCopyW = $bits(onu_copy_t);
   localparam int unsigned CopyDepth = 4;
   localparam int unsigned CopyCountW = $clog2(CopyDepth + 1);
-  localparam int unsigned OwedW = 2;
 
   // Initialization sweep
   logic             init_active_q;
@@ -79,8 +77,6 @@ module gd_cfg_shadow
 
   // Copy control
   copy_state_e                  copy_state_q;
-  logic                         copy_done_q;
-  logic        [     OwedW-1:0] owed_q;
   logic                         walk_start;
   logic                         copy_drained;
 
@@ -111,25 +107,15 @@ module gd_cfg_shadow
   assign copy_drained = ~sla_walk_busy & ~onu_walk_busy & ~sla_land_q & ~onu_land_q &
                         (sla_fifo_count == '0) & (onu_fifo_count == '0);
 
-  // Wait for a running table command, walk the marks, then report the copy done
+  // Wait for a running table command, then walk the marks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_state_q <= CopyIdle;
-      copy_done_q  <= 1'b0;
-      owed_q       <= '0;
     end else begin
-      copy_done_q <= 1'b0;
       unique case (copy_state_q)
         CopyIdle: begin
-          if (copy_start_i) begin
-            if (copy_apply_i) begin
-              copy_state_q <= CopyWait;
-            end else begin
-              copy_done_q <= 1'b1;
-            end
-          end else if (owed_q != '0) begin
-            copy_done_q <= 1'b1;
-            owed_q      <= owed_q - 1'b1;
+          if (copy_start_i && copy_apply_i) begin
+            copy_state_q <= CopyWait;
           end
         end
         CopyWait: begin
@@ -140,20 +126,14 @@ module gd_cfg_shadow
         CopyRun: begin
           if (copy_drained) begin
             copy_state_q <= CopyIdle;
-            copy_done_q  <= 1'b1;
           end
         end
         default: copy_state_q <= CopyIdle;
       endcase
-      // Owe a done pulse to a boundary that came while the copy ran
-      if (copy_start_i && copy_state_q != CopyIdle && owed_q != '1) begin
-        owed_q <= owed_q + 1'b1;
-      end
     end
   end
 
   assign copy_busy_o = (copy_state_q != CopyIdle);
-  assign copy_done_o = copy_done_q;
 
   // SLA marks and copy lane
   gd_cfg_marks #(
@@ -356,7 +336,6 @@ module gd_cfg_shadow
   `GD_ASSERT(a_onu_fifo_room, onu_land_q |-> onu_fifo_ready, clk_i, rst_ni)
   `GD_ASSERT(a_copy_only_in_run,
              (sla_copy_valid_o || onu_copy_valid_o) |-> (copy_state_q == CopyRun), clk_i, rst_ni)
-  `GD_ASSERT(a_done_is_pulse, copy_done_q |=> !copy_done_q || owed_q != '0, clk_i, rst_ni)
 
   // Access checks
   `GD_ASSERT(a_no_copy_in_init, init_active_q |-> (copy_state_q != CopyRun), clk_i, rst_ni)
