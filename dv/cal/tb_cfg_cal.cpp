@@ -443,13 +443,27 @@ class Bench {
         },
         [&](const std::string& why) { fail(why); }, 0x24, 2);
     const uint64_t cmd_cycle = cycle;
-    const unsigned profile = write(0x114, 255u | (255u << 8));
+
+    // Post the profile write at once. Its response waits for its check, which runs after the
+    // copies, so the case is reached when its address and data are taken before the calendar
+    // copy has ended.
+    int done_at_take = -1;
+    const unsigned profile = cal_bench::axil_write(
+        *top,
+        [&] {
+          if (done_at_take < 0 && top->s_axil_awready_o && top->s_axil_wready_o) {
+            done_at_take = static_cast<int>(copy_done);
+          }
+          tick();
+        },
+        [&](const std::string& why) { fail(why); }, 0x114, 255u | (255u << 8));
     const unsigned done_at_profile = copy_done;
     std::printf("cfg_cal: calendar write answered %u with the boundary in its response cycle, PROFILE0 write "
-                "answered %u %" PRIu64 " cycles later, %u calendar copies ended by then\n",
-                cmd, profile, cycle - cmd_cycle, done_at_profile);
+                "taken with %d calendar copies ended and answered %u %" PRIu64 " cycles later, %u calendar "
+                "copies ended by then\n",
+                cmd, done_at_take, profile, cycle - cmd_cycle, done_at_profile);
     if (!pulsed || cmd != 0 || profile != 0) fail("the calendar or the profile write was refused");
-    if (done_at_profile != 0) fail("the calendar copy had ended before the profile write, so the case was not reached");
+    if (done_at_take != 0) fail("the calendar copy had ended before the profile write was taken, so the case was not reached");
     for (int i = 0; i < 2000; i++) tick();
     const uint32_t first = read(0x104);
     std::printf("cfg_cal: COMMIT 0x%08x after the boundary of the calendar write\n", first);

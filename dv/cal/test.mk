@@ -51,23 +51,36 @@ test-cal-cal: $(CAL_TB_DIR)/cal/Vgd_cal
 test-cal-cfg: $(CAL_TB_DIR)/cfg/Vgd_cfg
 test-cal-top: $(CAL_TB_DIR)/top/Vgd_top
 
-test-cal-cal test-cal-cfg test-cal-top: test-cal-%:
+test-cal-cal test-cal-top: test-cal-%:
 	@echo "cal: running $(CAL_TB_TITLE_$*)"
 	$< +verilator+rand+reset+2 +verilator+seed+3 +verilator+coverage+file+$(COV_DIR)/cal-$*.dat 2>&1 | tee $(CAL_TB_DIR)/$*/run.log
+
+# Cases of the gd_cfg calendar bench that run after its rounds, each in a process of its own
+# without a coverage file, so that the coverage of the bench stays that of its rounds
+CAL_TB_CASES := owed_done profile_behind_store
+
+# Run the named cases of the gd_cfg calendar bench and fail on any that fails: cases, kind
+cal_run_cases = @failed=""; for name in $(1); do \
+	  echo "cal: running the gd_cfg $(2) $$name"; \
+	  $< +verilator+rand+reset+2 +verilator+seed+3 +case=$$name 2>&1 | tee $(CAL_TB_DIR)/cfg/$$name.log \
+	    || failed="$$failed $$name"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "cal: $(2)s failed:$$failed"; exit 1; fi; \
+	echo "cal: every $(2) passed, $(words $(1)) run"
+
+test-cal-cfg:
+	@echo "cal: running $(CAL_TB_TITLE_cfg)"
+	$< +verilator+rand+reset+2 +verilator+seed+3 +verilator+coverage+file+$(COV_DIR)/cal-cfg.dat 2>&1 | tee $(CAL_TB_DIR)/cfg/run.log
+	$(call cal_run_cases,$(CAL_TB_CASES),case)
 
 test-cal: test-cal-cal test-cal-cfg test-cal-top
 	@echo "cal: every bench passed"
 
-# Hazard cases of the gd_cfg calendar bench that do not pass yet, not run by make test
-CAL_TB_HAZARD := owed_done profile_behind_store
+# Hazard cases of the gd_cfg calendar bench that do not pass yet, not run by make test, and
+# moved into CAL_TB_CASES once they pass
+CAL_TB_HAZARD :=
 
 .PHONY: test-cal-hazard
 
 test-cal-hazard: $(CAL_TB_DIR)/cfg/Vgd_cfg
-	@failed=""; for name in $(CAL_TB_HAZARD); do \
-	  echo "cal: running the gd_cfg hazard case $$name"; \
-	  $< +verilator+rand+reset+2 +verilator+seed+3 +case=$$name 2>&1 | tee $(CAL_TB_DIR)/cfg/$$name.log \
-	    || failed="$$failed $$name"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "cal: hazard cases failed:$$failed"; exit 1; fi; \
-	echo "cal: every hazard case passed"
+	$(call cal_run_cases,$(CAL_TB_HAZARD),hazard case)
