@@ -28,6 +28,7 @@ TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_swit
 TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 TOP_TB_CI += range_full_after_boundary
+TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -50,7 +51,7 @@ TOP_TB_TWO += sla_write_held commit_boundary_writes pwr_cmd_held_read
 TOP_TB_TWO += rate_switch_mid_cycle dr1_wake_edges hint_window r2_2_window_skip dr4_wake_all
 TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
-TOP_TB_TWO += dr11_commit_refused
+TOP_TB_TWO += dr11_commit_refused range_cmd_empty_boundary calendar_store_profile
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -82,7 +83,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard on the two-port harness and
 # moved into the lists above once they pass. Each drives ports 0 and 1 only.
-TOP_TB_HAZARD := range_cmd_empty_boundary report_plan_profiles calendar_store_profile
+TOP_TB_HAZARD := report_plan_profiles
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.

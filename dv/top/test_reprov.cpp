@@ -1095,6 +1095,10 @@ TB_TEST(test_calendar_store_profile, "calendar_store_profile", 714) {
   const uint32_t commit = env.read_checked(port_reg(0, kPortCommit));
   rep().info("COMMIT 0x%08x after the commit of the entry and the profile", commit);
   normal_axil(env);
+
+  // Read the counters half a frame after the boundary. The model counts the overcommit and the
+  // shortened bursts of a cycle at its boundary, the design once the cycle's job has run.
+  env.run(kNominalPeriod / 2);
   final_checks(env, {0});
   check_commit_count(env, 0);
 }
