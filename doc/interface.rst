@@ -681,7 +681,7 @@ Two ranging results for one ranging grant                   The first one is app
 ``PWR_STATE`` read accepted in the cycle before a snapshot  Answered at once with the state settled at the snapshot before.
 ``PWR_STATE`` read accepted while its snapshot settles      Answered when the settling has finished, every field of that snapshot and [12] as pending at the answer.
 ``PWR_CMD`` written while settling, then ``PWR_STATE``      The read shows the command pending. The settling does not clear it.
-``EQD_FIFO`` read and a post in the same cycle              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
+Post in the read cycle of an ``EQD_FIFO`` read              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
 Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
 ``FRAME_NUM`` write response valid in the boundary cycle    Taken at the next boundary, not this one.
 Two ``FRAME_NUM`` writes before a boundary                  The last one is taken.
@@ -1155,6 +1155,14 @@ lost, counted in ``CNT_EQD_LOST`` and sets ``STATUS`` [10] without port event 7.
 not match, or that arrives while the port is off, is dropped, counted in
 ``CNT_RANGING`` and sets ``STATUS`` [8] with port event 6. A new ranging grant to an ONU
 replaces the frame bits of the one before.
+
+A result accepted on ``rpt`` in cycle ``t`` is posted in cycle ``t + 2``, or lost and
+counted in that cycle when ``EQD_FIFO`` is full. The read cycle of an ``EQD_FIFO`` read
+is the cycle after the one in which its address is accepted. With ``rready`` high in
+the read cycle, the read takes its data and pops the head in that cycle. It returns the
+head as it stands at the start of the read cycle, which holds every post of the cycles
+before it and none of the read cycle. A post in the read cycle finds the entries held
+before the read, so with 8 held it is lost although the read pops the old head.
 
 Commits and windows
 ^^^^^^^^^^^^^^^^^^^

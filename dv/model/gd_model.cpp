@@ -16,6 +16,7 @@ enum EventKind {
   kEventHint = 3,
   kEventWake = 4,
   kEventRangeRefused = 5,
+  kEventEqdPost = 6,
 };
 
 // Register offsets
@@ -451,10 +452,12 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case 0x70: data = uint32_t(back.counters.eqd_lost); return true;
     case 0x74: data = uint32_t(back.counters.range_refused); return true;
     case kPortEqdFifo:
-      // Pop the head, as the read does in the design
+      // Take and pop the head in the read cycle, the cycle after the address
+      advance(cycle + 1);
       if (!back.eqd_fifo.empty()) {
         data = (1u << 31) | back.eqd_fifo.front();
         ports_[port].eqd_fifo.pop_front();
+        ports_[port].eqd_pop_cycle = cycle + 1;
       }
       return true;
     default: break;
@@ -606,7 +609,9 @@ void Model::apply_event(const Event& event) {
       state.frame_load_cycle = event.cycle;
     }
   } else if (event.kind == kEventRecord) {
-    apply_record(event.port, event.beat);
+    apply_record(event.port, event.beat, event.cycle);
+  } else if (event.kind == kEventEqdPost) {
+    post_eqd(event.port, event.data, event.cycle);
   } else if (event.kind == kEventHint) {
     apply_hint(event.beat, event.cycle);
   } else if (event.kind == kEventWake) {
@@ -650,12 +655,21 @@ uint32_t Model::windowed_granted(const PortState& state, const EstEntry& entry, 
   return entry.granted(frame);
 }
 
-void Model::apply_record(int port, uint64_t beat) {
+// Queue the post of a delay update in cycle order among the queued events, which advance has sorted
+void Model::queue_eqd_post(int port, uint32_t entry, uint64_t cycle) {
+  const Event event{cycle, seq_++, kEventEqdPost, port, 0, entry, 0};
+  const auto later = std::upper_bound(events_.begin(), events_.end(), event, [](const Event& a, const Event& b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.seq < b.seq;
+  });
+  events_.insert(later, event);
+}
+
+void Model::apply_record(int port, uint64_t beat, uint64_t cycle) {
   PortState& state = ports_[port];
   PortCounters& cnt = state.counters;
   const unsigned type = unsigned(beat >> 60);
   if (type == kDescRanging) {
-    apply_ranging(port, beat);
+    apply_ranging(port, beat, cycle);
     return;
   }
   if (type != kDescRecord) {

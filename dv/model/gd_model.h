@@ -642,7 +642,8 @@ class Model {
   // Mirror a write whose response was first valid in resp_cycle, and return the expected bresp
   int reg_write(uint16_t addr, uint32_t data, uint64_t resp_cycle, uint8_t wstrb = 0xF);
 
-  // Predict a read issued after every event before cycle, false when the value is not predicted
+  // Predict a read whose address was accepted in cycle, after every event before that cycle, false when the value
+  // is not predicted. An EQD_FIFO read sees every event before its read cycle, the cycle after its address.
   bool reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp);
 
   // Mirror one beat accepted on rpt of a port
@@ -793,6 +794,8 @@ class Model {
     std::vector<uint32_t> eqd;
     std::vector<int> range_flag;
     std::deque<uint32_t> eqd_fifo;
+    // Read cycle of the last EQD_FIFO pop, whose post of the same cycle still finds the entry
+    uint64_t eqd_pop_cycle = ~0ull;
     int ranged_onu = -1;
     int ranged_frame = -1;
   };
@@ -804,7 +807,8 @@ class Model {
   int check_table_write(const std::vector<PortState>& state, uint32_t sel) const;
   void write_view(std::vector<PortState>& state, uint32_t& sel, std::array<uint32_t, 4>& data_regs,
                   uint16_t addr, uint32_t data, bool back);
-  void apply_record(int port, uint64_t beat);
+  void queue_eqd_post(int port, uint32_t entry, uint64_t cycle);
+  void apply_record(int port, uint64_t beat, uint64_t cycle);
   void apply_hint(uint64_t beat, uint64_t cycle);
   void hint_event(int code);
   std::vector<uint32_t> calendar_sizes(int port, uint16_t frame, uint64_t cycle);
@@ -812,7 +816,8 @@ class Model {
   bool commit_write_at(int port, uint64_t cycle) const;
   bool frame_write_at(int port, uint64_t cycle) const;
   void open_windows(int port, uint64_t cycle);
-  void apply_ranging(int port, uint64_t beat);
+  void apply_ranging(int port, uint64_t beat, uint64_t cycle);
+  void post_eqd(int port, uint32_t entry, uint64_t cycle);
   void sweep(int port, uint16_t map_frame);
   void land_writebacks(int port);
   void run_job(int port, uint64_t cycle, uint16_t first_frame);

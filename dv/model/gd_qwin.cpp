@@ -181,7 +181,7 @@ void Model::open_windows(int port, uint64_t cycle) {
 }
 
 // Apply a ranging result to the delay of its ONU, or drop and count it
-void Model::apply_ranging(int port, uint64_t beat) {
+void Model::apply_ranging(int port, uint64_t beat, uint64_t cycle) {
   PortState& state = ports_[port];
   PortCounters& cnt = state.counters;
   const int onu = int(beat >> 52) & 0xFF;
@@ -195,12 +195,20 @@ void Model::apply_ranging(int port, uint64_t beat) {
   const int64_t delay = std::clamp<int64_t>(int64_t(state.eqd[onu]) + offset, 0, kEqdMax);
   state.eqd[onu] = uint32_t(delay);
   state.range_flag[onu] = -1;
-  if (state.eqd_fifo.size() >= kEqdFifoDepth) {
+  queue_eqd_post(port, (uint32_t(onu) << 20) | uint32_t(delay), cycle + 2);
+}
+
+// Post a delay update two cycles after its result, lost when 8 entries were held before a read of that cycle
+void Model::post_eqd(int port, uint32_t entry, uint64_t cycle) {
+  PortState& state = ports_[port];
+  PortCounters& cnt = state.counters;
+  const size_t held = state.eqd_fifo.size() + (state.eqd_pop_cycle == cycle ? 1 : 0);
+  if (held >= kEqdFifoDepth) {
     cnt.eqd_lost = std::min<uint64_t>(cnt.eqd_lost + 1, 0xFFFFFFFFull);
     set_status(port, kStatusEqdLost);
     return;
   }
-  state.eqd_fifo.push_back((uint32_t(onu) << 20) | uint32_t(delay));
+  state.eqd_fifo.push_back(entry);
   cnt.eqd_posted++;
 }
 
