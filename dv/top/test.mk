@@ -29,6 +29,7 @@ TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 TOP_TB_CI += range_full_after_boundary
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl
+TOP_TB_CI += eqd_read_at_post
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -53,6 +54,7 @@ TOP_TB_TWO += dr14_commit_window ranged_onu_n1 calendar_check ranged_onu_commit_
 TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_after_boundary
 TOP_TB_TWO += dr11_commit_refused
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl
+TOP_TB_TWO += eqd_read_at_post
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -84,7 +86,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
-TOP_TB_HAZARD := frame_num_history eqd_read_at_post
+TOP_TB_HAZARD := frame_num_history
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
