@@ -207,7 +207,7 @@ Test                        What it covers
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
-``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. It fails after the renumbering by -4, and ``make test-top-hazard`` runs it.
+``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. It fails after the renumbering by -4, where entries whose reports count again were left inactive by the gather of the first new frame, and ``make test-top-hazard`` runs it.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
@@ -242,7 +242,7 @@ Test                        What it covers
 ``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
 ``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
 ``range_hold_longest``      Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
-``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry. The test fails with the FIFO empty and the post in the cycle of the read, and ``make test-top-hazard`` runs it.
+``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
 ==========================  ==============================================================
 
 Reprovisioning tests
