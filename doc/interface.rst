@@ -1158,11 +1158,12 @@ replaces the frame bits of the one before.
 
 A result accepted on ``rpt`` in cycle ``t`` is posted in cycle ``t + 2``, or lost and
 counted in that cycle when ``EQD_FIFO`` is full. The read cycle of an ``EQD_FIFO`` read
-is the cycle after the one in which its address is accepted. With ``rready`` high in
-the read cycle, the read takes its data and pops the head in that cycle. It returns the
-head as it stands at the start of the read cycle, which holds every post of the cycles
-before it and none of the read cycle. A post in the read cycle finds the entries held
-before the read, so with 8 held it is lost although the read pops the old head.
+is the cycle after the one in which its address is accepted. The read takes the head as
+it stands at the start of its read cycle and pops it in that cycle, whatever ``rready``
+does, and the read data then waits on the read data channel. The head holds every post
+of the cycles before the read cycle and none of the read cycle. A post in the read cycle
+finds the entries held before the read, so with 8 held it is lost although the read
+pops the old head. A read that finds the FIFO empty pops nothing.
 
 Commits and windows
 ^^^^^^^^^^^^^^^^^^^
