@@ -30,6 +30,7 @@ TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 TOP_TB_CI += range_full_after_boundary window_spill_bound:0.5
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
+TOP_TB_CI += range_cmd_at_boundary report_plan_overflow
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -55,6 +56,7 @@ TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_aft
 TOP_TB_TWO += dr11_commit_refused window_spill_bound
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_TWO += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
+TOP_TB_TWO += range_cmd_at_boundary report_plan_overflow
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -86,7 +88,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard on the two-port harness and
 # moved into the lists above once they pass. Each drives ports 0 and 1 only.
-TOP_TB_HAZARD := frame_num_history range_cmd_at_boundary report_plan_overflow
+TOP_TB_HAZARD := frame_num_history
 TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
