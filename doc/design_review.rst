@@ -320,9 +320,89 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
        CI.
      - fixed for the 120 minutes of CI, CPU target missed
-     - 42 top-level tests that drive ports 0 and 1 only run on a two-port harness, 15
+     - The top-level tests that drive ports 0 and 1 only run on a two-port harness, 15
        instead of 27 count coverage, no separate four-port harness without coverage is
        built, the coverage and macro-model harnesses are optimized at link time, the unit
        benches compile their run-once code at -O0, the burst proof is one ABC run, and
        the mutant rows run on benches and two-port tests.
      - ``.ci/run`` under ``taskset -c 0,1``: 6,656 s, 10,857 s of CPU time (README)
+
+Third review of the RTL
+-----------------------
+
+A third review read the commit, the power unit, the burst packing and the window
+placement line by line against the specification, and new top-level tests reached cases
+that the known issues named. Each fault below has a test that failed on the RTL before
+the fix and passes now. Two of the disagreements were settled in the specification and
+the reference model, because the specification did not give the rule or the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+   * - RV-15
+     - A ``RANGE_CMD`` write whose response was first valid in the boundary cycle was
+       queued in the cycle before, so the window placement of that boundary judged it and
+       ranged its ONU one boundary early.
+     - fixed
+     - ``gd_cfg`` queues a request in the cycle in which its write response is first
+       valid. A request answered while its port holds ``RANGE_CMD`` writes waits in a
+       register of the port until the hold ends, and further ``RANGE_CMD`` writes of the
+       port are held meanwhile. ``a_range_queued_after_hold`` checks that no request is
+       queued during the hold.
+     - ``range_cmd_empty_boundary`` and ``range_cmd_at_boundary`` (top). A write answered
+       one cycle before a boundary is ranged at that boundary, and one answered in the
+       boundary cycle at the next.
+   * - RV-16
+     - The reference model stopped the report plan of a frame at the first ONU whose slot
+       did not fit, and the design planned every later ONU whose slot still fitted, so
+       ``report_plan_profiles`` saw 19 report grants against the model's 18 in every map.
+     - settled in the specification
+     - *Report region* states the design's reading. An ONU whose slot would end after
+       ``FL`` is left out, and every later ONU whose slot still ends at or before ``FL``
+       is planned after the slots taken so far. The model plans the same way, and the RTL
+       is unchanged.
+     - ``report_plan_profiles`` and ``report_plan_overflow`` (top), the model's self-test
+       and ``test-pwr``
+   * - RV-17
+     - A ``PROFILE0`` to ``PROFILE2`` write did not mark the commit check dirty while a
+       calendar write that gave its port its first valid entry waited for its store behind
+       the copies of a boundary, so the next commit was judged with the region of the old
+       profile.
+     - fixed
+     - A calendar write that waits for its store counts as a valid entry of its port, so
+       the profile write waits for its check. ``a_profile_dirty_with_calendar`` checks it.
+     - ``calendar_store_profile`` (top) and the ``profile_behind_store`` case of
+       ``test-cal-cfg``
+   * - RV-18
+     - A boundary that came while the SLA or ONU copy of the last applied commit still ran
+       lost its ``copy_done_o`` pulse, and ``a_done_is_pulse`` allowed a pulse in the cycle
+       after a pulse.
+     - fixed, tested in the unit testbench
+     - ``gd_cfg`` counts the boundaries of each port that are owed a pulse and sends one
+       pulse at a time once no copy of the port runs, so every boundary gets exactly one
+       pulse in boundary order. ``a_done_is_pulse`` requires a cycle without a pulse after
+       every pulse.
+     - the ``owed_done`` case of ``test-cal-cfg``
+   * - RV-19
+     - The reference model posted a ranging result to ``EQD_FIFO`` in the cycle in which
+       ``rpt`` accepted it, and the design two cycles later, so a read aimed at the post
+       returned an empty FIFO in the design and the entry in the model.
+     - settled in the specification
+     - *Ranging results* gives the cycle of the post (two cycles after acceptance) and the
+       read cycle of an ``EQD_FIFO`` read, and the model follows it. The RTL is unchanged.
+     - ``eqd_read_at_post`` (top)
+   * - RV-20
+     - No top-level test reached records and reports of frames before a renumbering, the
+       longest ``RANGE_CMD`` hold, ``PROFILE0`` and ``PORT_CTRL`` writes answered beside a
+       boundary, or a window spill that ends exactly at the first due slot of the next
+       frame.
+     - tested
+     - Tests added.
+     - ``frame_num_history``, ``range_hold_longest``, ``boundary_profile_ctrl`` and
+       ``window_spill_bound`` (top)
