@@ -393,10 +393,33 @@ a test, a probe or by reasoning.
   copy and its window placement have ended, and that copy waits for the SLA and ONU copies
   of the same commit, so every register write behind it waits as well. In
   `range_full_after_boundary` the hold ended 15 cycles after a boundary without a commit
-  and 989 cycles after one with a commit. No run measures the longest hold. A
-  `RANGE_CMD` write answered in the boundary cycle of a commit that gives its ONU
-  calendar entries is tested in the model's self-test and in `test-cal-cfg`, not at the
-  top level.
+  and 989 cycles after one with a commit. In `range_hold_longest` (port 0 at N = 4 with
+  discovery windows every other frame, and a commit that copies all 1,024 SLA entries,
+  all 256 ONU entries and the 64 calendar entries) a write accepted in the cycle after the
+  boundary was answered 2,274 cycles after the boundary, so it was held 2,273 cycles.
+  Commits of other ports at the same boundary were not tried, so that is not shown to be
+  the longest hold. A `RANGE_CMD` write answered in the boundary cycle of a commit that
+  gives its ONU calendar entries is tested in the model's self-test and in
+  `test-cal-cfg`, not at the top level.
+- A `RANGE_CMD` request answered while its port holds `RANGE_CMD` writes waits in a
+  register of `gd_cfg` until the hold ends, and further `RANGE_CMD` writes of the port are
+  held while it waits. The queue-full check does not count the waiting request, because
+  no write is judged while it waits, which `a_range_judged_alone` checks in simulation
+  only.
+- A profile write to a port whose first calendar entry waits for its store behind the
+  copies of a boundary waits for the commit check, which runs after the copies. Its
+  response came 275 cycles after the boundary in `calendar_store_profile` and 278 cycles
+  after the `TBL_CMD` response in the `profile_behind_store` case of `test-cal-cfg`, and
+  register writes behind it wait as well.
+- The model counts `CNT_OVERCOMMIT` and `CNT_SHORTENED` of a cycle at its boundary, and
+  the design once the cycle's allocation job has run, so `calendar_store_profile` reads
+  the counters half a frame after its last boundary.
+- `gd_cfg` keeps the `copy_done_o` pulses owed to boundaries that come while a copy of
+  the port runs in a 2-bit count, so a fourth such boundary during one copy would lose a
+  pulse, which `a_done_owed_room` reports in simulation only. Only the `owed_done` case of
+  `test-cal-cfg` holds a copy across a boundary, so no top-level test has `gd_est` or
+  `gd_pwr` take an owed pulse. Owed pulses that are still being sent when a later
+  boundary applies a commit are sent after that commit's copies.
 - The calendar ONU sets of `gd_cfg` add `NUM_ONUS` flip-flops per port (1,024 at full
   size), and the ranging refusal adds a `NUM_ONUS`-to-1 multiplexer to the write path of
   `gd_cfg_port` and another to the window placement of `gd_qwin`. In the layout build
@@ -544,8 +567,10 @@ a test, a probe or by reasoning.
 - `dr13_window_wakes` sends its wakes at random times, not aimed at the frame that a
   window runs into, so it does not show how many wakes of such a frame were served
   there. On port 0 of `uc5_windows` (a discovery window in every frame, N = 1) every
-  ranging request is skipped, so ranging there is not exercised. No test aims a ranging
-  result post at the cycle of an `EQD_FIFO` read.
+  ranging request is skipped, so ranging there is not exercised. `eqd_read_at_post` aims
+  ranging result posts at the cycle before, the read cycle and the cycle after an
+  `EQD_FIFO` read, with the FIFO empty, holding one entry and holding 8. Its reads have
+  `rready` high, and no test holds a read at `rready` low across a post.
 - The allocator takes `ds(k)` when its job starts, and the burst builder takes the
   regions of the job's own cycle. A job that starts after the port's next boundary is
   allocated with the next cycle's regions, so it could be shortened at packing.
@@ -666,8 +691,9 @@ a test, a probe or by reasoning.
   the limit of CI.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
-  entries also one cycle later and the ONU entry one cycle earlier. `PROFILE0` and
-  `PORT_CTRL` are not aimed at the cycles next to the boundary.
+  entries also one cycle later and the ONU entry one cycle earlier.
+  `boundary_profile_ctrl` answers a `PROFILE0` and a `PORT_CTRL` write at S-1, S and S+1
+  of a boundary with a commit, and every map matches the model.
 - The committed-version check of the harness takes the refusal of a commit from the
   reference model, so a refusal that both get wrong in the same way is not caught there.
   `COMMIT` and `CNT_REFUSED` are still read back against the model.
@@ -723,20 +749,6 @@ a test, a probe or by reasoning.
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
   that end after the next snapshot, and the reference model does not follow one.
-- `range_cmd_at_boundary` fails and runs in `make test-top-hazard`, not in `make test`.
-  `gd_cfg` passes a `RANGE_CMD` request to the ranging queue of `gd_qwin` in the cycle
-  before its write response, so a request answered in the boundary cycle is already in the
-  queue when the window placement of that boundary judges the head. With an empty queue it
-  is ranged at that boundary, one DBA cycle before the next boundary at which *Windows due*
-  in *Gerygone-DBA interface specification* has it take part. In that test both requests
-  answered at S+0 were ranged one boundary before the model ranged them, and both answered
-  at S-1 matched.
-- `report_plan_overflow` fails and runs in `make test-top-hazard`, not in `make test`.
-  When the planned report slots of a frame do not all fit, `gd_pwr` leaves out each ONU
-  whose slot does not fit and still plans later ONUs with smaller slots, while the
-  reference model stops at the first ONU that does not fit. In that test, at 2.5G with 19
-  woken ONUs of 514-word slots ahead of 3 of 16 words, the design planned the 3 small
-  slots behind the first 18 and sent 21 report grants in each map where the model sent 18.
 - `gd_burst` has no input that tells it when the window placement of a cycle has ended.
   It copies the regions and window grants of `gd_qwin` into its newest cycle context until
   the next boundary, and relies on the allocator, whose gather waits for `dyn_ready_o` of
