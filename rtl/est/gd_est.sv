@@ -89,6 +89,7 @@ module gd_est
   logic         [                     3:0] job_stale_q;
   cycle_len_e                              job_cycle_len_q;
   logic         [                     7:0] job_poll_size_q;
+  logic                                    renumber_q;
   logic                                    rearm;
 
   // Active ONU bits
@@ -315,7 +316,23 @@ module gd_est
   // A larger stale limit can give demand again to an entry whose bit the gather cleared for a
   // stale report, so set every bit when a commit raises the limit over that of the last copy.
   // The first commit always sets them, which costs one walk over every entry.
-  assign rearm = copy_end && (port_cfg_i.stale_limit > job_stale_q);
+  assign rearm = copy_end && ((port_cfg_i.stale_limit > job_stale_q) || renumber_q);
+
+  // Note a snapshot whose map frame does not follow the last one. A renumbering to lower numbers
+  // can make a stale report count again, so the next copy sets every bit as for a raised limit.
+  rec_frame_t next_frame;
+
+  assign next_frame = sweep_frame_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renumber_q <= 1'b0;
+    end else if (marker_take && (evt.map_frame[RecFrameW-1:0] != next_frame)) begin
+      renumber_q <= 1'b1;
+    end else if (copy_end) begin
+      renumber_q <= 1'b0;
+    end
+  end
 
   // Hold the settings of the job, so that a gather that starts late still uses them. Records
   // take the rate of the last commit copy, so a record ahead of a boundary marker sees the rate

@@ -17,7 +17,8 @@ module gd_est_demand
   input  logic        [          3:0] stale_limit_i,
   input  cycle_len_e                  cycle_len_i,
   output wire_words_t                 read_demand_o,
-  output wire_words_t                 live_demand_o
+  output wire_words_t                 live_demand_o,
+  output logic                        live_ahead_o
 );
 
   localparam int unsigned Copies = 2;
@@ -43,10 +44,12 @@ module gd_est_demand
 
   // Stage 1: report age, in-flight slots, traffic demand
   logic        [   Copies-1:0]                counts_d;
+  logic                                       ahead_d;
   logic        [   Copies-1:0][HistSlots-1:0] slot_mask_d;
   wire_words_t [   Copies-1:0]                traffic_d;
 
   logic        [   Copies-1:0]                counts_q;
+  logic                                       ahead_q;
   logic        [   Copies-1:0][HistSlots-1:0] slot_mask_q;
   wire_words_t [   Copies-1:0]                traffic_q;
   occ_t        [   Copies-1:0]                occ_q;
@@ -72,8 +75,15 @@ module gd_est_demand
     end
   end
 
+  // Flag a live report whose frame lies ahead of the job's frame after a renumbering
+  rec_frame_t live_age;
+
+  assign live_age = frame_i - live_copy_i.rep_frame;
+  assign ahead_d  = live_copy_i.rep_valid && live_age[RecFrameW-1];
+
   always_ff @(posedge clk_i) begin
     counts_q    <= counts_d;
+    ahead_q     <= ahead_d;
     slot_mask_q <= slot_mask_d;
     traffic_q   <= traffic_d;
     for (int c = 0; c < Copies; c++) begin
@@ -89,6 +99,7 @@ module gd_est_demand
   logic        [Copies-1:0][PartW-1:0] low_q;
   logic        [Copies-1:0][PartW-1:0] high_q;
   logic        [Copies-1:0]            counts2_q;
+  logic                                ahead2_q;
   wire_words_t [Copies-1:0]            traffic2_q;
   occ_t        [Copies-1:0]            occ2_q;
   est_mode_e                           mode2_q;
@@ -112,6 +123,7 @@ module gd_est_demand
     low_q      <= low_d;
     high_q     <= high_d;
     counts2_q  <= counts_q;
+    ahead2_q   <= ahead_q;
     traffic2_q <= traffic_q;
     occ2_q     <= occ_q;
     mode2_q    <= mode_q;
@@ -120,6 +132,7 @@ module gd_est_demand
   // Stage 3: reported words left after the in-flight words
   wire_words_t [Copies-1:0] demand_d;
   wire_words_t [Copies-1:0] demand_q;
+  logic                     ahead3_q;
 
   always_comb begin
     for (int c = 0; c < Copies; c++) begin
@@ -145,10 +158,12 @@ module gd_est_demand
 
   always_ff @(posedge clk_i) begin
     demand_q <= demand_d;
+    ahead3_q <= ahead2_q;
   end
 
   assign read_demand_o = demand_q[0];
   assign live_demand_o = demand_q[1];
+  assign live_ahead_o  = ahead3_q;
 
   // Range checks
   `GD_ASSERT_PARAM(a_slots_param, HistSlots == 8)

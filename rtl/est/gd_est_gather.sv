@@ -199,6 +199,7 @@ module gd_est_gather
   // Demand of both copies, ready in G5
   wire_words_t read_demand;
   wire_words_t live_demand;
+  logic        live_ahead;
 
   gd_est_demand u_demand (
     .clk_i        (clk_i),
@@ -212,7 +213,8 @@ module gd_est_gather
     .stale_limit_i(stale_limit_i),
     .cycle_len_i  (cycle_len_i),
     .read_demand_o(read_demand),
-    .live_demand_o(live_demand)
+    .live_demand_o(live_demand),
+    .live_ahead_o (live_ahead)
   );
 
   // Leave out the ranged ONU without clearing or parking its entries
@@ -279,10 +281,11 @@ module gd_est_gather
 
   // An entry that is not valid and dynamic becomes so only through a commit copy, which sets its
   // bit again. Any other entry keeps its bit while it has fixed words, demand in either copy or a
-  // pending poll, whatever its ONU, so that an ONU copy needs no bitmap update.
+  // pending poll, whatever its ONU, so that an ONU copy needs no bitmap update. A live report
+  // ahead of the job's frame counts again in a later frame without any set, so it keeps the bit.
   assign idle_entry = !side.dynamic ||
                       ((side.fixed == '0) && (read_demand == '0) && (live_demand == '0) &&
-                       !side.poll_pending);
+                       !side.poll_pending && !live_ahead);
 
   // Park the other entries of a sleeping ONU instead of clearing them, so that later walks pass
   // them until an ONU of the port wakes and the parked bits return
@@ -331,6 +334,7 @@ module gd_est_gather
   // Lane checks
   `GD_ASSERT(a_push_room, push |-> push_ready, clk_i, rst_ni)
   `GD_ASSERT(a_park_asleep, park_o |-> !side.onu_awake && !work, clk_i, rst_ni)
+  `GD_ASSERT(a_ahead_kept, clear_o && live_ahead && side.dynamic |-> park_o, clk_i, rst_ni)
   `GD_ASSERT(a_start_idle, start_i |-> (state_q == LaneIdle), clk_i, rst_ni)
   `GD_ASSERT(a_no_set_on_read, read_o |-> !set_i, clk_i, rst_ni)
   `GD_ASSERT(a_read_in_run, read_o |-> (state_q == LaneRun) && !apply_inflight_i, clk_i, rst_ni)
