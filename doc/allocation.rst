@@ -444,8 +444,10 @@ copy set active bits as stated above, and a set leaves the parked bit as it is. 
 job's gather clears active bits, and it visits only entries whose active bit is set.
 
 An entry is idle when it is not valid with dynamic timing, or when it has no fixed
-words, zero demand in its live copy as well as in the copy the gather read, and no
-pending poll. The gather handles each entry that it visits as follows.
+words, zero demand in its live copy as well as in the copy the gather read, no pending
+poll, and no live report ahead of the job's frame. A live report is ahead when
+``rep_valid = 1`` and ``(F - rep_frame) mod 256`` is 128 or more. The gather handles
+each entry that it visits as follows.
 
 =====================================  ===============================================
 Entry                                  Outcome
@@ -469,10 +471,20 @@ that makes a sleeping ONU not provisioned all return the entries this way. A com
 copy that writes an entry whose parked bit is set may have moved the entry to another
 ONU, so the next gather returns every parked entry of the port instead. A commit that
 raises the stale limit sets every active bit, clears every parked bit and empties every
-list.
+list. The commit copy of a boundary does the same when the map frame of a snapshot
+since the last commit copy was not one more, modulo 256, than that of the snapshot
+before it, because a renumbering to lower numbers can make a stale report count again.
 
 An entry whose active bit is clear is therefore idle or parked. An idle entry is not a
-work item. A parked entry's ONU has been asleep at every gather since the entry was
+work item, and it stays so until a record, sweep mark or commit copy sets its bit. A
+report that was neither counting nor ahead at the clear is more than the stale limit
+and less than 128 frames old, and without a renumbering it would count again only after
+its age wraps, more than 128 snapshots later. The sweep visits the entry before that
+and clears the report as stale. A report that is ahead can count again in a later frame
+without any record, so its entry stays active until the report counts or the sweep
+clears it. Without a renumbering a report is ahead only while it is stale and waits for
+the sweep, at an age from 128 to the stale limit plus 128 frames, and its entry stays
+active only when a record, a sweep mark or a commit copy has set its bit in that time. A parked entry's ONU has been asleep at every gather since the entry was
 parked, because its waking would have returned the entry, so it is not a work item
 either. The grants of every job equal those of a gather that visits every entry. An
 entry of a sleeping ONU costs one read when the ONU falls asleep and one more read at

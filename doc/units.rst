@@ -211,13 +211,17 @@ boundary cycle, and the flag waits with the snapshot event for its marker. After
 marker that is not a boundary it runs the sweep alone. The sweep starts once ``gd_pwr``
 has settled the frame (``pwr_frame_ready_i``) and marks polls only for ONUs whose bit of
 ``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the traffic
-update of each record, taken with the record when it enters the apply pipeline.
+update of each record, taken with the record when it enters the apply pipeline. It
+compares the map frame of each snapshot with that of the snapshot before it, and the
+next commit copy after a snapshot that does not follow on sets every active bit, as a
+raised stale limit does.
 
 On ``gather_start_i`` it first returns the parked entries of every ONU whose bit of
 ``onu_gather_i`` was 0 at the last ``gather_start_i`` and is 1 now, and keeps
 ``onu_gather_i`` for the next gather. It then walks each half's active bitmap from the
 job's rotation start, reads each entry whose bit is set, forms its demand, clears and
-parks bits as the bitmap rule allows, and sends every work item on lane 0 (even) or
+parks bits as the bitmap rule allows (an entry whose live report is ahead of the job's
+frame keeps its bit), and sends every work item on lane 0 (even) or
 lane 1 (odd) of ``gather_item_o``, each lane in work-list order. ``gather_done_o[h]``
 pulses once lane h has sent its last item, or once the walk of half h found none. The item's
 ``demand`` is ``d`` in payload words. While ``ranged_i`` is high, an entry whose ONU is
