@@ -30,6 +30,7 @@ TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
 TOP_TB_CI += range_full_after_boundary
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl
 TOP_TB_CI += eqd_read_at_post
+TOP_TB_CI += frame_num_history
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -55,6 +56,7 @@ TOP_TB_TWO += commit_parked_reads range_full_edges eqd_read_edges range_full_aft
 TOP_TB_TWO += dr11_commit_refused
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl
 TOP_TB_TWO += eqd_read_at_post
+TOP_TB_TWO += frame_num_history
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -86,7 +88,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard and moved into the lists
 # above once they pass
-TOP_TB_HAZARD := frame_num_history
+TOP_TB_HAZARD :=
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
 # wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
@@ -199,7 +201,7 @@ top-tb-pnr: $(TOP_TB_PNR_BIN)
 
 top-tb-epoch9: $(TOP_TB_EPOCH9_BIN)
 
-test-top-hazard: $(TOP_TB_BIN)
+test-top-hazard: $(if $(strip $(TOP_TB_HAZARD)),$(TOP_TB_BIN))
 	@echo "top: running the hazard tests: $(or $(TOP_TB_HAZARD),none are listed)"
 	@$(if $(TOP_TB_HAZARD),$(TOP_TB_BIN) $(TOP_TB_HAZARD),true)
 
