@@ -207,7 +207,7 @@ Test                        What it covers
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
-``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. It fails after the renumbering by -4, where entries whose reports count again were left inactive by the gather of the first new frame, and ``make test-top-hazard`` runs it.
+``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
