@@ -398,6 +398,16 @@ the reference model, because the specification did not give the rule or the cycl
        read cycle of an ``EQD_FIFO`` read, and the model follows it. The RTL is unchanged.
      - ``eqd_read_at_post`` (top)
    * - RV-20
+     - A ``FRAME_NUM`` renumbering to lower numbers left entries out of the allocation. The
+       gather of the first renumbered frame cleared the active bit of an entry whose report
+       was ahead of the map frame, and the report counted again one frame later with no
+       record or sweep mark to set the bit.
+     - fixed
+     - The gather keeps the active bit of an entry whose live report is ahead of the job's
+       frame, and the commit copy after a snapshot whose map frame does not follow on sets
+       every active bit.
+     - ``frame_num_history`` (top)
+   * - RV-21
      - No top-level test reached records and reports of frames before a renumbering, the
        longest ``RANGE_CMD`` hold, ``PROFILE0`` and ``PORT_CTRL`` writes answered beside a
        boundary, or a window spill that ends exactly at the first due slot of the next

@@ -428,6 +428,17 @@ void fill_queue(Env& env, const std::vector<int>& onus, size_t& next, size_t dep
   normal_axil(env);
 }
 
+// Write a RANGE_CMD whose response comes aim cycles from a snapshot, given the write latency
+AxilOpPtr aimed_range_cmd(Env& env, uint64_t snap, int64_t aim, uint64_t latency, int onu) {
+  const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim) - latency;
+  env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
+  fast_axil(env);
+  AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
+  env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
+  normal_axil(env);
+  return op;
+}
+
 std::string offsets_line(const std::map<int64_t, uint64_t>& landed) {
   std::string line;
   for (const auto& entry : landed) {
@@ -1124,12 +1135,7 @@ TB_TEST(test_range_cmd_at_boundary, "range_cmd_at_boundary", 905) {
     const int64_t aim = kAims[index];
     const uint64_t snap = snapshots.next(true);
     const int onu = onus[next++ % onus.size()];
-    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim) - latency;
-    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
-    fast_axil(env);
-    AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
-    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
-    normal_axil(env);
+    AxilOpPtr op = aimed_range_cmd(env, snap, aim, latency, onu);
     snapshots.check(snap, true);
     const int64_t at = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
     ++landed[at];
@@ -1226,12 +1232,7 @@ TB_TEST(test_range_cmd_empty_boundary, "range_cmd_empty_boundary", 905) {
     if (env.model().range_queue(kRangePort) != 0) rep().error("the model's ranging queue did not drain");
     const uint64_t snap = snapshots.next(true);
     const int onu = onus[next++ % onus.size()];
-    const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(snap) + aim) - latency;
-    env.wait_until([&] { return env.cycle() >= post; }, 2 * kNominalPeriod, "the aimed cycle");
-    fast_axil(env);
-    AxilOpPtr op = env.axil().post_write(port_reg(kRangePort, kPortRangeCmd), static_cast<uint32_t>(onu));
-    env.wait_until([&] { return op->done; }, kNominalPeriod, "the aimed RANGE_CMD write");
-    normal_axil(env);
+    AxilOpPtr op = aimed_range_cmd(env, snap, aim, latency, onu);
     const int64_t answered = static_cast<int64_t>(op->resp_cycle) - static_cast<int64_t>(snap);
     rep().info("RANGE_CMD for ONU %d with an empty queue aimed at S%+lld of a boundary, answered %u at S%+lld",
                onu, static_cast<long long>(aim), op->resp, static_cast<long long>(answered));

@@ -115,7 +115,7 @@ checks, and its checks used 10,857 s of CPU time.
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 23 s (22 s CPU) |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 55 s (55 s CPU) |
 | models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 1,290 s (2,102 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 43 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 52 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 5,361 s (3,205 s CPU) for the 38 rows |
 | `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (2 s CPU) after `make test` |
 | `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 265 s (372 s CPU) |
@@ -443,7 +443,15 @@ a test, a probe or by reasoning.
   renumbering keep their old frame bits, and `gd_est` compares them with the new numbers
   by their difference modulo 256. For up to 8 frames after a `FRAME_NUM` write takes
   effect, a record can meet the wrong history slot and a live report can be cleared as
-  stale early. No test covers it.
+  stale early. `frame_num_history` renumbers port 0 by +4, +128 and -4 frames and matches
+  the model in every map.
+- The boundary after a renumbering sets every active bit, so its gather reads every entry
+  of the port and that frame misses the target of at most 4 table reads per active alloc.
+  An entry whose live report is ahead of the map frame is read at every gather until the
+  report counts or the sweep clears it, for up to 128 frames. No test measures these
+  reads, and no test renumbers back by less than the age of a stale report that the sweep
+  has not cleared. The first boundary after reset also sets every active bit when the
+  first map frame is not 1.
 - A stored hint whose frame is never assembled, because its port's rate went off before
   that frame, stays in the hint store and is used 65,536 frames later unless a later
   hint for the same entry and epoch residue replaces it.
@@ -532,14 +540,15 @@ a test, a probe or by reasoning.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
   18-bit add and compare steps in one cycle. Both are timed only before placement.
-- Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 73). The list was
+- Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 82). The list was
   chosen from the coverage files of the 27 tests of an earlier list, and gives the same
   report, unit by unit and line by line, and the same holes. It leaves out 13 points of
   single instances (of the map emission of ports 1 and 3, the commit check and the port
   registers of `gd_cfg`) whose lines and branches other instances hit. The tests that
   never counted coverage were not in the choice, and a test added later counts only once
   it joins the list. Of the six tests added in the release before this one only
-  `frame_num_cycle` is on it, so what the other five reach is not counted. The return of
+  `frame_num_cycle` is on it, so what the other five reach is not counted, and none of the
+  ten tests added with the third review of the RTL is on it. The return of
   every parked entry after a commit copy wrote a parked entry is reached by
   `commit_parked_reads`, which is not on the list.
   No test of `make test` reaches these paths (`make coverage`, `build/cov/holes.tsv`): the
@@ -664,7 +673,7 @@ a test, a probe or by reasoning.
   `uc5_windows` on the full-size harness with the macro models (`build/top-tb-macros`),
   and `main_full` and `main_small` on the harness of the layout build. The allocator
   benches have no such option.
-- 43 top-level tests that drive ports 0 and 1 only run on a two-port harness
+- 52 top-level tests that drive ports 0 and 1 only run on a two-port harness
   (`build/top-tb-two`). There they do not check that ports 2 and 3 stay quiet, and the
   shared units arbitrate between two ports. The two builds are not cycle-identical
   (`weight_sweep` ran 662,491 cycles on two ports and 662,498 on four). The harness
