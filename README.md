@@ -279,9 +279,11 @@ before a waiver that only the harness build reads was moved out of
 
 ## Measured results
 
-Each row names the make target that measured it. The rows of `make accept` were measured
-on the RTL of this release before its review fixes (the ranging refusal, the frame number
-load and the frame tags) and were not run again. The figures of the `make test` rows were
+Each row names the make target that measured it. The rows of `make accept` that name
+`overload_long` and `wake_latency_long` were measured on the final RTL of this release. The
+other rows of `make accept` were measured on the RTL of this release before its review fixes
+(the ranging refusal, the frame number load and the frame tags), because their runs on the
+final RTL had not finished (see the known issues). The figures of the `make test` rows were
 read from runs before those fixes too, and the tests behind them passed again in the
 final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
 and mutant rows are from the final RTL. Cycle counts are at the nominal period of 53,125 cycles per frame.
@@ -671,14 +673,15 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Every acceptance run of `make accept` was run on the RTL of this release before the
-  review fixes (the ranging refusal, the frame number load at the boundary and the frame
-  tags), each in a copy of the tree on the 8-core machine while layouts and builds shared
-  it, and none was run again after those fixes. Fourteen
-  passed with 0 mismatches and `fairness_b` failed on the 2 allocs listed above. The
-  longest were `uc4_fronthaul` (5,755 s), `uc5_windows_long`, `wake_latency_long`,
-  `overload_long`, `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 5,318 s) and
-  `uc6_reprovision` (500 frames, 4,630 s).
+- The acceptance runs of `make accept` were started on the final RTL of this release at
+  `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
+  it. `wake_latency_long` (1,184 s) and `overload_long` (1,005 s) passed with 0 mismatches.
+  The other runs had not finished on the final RTL. The figures of their rows are from the
+  RTL before the review fixes (the ranging refusal, the frame number load at the boundary
+  and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
+  failed on the 2 allocs listed above. The longest there were `uc4_fronthaul` (5,755 s),
+  `uc5_windows_long`, `wake_latency_long`, `overload_long`, `epoch_wrap` (600 maps on the
+  `EPOCH_BITS = 9` build, 5,318 s) and `uc6_reprovision` (500 frames, 4,630 s).
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
