@@ -280,7 +280,8 @@ before a waiver that only the harness build reads was moved out of
 ## Measured results
 
 Each row names the make target that measured it. The rows of `make accept` that name
-`overload_long`, `wake_latency_long` and `uc5_windows_long` were measured on the final RTL of this release. The
+`overload_long`, `wake_latency_long`, `uc5_windows_long`, `uc4_fronthaul`, `activity` and
+`activity_asleep` were measured on the final RTL of this release. The
 other rows of `make accept` were measured on the RTL of this release before its review fixes
 (the ranging refusal, the frame number load and the frame tags), because their runs on the
 final RTL had not finished (see the known issues). The figures of the `make test` rows were
@@ -305,7 +306,7 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Same, every ONU of a port asleep with all 1,024 alloc entries parked and woken at one boundary, three rounds, the other three ports overloaded | at most 2 frames, release margin at least 8,500 cycles | 2 frames largest over 768 wakes, 1,024 entries returned in every round, wake maps released 6,926 to 9,945 cycles after their snapshot with margins of 21,180 cycles and more, 0 mismatches | `make test` (`wake_all_parked`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
-| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
@@ -676,7 +677,8 @@ a test, a probe or by reasoning.
 - The acceptance runs of `make accept` were started on the final RTL of this release at
   `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
   it. `wake_latency_long` (1,184 s), `overload_long` (1,005 s) and `uc5_windows_long`
-  (4,660 s) passed with 0 mismatches.
+  (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s) and `activity_asleep` (113 s)
+  passed with 0 mismatches.
   The other runs had not finished on the final RTL. The figures of their rows are from the
   RTL before the review fixes (the ranging refusal, the frame number load at the boundary
   and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
