@@ -280,8 +280,8 @@ before a waiver that only the harness build reads was moved out of
 ## Measured results
 
 Each row names the make target that measured it. The rows of `make accept` that name
-`overload_long`, `wake_latency_long`, `uc5_windows_long`, `uc4_fronthaul`, `activity` and
-`activity_asleep` were measured on the final RTL of this release. The
+`overload_long`, `wake_latency_long`, `uc5_windows_long`, `uc4_fronthaul`, `activity`,
+`activity_asleep`, `activity_wakes` and `activity_calendar` were measured on the final RTL of this release. The
 other rows of `make accept` were measured on the RTL of this release before its review fixes
 (the ranging refusal, the frame number load and the frame tags), because their runs on the
 final RTL had not finished (see the known issues). The figures of the `make test` rows were
@@ -677,8 +677,8 @@ a test, a probe or by reasoning.
 - The acceptance runs of `make accept` were started on the final RTL of this release at
   `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
   it. `wake_latency_long` (1,184 s), `overload_long` (1,005 s) and `uc5_windows_long`
-  (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s) and `activity_asleep` (113 s)
-  passed with 0 mismatches.
+  (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s), `activity_asleep` (113 s),
+  `activity_wakes` (165 s) and `activity_calendar` (196 s) passed with 0 mismatches.
   The other runs had not finished on the final RTL. The figures of their rows are from the
   RTL before the review fixes (the ranging refusal, the frame number load at the boundary
   and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
