@@ -678,7 +678,8 @@ a test, a probe or by reasoning.
   `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
   it. `wake_latency_long` (1,184 s), `overload_long` (1,005 s) and `uc5_windows_long`
   (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s), `activity_asleep` (113 s),
-  `activity_wakes` (165 s) and `activity_calendar` (196 s) passed with 0 mismatches.
+  `activity_wakes` (165 s), `activity_calendar` (196 s) and `epoch_wrap` (600 maps on the
+  `EPOCH_BITS = 9` build, 3,165 s) passed with 0 mismatches.
   The other runs had not finished on the final RTL. The figures of their rows are from the
   RTL before the review fixes (the ranging refusal, the frame number load at the boundary
   and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
@@ -706,7 +707,7 @@ a test, a probe or by reasoning.
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
 - `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
-  `EPOCH_BITS = 9`, takes about 17 minutes for its 600 frames, so it runs in
+  `EPOCH_BITS = 9`, took 3,165 s for its 600 frames on the final RTL, so it runs in
   `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
   steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
   it visits. Its effect on table writes was not measured.
