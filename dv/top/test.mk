@@ -85,7 +85,7 @@ TOP_TB_FAIL_LINES := 40
 TOP_TB_HAZARD :=
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
-# wrap run needs the harness built with EPOCH_BITS = 9 and takes about 17 minutes.
+# wrap run needs the harness built with EPOCH_BITS = 9 and takes about an hour.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity activity_asleep activity_wakes activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision \
 	uc5_windows_long
