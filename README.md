@@ -281,7 +281,8 @@ before a waiver that only the harness build reads was moved out of
 
 Each row names the make target that measured it. The rows of `make accept` that name
 `overload_long`, `wake_latency_long`, `uc5_windows_long`, `uc4_fronthaul`, `activity`,
-`activity_asleep`, `activity_wakes` and `activity_calendar` were measured on the final RTL of this release. The
+`activity_asleep`, `activity_wakes`, `activity_calendar`, `uc6_reprovision`, `fairness_a` and
+`fairness_b` were measured on the final RTL of this release. The
 other rows of `make accept` were measured on the RTL of this release before its review fixes
 (the ranging refusal, the frame number load and the frame tags), because their runs on the
 final RTL had not finished (see the known issues). The figures of the `make test` rows were
@@ -679,7 +680,9 @@ a test, a probe or by reasoning.
   it. `wake_latency_long` (1,184 s), `overload_long` (1,005 s) and `uc5_windows_long`
   (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s), `activity_asleep` (113 s),
   `activity_wakes` (165 s), `activity_calendar` (196 s) and `epoch_wrap` (600 maps on the
-  `EPOCH_BITS = 9` build, 3,165 s) passed with 0 mismatches.
+  `EPOCH_BITS = 9` build, 3,165 s), `uc6_reprovision` (2,914 s) and `fairness_a` (1,823 s)
+  passed with 0 mismatches. `fairness_b` (1,789 s) failed on the 2 allocs listed above, with
+  the same figures.
   The other runs had not finished on the final RTL. The figures of their rows are from the
   RTL before the review fixes (the ranging refusal, the frame number load at the boundary
   and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
