@@ -279,20 +279,16 @@ before a waiver that only the harness build reads was moved out of
 
 ## Measured results
 
-Each row names the make target that measured it. The rows of `make accept` that name
-`overload_long`, `wake_latency_long`, `uc5_windows_long`, `uc4_fronthaul`, `activity`,
-`activity_asleep`, `activity_wakes`, `activity_calendar`, `uc6_reprovision`, `fairness_a` and
-`fairness_b` were measured on the final RTL of this release. The
-other rows of `make accept` were measured on the RTL of this release before its review fixes
-(the ranging refusal, the frame number load and the frame tags), because their runs on the
-final RTL had not finished (see the known issues). The figures of the `make test` rows were
-read from runs before those fixes too, and the tests behind them passed again in the
+Each row names the make target that measured it. The rows of `make accept` were measured
+on the final RTL of this release. The figures of the `make test` rows were read from runs
+on the RTL of this release before its review fixes (the ranging refusal, the frame number
+load and the frame tags), and the tests behind them passed again in the
 final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
 and mutant rows are from the final RTL. Cycle counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the review fixes (0 mismatches, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the final RTL (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -675,20 +671,18 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- The acceptance runs of `make accept` were started on the final RTL of this release at
+- Every acceptance run of `make accept` was run on the final RTL of this release at
   `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
-  it. `wake_latency_long` (1,184 s), `overload_long` (1,005 s) and `uc5_windows_long`
-  (4,660 s), `uc4_fronthaul` (5,028 s), `activity` (118 s), `activity_asleep` (113 s),
-  `activity_wakes` (165 s), `activity_calendar` (196 s) and `epoch_wrap` (600 maps on the
-  `EPOCH_BITS = 9` build, 3,165 s), `uc6_reprovision` (2,914 s) and `fairness_a` (1,823 s)
-  passed with 0 mismatches. `fairness_b` (1,789 s) failed on the 2 allocs listed above, with
-  the same figures.
-  The other runs had not finished on the final RTL. The figures of their rows are from the
-  RTL before the review fixes (the ranging refusal, the frame number load at the boundary
-  and the frame tags), where fourteen runs passed with 0 mismatches and `fairness_b`
-  failed on the 2 allocs listed above. The longest there were `uc4_fronthaul` (5,755 s),
-  `uc5_windows_long`, `wake_latency_long`, `overload_long`, `epoch_wrap` (600 maps on the
-  `EPOCH_BITS = 9` build, 5,318 s) and `uc6_reprovision` (500 frames, 4,630 s).
+  it, so their wall times depend on that load. Fourteen passed with 0 mismatches, and
+  `fairness_b` failed on the 2 allocs listed above, with the same figures as on the RTL
+  before the review fixes. The longest were `uc4_fronthaul` (5,028 s), `uc5_windows_long`
+  (4,660 s), `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 3,165 s),
+  `uc6_reprovision` (500 frames, 2,914 s), `fairness_a` (1,823 s), `fairness_b` (1,789 s),
+  `wake_latency_long` (1,184 s) and `overload_long` (1,005 s). The others took 113 s to
+  345 s. `uc4_fronthaul` and `uc5_windows_long` ran at nice 19 from their 50th minute at the
+  latest to their end. The first runs of `epoch_wrap` and `uc6_reprovision` were stopped after 2,406 s and 3,047 s
+  (frame 170 of 600 and frame 171 of 500), because at their pace then they would not have
+  ended in time, and both were then run again in full.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
