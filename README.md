@@ -281,15 +281,15 @@ of `make gl-top` took 32.0 minutes and at most 1.7 GB, of which `main_full` ran 
 ## Measured results
 
 Each row names the make target that measured it. The rows of `make accept` were measured
+on the final RTL of this release. The figures of the `make test` rows were read from runs
 on the RTL of this release before its review fixes (the ranging refusal, the frame number
-load and the frame tags) and were not run again. The figures of the `make test` rows were
-read from runs before those fixes too, and the tests behind them passed again in the
+load and the frame tags), and the tests behind them passed again in the
 final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
 and mutant rows are from the final RTL. Cycle counts are at the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the review fixes (0 mismatches, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the final RTL (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -304,7 +304,7 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
 | Same, every ONU of a port asleep with all 1,024 alloc entries parked and woken at one boundary, three rounds, the other three ports overloaded | at most 2 frames, release margin at least 8,500 cycles | 2 frames largest over 768 wakes, 1,024 entries returned in every round, wake maps released 6,926 to 9,945 cycles after their snapshot with margins of 21,180 cycles and more, 0 mismatches | `make test` (`wake_all_parked`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
-| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
+| Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
@@ -716,14 +716,18 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Every acceptance run of `make accept` was run on the RTL of this release before the
-  review fixes (the ranging refusal, the frame number load at the boundary and the frame
-  tags), each in a copy of the tree on the 8-core machine while layouts and builds shared
-  it, and none was run again after those fixes. Fourteen
-  passed with 0 mismatches and `fairness_b` failed on the 2 allocs listed above. The
-  longest were `uc4_fronthaul` (5,755 s), `uc5_windows_long`, `wake_latency_long`,
-  `overload_long`, `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 5,318 s) and
-  `uc6_reprovision` (500 frames, 4,630 s).
+- Every acceptance run of `make accept` was run on the final RTL of this release at
+  `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
+  it, so their wall times depend on that load. Fourteen passed with 0 mismatches, and
+  `fairness_b` failed on the 2 allocs listed above, with the same figures as on the RTL
+  before the review fixes. The longest were `uc4_fronthaul` (5,028 s), `uc5_windows_long`
+  (4,660 s), `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 3,165 s),
+  `uc6_reprovision` (500 frames, 2,914 s), `fairness_a` (1,823 s), `fairness_b` (1,789 s),
+  `wake_latency_long` (1,184 s) and `overload_long` (1,005 s). The others took 113 s to
+  345 s. `uc4_fronthaul` and `uc5_windows_long` ran at nice 19 from their 50th minute at the
+  latest to their end. The first runs of `epoch_wrap` and `uc6_reprovision` were stopped after 2,406 s and 3,047 s
+  (frame 170 of 600 and frame 171 of 500), because at their pace then they would not have
+  ended in time, and both were then run again in full.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
@@ -745,7 +749,7 @@ a test, a probe or by reasoning.
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
 - `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
-  `EPOCH_BITS = 9`, takes about 17 minutes for its 600 frames, so it runs in
+  `EPOCH_BITS = 9`, took 3,165 s for its 600 frames on the final RTL, so it runs in
   `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
   steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
   it visits. Its effect on table writes was not measured.
