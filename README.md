@@ -281,7 +281,8 @@ of `make gl-top` took 32.0 minutes and at most 1.7 GB, of which `main_full` ran 
 ## Measured results
 
 Each row names the make target that measured it. The rows of `make accept` were measured
-on the final RTL of this release. The figures of the `make test` rows were read from runs
+on the RTL before the third review of the RTL (see *Design review*), whose fixes changed
+`gd_cfg` and `gd_est` and were not run through `make accept`. The figures of the `make test` rows were read from runs
 on the RTL of this release before its review fixes (the ranging refusal, the frame number
 load and the frame tags), and the tests behind them passed again in the
 final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
@@ -289,7 +290,7 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the final RTL (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the third review (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -716,8 +717,8 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Every acceptance run of `make accept` was run on the final RTL of this release at
-  `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
+- Every acceptance run of `make accept` was run on the RTL before the third review of the
+  RTL, at `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
   it, so their wall times depend on that load. Fourteen passed with 0 mismatches, and
   `fairness_b` failed on the 2 allocs listed above, with the same figures as on the RTL
   before the review fixes. The longest were `uc4_fronthaul` (5,028 s), `uc5_windows_long`
@@ -725,9 +726,13 @@ a test, a probe or by reasoning.
   `uc6_reprovision` (500 frames, 2,914 s), `fairness_a` (1,823 s), `fairness_b` (1,789 s),
   `wake_latency_long` (1,184 s) and `overload_long` (1,005 s). The others took 113 s to
   345 s. `uc4_fronthaul` and `uc5_windows_long` ran at nice 19 from their 50th minute at the
-  latest to their end. The first runs of `epoch_wrap` and `uc6_reprovision` were stopped after 2,406 s and 3,047 s
-  (frame 170 of 600 and frame 171 of 500), because at their pace then they would not have
-  ended in time, and both were then run again in full.
+  latest to their end. The first runs of `epoch_wrap` and `uc6_reprovision` were stopped
+  after 2,406 s and 3,047 s (frame 170 of 600 and frame 171 of 500), because at their pace
+  then they would not have ended in time, and both were then run again in full. The
+  fixes of the third review (the `RANGE_CMD` queueing, the profile check and the done
+  pulses of `gd_cfg`, and the active bits of `gd_est` after a renumbering) came later, and
+  no acceptance run was made on them. `fairness_a` and `fairness_b` print no progress
+  between their setup and their results, about 30 minutes.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
@@ -749,7 +754,7 @@ a test, a probe or by reasoning.
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
 - `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
-  `EPOCH_BITS = 9`, took 3,165 s for its 600 frames on the final RTL, so it runs in
+  `EPOCH_BITS = 9`, took 3,165 s for its 600 frames, so it runs in
   `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
   steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
   it visits. Its effect on table writes was not measured.
