@@ -111,10 +111,15 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 TOP_TB_LTO ?= 1
 TOP_CXX_MAKEFILE := $(CURDIR)/dv/top/harness_cxx.mk
 TOP_CXX_MAKEFLAGS = $(if $(TOP_TB_LTO),TOP_LTO_JOBS=$(TOP_TB_CXX_JOBS) -f $(TOP_CXX_MAKEFILE),OPT_FAST=-O2)
+# Build the harnesses without link-time optimization without vectorizing. GCC vectorized the
+# sampling of the concurrent assertions in the two-port harness into aligned 16-byte loads
+# of members that lie 8 bytes off that alignment, and the harness stopped with a segmentation
+# fault in its first evaluation. The cause of the wrong alignment was not found.
+TOP_CXX_CFLAGS = $(if $(TOP_TB_LTO),,-fno-tree-vectorize)
 TOP_VERILATOR_FLAGS = --cc --exe --build -Wall --assert --x-initial unique --x-assign unique \
 	--top-module gd_top -Mdir $(1) -o Vgd_top -j $(TOP_TB_CXX_JOBS) --output-split-cfuncs 3000 \
 	-MAKEFLAGS "OPT_SLOW=-O0 $(TOP_CXX_MAKEFLAGS)" \
-	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(2)"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model $(TOP_CXX_CFLAGS) $(2)"
 
 # Harness without coverage for the acceptance runs
 TOP_TB_PLAIN_DIR := build/top-tb-plain
