@@ -181,41 +181,42 @@ against the flow's, and takes the router's violation count from the route metric
 from the route's violation report, which must agree. Note that the register-file and RAM
 macros have one timing library, which is used at both corners.
 
-Each unit below was laid out on this release in a copy of the tree with `make pnr
-UNIT=<unit> NUM_CORES=4`, at nice 15 and two to five layouts at a time, on the shared
-8-core machine. The table is the output of
-`make pnr-report PNR_REPORT_UNITS="gd_hint gd_qwin gd_out gd_rpt gd_pwr_wake"`. Cells
-leave out tap and fill cells, and the slacks are at the 2,353 ps clock. A unit has met
-when no setup or hold slack is negative at either corner, the router reports no
-violation and every net is routed.
+Each unit below was laid out in a copy of the tree with `make pnr UNIT=<unit>`, on the
+shared 8-core machine while other layouts, builds and simulations ran, and its row is the
+output of `make pnr-report PNR_REPORT_UNITS=<unit>` in that copy. Cells leave out tap and
+fill cells, and the slacks are at the 2,353 ps clock. A unit has met when no setup or
+hold slack is negative at either corner, the router reports no violation and every net
+is routed. The final RTL of this release is the RTL after the fixes of the third review of
+the RTL (see *Design review*), which changed `gd_cfg` and `gd_est` only, so a layout of
+another unit on the RTL before that review is a layout of its final RTL.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `gd_hint` | 11,131 | 0 | 2,986.4 | 36.0% | +729.9 | 0.0 | +23.0 | +862.0 | +23.9 | 0 | 0 | yes |
-| `gd_qwin` | 15,232 | 1 | 5,601.6 | 35.0% | +263.8 | 0.0 | +24.7 | +636.1 | +32.3 | 0 | 0 | yes |
-| `gd_out` | 4,823 | 0 | 1,731.1 | 34.0% | +431.2 | 0.0 | +23.9 | +715.1 | +11.7 | 0 | 0 | yes |
+| `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
+| `gd_hint` | 11,488 | 0 | 3,072.6 | 36.0% | +635.5 | 0.0 | +23.5 | +868.6 | +22.9 | 0 | 0 | yes |
+| `gd_out` | 4,999 | 0 | 1,799.2 | 34.0% | +381.3 | 0.0 | +19.9 | +694.3 | +10.0 | 0 | 0 | yes |
 | `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
-| `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
+| `gd_qwin` | 15,232 | 1 | 5,601.6 | 35.0% | +263.8 | 0.0 | +24.7 | +636.1 | +32.3 | 0 | 0 | yes |
 
-The layout of `gd_alloc` is of the final RTL of this release. It was run alone with
-`make pnr UNIT=gd_alloc NUM_CORES=6` at nice 10 on six of the eight cores, while the
-checks of this release ran on the other two, and its row is the output of `make
-pnr-report PNR_REPORT_UNITS=gd_alloc`. It took 9,962 s (2 hours 46 minutes), 5,023 s of
-them in detailed routing, and the router peaked at 20.2 GB. The first pass of detailed
-routing left 13,923 violations, and the seventh none. The other five layouts above
-are of the RTL before the review fixes of the release before. Since then the ranging
-refusal and the `RANGE_CMD` hold changed `gd_qwin`, the frame number load changed
-`gd_out`, `gd_qwin` and `gd_hint`, and the frame tags changed `gd_out`, so of those only
-the layouts of `gd_rpt` and the wake intake are of the final RTL. The other units have
-no finished layout on this release.
+All rows but the last are of the final RTL of their units. `gd_alloc` was run alone with
+`NUM_CORES=6` at nice 10 while the checks ran on the other two cores. It took 9,962 s
+(2 hours 46 minutes), 5,023 s of them in detailed routing, and the router peaked at
+20.2 GB. The first pass of detailed routing left 13,923 violations, and the seventh none.
+`gd_hint` and `gd_out` were run with `NUM_CORES=2` at nice 5 to 12, beside two to four
+other layouts. `gd_hint` took 10,303 s with its router at 3.6 GB, and `gd_out` 4,329 s
+with its router at 2.2 GB. `gd_rpt` and the wake intake were laid out on an earlier
+release with `NUM_CORES=4`, and their RTL has not changed since. The `gd_qwin` row is of
+the RTL before the review fixes of the release before, since which the ranging refusal,
+the `RANGE_CMD` hold and the frame number load changed `gd_qwin`.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
-| `gd_cal` | in the first pass of detailed routing, after a global route with no overflow (10.6% of the routing resources used) at 20% utilization and a density of 0.45 | a run of four threads got about 0.6 to 1.2 cores of the loaded machine, going by the processor and elapsed times of the routers, so floorplan, placement and global routing alone took two hours |
-| `gd_pwr` | in the first pass of detailed routing, after a global route with no overflow, +328.1 ps setup and +13.8 ps hold slack estimated there | started after the smaller units, on the same loaded machine |
-| `gd_cfg` | placed and through clock-tree synthesis (`cts` of the flow) at 32% utilization, with +307.7 ps setup and no negative hold slack estimated there, and not routed | at most one unit above 20,000 cells routes at a time, because the router took 13.5 GB for `gd_cal` on an earlier release. Its floorplan step was paused for 25 minutes so that the units nearest their end had the processor |
-| `gd_est`, `gd_burst` | not run | each is 40,000 to 49,000 cells, takes one to two hours on an unloaded machine and up to 18 GB, and one unit above 20,000 cells routes at a time |
+| `gd_qwin` | its layout of the final RTL was stopped in the first pass of detailed routing | the machine had 2 GB of memory left while four routers and the checks ran, and its router was the one least far on |
+| `gd_cal` | its layout of the final RTL was stopped half way through the first pass of detailed routing (1,271 violations at 50%), after 38 minutes in detailed routing with the router at 12.4 GB, at 20% utilization and a density of 0.45 | the final `.ci/run` needed the memory, and the run would not have ended before the end of the release |
+| `gd_pwr` | its layout of the final RTL was in the first pass of detailed routing (1,437 violations at 60%) at the end of the release, and was stopped | started after the smaller units, beside three other layouts |
+| `gd_cfg` | a layout of the RTL before the third review reached clock-tree synthesis and was stopped when that review changed `gd_cfg`. An earlier one was placed at 32% utilization with +307.7 ps setup slack estimated | the RTL changed |
+| `gd_est`, `gd_burst` | not run | each is 40,000 to 52,000 cells before placement and takes about three hours and up to 20 GB alone, so each needs a session of its own |
 
 ### Gate-level simulation
 
@@ -252,8 +253,8 @@ edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
 `DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, are written there with the function
 of their tables. The combinational cells are the library's own.
 
-Every row below is of the final RTL of this release, with the `RANGE_CMD` hold. The
-`make gl` rows are from its netlist (232,287 cells and 71 macros). The `make gl-top` rows
+Every row below is of the RTL before the third review of the RTL, with the `RANGE_CMD`
+hold, and none was run on the fixes of that review. The `make gl` rows are from its netlist (232,287 cells and 71 macros). The `make gl-top` rows
 are from the netlist of a second `make synth-pnr` of the same RTL, which gave the same
 cells, flip-flops, macros and worst slack. The `make test-top-pnr` rows were measured again
 on the same RTL. `make test` runs `main_full` and `main_small` on the RTL of the layout
@@ -314,8 +315,9 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 265 s in the final `.ci/run` on 2 cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the final `.ci/run` of this release | `make mutants` |
 
-The layout build after `make synth-pnr` on the final RTL of this release, before
-placement, is below. The run took 10 minutes and at most 1.0 GB on the shared 8-core
+The layout build after `make synth-pnr` on the RTL before the third review of the RTL
+(see *Design review*), before placement, is below. The fixes of that review changed
+`gd_cfg` and `gd_est`, and no synthesis was run on them. The run took 10 minutes and at most 1.0 GB on the shared 8-core
 machine. A second run of the same RTL, which `make gl-top` simulates, gave the same table
 and worst slack in 11.2 minutes and at most 1.35 GB with `NUM_CORES=2`. The same target
 before the `RANGE_CMD` hold of this release gave 231,968 cells and 35,745 flip-flops, and
@@ -348,7 +350,7 @@ power unit's report list to the write enable of a register-file macro of the bur
 assembly's report unit (+664.3 ps before the `RANGE_CMD` hold and +694.2 ps before the
 review fixes of the release before).
 
-The full-size build after `make synth` on the final RTL of this release is below, each
+The full-size build after `make synth` on the RTL before the third review is below, each
 port's units summed. These are pre-placement figures. The same target on the RTL of this
 release before its review fixes gave 1,024,999 cells and 144,921 flip-flops.
 
@@ -424,8 +426,8 @@ a test, a probe or by reasoning.
 - The calendar ONU sets of `gd_cfg` add `NUM_ONUS` flip-flops per port (1,024 at full
   size), and the ranging refusal adds a `NUM_ONUS`-to-1 multiplexer to the write path of
   `gd_cfg_port` and another to the window placement of `gd_qwin`. In the layout build
-  `gd_cfg` grew by 1,246 cells. In `make synth` of the full-size build on the final RTL of
-  this release it has 108,086 cells and 16,163 flip-flops, 9,550 cells and 1,160
+  `gd_cfg` grew by 1,246 cells. In `make synth` of the full-size build on the RTL before
+  the third review it has 108,086 cells and 16,163 flip-flops, 9,550 cells and 1,160
   flip-flops more than before the review fixes of this release.
 - The refusal of a queued ranging request at the head of the queue relies on the report
   plan waiting for the calendar of its boundary. An assertion checks this in simulation
@@ -533,7 +535,9 @@ a test, a probe or by reasoning.
   reaches a dropped map or a list of an earlier frame.
 - The tag check, the map drop, the ranging refusal and the frame number load are timed
   only before placement, in `make synth-pnr` of the layout build and `make synth` of the
-  full-size build, both on the final RTL of this release.
+  full-size build, both on the RTL before the third review. The fixes of that review
+  (a one-entry ranging register and a 2-bit done count per port in `gd_cfg`, and the
+  renumbering flag and the ahead flag of `gd_est`) were not synthesized.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
@@ -640,17 +644,17 @@ a test, a probe or by reasoning.
 - In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
   demand in some cycles, in the model and the RTL alike. The cause was not found. The
   runs use traffic-monitored allocs on their residue ports instead.
-- Six units have a finished layout, and all six met: `gd_alloc`, `gd_hint`, `gd_qwin`,
-  `gd_out`, `gd_rpt` and the wake intake (see *Layout*). The layouts of `gd_hint`,
-  `gd_qwin` and `gd_out` are of the RTL before the review fixes of the release before.
-  `gd_cal` and `gd_pwr` had reached their first pass of detailed routing and `gd_cfg`
-  clock-tree synthesis in earlier runs, and `gd_est` and `gd_burst` were not run. The
+- Six units have a finished layout, and all six met: `gd_alloc`, `gd_hint`, `gd_out`,
+  `gd_rpt` and the wake intake on their final RTL, and `gd_qwin` on the RTL before the
+  review fixes of the release before (see *Layout*). `gd_cal`, `gd_pwr` and `gd_qwin` had
+  reached their first pass of detailed routing on their final RTL when they were stopped,
+  `gd_cfg` has no layout of its final RTL, and `gd_est` and `gd_burst` were not run. The
   router of `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size
   can only be laid out alone. No run failed, but five units did not finish in the time.
   The whole block is timed only before placement, where the reset net from `gd_rst_sync`
   is one unbuffered net, so its recovery checks fail by far.
 - `make gl` and `make gl-top` (`main_full` and `main_small`) passed on netlists of the
-  final RTL of this release, with `gnt_tlast_o` gated with valid. `make gl` checks the
+  RTL before the third review, with `gnt_tlast_o` gated with valid. `make gl` checks the
   control outputs only through reset, the sweep and two register reads with every
   stream input quiet, so an unknown that only traffic reaches is not looked for at gate
   level. The `gd_out` layout above is of the gated RTL.
