@@ -105,21 +105,21 @@ the runs of `make test` write. The top-level tests run longest first, each in a 
 of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness.
 
 The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
-release with an empty HOME, on two cores of the 8-core machine (`taskset -c 0,1`, so
-`nproc` gave 2), while a layout, a synthesis and a gate-level simulation ran on the other
-six. That run took 6,656 s (110.9 minutes) from the start of `.ci/run`, 6,654 s of it in the
-checks, and its checks used 10,857 s of CPU time.
+release with an empty HOME, on all eight cores of the 8-core machine (`nproc` gave 8),
+while two layouts ran beside it. That run took 1,843 s (30.7 minutes) from the start of
+`.ci/run`, 1,840 s of it in the checks, and its checks used 12,477 s of CPU time. No run
+on two cores was made on this release (see *Known issues*).
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 23 s (22 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 55 s (55 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 1,290 s (2,102 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 52 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,346 s (5,099 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 5,361 s (3,205 s CPU) for the 38 rows |
-| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 3 s (2 s CPU) after `make test` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 265 s (372 s CPU) |
-| `make ci` | the checks above, side by side, with the wall and CPU time of each | 6,654 s (10,857 s CPU) |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 45 s (42 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 94 s (71 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 470 s (2,483 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 52 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 1,366 s (5,960 s CPU) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 749 s (3,313 s CPU) for the 38 rows |
+| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 4 s (2 s CPU) after `make test` |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 354 s (606 s CPU) |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,840 s (12,477 s CPU) |
 | `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
@@ -291,7 +291,7 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 76 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the third review (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the third review (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -311,8 +311,8 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.1% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 72 holes | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 265 s in the final `.ci/run` on 2 cores. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.3% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 67 holes | `make coverage` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 354 s in the final `.ci/run`. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the final `.ci/run` of this release | `make mutants` |
 
 The layout build after `make synth-pnr` on the RTL before the third review of the RTL
@@ -560,7 +560,7 @@ a test, a probe or by reasoning.
   return of every parked entry of a port after a commit copy wrote a parked entry, the
   wait limit of the generation requests of `gd_est`, a map dropped at assembly with the
   map RAM skipping its pieces, the dropped-map marker of `gd_out_emit` (reached only by
-  `make test-out`, which counts no coverage), a commit copy owed while another runs, and
+  `make test-out`, which counts no coverage), and
   a discovery countdown above a period that a commit shortened. `c_calendar_grant_beside_window` does
   not tell a hinted low-latency grant from a fixed-interval one.
 - The hint proof of `make formal` assumes that each port's epoch equals its map frame,
@@ -694,15 +694,19 @@ a test, a probe or by reasoning.
   evaluation, in the code that Verilator generates to sample the concurrent assertions,
   so the coverage runs stay on the four-port coverage harness. The cause was not found.
 - The CPU time target of CI is missed after two attempts, with a best figure of 10,857 s
-  against at most 10,000 s, measured in the final `.ci/run` on 2 cores (`taskset -c 0,1`),
-  which took 6,656 s (110.9 minutes), within the 120 minutes of CI. The largest parts are
-  `make test` (5,099 s), `make mutants` (3,205 s, with 798 s of row time for the eqy proof of M039) and
-  the builds of the models (2,102 s). The run shared the machine with a layout, a
-  synthesis and a gate-level simulation on the other six cores, which may have added to
-  the CPU time through the shared memory and caches. The target of 30 minutes on the
-  8-core machine was last measured on the release before (2,177 s, missed). The run
-  left 9 minutes of the 120, so a slower 2-core machine or a few more tests would pass
-  the limit of CI.
+  against at most 10,000 s, measured on the release before in a `.ci/run` on 2 cores
+  (`taskset -c 0,1`), which took 6,656 s (110.9 minutes) and left 9 minutes of the 120 of
+  CI. Since then the M039 proof runs signal correspondence ahead of PDR and each mutant
+  tree holds a copy of the testbenches, which measured apart saved about 570 s of CPU
+  time, and this release added ten top-level tests of about 480 s of CPU time together
+  and builds the harnesses without link-time optimization without vectorizing. The final
+  `.ci/run` of this release ran on all eight cores while two layouts ran, in 1,843 s
+  (30.7 minutes, against the target of 30) and 12,477 s of CPU time (`make test` 5,960 s,
+  `make mutants` 3,313 s with 331 s for M039, model builds 2,483 s), more than the
+  10,857 s of the two-core run. The loaded machine shares its cores' caches and
+  hyperthreads, so the two figures were not measured under the same conditions, but no
+  `.ci/run` on two cores was made on this release, so it is not shown that one fits in
+  the 120 minutes of CI.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier.
