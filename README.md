@@ -693,6 +693,12 @@ a test, a probe or by reasoning.
 - The two-port harness built with coverage stops with a segmentation fault in its first
   evaluation, in the code that Verilator generates to sample the concurrent assertions,
   so the coverage runs stay on the four-port coverage harness. The cause was not found.
+  The two-port harness without coverage stopped the same way once the fixes of the third
+  review were in, at a 16-byte aligned load that GCC's vectorizer had made of a member 8
+  bytes off that alignment. The harnesses built without link-time optimization (the
+  two-port harness and the mutant copies) are therefore compiled with
+  `-fno-tree-vectorize`, and every test passed again. Why the member is taken to be
+  aligned was not found, and the coverage build was not tried with the option.
 - The CPU time target of CI is missed after two attempts, with a best figure of 10,857 s
   against at most 10,000 s, measured on the release before in a `.ci/run` on 2 cores
   (`taskset -c 0,1`), which took 6,656 s (110.9 minutes) and left 9 minutes of the 120 of
