@@ -317,6 +317,39 @@ the frame with the loaded number. The port is unlocked until the cycle in which 
 first frame starts, so a write whose response is first valid in that cycle or later is
 pending.
 
+Bit 17 of the port's ``STATUS`` register, ``frame_pending``, shows a pending write. It
+is a level, not a sticky bit, and a write to ``STATUS`` does not change it. A read
+returns the bit as it stands in its read cycle, the cycle after the one in which its
+address is accepted. A read of ``STATUS`` is never held, so a read whose address
+is accepted in cycle ``a`` returns the bit of cycle ``a + 1``.
+
+* For a write to a locked port whose response is first valid in cycle ``t``, the bit
+  reads 1 in every cycle from ``t + 1`` up to and including the cycle before the
+  boundary cycle of the boundary that takes the write. It reads 0 from that boundary
+  cycle on, unless a later write is pending.
+* When the boundary cycle is ``t + 1``, that boundary takes the write and the bit never
+  reads 1 for it.
+* At a boundary that holds the write because a window runs into the new cycle, the bit
+  reads 1 in the boundary cycle and after it, also for a write whose response is first
+  valid in the cycle before that boundary cycle. It reads 0 from the boundary cycle
+  of the next boundary, which takes the write.
+* A second write while the bit reads 1 keeps it at 1 without a break, and the boundary
+  that takes the last value clears it. A write whose response is first valid in the
+  boundary cycle that takes an earlier write waits for the next boundary, so the bit
+  reads 0 in that boundary cycle and 1 from the cycle after it.
+* A write to an unlocked port loads the number at once and never sets the bit. A write
+  whose response is first valid in the cycle in which the first frame starts, or later,
+  is pending and sets the bit as above.
+* A port whose rate is off shows the bit in the same way as a port whose rate is on.
+* The bit reads 0 after reset, and a reset drops a pending write. No register resets
+  one port, so nothing else clears the bit.
+
+A read whose address is accepted in or after the cycle in which the write's response is
+first valid, and which returns 0 in bit 17, shows that the boundary that takes the write
+has come. The frame that starts after that boundary
+has the written number. Between that boundary cycle and the frame start ``FRAME_NUM``
+still reads the number of the current frame.
+
 A read of ``FRAME_NUM`` returns the number of the current frame. It shows a written
 number from the start of the frame that takes it, and it never shows a pending write.
 
@@ -506,7 +539,7 @@ Offset   Name                   Access  Reset    Fields
 0x24     ``STALE``              shadow  6        [3:0] stale limit in frames (1 to 8)
 0x28     ``DISCOVERY``          shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
 0x2C     ``REPORT``             shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
-0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked
+0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked, [17] ``FRAME_NUM`` write pending (see *Loading the frame number*)
 0x34     ``PERIOD``             RO      53,125   [16:0] measured period P
 0x38     ``MAP_END``            RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
 0x3C     ``MIN_MARGIN``         RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
@@ -683,10 +716,11 @@ Two ranging results for one ranging grant                   The first one is app
 ``PWR_CMD`` written while settling, then ``PWR_STATE``      The read shows the command pending. The settling does not clear it.
 Post in the read cycle of an ``EQD_FIFO`` read              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
 Hint for a frame that a window would cover                  The hint is used. Low-latency slots are due in every frame, so the window never covers them.
-``FRAME_NUM`` write response valid in the boundary cycle    Taken at the next boundary, not this one.
+``FRAME_NUM`` write response valid in the boundary cycle    Taken at the next boundary, not this one. ``STATUS`` [17] reads 1 from the cycle after it.
+``FRAME_NUM`` write response valid before the boundary      Taken at that boundary unless a window into the new cycle holds it. When the response is first valid in the cycle before the boundary cycle, ``STATUS`` [17] never reads 1 for it.
 Two ``FRAME_NUM`` writes before a boundary                  The last one is taken.
-``FRAME_NUM`` write while the port is unlocked              Loaded at once. The first edge starts the loaded number.
-``FRAME_NUM`` write and a window into the new cycle         Held at that boundary and taken at the next one. No window of the new cycle runs into the cycle after it.
+``FRAME_NUM`` write while the port is unlocked              Loaded at once. The first edge starts the loaded number. ``STATUS`` [17] stays 0.
+``FRAME_NUM`` write and a window into the new cycle         Held at that boundary and taken at the next one. No window of the new cycle runs into the cycle after it. ``STATUS`` [17] reads 1 until the boundary cycle of the next boundary.
 ``FRAME_NUM`` write between a window placement and its map  Taken at the next boundary, so the map carries the number that the placement used, and the result matches.
 Hint accepted while a ``FRAME_NUM`` write is pending        Judged with the map frame before the renumbering and used in the frame that it names in that numbering.
 Stored hint and a renumbering before its frame              Used in the frame it was accepted for, which then has another number.
