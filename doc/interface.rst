@@ -346,9 +346,9 @@ is accepted in cycle ``a`` returns the bit of cycle ``a + 1``.
 
 A read whose address is accepted in or after the cycle in which the write's response is
 first valid, and which returns 0 in bit 17, shows that the boundary that takes the write
-has come. The frame that starts after that boundary
-has the written number. Between that boundary cycle and the frame start ``FRAME_NUM``
-still reads the number of the current frame.
+has come. The frame that starts after that boundary has the written number. Between
+that boundary cycle and the frame start ``FRAME_NUM`` still reads the number of the
+current frame.
 
 A read of ``FRAME_NUM`` returns the number of the current frame. It shows a written
 number from the start of the frame that takes it, and it never shows a pending write.

@@ -94,8 +94,9 @@ result, and it is applied or refused at that boundary.
 ``port_cfg_t.window_words``, and a write that sets it to 0 gets SLVERR like the other
 range checks of the port registers. A ``FRAME_NUM`` write gives a
 ``frame_load_o`` pulse with ``frame_load_value_o`` in the cycle in which its write
-response is first valid, and ``gd_out`` decides when the number is taken. Each bit of ``port_evt_i`` is a
-pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
+response is first valid, and ``gd_out`` decides when the number is taken. ``STATUS``
+[17] reads ``frame_pending_i``, the pending register of ``gd_out``. Each bit of
+``port_evt_i`` is a pulse that sets its status bit and increments its counter by one. A ``PWR_CMD`` write
 gives a ``pwr_cmd_o`` pulse to the port's ``gd_pwr`` in the cycle before its write
 response is valid, and ``PWR_STATE`` reads ``pwr_status_i`` of the selected ONU. A read
 of ``PWR_STATE`` is held before it starts while ``pwr_status_valid_i`` of its port is
@@ -176,7 +177,7 @@ value. In the cycle before a boundary cycle (the cycle that computes the boundar
 the pending value, or the value of a pulse in that same cycle, becomes the
 ``map_frame`` of that boundary and is armed for the next frame start, which loads it
 into ``frame_num_o``. A pending value is held at a boundary while ``win_spill_i`` is
-high, and ``frame_pending_o`` shows the pending register to ``gd_qwin``.
+high, and ``frame_pending_o`` shows the pending register to ``gd_qwin`` and ``gd_cfg``.
 
 ===================  ====  ==============================================================
 Port                 Dir   Use

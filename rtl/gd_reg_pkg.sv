@@ -162,6 +162,8 @@ package gd_reg_pkg;
   localparam int unsigned PortStatusRangeRefusedW = 1;
   localparam int unsigned PortStatusLockedLsb = 16;
   localparam int unsigned PortStatusLockedW = 1;
+  localparam int unsigned PortStatusFramePendingLsb = 17;
+  localparam int unsigned PortStatusFramePendingW = 1;
   localparam int unsigned PeriodValueLsb = 0;
   localparam int unsigned PeriodValueW = 17;
   localparam int unsigned MapEndCyclesLsb = 0;

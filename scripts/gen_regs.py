@@ -54,7 +54,7 @@ PORT_REGS = [
                               ("BAD_TAG", 6, 1), ("BAD_TYPE", 7, 1),
                               ("RANGING_DROPPED", 8, 1), ("WINDOW_SKIPPED", 9, 1),
                               ("EQD_LOST", 10, 1), ("RANGE_REFUSED", 11, 1),
-                              ("LOCKED", 16, 1)]),
+                              ("LOCKED", 16, 1), ("FRAME_PENDING", 17, 1)]),
     ("PERIOD", 0x34, 53125, [("VALUE", 0, 17)]),
     ("MAP_END", 0x38, 0, [("CYCLES", 0, 17)]),
     ("MIN_MARGIN", 0x3C, 0x1FFFF, [("CYCLES", 0, 17)]),

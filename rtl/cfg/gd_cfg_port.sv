@@ -27,6 +27,7 @@ module gd_cfg_port
   output port_cfg_t                 port_cfg_o,
   output logic                      frame_load_o,
   input  frame_t                    frame_num_i,
+  input  logic                      frame_pending_i,
   input  port_evt_t                 port_evt_i,
   input  logic                      sync_locked_i,
   input  period_t                   sync_period_i,
@@ -551,8 +552,9 @@ module gd_cfg_port
         rd_data_o[ReportWindowLsb+:ReportWindowW] = shadow_q.window_words;
       end
       OffPortStatus: begin
-        rd_data_o[StickyBits-1:0]      = status_q;
-        rd_data_o[PortStatusLockedLsb] = sync_locked_i;
+        rd_data_o[StickyBits-1:0]            = status_q;
+        rd_data_o[PortStatusLockedLsb]       = sync_locked_i;
+        rd_data_o[PortStatusFramePendingLsb] = frame_pending_i;
       end
       OffPeriod:    rd_data_o[PeriodValueLsb+:PeriodValueW] = sync_period_i;
       OffMapEnd:    rd_data_o[MapEndCyclesLsb+:MapEndCyclesW] = map_end_i;
@@ -596,6 +598,44 @@ module gd_cfg_port
   `GD_ASSERT(a_reserved_cycle, active_q.cycle_len != cycle_len_e'(2'd3), clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_boundary_known, boundary_i, clk_i, rst_ni)
   `GD_ASSERT_KNOWN(a_events_known, port_evt_i, clk_i, rst_ni)
+
+  // Pending frame number checks
+`ifndef GD_NO_ASSERT
+  // Track a write pending or written in the last cycle, and one held at the last boundary
+  logic check_frame_write;
+  logic check_frame_before_q;
+  logic check_frame_held_q;
+
+  assign check_frame_write = frame_load_q & sync_locked_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_frame_before_q <= 1'b0;
+      check_frame_held_q   <= 1'b0;
+    end else begin
+      check_frame_before_q <= frame_pending_i | check_frame_write;
+      if (boundary_i) begin
+        check_frame_held_q <= frame_pending_i;
+      end
+    end
+  end
+`endif
+
+  `GD_ASSERT(a_frame_pending_locked, frame_pending_i |-> sync_locked_i, clk_i, rst_ni)
+  `GD_ASSERT(a_frame_pending_after_write,
+             check_frame_write |=> (frame_pending_i || (boundary_i && !win_spill_i)), clk_i, rst_ni)
+  `GD_ASSERT(a_frame_pending_set_by_write, frame_pending_i |-> check_frame_before_q, clk_i, rst_ni)
+  `GD_ASSERT(a_frame_pending_cleared_at_boundary,
+             (check_frame_before_q && !frame_pending_i) |-> (boundary_i && !win_spill_i), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_frame_pending_taken, (boundary_i && !win_spill_i) |-> !frame_pending_i, clk_i,
+             rst_ni)
+  `GD_ASSERT(a_frame_pending_held,
+             (boundary_i && win_spill_i && check_frame_before_q) |-> frame_pending_i, clk_i, rst_ni)
+  `GD_ASSERT(a_frame_held_taken_next, (boundary_i && check_frame_held_q) |-> !frame_pending_i,
+             clk_i, rst_ni)
+  `GD_COVER(c_frame_pending_read, rd_en_i && (rd_offset_i == OffPortStatus) && frame_pending_i,
+            clk_i, rst_ni)
 
   // Ranging refusal checks
   `GD_ASSERT(a_refused_not_queued, range_refused |-> !range_cmd_valid_o && wr_error_o, clk_i,

@@ -257,6 +257,7 @@ module gd_top
     .frame_load_o      (frame_load),
     .frame_load_value_o(frame_load_value),
     .frame_num_i       (frame_num),
+    .frame_pending_i   (frame_pending),
     .port_evt_i        (port_evt),
     .sync_locked_i     (sync_locked),
     .sync_period_i     (sync_period),
