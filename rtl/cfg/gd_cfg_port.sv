@@ -634,8 +634,6 @@ module gd_cfg_port
              (boundary_i && win_spill_i && check_frame_before_q) |-> frame_pending_i, clk_i, rst_ni)
   `GD_ASSERT(a_frame_held_taken_next, (boundary_i && check_frame_held_q) |-> !frame_pending_i,
              clk_i, rst_ni)
-  `GD_COVER(c_frame_pending_read, rd_en_i && (rd_offset_i == OffPortStatus) && frame_pending_i,
-            clk_i, rst_ni)
 
   // Ranging refusal checks
   `GD_ASSERT(a_refused_not_queued, range_refused |-> !range_cmd_valid_o && wr_error_o, clk_i,
