@@ -32,6 +32,13 @@ constexpr unsigned kRangeCmd = 0x188;
 constexpr uint32_t kStatusRangeRefused = 1u << 11;
 constexpr uint32_t kIrqRangeRefused = 1u << 7;
 
+// Port 0 registers and frame event bits of the pending frame number
+constexpr unsigned kFrameNum = 0x108;
+constexpr unsigned kStale = 0x124;
+constexpr uint32_t kStatusLocked = 1u << 16;
+constexpr uint32_t kStatusFramePending = 1u << 17;
+constexpr uint64_t kEvtBoundary = (1ull << 50) | (1ull << 49);
+
 struct Onu {
   bool valid = false;
   unsigned profile = 0;
@@ -76,6 +83,7 @@ class Bench {
     top->init_done_i = 0;
     top->frame_evt_i = 0;
     top->frame_num_i = 0;
+    top->frame_pending_i = 0;
     top->port_evt_i = 0;
     top->sync_locked_i = 0;
     top->sync_period_i = 0;
@@ -479,6 +487,137 @@ class Bench {
     }
   }
 
+  // FRAME_NUM writes, boundaries and STATUS reads at random cycles, with frame_pending_i
+  // driven by the rule of the interface specification for the pending register of gd_out.
+  // The load pulse must come in the cycle in which a FRAME_NUM response is first valid, and
+  // every STATUS read must return in bit 17 the pending input of its read cycle, the cycle
+  // after the one in which its address is accepted.
+  void frame_pending() {
+    std::mt19937_64 gen(29);
+    const int cycles = 40000;
+    const int lock_at = 1500;
+    std::vector<bool> pend(cycles + 2, false);
+    bool pend_q = false;
+    bool load_q = false;
+    bool locked_q = false;
+    bool held = false;
+    int next_boundary = lock_at + 40;
+    bool spill = false;
+    bool writing = false;
+    bool frame_write = false;
+    bool response_seen = false;
+    bool reading = false;
+    int read_accept = -1;
+    std::printf("cfg_cal: %d cycles of FRAME_NUM writes, boundaries and STATUS reads, locked from cycle %d\n",
+                cycles, lock_at);
+    top->s_axil_bready_i = 1;
+    top->s_axil_rready_i = 1;
+    unsigned reads = 0;
+    unsigned reads_changed_before = 0;
+    unsigned reads_changed_after = 0;
+    unsigned taken_unseen = 0;
+    unsigned in_boundary = 0;
+    unsigned holds = 0;
+    unsigned unlocked_loads = 0;
+    unsigned loads = 0;
+    for (int c = 0; c < cycles; c++) {
+      // Place the boundary and its spill, and keep the spill steady from the cycle before
+      const bool locked = c >= lock_at;
+      const bool boundary = locked && c == next_boundary;
+      top->win_spill_i = (c == next_boundary - 1 || boundary) && spill;
+      top->frame_evt_i = boundary ? kEvtBoundary : 0;
+      top->sync_locked_i = locked;
+
+      // Step the pending register of gd_out
+      const bool unseen = load_q && locked_q && !pend_q;
+      pend_q = (pend_q || (load_q && locked_q)) && !(boundary && !spill);
+      pend[c] = pend_q;
+      top->frame_pending_i = pend_q;
+      if (boundary) {
+        holds += pend_q;
+        taken_unseen += unseen && !spill;
+        held = pend_q;
+        next_boundary = c + 8 + int(gen() % 60);
+        // A held write is taken at the next boundary, so that boundary has no spill
+        spill = !held && gen() % 3 == 0;
+      }
+
+      // Issue a write, a FRAME_NUM one most of the time
+      if (!writing && gen() % 16 == 0) {
+        frame_write = gen() % 5 != 0;
+        top->s_axil_awaddr_i = frame_write ? kFrameNum : kStale;
+        top->s_axil_wdata_i = frame_write ? uint32_t(gen() & 0xFFFF) : 6u;
+        top->s_axil_wstrb_i = 0xF;
+        top->s_axil_awvalid_i = 1;
+        top->s_axil_wvalid_i = 1;
+        writing = true;
+        response_seen = false;
+      }
+      if (!reading && gen() % 2 == 0) {
+        top->s_axil_araddr_i = kPortStatus;
+        top->s_axil_arvalid_i = 1;
+        reading = true;
+      }
+      top->eval();
+
+      // Check the load pulse against the first valid cycle of the response
+      const bool first_response = writing && top->s_axil_bvalid_o && !response_seen;
+      const bool expect_load = first_response && frame_write;
+      if (bool(top->frame_load_o & 1) != expect_load) {
+        fail(std::string("frame_load_o ") + (expect_load ? "missing in" : "outside") +
+             " the first response cycle of a FRAME_NUM write");
+      }
+      if (expect_load) {
+        loads++;
+        if (!locked) unlocked_loads++;
+        if (locked && boundary) in_boundary++;
+      }
+      if (first_response) response_seen = true;
+      if (top->s_axil_bvalid_o && top->s_axil_bresp_o != 0) fail("a FRAME_NUM or STALE write got SLVERR");
+      const bool aw = top->s_axil_awready_o;
+      const bool w = top->s_axil_wready_o;
+      const bool b = top->s_axil_bvalid_o;
+
+      // Check a read against the pending input of its read cycle
+      const bool ar = top->s_axil_arvalid_i && top->s_axil_arready_o;
+      if (ar) read_accept = c;
+      if (top->s_axil_rvalid_o) {
+        const uint32_t data = top->s_axil_rdata_o;
+        const bool expect = pend[read_accept + 1];
+        if (bool(data & kStatusFramePending) != expect) {
+          fail("STATUS read accepted in case cycle " + std::to_string(read_accept) + " returned bit 17 " +
+               std::to_string((data >> 17) & 1) + ", pending input of its read cycle " + std::to_string(expect));
+        }
+        if (bool(data & kStatusLocked) != (read_accept + 1 >= lock_at)) fail("STATUS [16] does not follow the lock");
+        reads++;
+        reads_changed_before += pend[read_accept] != expect;
+        reads_changed_after += pend[read_accept + 2] != expect;
+        reading = false;
+      }
+      load_q = top->frame_load_o & 1;
+      locked_q = locked;
+      tick();
+      if (ar) top->s_axil_arvalid_i = 0;
+      if (aw) top->s_axil_awvalid_i = 0;
+      if (w) top->s_axil_wvalid_i = 0;
+      if (b) writing = false;
+    }
+    top->s_axil_bready_i = 0;
+    top->s_axil_rready_i = 0;
+    top->frame_evt_i = 0;
+    top->win_spill_i = 0;
+    std::printf("cfg_cal: %u FRAME_NUM loads, %u while unlocked, %u answered in a boundary cycle, %u taken at "
+                "the boundary after the response cycle, %u boundaries holding a write, %u STATUS reads, %u "
+                "with bit 17 changed from the cycle of the address, %u changed in the cycle after the read "
+                "cycle\n",
+                loads, unlocked_loads, in_boundary, taken_unseen, holds, reads, reads_changed_before,
+                reads_changed_after);
+    if (!unlocked_loads || !in_boundary || !taken_unseen || !holds || !reads_changed_before ||
+        !reads_changed_after) {
+      fail("a case of the pending frame number was not reached");
+    }
+  }
+
   std::mt19937_64 rng;
   std::mt19937_64 range_rng;
   std::unique_ptr<VerilatedContext> context;
@@ -503,9 +642,17 @@ int main(int argc, char** argv) {
   Bench bench(11);
   bool owed_case = false;
   bool profile_case = false;
+  bool frame_case = false;
   for (int i = 1; i < argc; i++) {
     owed_case |= std::string(argv[i]) == "+case=owed_done";
     profile_case |= std::string(argv[i]) == "+case=profile_behind_store";
+    frame_case |= std::string(argv[i]) == "+case=frame_pending";
+  }
+  if (frame_case) {
+    bench.frame_pending();
+    gd_cover::write(bench.context.get());
+    std::printf("cfg_cal: PASS, STATUS bit 17 showed the pending frame number input in every read cycle\n");
+    return 0;
   }
   if (profile_case) {
     bench.profile_behind_store();
