@@ -668,6 +668,9 @@ Hint accepted in the snapshot cycle of its target frame     Dropped as late.
 Hint accepted in the cycle before that snapshot             Used in that frame.
 Hint stored, then a commit removes or moves its alloc       Dropped as stale at use. The entry gets its default size.
 Hint and the calendar copy of its port                      Judged against the old calendar in the boundary cycle, held until the copy ends after it.
+Hint accepted in the boundary cycle of a rate change        Judged with the old rate. When stored, it is discarded at that boundary, neither used nor counted.
+Stored hint and a rate change before its frame              Discarded at the boundary of the change, neither used nor counted.
+Stored hint and a map of its frame dropped at assembly      Used or dropped as stale by the calendar grants of its frame, and never used later.
 Wake request and sleep command pending at one snapshot      The wake wins and the command is dropped. A command written after that snapshot stays pending.
 Two power commands for one ONU before a boundary            The last one written replaces the earlier one.
 Wake request accepted in the last cycle before a snapshot   The ONU is awake from that snapshot and gets a grant in that frame.
@@ -807,10 +810,33 @@ low-latency entry for frame ``f`` is used when the entry is still used, still ho
 hint's alloc-ID, and its ``max_size`` is at least the hint's size. A stored hint that
 fails this check is dropped, counted in ``HINT_STALE`` and raises global event 5, and
 the entry gets its default size. The check covers every hint stored for frame ``f``,
-also one whose entry is no longer a used low-latency entry after a commit. Hints for a
-frame whose map is not assembled, because the port's rate is off, are neither used nor
-counted. A hint accepted in a cycle before the snapshot cycle of
-its target frame is in use for that frame. The ``hint`` stream holds ``tready`` low
+also one whose entry is no longer a used low-latency entry after a commit. A hint
+accepted in a cycle before the snapshot cycle of its target frame is in use for that
+frame.
+
+A stored hint serves the map of its own frame and no other. The port builds the
+calendar grants of a frame at every snapshot while its rate is on, also for a frame of
+a DBA cycle whose job is skipped and for a map that is later dropped at assembly or
+missed at its deadline. That step takes each stored hint of the frame out of the store,
+whether it is used or dropped as stale, so it is never used or counted again, also not
+when the frame numbers wrap. The port builds the grants of a frame before its next
+snapshot when it keeps the timing rules. When it builds them more than a frame late,
+which needs jobs outside the timing rules (see *Cycle without a job*), a hint for the
+same entry and the frame 16 frames later may replace the frame's hint first, and the
+replaced hint is then neither used nor counted.
+
+At the boundary at which an applied commit changes the port's rate, to off, from off or
+between 2.5G and 10G, the port discards all of its stored hints. Every hint of the port
+accepted in or before that boundary cycle is discarded, also one accepted in the
+boundary cycle itself, which is judged with the old rate. None of them is used in the
+frame that the boundary closes or in any later frame. A discarded hint is counted in no
+register and raises no event. The ``hint`` stream holds ``tready`` low from the cycle
+after the boundary until the port's calendar copy has ended, so the next hint of the
+port is judged with the new rate. While the rate is off, every hint of the port is
+dropped as unknown. A port whose rate is off therefore holds no stored hint, and a hint
+is never used after its port's rate went off or changed, whether or not its frame had a
+map. A commit that keeps the rate discards nothing, and its stored hints are checked at
+use as above. The ``hint`` stream holds ``tready`` low
 while the logic behind it is in reset, and from the cycle after a boundary at which a
 commit of any port applies until that port's calendar copy has ended, so no hint is
 judged against a calendar that is being copied. A hint accepted in the boundary cycle

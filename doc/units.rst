@@ -407,23 +407,46 @@ store word and the entry RAM word of that slot's entry. The initialization sweep
 writes an empty calendar, so a walk before the first copy sends only the end beat.
 
 The hint store has one word per calendar entry and target epoch modulo 16. A word holds
-a valid bit, the alloc-ID, the full target epoch and the size. The target epoch is the
+the alloc-ID, the full target epoch and the size, and a flag per word in flops says
+that the word holds a hint that has not been taken yet. The target epoch is the
 ``epoch`` of the snapshot that closes the hint's frame, so a renumbering does not move a
-stored hint to another frame. The store is cleared by
-an initialization sweep after reset, and the block reports initialization done only
-after it.
+stored hint to another frame. A hint write sets its word's flag. The RAM is cleared by
+an initialization sweep after reset, the flags are reset, and the block reports
+initialization done only after the sweep.
 
 At each snapshot of a port whose rate is on, ``gd_cal`` walks the 64 entries of the map
 frame ``f`` in map order, starting at least 8 cycles after the snapshot cycle and after
 any running copy. The snapshot queues the epoch ``e`` and the low 4 bits of ``f``, which
 decide the due periodic entries. The walk reads the store word of every entry for
-``e``. A word that is valid and whose target epoch is ``e`` is used when its entry is a used low-latency entry with the
+``e``. A word whose flag is set and whose target epoch is ``e`` is used when its entry is a used low-latency entry with the
 same alloc-ID and a ``max_size`` of at least its size. Otherwise it is dropped as stale
-and ``hint_stale_o`` pulses. The walk sends the frame's calendar grants to ``gd_burst``
+and ``hint_stale_o`` pulses. Either way the walk clears the word's flag in the cycle
+after the read, unless a hint write to the same word comes in the cycle of the read or
+the cycle after. Such a write, and a set flag on a word whose target epoch is not
+``e``, belong to the hint for epoch ``e + 16``. They occur only when the walk runs more
+than a frame after its snapshot, and the flag is kept for that epoch. The walk sends the frame's calendar grants to ``gd_burst``
 on ``cal_grant_o`` in map order, followed by one beat that ends the list, which it sends
 also when the frame has no calendar grant.
 Each walk request keeps the frame tag of its snapshot, and every beat of the list, the
 end beat included, carries it in ``cal_grant_t.frame_tag``.
+
+In the cycle in which ``port_cfg_i.rate`` differs from its value in the cycle before,
+which is the cycle after the boundary cycle ``B`` of an applied commit that changes the
+rate, and in the cycle after it, the walk clears every flag of the store, and a hint
+write in those two cycles sets no flag. Those writes carry the hints accepted in cycles
+``B - 1`` and ``B``, and ``gd_hint`` accepts no hint from ``B + 1`` until the copy has
+ended. The walk of the frame that ``B`` closes starts after the copy, so it finds no
+flag set before the change. While the rate is off, ``gd_hint`` stores no hint of the
+port, so a snapshot whose walk is skipped has no flag to clear.
+
+The flags sit in flops because the store needs two clears that a 1R1W RAM cannot give
+while it takes a hint write in any cycle: one word at a time in the walk, and the whole
+port in one cycle. The walk reads every entry of every frame of a port whose rate is on,
+also in a cycle whose job is skipped and for a map that is later dropped at assembly,
+so every hint leaves the store in the walk of its own frame. A clear of the passed
+residue at each snapshot would also clear the hint for 16 frames later when a walk runs
+late, and a whole-store clear at a rate change alone would keep the hints of walked
+frames until the epoch wraps. The flags cost 1,024 flops per port.
 
 ``gd_burst`` takes one list for each map that it sends, before the map header. It drops
 the calendar grants of an ONU whose bit of ``onu_awake_i`` is 0, without moving any
