@@ -49,7 +49,6 @@ module gd_cal_walk
   localparam int unsigned PosW = CalIdxW + 1;
 
   typedef struct packed {
-    logic      valid;
     alloc_id_t alloc_id;
     epoch_t    target_epoch;
     words_t    size;
@@ -61,6 +60,7 @@ module gd_cal_walk
   } walk_request_t;
 
   typedef logic [StoreAddrW-1:0] store_addr_t;
+  typedef logic [SlotW-1:0] slot_t;
   typedef logic [PosW-1:0] pos_t;
 
   // Clear the store after reset
@@ -91,10 +91,48 @@ module gd_cal_walk
     store_wdata = '0;
     if (!init_active_q) begin
       store_waddr              = {hint_write_i.entry, hint_write_i.target_epoch[SlotW-1:0]};
-      store_wdata.valid        = 1'b1;
       store_wdata.alloc_id     = hint_write_i.alloc_id;
       store_wdata.target_epoch = hint_write_i.target_epoch;
       store_wdata.size         = hint_write_i.size;
+    end
+  end
+
+  // Discard every hint in the first cycle of a new rate and in the cycle after it, so that
+  // the writes of the hints accepted up to the boundary cycle set no flag
+  rate_e rate_q;
+  logic  discard_q;
+  logic  discard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q    <= RateOff;
+      discard_q <= 1'b0;
+    end else begin
+      rate_q    <= port_cfg_i.rate;
+      discard_q <= (port_cfg_i.rate != rate_q);
+    end
+  end
+
+  assign discard = (port_cfg_i.rate != rate_q) || discard_q;
+
+  // Hint flags, one per store word, set by a write and cleared when the walk takes the hint
+  logic     [StoreSlots-1:0][CalEntries-1:0] flag_q;
+  logic                                      take;
+  slot_t                                     take_slot;
+  cal_idx_t                                  take_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= '0;
+    end else if (discard) begin
+      flag_q <= '0;
+    end else begin
+      if (take) begin
+        flag_q[take_slot][take_entry] <= 1'b0;
+      end
+      if (hint_write_valid_i) begin
+        flag_q[store_waddr[SlotW-1:0]][hint_write_i.entry] <= 1'b1;
+      end
     end
   end
 
@@ -191,6 +229,8 @@ module gd_cal_walk
   logic      w1_valid_q;
   logic      w1_last_q;
   cal_slot_t w1_slot_q;
+  logic      w1_flag_q;
+  logic      w1_rewritten_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +260,17 @@ module gd_cal_walk
   always_ff @(posedge clk_i) begin
     if (issue) begin
       w1_slot_q <= slot_i;
+    end
+  end
+
+  // Read the word's flag with it, and note a write to the word in the read cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w1_flag_q      <= 1'b0;
+      w1_rewritten_q <= 1'b0;
+    end else if (issue) begin
+      w1_flag_q      <= flag_q[store_raddr[SlotW-1:0]][issue_entry];
+      w1_rewritten_q <= store_write && (store_waddr == store_raddr);
     end
   end
 
@@ -254,7 +305,7 @@ module gd_cal_walk
                       port_cfg_i.profile[slot.profile] : '0;
   assign used = ~slot.rank.unused;
   assign is_ll = used && (slot.rank.cal_class == CalLowLatency);
-  assign hint_here = store_rdata.valid && (store_rdata.target_epoch == epoch_q);
+  assign hint_here = w1_flag_q && (store_rdata.target_epoch == epoch_q);
   assign hint_good  = hint_here && is_ll && (store_rdata.alloc_id == alloc_id) &&
                       (store_rdata.size <= slot.size);
   assign phase_mask = CalEntryPhaseW'((5'd1 << slot.rank.interval) - 5'd1);
@@ -270,7 +321,13 @@ module gd_cal_walk
     end
   end
 
-  assign grant = w1_valid_q && due && (size != '0);
+  assign grant      = w1_valid_q && due && (size != '0);
+
+  // Take the hint out of the store. A write to its word since the read is for the epoch
+  // 16 frames later and keeps its flag.
+  assign take       = w1_valid_q && hint_here && !w1_rewritten_q;
+  assign take_slot  = epoch_q[SlotW-1:0];
+  assign take_entry = slot.entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,5 +504,82 @@ module gd_cal_walk
   `GD_ASSERT(a_entry_used, w1_valid_q |-> (entry_i.used == used), clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_grant_stable, cal_grant_valid_o, cal_grant_ready_i, cal_grant_o, clk_i,
                        rst_ni)
+
+  // Hint store checks
+  `GD_ASSERT(a_write_while_on, hint_write_valid_i |-> (port_cfg_i.rate != RateOff) || discard,
+             clk_i, rst_ni)
+  `GD_ASSERT(a_off_empty, (port_cfg_i.rate == RateOff) && !discard |-> (flag_q == '0), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_take_here, take |-> (store_rdata.target_epoch == epoch_q), clk_i, rst_ni)
+
+`ifndef GD_NO_ASSERT
+  // Extend the epochs past their wrap, and count the discards
+  localparam int unsigned CheckW = 32;
+
+  typedef logic [CheckW-1:0] check_count_t;
+
+  check_count_t                  check_epoch_q;
+  check_count_t                  check_epoch_next;
+  check_count_t                  check_walk_epoch_q;
+  check_count_t                  check_discards_q;
+  check_count_t                  check_target_q        [StoreDepth];
+  check_count_t                  check_write_discards_q[StoreDepth];
+  logic         [CalEntries-1:0] check_seen_q;
+
+  always_comb begin
+    check_epoch_next = {check_epoch_q[CheckW-1:EpochW], frame_evt_i.epoch};
+    if (frame_evt_i.epoch < check_epoch_q[EpochW-1:0]) begin
+      check_epoch_next = check_epoch_next + (CheckW'(1) << EpochW);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_epoch_q      <= '0;
+      check_walk_epoch_q <= '0;
+      check_discards_q   <= '0;
+      check_seen_q       <= '0;
+    end else begin
+      if (frame_evt_i.snapshot) begin
+        check_epoch_q <= check_epoch_next;
+      end
+      if (walk_begin) begin
+        check_walk_epoch_q <= check_epoch_q - CheckW'(epoch_t'(check_epoch_q[EpochW-1:0] -
+                                                               request.epoch));
+      end
+      if (discard_q) begin
+        check_discards_q <= check_discards_q + 1'b1;
+      end
+      if (walk_begin) begin
+        check_seen_q <= '0;
+      end else if (w1_valid_q) begin
+        check_seen_q[slot.entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Stamp each write with its target epoch past the wrap and the discards before it
+  always_ff @(posedge clk_i) begin
+    if (hint_write_valid_i) begin
+      check_target_q[store_waddr] <= check_epoch_q + CheckW'(epoch_t'(hint_write_i.target_epoch -
+                                                                       check_epoch_q[EpochW-1:0]));
+      check_write_discards_q[store_waddr] <= check_discards_q;
+    end
+  end
+
+  // A hint is taken only in the walk of its own frame, and only when written after the last
+  // discard
+  `GD_ASSERT(a_take_own_frame,
+             take |-> (check_target_q[{take_entry, take_slot}] == check_walk_epoch_q), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_take_after_discard,
+             take |-> (check_write_discards_q[{take_entry, take_slot}] == check_discards_q), clk_i,
+             rst_ni)
+
+  // Every walk reads the word of every entry
+  `GD_ASSERT(a_walk_every_entry,
+             w1_valid_q && w1_last_q |-> ((check_seen_q | (CalEntries'(1) << slot.entry)) == '1),
+             clk_i, rst_ni)
+`endif
 
 endmodule
