@@ -268,12 +268,15 @@ class Bench {
       }
     }
     for (int i = 0; i < kEntries; i++) {
-      const Hint& h = store[i][epoch % 16];
+      Hint& h = store[i][epoch % 16];
       if (!h.valid || h.target != epoch) continue;
       const Entry& e = cal[i];
       const bool good = e.used && e.cls == kClassLowLatency && h.alloc_id == e.alloc_id &&
                         h.size <= e.max;
       if (!good) stale_expect++;
+      // The walk of its frame takes the hint out of the store
+      h.valid = false;
+      hint_uses += good ? 1u : 0u;
     }
 
     set_bits(top->frame_evt_i, 32, 16, f);
@@ -327,6 +330,60 @@ class Bench {
     stales += unsigned(stale);
   }
 
+  // Change the port's rate, which discards every stored hint
+  void set_rate(unsigned rate) {
+    if (rate != port_rate) {
+      for (auto& row : store) {
+        for (auto& h : row) h.valid = false;
+      }
+    }
+    port_rate = rate;
+    set_bits(top->port_cfg_i, 146, 2, rate);
+    for (int i = 0; i < 4; i++) tick();
+  }
+
+  // Pass the snapshot of a frame while the rate is off, which sends no list
+  void skip_frame(unsigned f) {
+    set_bits(top->frame_evt_i, 32, 16, f);
+    set_bits(top->frame_evt_i, 16, 16, epoch);
+    set_bits(top->frame_evt_i, 50, 1, 1);
+    tick();
+    set_bits(top->frame_evt_i, 50, 1, 0);
+    top->cal_grant_ready_i = 1;
+    for (int i = 0; i < 40; i++) {
+      top->eval();
+      if (top->cal_grant_valid_o) fail("a list in frame " + std::to_string(f) + " with the rate off");
+      if (top->hint_stale_o) fail("a stale hint in frame " + std::to_string(f) + " with the rate off");
+      tick();
+    }
+  }
+
+  // A calendar of 16 low-latency entries whose hints differ from their default sizes
+  void hint_calendar() {
+    for (int i = 0; i < kEntries; i++) {
+      Entry& e = cal[i];
+      e = Entry();
+      e.used = i < 16;
+      e.cls = kClassLowLatency;
+      e.alloc = unsigned(i);
+      e.alloc_id = 1000 + unsigned(i);
+      e.onu = unsigned(i / 4);
+      e.profile = unsigned(i % 3);
+      e.max = 200;
+      e.dflt = 7;
+    }
+  }
+
+  // Store a hint for every low-latency entry in each of the next 15 frames, the frame of the
+  // next snapshot included
+  void hints_ahead() {
+    for (int i = 0; i < 16; i++) {
+      for (unsigned ahead = 0; ahead < 15; ahead++) {
+        write_hint(i, ahead, cal[i].alloc_id, 20 + ahead + unsigned(i));
+      }
+    }
+  }
+
   void check_region() {
     for (int k = 0; k < 4; k++) {
       const unsigned got = unsigned(get_bits(top->dyn_start_o, 16 * unsigned(k), 16));
@@ -352,6 +409,8 @@ class Bench {
   uint64_t cycle = 0;
   unsigned epoch = 0x2345;
   unsigned round = 0;
+  unsigned port_rate = 2;
+  unsigned hint_uses = 0;
   size_t grants = 0;
   unsigned stales = 0;
 };
@@ -383,6 +442,56 @@ int main(int argc, char** argv) {
       bench.epoch = (bench.epoch + 1) & 0xFFFF;
     }
   }
+
+  // Stored hints never outlive their frame: walk each stored frame, then pass the rate off and
+  // on before the stored frames, and walk on until the epochs have wrapped past every one
+  bench.hint_calendar();
+  bench.copy(unsigned(rounds));
+  bench.place();
+  bench.check_region();
+  const unsigned wrap = 1u << 16;
+  for (int pass = 0; pass < 2; pass++) {
+    const unsigned uses_before = bench.hint_uses;
+    const unsigned first = bench.epoch;
+    bench.hints_ahead();
+    std::printf("cal: wrap pass %d: 240 hints stored for epochs %u to %u\n", pass, first,
+                (first + 14) & 0xFFFF);
+    unsigned walked = 0;
+    if (pass == 1) {
+      bench.frame(f);
+      f = (f + 1) & 0xFFFF;
+      bench.epoch = (bench.epoch + 1) & 0xFFFF;
+      walked++;
+      bench.set_rate(0);
+      for (int k = 0; k < 3; k++, walked++) {
+        bench.skip_frame(f);
+        f = (f + 1) & 0xFFFF;
+        bench.epoch = (bench.epoch + 1) & 0xFFFF;
+      }
+      bench.set_rate(2);
+      std::printf("cal: wrap pass %d: rate off for 3 frames and on again\n", pass);
+    }
+    for (; walked < wrap + 16; walked++) {
+      bench.frame(f);
+      f = (f + 1) & 0xFFFF;
+      bench.epoch = (bench.epoch + 1) & 0xFFFF;
+      if (walked == 15) {
+        std::printf("cal: wrap pass %d: %u hints used in their frames\n", pass,
+                    bench.hint_uses - uses_before);
+      }
+      if (walked % 16384 == 0 && walked > 0) {
+        std::printf("cal: wrap pass %d: %u frames walked\n", pass, walked);
+      }
+    }
+    const unsigned expect_uses = pass == 0 ? 240 : 16;
+    if (bench.hint_uses - uses_before != expect_uses) {
+      bench.fail("wrap pass " + std::to_string(pass) + ": " +
+                 std::to_string(bench.hint_uses - uses_before) + " hints used, expected " +
+                 std::to_string(expect_uses));
+    }
+    std::printf("cal: wrap pass %d: no hint used again after %u frames\n", pass, walked);
+  }
+
   gd_cover::write(bench.context.get());
   std::printf("cal: PASS, %d rounds, %zu calendar grants, %u stale hints\n", rounds, bench.grants,
               bench.stales);
