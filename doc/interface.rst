@@ -812,7 +812,11 @@ fails this check is dropped, counted in ``HINT_STALE`` and raises global event 5
 the entry gets its default size. The check covers every hint stored for frame ``f``,
 also one whose entry is no longer a used low-latency entry after a commit. A hint
 accepted in a cycle before the snapshot cycle of its target frame is in use for that
-frame.
+frame. The ``hint`` stream holds ``tready`` low while the logic behind it is in reset,
+and from the cycle after a boundary at which a commit of any port applies until that
+port's calendar copy has ended, so no hint is judged against a calendar that is being
+copied. A hint accepted in the boundary cycle itself is judged against the calendar
+before the copy.
 
 A stored hint serves the map of its own frame and no other. The port builds the
 calendar grants of a frame at every snapshot while its rate is on, also for a frame of
@@ -830,17 +834,12 @@ between 2.5G and 10G, the port discards all of its stored hints. Every hint of t
 accepted in or before that boundary cycle is discarded, also one accepted in the
 boundary cycle itself, which is judged with the old rate. None of them is used in the
 frame that the boundary closes or in any later frame. A discarded hint is counted in no
-register and raises no event. The ``hint`` stream holds ``tready`` low from the cycle
-after the boundary until the port's calendar copy has ended, so the next hint of the
-port is judged with the new rate. While the rate is off, every hint of the port is
-dropped as unknown. A port whose rate is off therefore holds no stored hint, and a hint
-is never used after its port's rate went off or changed, whether or not its frame had a
-map. A commit that keeps the rate discards nothing, and its stored hints are checked at
-use as above. The ``hint`` stream holds ``tready`` low
-while the logic behind it is in reset, and from the cycle after a boundary at which a
-commit of any port applies until that port's calendar copy has ended, so no hint is
-judged against a calendar that is being copied. A hint accepted in the boundary cycle
-itself is judged against the calendar before the copy.
+register and raises no event. The next hint of the port is accepted after the copy of
+that commit, as above, and is judged with the new rate. While the rate is off, every
+hint of the port is dropped as unknown. A port whose rate is off therefore holds no
+stored hint, and a hint is never used after its port's rate went off or changed, whether
+or not its frame had a map. A commit that keeps the rate discards nothing, and its
+stored hints are checked at use as above.
 
 The judgement uses the port's state in the cycle of acceptance alone: its map frame,
 whether its rate is off, and each calendar entry's alloc-ID and ``max_size``. A rate
