@@ -418,13 +418,14 @@ At each snapshot of a port whose rate is on, ``gd_cal`` walks the 64 entries of 
 frame ``f`` in map order, starting at least 8 cycles after the snapshot cycle and after
 any running copy. The snapshot queues the epoch ``e`` and the low 4 bits of ``f``, which
 decide the due periodic entries. The walk reads the store word of every entry for
-``e``. A word whose flag is set and whose target epoch is ``e`` is used when its entry is a used low-latency entry with the
-same alloc-ID and a ``max_size`` of at least its size. Otherwise it is dropped as stale
-and ``hint_stale_o`` pulses. Either way the walk clears the word's flag in the cycle
-after the read, unless a hint write to the same word comes in the cycle of the read or
-the cycle after. Such a write, and a set flag on a word whose target epoch is not
-``e``, belong to the hint for epoch ``e + 16``. They occur only when the walk runs more
-than a frame after its snapshot, and the flag is kept for that epoch. The walk sends the frame's calendar grants to ``gd_burst``
+``e``. A word whose flag is set and whose target epoch is ``e`` is used when its entry
+is a used low-latency entry with the same alloc-ID and a ``max_size`` of at least its
+size. Otherwise it is dropped as stale and ``hint_stale_o`` pulses. Either way the walk
+clears the word's flag in the cycle after the read, unless a hint write to the same word
+comes in the cycle of the read or the cycle after. Such a write, and a set flag on a
+word whose target epoch is not ``e``, belong to the hint for epoch ``e + 16``. They
+occur only when the walk runs more than a frame after its snapshot, and the flag is
+kept for that epoch. The walk sends the frame's calendar grants to ``gd_burst``
 on ``cal_grant_o`` in map order, followed by one beat that ends the list, which it sends
 also when the frame has no calendar grant.
 Each walk request keeps the frame tag of its snapshot, and every beat of the list, the
@@ -439,14 +440,21 @@ ended. The walk of the frame that ``B`` closes starts after the copy, so it find
 flag set before the change. While the rate is off, ``gd_hint`` stores no hint of the
 port, so a snapshot whose walk is skipped has no flag to clear.
 
-The flags sit in flops because the store needs two clears that a 1R1W RAM cannot give
-while it takes a hint write in any cycle: one word at a time in the walk, and the whole
-port in one cycle. The walk reads every entry of every frame of a port whose rate is on,
-also in a cycle whose job is skipped and for a map that is later dropped at assembly,
-so every hint leaves the store in the walk of its own frame. A clear of the passed
-residue at each snapshot would also clear the hint for 16 frames later when a walk runs
-late, and a whole-store clear at a rate change alone would keep the hints of walked
-frames until the epoch wraps. The flags cost 1,024 flops per port.
+The flags sit in flops because the store needs two kinds of clear that a 1R1W RAM
+cannot give while it takes a hint write in any cycle. The walk clears one word at a
+time, and a rate change clears the whole port in one cycle. The walk reads every entry
+of every frame of a port whose rate is on, also in a cycle whose job is skipped and for
+a map that is later dropped at assembly, so every hint leaves the store in the walk of
+its own frame. A clear of the passed residue at each snapshot would also clear the hint
+for 16 frames later when a walk runs late, and a whole-store clear at a rate change
+alone would keep the hints of walked frames until the epoch wraps. The flags cost 1,024
+flops per port.
+
+Assertions check that a walk reads the word of every entry, that the port writes no
+hint and holds no flag while its rate is off, and that a hint is taken only by the walk
+whose epoch, counted past the wrap, is the hint's target and only when it was written
+after the last discard. The last two use a count of the epochs and of the discards that
+the check keeps beside the design.
 
 ``gd_burst`` takes one list for each map that it sends, before the map header. It drops
 the calendar grants of an ONU whose bit of ``onu_awake_i`` is 0, without moving any
