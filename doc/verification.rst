@@ -374,6 +374,15 @@ and 20,000 random hints against views that change every cycle, with the frames
 renumbered at every 64th snapshot. The epoch of each port starts away from its frame
 number, so a store write that carries the frame number in place of the epoch fails.
 
+``test-cal-cal`` drives ``gd_cal`` with six random calendars of 20 frames each, random
+hints and renumbered frames, and compares every calendar list and stale pulse with the
+bench's own slot placement and hint store. It then stores a hint for each of 16
+low-latency entries in each of the next 15 frames, twice. The first time every hint is
+used in its frame, and the second time the rate goes off after the first of those
+frames and on again three frames later. Each time the bench walks on for 65,552 frames,
+past the epoch wrap of every stored frame, and fails when a hint is used or counted
+again. The bench runs for about 35 s.
+
 ``test-pwr`` drives ``gd_pwr`` with 64 ONUs behind the wake intake of a two-port block,
 through a small wrapper that flattens the package types. It plays the frame timing with
 short frames of 700 cycles, the commit copies with new port settings and ONU entries,
