@@ -343,10 +343,25 @@ assembles that frame's map and sends it to ``gd_out``. It raises
 ``port_evt_o.burst_shortened`` once for each alloc that lost words.
 
 The dynamic region starts ``ds(k)`` on ``dyn_start_i`` and the window grants on
-``win_plan_i`` come from ``gd_qwin``, which holds both from the window placement until the
-next boundary. The newest context follows both until the next boundary, so that a job
-whose records arrive after it, behind an allocator that waits on a blocked port, still
-packs with the regions of its own cycle. Packing and assembly read them from the context. A map holds the calendar grants, the planned
+``win_plan_i`` come from ``gd_qwin``, which marks the end of the window placement of each
+cycle with a ``place_done_i`` pulse. In the pulse cycle, every context that is held and
+has not taken its regions yet takes ``dyn_start_i`` and ``win_plan_i`` once. This is
+the context of the newest boundary, unless that boundary was skipped. The taken values
+do not change until the context is retired, so a job whose records arrive after the next
+boundary, behind an allocator that waits on a blocked port, still packs with the regions
+of its own cycle. Packing and assembly read them from the context only.
+
+``grant_rec_ready_o`` stays low for the job of a context that has not taken its
+regions, so the first record of a job is taken no earlier than the cycle after the
+pulse. The allocator starts a gather only while ``dyn_ready_o`` of ``gd_qwin`` is high,
+so at the top level the records of a job always come after the pulse and are not held.
+When they come first, as a bench can drive them, they wait on ``grant_rec_ready_o``
+and none is lost. A placement that ends only after the next boundary, which the
+allocator's ``a_job_in_cycle`` flags, is taken by every context still waiting for
+one, which is the placement that the late gather reads. ``a_record_after_place``
+checks that no record of a job is taken before its context has taken the regions, and
+``a_regions_held`` that taken regions and window grants do not change until the
+context is opened again. A map holds the calendar grants, the planned
 report grants, the window grant of the frame, the extra report slots and the dynamic
 grants in that order, which is ascending ``start`` order because the extra slots lie
 behind the window. The window grant has kind 3, profile 0, ``burst_first`` 1,
@@ -601,6 +616,7 @@ Port                      Dir  Type                 Meaning
 ``rep_start_o``           out  ``dyn_starts_t``     Report region starts ``rs(k)``, to ``gd_pwr``
 ``dyn_start_o``           out  ``dyn_starts_t``     Dynamic region starts ``ds(k)``
 ``dyn_ready_o``           out  logic                Windows placed, the allocation job may start
+``place_done_o``          out  logic                One-cycle pulse in the cycle in which ``dyn_ready_o`` rises, to ``gd_burst``
 ``win_plan_o``            out  ``win_plan_t``       Window grant of each frame of the cycle, to ``gd_burst``
 ``win_spill_o``           out  logic                A window of this cycle runs into the next cycle
 ``ranged_o``              out  logic                A ranging window is placed in this cycle, for ``ranged_onu_o``
@@ -659,7 +675,16 @@ spill is allowed by the due calendar slots, the next frame's report plan, or the
 cycle's commit. The search then takes the windows in order and tries one candidate
 frame a cycle, with only the taken and covered bits of the frames left to check. With
 ``N`` frames, ``dyn_ready_o`` rises at most ``N (N + 1) / 2 + 2N + 5`` cycles after
-``rep_ready_i``, 23 cycles for ``N = 4``. The commit bit and ``frame_pending_i`` are
+``rep_ready_i``, 23 cycles for ``N = 4``. ``place_done_o`` marks the end of the placement.
+It is high for one cycle, the first one in which ``dyn_ready_o`` is high after a
+boundary, and in that cycle the regions, the window plan, ``win_spill_o`` and
+``ranged_o`` already hold their final values for the cycle. A window that runs into the
+next frame or into the next cycle does not make the placement longer, since it only
+marks the frame that it runs into as covered or raises ``b(0)`` of the next cycle. The
+end of the placement is late only when the report plan is, after a calendar copy for
+example. A placement that has started ends before the next boundary cycle, which
+``a_place_before_boundary`` checks, and a placement that has not started by the next
+boundary gives no pulse. The commit bit and ``frame_pending_i`` are
 sampled in the cycle after the boundary, and either one keeps the windows of the cycle
 out of the next cycle. ``win_spill_o`` keeps the last cycle's value through the boundary
 cycle so that ``gd_cfg`` judges the held commit by it and ``gd_out`` the held
