@@ -17,6 +17,7 @@ module gd_burst
   input frame_evt_t  frame_evt_i,
   input dyn_starts_t dyn_start_i,
   input win_plan_t   win_plan_i,
+  input logic        place_done_i,
 
   // Grant records of the port's jobs
   input  grant_rec_t   [1:0] grant_rec_i,
@@ -85,6 +86,7 @@ module gd_burst
     logic                                       received;
     logic                                       placed;
     logic [MaxCycleFrames-1:0][PieceCountW-1:0] count;
+    logic                                       regions_taken;
     dyn_starts_t                                dyn_start;
     win_plan_t                                  win_plan;
   } ctx_t;
@@ -104,7 +106,7 @@ module gd_burst
   logic                                             open_cycle;
   logic                                             skip_cycle;
   logic                                             skipped_q;
-  logic                                             regions_open_q;
+  logic       [      CtxDepth-1:0]                  take_regions;
   logic                                             add_snapshot;
   logic       [       OnuIdxW-1:0]                  rotation_new;
   logic                                             job_skip;
@@ -178,15 +180,14 @@ module gd_burst
     end
   end
 
-  // Follow the regions of the newest cycle up to the next boundary. The window unit holds them
-  // from its placement until then, while the records of a job that waits behind a blocked port
-  // can arrive later, when the regions on the inputs belong to the next cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      regions_open_q <= 1'b0;
-    end else if (frame_evt_i.snapshot && frame_evt_i.boundary) begin
-      regions_open_q <= open_cycle;
-    end
+  // Take the regions at the end of the placement into every held context still without them.
+  // The records of a job that waits behind a blocked port can arrive after the next boundary,
+  // when the regions on the inputs belong to the next cycle.
+  for (genvar c = 0; c < CtxDepth; c++) begin : g_take
+    logic [CtxW-1:0] offset;
+
+    assign offset          = CtxW'(c) - head_idx;
+    assign take_regions[c] = place_done_i && (PtrW'(offset) < live) && !ctx_q[c].regions_taken;
   end
 
   assign job_open_o = open_cycle;
@@ -196,7 +197,7 @@ module gd_burst
   assign job_skip = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate == RateOff);
   assign job_advance = job_done | job_skip;
   assign job_open    = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate != RateOff) &
-                       ~job_ctx.received;
+                       job_ctx.regions_taken & ~job_ctx.received;
   assign job_drop = (pending == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,9 +236,12 @@ module gd_burst
         ctx_q[newest_idx].seen <= ctx_q[newest_idx].seen + 1'b1;
       end
 
-      if (regions_open_q) begin
-        ctx_q[newest_idx].dyn_start <= dyn_start_i;
-        ctx_q[newest_idx].win_plan  <= win_plan_i;
+      for (int c = 0; c < CtxDepth; c++) begin
+        if (take_regions[c]) begin
+          ctx_q[c].regions_taken <= 1'b1;
+          ctx_q[c].dyn_start     <= dyn_start_i;
+          ctx_q[c].win_plan      <= win_plan_i;
+        end
       end
       if (job_received) begin
         ctx_q[job_idx].received <= 1'b1;
@@ -409,7 +413,7 @@ module gd_burst
   // Context fields that one side does not read
   logic unused_ctx;
   assign unused_ctx = ^{job_ctx.frame_num[MaxCycleFrames-1:1], job_ctx.frame_tag, job_ctx.seen,
-                        job_ctx.placed,
+                        job_ctx.placed, head_ctx.regions_taken,
                         job_ctx.count, job_ctx.cfg.report_words, job_ctx.win_plan,
                         head_ctx.rotation, head_ctx.received};
 
@@ -429,6 +433,8 @@ module gd_burst
   `GD_ASSERT(a_retire_done, retire |-> (job_q != head_q), clk_i, rst_ni)
   `GD_ASSERT(a_placed_job, (placed || job_done) |-> (pending != '0), clk_i, rst_ni)
   `GD_ASSERT(a_no_skip_busy, job_skip |-> !job_done, clk_i, rst_ni)
+  `GD_ASSERT(a_record_after_place, grant_rec_ready_o && !job_drop |-> job_ctx.regions_taken, clk_i,
+             rst_ni)
   `GD_ASSERT_KNOWN(a_snapshot_known, frame_evt_i.snapshot, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_hist_stable, hist_wb_valid_o, hist_wb_ready_i, hist_wb_o, clk_i, rst_ni)
 
@@ -455,6 +461,40 @@ module gd_burst
   end
 
   `GD_ASSERT(a_regions_inside, job_received |-> regions_inside, clk_i, rst_ni)
+
+  // Records that wait for the end of the placement
+  logic record_waits;
+
+  assign record_waits = ((|grant_rec_valid_i) || grant_job_last_i) && (pending != '0) &&
+                        job_ctx.cfg_valid && (job_ctx.cfg.rate != RateOff) &&
+                        !job_ctx.regions_taken;
+
+  `GD_COVER(c_record_waits_place, record_waits, clk_i, rst_ni)
+
+  // Check that taken regions stay until the context is opened again. The last values are kept in
+  // flops of their own, because Verilator compared $past of a wire in this loop with the wrong
+  // context.
+  for (genvar c = 0; c < CtxDepth; c++) begin : g_regions_checks
+    logic                                             taken;
+    logic [$bits(dyn_starts_t)+$bits(win_plan_t)-1:0] regions;
+    logic                                             taken_last_q;
+    logic [$bits(dyn_starts_t)+$bits(win_plan_t)-1:0] regions_last_q;
+
+    assign taken   = ctx_q[c].regions_taken;
+    assign regions = {ctx_q[c].dyn_start, ctx_q[c].win_plan};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_last_q   <= 1'b0;
+        regions_last_q <= '0;
+      end else begin
+        taken_last_q   <= taken;
+        regions_last_q <= regions;
+      end
+    end
+
+    `GD_ASSERT(a_regions_held, taken && taken_last_q |-> (regions == regions_last_q), clk_i, rst_ni)
+  end
 `endif
 
 endmodule

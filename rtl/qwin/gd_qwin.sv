@@ -37,6 +37,7 @@ module gd_qwin
   output dyn_starts_t rep_start_o,
   output dyn_starts_t dyn_start_o,
   output logic        dyn_ready_o,
+  output logic        place_done_o,
   output win_plan_t   win_plan_o,
   output logic        win_spill_o,
 
@@ -122,6 +123,7 @@ module gd_qwin
     .rep_start_o     (rep_start_o),
     .dyn_start_o     (dyn_start_o),
     .dyn_ready_o     (dyn_ready_o),
+    .place_done_o    (place_done_o),
     .win_plan_o      (win_plan_o),
     .win_spill_o     (win_spill_o),
     .ranged_o        (ranged_o),

@@ -41,6 +41,7 @@ module gd_qwin_place
   output dyn_starts_t rep_start_o,
   output dyn_starts_t dyn_start_o,
   output logic        dyn_ready_o,
+  output logic        place_done_o,
   output win_plan_t   win_plan_o,
   output logic        win_spill_o,
 
@@ -323,6 +324,7 @@ module gd_qwin_place
 
   // Step the placement
   logic   ready_q;
+  logic   done_q;
   logic   spill_new_q;
   words_t spill_new_words_q;
 
@@ -333,9 +335,11 @@ module gd_qwin_place
       search_q      <= 1'b0;
       cand_q        <= '0;
       ready_q       <= 1'b0;
+      done_q        <= 1'b0;
       spill_q       <= 1'b0;
       spill_words_q <= '0;
     end else begin
+      done_q <= 1'b0;
       unique case (state_q)
         PlaceIdle: begin
         end
@@ -369,6 +373,7 @@ module gd_qwin_place
           if (!searching || place || skip) begin
             state_q <= PlaceIdle;
             ready_q <= 1'b1;
+            done_q <= 1'b1;
             spill_q <= spill_new_q || (place && !fit_q[cand] && cand_last);
             spill_words_q <= (place && !fit_q[cand] && cand_last) ? over_q[cand] :
                                                                    spill_new_words_q;
@@ -445,7 +450,10 @@ module gd_qwin_place
     end
   end
 
-  assign dyn_ready_o = ready_q && !(frame_evt_i.snapshot && frame_evt_i.boundary);
+  assign dyn_ready_o  = ready_q && !(frame_evt_i.snapshot && frame_evt_i.boundary);
+
+  // Mark the end of the placement in the first cycle of its regions
+  assign place_done_o = done_q && !(frame_evt_i.snapshot && frame_evt_i.boundary);
 
   // Events
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -494,6 +502,9 @@ module gd_qwin_place
     a_boundary_idle,
     frame_evt_i.snapshot && frame_evt_i.boundary |-> (state_q inside {PlaceIdle, PlaceWait}),
     clk_i, rst_ni)
+  `GD_ASSERT(a_place_before_boundary, frame_evt_i.snapshot && frame_evt_i.boundary |-> !done_q,
+             clk_i, rst_ni)
+  `GD_ASSERT(a_place_done_rise, place_done_o |-> dyn_ready_o && !$past(dyn_ready_o), clk_i, rst_ni)
 
   // Region checks
   for (genvar k = 0; k < Frames; k++) begin : g_region_checks

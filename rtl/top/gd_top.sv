@@ -164,6 +164,7 @@ module gd_top
 
   // Windows and ranging
   win_plan_t    [NUM_PORTS-1:0]                 win_plan;
+  logic         [NUM_PORTS-1:0]                 place_done;
   logic         [NUM_PORTS-1:0]                 win_spill;
   logic         [NUM_PORTS-1:0]                 ranged;
   onu_t         [NUM_PORTS-1:0]                 ranged_onu;
@@ -570,6 +571,7 @@ module gd_top
       .frame_evt_i      (frame_evt[p]),
       .dyn_start_i      (dyn_start[p]),
       .win_plan_i       (win_plan[p]),
+      .place_done_i     (place_done[p]),
       .grant_rec_i      (grant_rec[p]),
       .grant_rec_valid_i(grant_rec_valid[p]),
       .grant_rec_ready_o(grant_rec_ready[p]),
@@ -629,6 +631,7 @@ module gd_top
       .rep_start_o      (rep_start[p]),
       .dyn_start_o      (dyn_start[p]),
       .dyn_ready_o      (dyn_ready[p]),
+      .place_done_o     (place_done[p]),
       .win_plan_o       (win_plan[p]),
       .win_spill_o      (win_spill[p]),
       .ranged_o         (ranged[p]),
