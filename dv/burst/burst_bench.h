@@ -137,6 +137,9 @@ struct Timing {
   // Offer no grant record while the map stream is held, as when the allocator waits on a port
   // whose burst builder is blocked, so that records come after the next boundary
   bool records_wait_hold = false;
+  // Cycles from the cycle after a boundary to the end of its window placement. When it is not 0,
+  // the regions and window grants on the inputs are junk before that end and after it.
+  uint32_t place_delay = 0;
   // Power side: settle delay after a snapshot, report list and trim handshakes, and the
   // reference cases that the test must reach (Cover bits)
   uint32_t require = 0;

@@ -915,7 +915,7 @@ uint32_t window_frames(Rng& rng, const std::vector<uint8_t>& free, size_t cal_on
 // Windows in some frames and none in others, dynamic regions cut short by windows or closed by a
 // window that runs to the frame end, windows that run into the next frame and the next cycle,
 // and extra report slots behind the windows
-int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0) {
+int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0, uint32_t place_delay = 0) {
   Rng rng(400 + seed);
   const Population pop = make_population(rng, std::min(30, kOnus / 2), 3);
   const std::vector<uint8_t> free = free_onus(pop);
@@ -953,6 +953,13 @@ int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0) {
     timing.records_wait_hold = true;
     timing.require = kCoverWindow | kCoverWindowFull;
     return bench.run("windows_held", timing, play(plans));
+  }
+  if (place_delay) {
+    // Records offered from the boundary on wait for a placement end that comes late
+    timing.place_delay = place_delay;
+    timing.record_delay_min = 1;
+    timing.record_delay_max = place_delay / 2;
+    return bench.run("windows_place_late", timing, play(plans));
   }
   return bench.run("windows_" + std::to_string(seed), timing, play(plans));
 }
@@ -1047,6 +1054,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"windows_2", [](Bench& b) { return test_windows(b, 2); }},
       {"window_full", test_window_full},
       {"windows_held", [](Bench& b) { return test_windows(b, 3, 14); }},
+      {"windows_place_late", [](Bench& b) { return test_windows(b, 4, 0, 3000); }},
       {"frame_tags", test_frame_tags},
   };
 

@@ -267,6 +267,7 @@ struct Job {
   std::vector<Step> steps;
   size_t next_step = 0;
   uint64_t start_cycle = 0;
+  uint64_t place_cycle = ~0ull;
   std::map<uint16_t, HistWb> wb_due;
   std::map<uint16_t, HistWb> wb_seen;
   std::map<uint16_t, size_t> by_tag;
@@ -394,6 +395,20 @@ struct Bench::Impl {
     put_summary(*top, junk_sum);
   }
 
+  // Regions and window grants that no placement has ended with
+  void put_junk_regions() {
+    for (int k = 0; k < kMaxCycleFrames; k++) {
+      set_bits(top->dyn_start_i, 16 * unsigned(k), 16, rng.below(1u << 16));
+      WindowPlan win;
+      win.present = rng.chance(0.5);
+      win.discovery = rng.chance(0.5);
+      win.onu = uint8_t(rng.below(256));
+      win.start = uint16_t(rng.below(1u << 16));
+      win.size = uint16_t(rng.below(1u << 16));
+      set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, win_bits(win));
+    }
+  }
+
   void reset(const PortCfg& cfg) {
     if (top) gd_cover::write(context.get());
     top.reset();
@@ -408,6 +423,7 @@ struct Bench::Impl {
     put_cfg(*top, cfg, 0);
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, 0);
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, 0);
+    top->place_done_i = 0;
     top->grant_rec_valid_i = 0;
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;
@@ -1103,6 +1119,9 @@ struct Bench::Impl {
     uint64_t frames_started = 0;
     bool holding = false;
     bool cycle_skipped = false;
+    uint64_t place_at = ~0ull;
+    int placing_job = -1;
+    uint64_t records_held = 0;
 
     for (;;) {
       // Frame events of this cycle
@@ -1149,8 +1168,10 @@ struct Bench::Impl {
                 error("cycle skipped while the map stream is not held");
               }
               job_ids++;
+              placing_job = -1;
             } else {
               open_job(plan, boundaries, next_map_frame, job_ids++);
+              placing_job = jobs.back().id;
             }
             boundaries++;
             frames_left = plan.cfg.frames() - 1;
@@ -1237,9 +1258,19 @@ struct Bench::Impl {
         }
       }
 
-      // Committed settings of the new cycle
+      // Committed settings of the new cycle. The regions come with the end of the window placement,
+      // and a late end has junk regions before it and after it.
+      top->place_done_i = 0;
       if (cycle == apply_at) {
         put_cfg(*top, apply_plan.cfg, apply_plan.report_words);
+        place_at = cycle + timing.place_delay;
+        if (timing.place_delay) put_junk_regions();
+      }
+      if (cycle == place_at) {
+        top->place_done_i = 1;
+        for (Job& job : jobs) {
+          if (job.id == placing_job) job.place_cycle = cycle;
+        }
         for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, apply_plan.dyn_start[k]);
 
         // Window grants past the cycle's frames are not read, so they carry junk
@@ -1253,6 +1284,8 @@ struct Bench::Impl {
           }
           set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, win_bits(win));
         }
+      } else if (timing.place_delay && cycle == place_at + 1) {
+        put_junk_regions();
       }
 
       // Grant record steps with random gaps
@@ -1408,6 +1441,13 @@ struct Bench::Impl {
         take_wb(wb);
         last_progress = cycle;
       }
+      if (offering && cycle <= feeding->place_cycle) {
+        if (top->grant_rec_ready_o) {
+          error("a grant record of job " + std::to_string(feeding->id) + " was taken before its window placement ended");
+        } else {
+          records_held++;
+        }
+      }
       if (offering && top->grant_rec_ready_o) {
         feeding->next_step++;
         offering = false;
@@ -1510,6 +1550,11 @@ struct Bench::Impl {
                 name.c_str(), pulses_checked, reports_sent, cal_masked, trims_checked, windows_sent);
     if (timing.hold_frames != 0 && cycles_skipped == 0) {
       error("the map stream was held but no cycle was skipped");
+    }
+    if (timing.place_delay) {
+      std::printf("burst: %s: grant records held in %" PRIu64 " cycles for a late placement end\n", name.c_str(),
+                  records_held);
+      if (records_held == 0) error("no grant record was offered before its window placement ended");
     }
     std::printf("burst: %s: %s after %" PRIu64 " cycles, %d jobs, %" PRIu64 " cycles skipped, %" PRIu64
                 " maps, %" PRIu64 " grants, %" PRIu64 " write-backs, %" PRIu64 " shortened pulses, %d errors\n",
