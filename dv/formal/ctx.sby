@@ -1,4 +1,4 @@
-# Burst builder cycle contexts keep one version of the port settings, 4 ONUs and 8 allocs
+# Burst builder cycle contexts keep one version of the port settings and of the regions, 4 ONUs and 8 allocs
 
 [options]
 mode prove

@@ -13,6 +13,7 @@ module fv_ctx
   input frame_evt_t  frame_evt_i,
   input dyn_starts_t dyn_start_i,
   input win_plan_t   win_plan_i,
+  input logic        place_done_i,
 
   input grant_rec_t   [1:0] grant_rec_i,
   input logic         [1:0] grant_rec_valid_i,
@@ -73,6 +74,7 @@ module fv_ctx
     .frame_evt_i      (frame_evt_i),
     .dyn_start_i      (dyn_start_i),
     .win_plan_i       (win_plan_i),
+    .place_done_i     (place_done_i),
     .grant_rec_i      (grant_rec_i),
     .grant_rec_valid_i(grant_rec_valid_i),
     .grant_rec_ready_o(grant_rec_ready),
