@@ -338,7 +338,12 @@ fields and place in the map, ascending ``start`` order, and that no other burst 
 word in a window. The window grants of frames past the cycle's length carry junk, which
 the unit must not read. ``windows_held`` holds the map stream for 14 frames and offers no
 grant record meanwhile, so that the records of a job arrive after the next boundary, when
-the region inputs already carry the next cycle's regions.
+the region inputs already carry the next cycle's regions. Every other test pulses
+``place_done_i`` with the regions in the cycle after the boundary. ``windows_place_late``
+pulses it 3,000 cycles after the boundary, drives junk regions and window grants before
+the pulse and from the cycle after it, and offers the records of each job from 2 to 1,501
+cycles after the boundary. It fails when a record is taken in or before the pulse cycle
+of its job, or when no record waited for one, and every map must still equal the model.
 
 Every calendar list and awake bit set of the bench carries the frame tag of its snapshot.
 The bench judges each list when the unit takes its first beat, and each map whose list
