@@ -355,6 +355,9 @@ of its own cycle. Packing and assembly read them from the context only.
 regions, so the first record of a job is taken no earlier than the cycle after the
 pulse. The allocator starts a gather only while ``dyn_ready_o`` of ``gd_qwin`` is high,
 so at the top level the records of a job always come after the pulse and are not held.
+``gd_top`` checks this with ``a_offer_after_place``, which counts the jobs that the
+allocator posts for the port and fails when a record or a last beat is offered for a job
+that was posted after the latest pulse.
 When they come first, as a bench can drive them, they wait on ``grant_rec_ready_o``
 and none is lost. A placement that ends only after the next boundary, which the
 allocator's ``a_job_in_cycle`` flags, is taken by every context still waiting for

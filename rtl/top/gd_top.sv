@@ -1,5 +1,7 @@
 // Gerygone-DBA top level
 
+`include "gd_assert.svh"
+
 module gd_top
   import gd_pkg::*;
 #(
@@ -650,6 +652,40 @@ module gd_top
       .eqd_pop_i        (eqd_pop[p]),
       .port_evt_o       (evt_qwin[p])
     );
+
+`ifndef SYNTHESIS
+    // Check that the allocator offers the records of a job only after the window placement of its
+    // cycle has ended. Jobs are counted as the allocator posts them, and a placement end covers
+    // every job posted before it.
+    logic       post_q;
+    logic [3:0] posted_q;
+    logic [3:0] placed_q;
+    logic [3:0] finished_q;
+
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        post_q     <= 1'b0;
+        posted_q   <= '0;
+        placed_q   <= '0;
+        finished_q <= '0;
+      end else begin
+        post_q <= job_evt[p].boundary;
+        if (post_q && port_on[p]) begin
+          posted_q <= posted_q + 1'b1;
+        end
+        if (place_done[p]) begin
+          placed_q <= posted_q;
+        end
+        if (grant_job_last[p] && grant_rec_ready[p]) begin
+          finished_q <= finished_q + 1'b1;
+        end
+      end
+    end
+
+    `GD_ASSERT(a_offer_after_place,
+               ((|grant_rec_valid[p]) || grant_job_last[p]) |-> (placed_q != finished_q), clk_i,
+               rst_sync_n)
+`endif
   end
 
 endmodule
