@@ -959,6 +959,7 @@ int test_windows(Bench& bench, uint64_t seed, uint32_t hold_frames = 0, uint32_t
     timing.place_delay = place_delay;
     timing.record_delay_min = 1;
     timing.record_delay_max = place_delay / 2;
+    timing.require = kCoverWindow | kCoverWindowFull | kCoverWindowSpill | kCoverWindowIn;
     return bench.run("windows_place_late", timing, play(plans));
   }
   return bench.run("windows_" + std::to_string(seed), timing, play(plans));
