@@ -463,6 +463,9 @@ ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings 
             allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
                                         and keeps them unchanged until it is opened again, so that  Yices, unbounded
                                         the packer and the assembly of a cycle read one version.
+                                        It takes the region starts and the window plan on the
+                                        inputs only in the cycle of a ``place_done_i`` pulse, and
+                                        keeps them unchanged until it is opened again.
 ==========  ==========================  ==========================================================  ==
 
 Assumptions
@@ -529,8 +532,10 @@ What the proofs leave out
   held to the contracts above in every simulation that builds the unit, and the burst
   bench and the top-level framer check overlap on every map. The window's extent of
   ``Lw`` words is checked only by the top-level window checker.
-* ``ctx`` covers the port settings of a context, not its region starts and window plan,
-  which the window unit holds from its placement to the next boundary.
+* ``ctx`` checks when a context takes its region starts and window plan, not which
+  context takes them at a pulse, and not that the pulse comes before the first record
+  of the job. ``a_record_after_place`` in ``gd_burst`` and ``a_offer_after_place`` in
+  ``gd_top`` check those in simulation.
 * ``pwr`` does not cover the report plan's slot positions, ``PWR_STATE`` or the
   settle at a boundary before the copy and the calendar region are in.
 * No proof covers ``gd_est``, ``gd_alloc``, ``gd_cal``, ``gd_qwin``, ``gd_cfg`` or

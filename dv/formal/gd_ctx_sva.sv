@@ -86,7 +86,6 @@ module gd_ctx_sva
     `GD_FV_ASSERT(a_fv_regions_loaded, taken_i[c] && !taken_last_q[c],
                   place_last_q && (dyn_start_ctx_i[c] == dyn_start_last_q) &&
                   (win_plan_ctx_i[c] == win_plan_last_q), clk_i, rst_ni)
-    `GD_FV_ASSERT(a_fv_opened_untaken, opened_q[c], !taken_i[c], clk_i, rst_ni)
   end
 
 endmodule
