@@ -338,7 +338,12 @@ fields and place in the map, ascending ``start`` order, and that no other burst 
 word in a window. The window grants of frames past the cycle's length carry junk, which
 the unit must not read. ``windows_held`` holds the map stream for 14 frames and offers no
 grant record meanwhile, so that the records of a job arrive after the next boundary, when
-the region inputs already carry the next cycle's regions.
+the region inputs already carry the next cycle's regions. Every other test pulses
+``place_done_i`` with the regions in the cycle after the boundary. ``windows_place_late``
+pulses it 3,000 cycles after the boundary, drives junk regions and window grants before
+the pulse and from the cycle after it, and offers the records of each job from 2 to 1,501
+cycles after the boundary. It fails when a record is taken in or before the pulse cycle
+of its job, or when no record waited for one, and every map must still equal the model.
 
 Every calendar list and awake bit set of the bench carries the frame tag of its snapshot.
 The bench judges each list when the unit takes its first beat, and each map whose list
@@ -467,6 +472,9 @@ ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings 
             allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
                                         and keeps them unchanged until it is opened again, so that  Yices, unbounded
                                         the packer and the assembly of a cycle read one version.
+                                        It takes the region starts and the window plan on the
+                                        inputs only in the cycle of a ``place_done_i`` pulse, and
+                                        keeps them unchanged until it is opened again.
 ==========  ==========================  ==========================================================  ==
 
 Assumptions
@@ -533,8 +541,10 @@ What the proofs leave out
   held to the contracts above in every simulation that builds the unit, and the burst
   bench and the top-level framer check overlap on every map. The window's extent of
   ``Lw`` words is checked only by the top-level window checker.
-* ``ctx`` covers the port settings of a context, not its region starts and window plan,
-  which the window unit holds from its placement to the next boundary.
+* ``ctx`` checks when a context takes its region starts and window plan, not which
+  context takes them at a pulse, and not that the pulse comes before the first record
+  of the job. ``a_record_after_place`` in ``gd_burst`` and ``a_offer_after_place`` in
+  ``gd_top`` check those in simulation.
 * ``pwr`` does not cover the report plan's slot positions, ``PWR_STATE`` or the
   settle at a boundary before the copy and the calendar region are in.
 * No proof covers ``gd_est``, ``gd_alloc``, ``gd_cal``, ``gd_qwin``, ``gd_cfg`` or

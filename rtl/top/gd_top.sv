@@ -1,5 +1,7 @@
 // Gerygone-DBA top level
 
+`include "gd_assert.svh"
+
 module gd_top
   import gd_pkg::*;
 #(
@@ -164,6 +166,7 @@ module gd_top
 
   // Windows and ranging
   win_plan_t    [NUM_PORTS-1:0]                 win_plan;
+  logic         [NUM_PORTS-1:0]                 place_done;
   logic         [NUM_PORTS-1:0]                 win_spill;
   logic         [NUM_PORTS-1:0]                 ranged;
   onu_t         [NUM_PORTS-1:0]                 ranged_onu;
@@ -571,6 +574,7 @@ module gd_top
       .frame_evt_i      (frame_evt[p]),
       .dyn_start_i      (dyn_start[p]),
       .win_plan_i       (win_plan[p]),
+      .place_done_i     (place_done[p]),
       .grant_rec_i      (grant_rec[p]),
       .grant_rec_valid_i(grant_rec_valid[p]),
       .grant_rec_ready_o(grant_rec_ready[p]),
@@ -630,6 +634,7 @@ module gd_top
       .rep_start_o      (rep_start[p]),
       .dyn_start_o      (dyn_start[p]),
       .dyn_ready_o      (dyn_ready[p]),
+      .place_done_o     (place_done[p]),
       .win_plan_o       (win_plan[p]),
       .win_spill_o      (win_spill[p]),
       .ranged_o         (ranged[p]),
@@ -648,6 +653,40 @@ module gd_top
       .eqd_pop_i        (eqd_pop[p]),
       .port_evt_o       (evt_qwin[p])
     );
+
+`ifndef SYNTHESIS
+    // Check that the allocator offers the records of a job only after the window placement of its
+    // cycle has ended. Jobs are counted as the allocator posts them, and a placement end covers
+    // every job posted before it.
+    logic       post_q;
+    logic [3:0] posted_q;
+    logic [3:0] placed_q;
+    logic [3:0] finished_q;
+
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        post_q     <= 1'b0;
+        posted_q   <= '0;
+        placed_q   <= '0;
+        finished_q <= '0;
+      end else begin
+        post_q <= job_evt[p].boundary;
+        if (post_q && port_on[p]) begin
+          posted_q <= posted_q + 1'b1;
+        end
+        if (place_done[p]) begin
+          placed_q <= posted_q;
+        end
+        if (grant_job_last[p] && grant_rec_ready[p]) begin
+          finished_q <= finished_q + 1'b1;
+        end
+      end
+    end
+
+    `GD_ASSERT(a_offer_after_place,
+               ((|grant_rec_valid[p]) || grant_job_last[p]) |-> (placed_q != finished_q), clk_i,
+               rst_sync_n)
+`endif
   end
 
 endmodule
