@@ -178,6 +178,25 @@ poll        ``min(poll_size, maximum)`` when ``poll_pending = 1`` and ``fx + a +
 An entry with a non-zero part is a work item of the job. The job's ONU set is the set
 of ONUs that have a work item.
 
+Report age
+~~~~~~~~~~
+
+A status-reported alloc that is granted in every cycle sends a report in every cycle,
+from whichever frame of the cycle its burst was packed into. Its demand drops to 0 for a
+cycle whenever its newest report is older than the stale limit at the boundary, however
+full its queue, so it gets no assured or fill words in that cycle. You should therefore
+set ``STALE`` to at least the largest age that such a report reaches.
+
+When every record of a frame ``f`` is accepted before the snapshot S(f + R + 1), the
+records of frame ``F - R`` and later can still be missing at the boundary of a job with
+first frame ``F``. If the alloc's burst in the cycle that holds frame ``F - R`` came at
+or after that frame, the newest report counted is that of the cycle before it, which can
+be from its first frame. The age then reaches ``N * (ceil(R / N) + 1)`` frames. With
+records that reach the port within three frames of the start of their frame
+(``R = 3``), the limit must be at least 4 at N = 1, 6 at N = 2 and 8 at N = 4, so the
+reset value of 6 is too small at N = 4. At N = 4 the largest limit, 8, covers records
+that are accepted up to four frames late (``R = 4``).
+
 Capacity
 ~~~~~~~~
 

@@ -503,7 +503,7 @@ Offset   Name                   Access  Reset    Fields
 0x18     ``PROFILE1``           shadow  0        same
 0x1C     ``PROFILE2``           shadow  0        same
 0x20     ``POLL``               shadow  0x0407   [3:0] poll interval as a power of two of frames (3 to 7), [15:8] poll grant words
-0x24     ``STALE``              shadow  6        [3:0] stale limit in frames (1 to 8)
+0x24     ``STALE``              shadow  6        [3:0] stale limit in frames (1 to 8). At N = 4 the reset value lets reports go stale between grants (see *Report age* in *Gerygone-DBA allocation and packing*).
 0x28     ``DISCOVERY``          shadow  0        [15:0] discovery period in frames (0 off), [31:16] window length in words
 0x2C     ``REPORT``             shadow  0x0404   [7:0] report grant words, [15:8] window grant words ``Wg`` (1 to 255)
 0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked
