@@ -136,6 +136,7 @@ Test                        What it covers
 ``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load.
 ``dr1_snapshot_rule``       Records accepted at S-2, S-1, S and S+1 with the ingest FIFO full.
 ``late_demand``             A record after the snapshot reports new demand for an alloc whose snapshot demand was zero.
+``status_demand_gaps``      Ports 0 and 1 at N = 4, one without FEC and a snapshot offset of 12,000 cycles and one with FEC and 27,000, each with 16 ONUs of one status-reported non-assured and one status-reported best-effort alloc. Every alloc has fixed words, so it is granted and reports in every cycle, and its traffic keeps the port overloaded. The equalization delays are one to one and a half frames, and the stale limit is the one that *Report age* in *Gerygone-DBA allocation and packing* gives. The demand checker below prints every alloc's demand and ONU queue at each boundary. The test fails unless a counted report reached the age of 8 frames. ``make test`` runs it on the two-port harness.
 ``dr7_aligned_drain``       Aligned syncs, an alloc of the last port drains after the snapshot.
 ``error_records``           Unknown tags, old generations, a report for a deleted alloc, undefined types, ranging results, reset under traffic.
 ``big_onu``                 One ONU whose allocs together exceed a frame, at N = 1 and N = 4 with FEC.
@@ -146,6 +147,14 @@ Test                        What it covers
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
 ``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
 ==========================  ==============================================================
+
+The demand checker of ``status_demand_gaps`` takes every record, map and ONU grant of
+its ports. At each boundary it recomputes the demand of every
+status-reported alloc from the newest counted report and the dynamic grants of the maps
+of the last eight frames, and holds the model's demand to it. While the report is at
+most 8 frames old, it holds the words taken off the report to the dynamic grant words
+that the ONU was issued after the report's frame. It fails when an alloc shows zero
+demand while the queue in its newest report is above those words.
 
 Calendar and hint tests
 ~~~~~~~~~~~~~~~~~~~~~~~

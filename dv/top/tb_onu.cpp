@@ -61,6 +61,7 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
     const uint64_t used = std::min<uint64_t>(src.queue, grant.size);
     src.queue -= used;
     src.sent += used;
+    if (grant.kind == 0) src.granted += grant.size;
     ++src.grants;
 
     UpstreamAlloc alloc;

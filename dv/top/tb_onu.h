@@ -21,6 +21,7 @@ struct AllocSource {
   uint64_t queue_cap = (1u << 20) - 1;
   uint64_t arrived = 0;
   uint64_t sent = 0;
+  uint64_t granted = 0;
   uint64_t lost = 0;
   uint64_t grants = 0;
 };

@@ -31,6 +31,7 @@ TOP_TB_CI += range_full_after_boundary window_spill_bound:0.5
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
 TOP_TB_CI += range_cmd_at_boundary report_plan_overflow frame_num_history
+TOP_TB_CI += status_demand_gaps
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -57,6 +58,7 @@ TOP_TB_TWO += dr11_commit_refused window_spill_bound
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_TWO += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
 TOP_TB_TWO += range_cmd_at_boundary report_plan_overflow frame_num_history
+TOP_TB_TWO += status_demand_gaps
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

@@ -5,6 +5,8 @@
 #include <map>
 #include <set>
 
+#include "tb_demand.h"
+#include "tb_onu.h"
 #include "tb_plan.h"
 #include "tb_power.h"
 #include "tb_report.h"
@@ -48,6 +50,25 @@ void set_profiles(PortSetup& setup, bool fec) {
     setup.profile[i].guard = static_cast<uint8_t>(6 + 2 * i);
     setup.profile[i].preamble = static_cast<uint8_t>(10 + 3 * i);
     setup.profile[i].fec = fec;
+  }
+}
+
+// Stale limit that keeps counting the report of an alloc granted in every cycle, whose records
+// all arrive within three frames of the start of their frame (see Report age)
+uint8_t stale_limit_for(int cycle_frames) {
+  const int late = 3;
+  return static_cast<uint8_t>(cycle_frames * ((late + cycle_frames - 1) / cycle_frames + 1));
+}
+
+// ONUs of a fill test, profiles in turn, equalization delays of one to one and a half frames
+void add_fill_onus(Env& env, PortPlan& plan, int onus, int spacing, int port, int allocs_apart) {
+  for (int i = 0; i < onus; ++i) {
+    OnuSpec onu;
+    onu.onu = spacing * i + port;
+    onu.profile = static_cast<uint8_t>(i % 3);
+    onu.report_alloc = static_cast<uint16_t>(allocs_apart * i);
+    onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
+    plan.onus.push_back(onu);
   }
 }
 
@@ -150,14 +171,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
     plan.setup.snapshot_offset = static_cast<uint16_t>(12000 + 5000 * p);
     set_profiles(plan.setup, false);
     const int onus = 80;
-    for (int i = 0; i < onus; ++i) {
-      OnuSpec onu;
-      onu.onu = 3 * i + p;
-      onu.profile = static_cast<uint8_t>(i % 3);
-      onu.report_alloc = static_cast<uint16_t>(12 * i);
-      onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod / 2);
-      plan.onus.push_back(onu);
-    }
+    add_fill_onus(env, plan, onus, 3, p, 12);
     for (int i = 0; i < onus * 4; ++i) {
       AllocSpec a;
       a.index = 12 * (i / 4) + 3 * (i % 4);
@@ -375,6 +389,54 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
   (void)args;
 }
 
+// Status-reported non-assured and best-effort allocs at N = 4 under overload on ports 0 and 1
+void status_demand_gaps(Env& env, const TestArgs& args) {
+  const uint64_t warm = 3;
+  const uint64_t checked = scaled(8, args);
+  const uint64_t frames = 4 * (warm + checked + 1) + 2;
+  env.set_watchdog((frames + 30) * 2 * kNominalPeriod);
+  env.reset();
+  for (int p = 0; p < 2; ++p) {
+    PortPlan plan;
+    plan.setup.rate = 2;
+    plan.setup.cycle_code = 2;
+    plan.setup.snapshot_offset = static_cast<uint16_t>(p == 0 ? 12000 : 27000);
+    plan.setup.stale = stale_limit_for(4);
+    set_profiles(plan.setup, p == 1);
+    const int onus = 16;
+    add_fill_onus(env, plan, onus, 5, p, 8);
+
+    // Fixed words give every alloc a grant, and so a report, in every cycle
+    for (int i = 0; i < 2 * onus; ++i) {
+      AllocSpec a;
+      a.index = 8 * (i / 2) + 3 * (i % 2);
+      a.onu = plan.onus[i / 2].onu;
+      a.alloc_id = static_cast<uint16_t>(500 * p + i + 1);
+      a.elig = static_cast<uint8_t>(1 + i % 2);
+      a.weight = static_cast<uint8_t>(env.rng().range(1, 255));
+      a.fixed = 8;
+      a.maximum = a.fixed + (a.elig == 1 ? 4 * 1500 : 4 * 4000);
+      a.rate = a.elig == 1 ? 2000 : 3000;
+      plan.allocs.push_back(a);
+    }
+    apply_plan(env, p, plan);
+  }
+  DemandWatch watch(env, {0, 1}, warm, true);
+  watch.attach();
+  for (int p = 0; p < 2; ++p) env.start_sync(p, 100 + 17011 * p, kNominalPeriod);
+  run_frames(env, frames, "status demand");
+  watch.summary();
+  if (watch.largest_age() < stale_limit_for(4)) {
+    rep().error("demand check: no counted report reached the age of %u frames", stale_limit_for(4));
+  }
+  if (watch.checked() < 2 * 32 * checked) {
+    rep().error("demand check: %llu alloc boundaries checked, %llu expected",
+                static_cast<unsigned long long>(watch.checked()),
+                static_cast<unsigned long long>(2 * 32 * checked));
+  }
+  final_checks(env, {0, 1});
+}
+
 // Allocs of one ONU that together exceed a frame
 void big_onu(Env& env, const TestArgs& args) {
   struct BigPort {
@@ -534,6 +596,8 @@ TB_TEST(test_fairness_b, "fairness_b", 504) {
 }
 
 TB_TEST(test_big_onu, "big_onu", 505) { big_onu(env, args); }
+
+TB_TEST(test_status_demand_gaps, "status_demand_gaps", 506) { status_demand_gaps(env, args); }
 
 // Records accepted around the snapshot while the ingest FIFO is full
 TB_TEST(test_dr1_snapshot_rule, "dr1_snapshot_rule", 511) {
