@@ -148,8 +148,8 @@ Test                        What it covers
 ``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
 ==========================  ==============================================================
 
-The demand checker of ``status_demand_gaps`` takes every record, map and ONU grant of
-its ports. At each boundary it recomputes the demand of every
+The demand checker of ``status_demand_gaps`` and the fairness runs takes every record,
+map and ONU grant of its ports. At each boundary it recomputes the demand of every
 status-reported alloc from the newest counted report and the dynamic grants of the maps
 of the last eight frames, and holds the model's demand to it. While the report is at
 most 8 frames old, it holds the words taken off the report to the dynamic grant words
@@ -293,7 +293,10 @@ at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
 double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
 words a cycle and best-effort fills left 2 and 13 words, and for the three worst allocs
 of each fill the credit before the first checked job and after the last, which tells the
-words still owed apart from shares counted short), ``dr12_fec_packed_long``,
+words still owed apart from shares counted short, with every alloc status-reported, the
+stale limit of *Report age* in *Gerygone-DBA allocation and packing* and the demand
+checker on every port),
+``dr12_fec_packed_long``,
 ``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
 enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
 same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_wakes``

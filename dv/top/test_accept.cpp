@@ -169,6 +169,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
     plan.setup.rate = 2;
     plan.setup.cycle_code = ports[p].cycle_code;
     plan.setup.snapshot_offset = static_cast<uint16_t>(12000 + 5000 * p);
+    plan.setup.stale = std::max(plan.setup.stale, stale_limit_for(n));
     set_profiles(plan.setup, false);
     const int onus = 80;
     add_fill_onus(env, plan, onus, 3, p, 12);
@@ -197,7 +198,6 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
       for (AllocSpec& a : plan.allocs) {
         if (a.elig != 1) continue;
         a.maximum = static_cast<uint32_t>(a.fixed + target / members + (k < target % members ? 1 : 0));
-        a.est_mode = 1;
         ++k;
       }
       rep().info("port %d: non-assured wants %lld words, best-effort residue %u words a cycle", p,
@@ -292,25 +292,10 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
     });
   }
 
+  // Hold every status-reported alloc's demand to its reports after the warm-up
+  DemandWatch watch(env, all_ports(), warm, false);
+  watch.attach();
   for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100 + 12007 * p, kNominalPeriod);
-
-  // Saturate the traffic estimates of the residue ports' non-assured allocs, whose wants must
-  // not vary, with a few large records once the port is active
-  for (int p = 0; p < kPorts; ++p) {
-    if (!ports[p].residue) continue;
-    env.wait_until([&] { return env.timer(p).frames() >= 2; }, 4 * kNominalPeriod, "an active port");
-    for (int index = 0; index < kAllocs; ++index) {
-      const gd::EstEntry& entry = env.model().est(p, index);
-      if (!entry.sla.valid || entry.sla.elig != 1) continue;
-      for (int i = 0; i < 8; ++i) {
-        RecordDesc record;
-        record.tag = (static_cast<uint32_t>(entry.gen) << 10) | static_cast<uint32_t>(index);
-        record.frame = env.timer(p).frame();
-        record.used = 60000;
-        env.rpt(p).push(encode_record(record));
-      }
-    }
-  }
   env.wait_until(
       [&] {
         for (int p = 0; p < kPorts; ++p) {
@@ -385,6 +370,7 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
       }
     }
   }
+  watch.summary();
   final_checks(env, all_ports());
   (void)args;
 }
