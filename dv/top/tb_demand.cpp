@@ -110,7 +110,7 @@ void DemandWatch::on_snapshot(int port, uint64_t cycle, uint16_t map_frame, bool
 
   const gd::PortCfg& cfg = env_.model().active_cfg(port);
   std::string line;
-  for (int index = 0; index < kAllocIndices; ++index) {
+  for (int index = 0; index < env_.model().num_allocs(); ++index) {
     const gd::EstEntry& entry = env_.model().est(port, index);
     if (!entry.sla.valid || entry.sla.timing != 0 || entry.sla.est_mode != 0) continue;
     const int onu = entry.sla.onu;
