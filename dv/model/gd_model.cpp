@@ -68,6 +68,9 @@ constexpr uint32_t kStatusSticky = 0xFFF;
 
 constexpr int kMaxMaps = 64;
 
+// FRAME_NUM writes and taking boundaries kept for STATUS [17]
+constexpr size_t kFrameLoadHistory = 64;
+
 bool port_offset_mapped(uint16_t offset) {
   if (offset & 3) return false;
   return offset <= kPortCntRangeRefused || (offset >= kPortPwrCmd && offset <= kPortEqdFifo);
@@ -378,7 +381,25 @@ bool Model::take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint1
   if (state.carry > 0) return false;
   state.frame_load_pending = false;
   value = state.frame_num;
+  state.frame_takes.push_back(cycle);
+  if (state.frame_takes.size() > kFrameLoadHistory) state.frame_takes.pop_front();
   return true;
+}
+
+// Only the newest write answered before the read cycle decides, since a boundary takes every
+// write pending at it
+bool Model::frame_pending_at(int port, uint64_t cycle, uint64_t lock_cycle) {
+  advance(cycle);
+  const PortState& state = ports_[port];
+  for (auto write = state.frame_writes.rbegin(); write != state.frame_writes.rend(); ++write) {
+    if (*write >= cycle) continue;
+    if (*write < lock_cycle) return false;
+    for (const uint64_t take : state.frame_takes) {
+      if (take > *write && take <= cycle) return false;
+    }
+    return true;
+  }
+  return false;
 }
 
 // Register reads
@@ -538,12 +559,14 @@ void Model::apply_hint(uint64_t beat, uint64_t cycle) {
     const bool on = old_view ? state.prev_on : state.active.rate != 0;
     outcome.map_frame = state.map_frame;
     outcome.code = judge_hint(hint, num_ports_, on, cal, state.map_frame, outcome.entry);
+    // Discard a hint that the boundary of its acceptance cycle judged with the old rate
+    if (outcome.code == kHintStored && cycle == state.rate_change_cycle) outcome.code = kHintDiscarded;
     if (outcome.code == kHintStored) {
       const uint64_t target = state.map_seq + uint16_t(hint.target_frame - state.map_frame);
       state.hints[{outcome.entry, target}] = {hint.alloc_id, hint.size};
     }
   }
-  if (outcome.code != kHintStored) hint_event(outcome.code);
+  if (outcome.code >= 0) hint_event(outcome.code);
   hint_outcomes_.push_back(outcome);
 }
 
@@ -607,6 +630,8 @@ void Model::apply_event(const Event& event) {
       PortState& state = ports_[(event.addr >> 8) - 1];
       state.frame_load_pending = true;
       state.frame_load_cycle = event.cycle;
+      state.frame_writes.push_back(event.cycle);
+      if (state.frame_writes.size() > kFrameLoadHistory) state.frame_writes.pop_front();
     }
   } else if (event.kind == kEventRecord) {
     apply_record(event.port, event.beat, event.cycle);
@@ -749,6 +774,12 @@ int Model::commit(int port, uint64_t cycle, bool window_open) {
   // Keep the reason of the last refusal, which COMMIT reports apart from the last outcome
   state.last_refused = false;
   state.prev_on = state.active.rate != 0;
+
+  // Discard every stored hint at a change of the rate, off and on included
+  if (state.shadow.rate != state.active.rate) {
+    state.hints.clear();
+    state.rate_change_cycle = cycle;
+  }
   state.active = state.shadow;
   for (int i = 0; i < num_allocs_; i++) {
     if (!state.sla_mark[i]) continue;

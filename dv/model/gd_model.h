@@ -187,6 +187,7 @@ enum HintCode : int {
   kHintType = 4,
   kHintStale = 5,
   kHintStored = -1,
+  kHintDiscarded = -2,
 };
 
 struct HintFields {
@@ -666,6 +667,10 @@ class Model {
   bool take_frame_load(int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value);
   bool frame_load_pending(int port) const { return ports_[port].frame_load_pending; }
 
+  // STATUS [17] of a port in a read cycle, the port locked since lock_cycle: a FRAME_NUM write
+  // answered before that cycle, in or after the lock cycle, that no boundary up to it has taken
+  bool frame_pending_at(int port, uint64_t cycle, uint64_t lock_cycle);
+
   // Header and grant beats of the map closed by the last snapshot of that frame, empty when none
   std::vector<uint64_t> expected_map(int port, uint16_t frame) const;
   bool has_map(int port, uint16_t frame) const;
@@ -766,6 +771,9 @@ class Model {
     uint16_t frame_num = 0;
     bool frame_load_pending = false;
     uint64_t frame_load_cycle = 0;
+    // Response cycles of the recent FRAME_NUM writes and the boundary cycles that took one
+    std::deque<uint64_t> frame_writes;
+    std::deque<uint64_t> frame_takes;
     uint32_t sync_word = (8u << 24) | kNominalPeriod;
     std::map<uint16_t, HistWb> pending_wb;
     uint16_t pending_epoch = 0;
@@ -780,6 +788,8 @@ class Model {
     uint64_t map_seq = 0;
     // Stored hints by (entry, frame count of the target), holding alloc-ID and size
     std::map<std::pair<int, uint64_t>, std::pair<uint16_t, uint16_t>> hints;
+    // Boundary cycle of the last commit that changed the rate, whose hints are discarded
+    uint64_t rate_change_cycle = ~0ull;
     bool cycle_seen = false;
     uint8_t cycle_last = 0;
     std::vector<PwrOnu> pwr;

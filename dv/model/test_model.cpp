@@ -1790,6 +1790,191 @@ void test_frame_load() {
   printf("test frame load: done\n");
 }
 
+
+// Stored hints discarded at a commit that changes the rate, kept at one that does not
+void test_hint_rate_change() {
+  printf("test hint rate change: stored hints at commits that keep, change, turn off and turn on the rate\n");
+  const std::string name = "hint rate change";
+  Model model(1, 16, 64);
+  ModelBus bus{model, name};
+  uint64_t& cycle = bus.cycle;
+  auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    write(0x20, (index << 16) | tbl);
+    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
+    write(0x24, 2);
+  };
+  const uint16_t base = 0x100;
+  uint16_t frame = 0;
+  auto snap = [&]() {
+    cycle += 1000;
+    model.snapshot(0, cycle, ++frame);
+    return cycle;
+  };
+  auto hint = [&](uint16_t ahead, uint16_t size) {
+    cycle += 5;
+    model.hint_accepted(HintFields::encode(0, 300, uint16_t(frame + ahead), size), cycle);
+  };
+  auto low_latency_size = [&](uint16_t f) {
+    for (uint64_t beat : model.expected_map(0, f)) {
+      const GrantDesc g = GrantDesc::decode(beat);
+      if ((beat >> 60) == kDescGrant && g.kind == 1 && g.onu == 2) return int(g.size);
+    }
+    return model.has_map(0, f) ? 0 : -1;
+  };
+
+  // 10G at N = 1 with a low-latency entry for calendar ONU 2
+  write(base + 0x00, 2);
+  uint32_t words[4];
+  OnuEntry onu;
+  onu.valid = true;
+  onu.calendar = true;
+  onu.report_alloc = 20;
+  onu.encode(words);
+  table(1, 2, words);
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 2;
+  sla.alloc_id = 300;
+  sla.maximum = 1;
+  sla.timing = 2;
+  sla.encode(words);
+  table(0, 20, words);
+  CalEntry low;
+  low.valid = true;
+  low.alloc = 20;
+  low.default_size = 10;
+  low.max_size = 90;
+  low.encode(words);
+  table(2, 0, words);
+  write(base + 0x04, 1);
+  snap();
+
+  // A commit that keeps the rate discards nothing
+  hint(2, 41);
+  write(base + 0x2C, 0x0405);
+  write(base + 0x04, 1);
+  snap();
+  snap();
+  const int kept = low_latency_size(frame);
+
+  // A switch to 2.5G discards the hints of the next frames, also one accepted in its boundary cycle
+  hint(2, 42);
+  hint(3, 43);
+  write(base + 0x00, 1);
+  write(base + 0x04, 1);
+  const uint64_t boundary = cycle + 1000;
+  model.hint_accepted(HintFields::encode(0, 300, uint16_t(frame + 4), 44), boundary);
+  snap();
+  int switched[4] = {low_latency_size(frame), 0, 0, 0};
+  for (int k = 1; k < 4; k++) switched[k] = (snap(), low_latency_size(frame));
+
+  // Off for two frames, then on at 10G, with hints for frames after the port is on again
+  hint(3, 45);
+  hint(5, 46);
+  write(base + 0x00, 0);
+  write(base + 0x04, 1);
+  snap();
+  const bool off_map = model.has_map(0, frame);
+  hint(3, 47);
+  write(base + 0x00, 2);
+  write(base + 0x04, 1);
+  snap();
+  int after_on[4];
+  for (int& size : after_on) size = (snap(), low_latency_size(frame));
+  model.advance(cycle + 10);
+  const GlobalCounters& glb = model.global();
+  printf("  kept %d; after the switch %d %d %d %d; map while off %d; after on %d %d %d %d; unknown %llu stale %llu\n",
+         kept, switched[0], switched[1], switched[2], switched[3], off_map, after_on[0], after_on[1], after_on[2], after_on[3],
+         (unsigned long long)glb.hint[kHintUnknown], (unsigned long long)glb.hint[kHintStale]);
+  if (kept != 41) fail(name, "hint lost at a commit that keeps the rate");
+  for (const int size : switched) {
+    if (size != 10) fail(name, "hint used after a rate change");
+  }
+  if (off_map) fail(name, "map of a port that is off");
+  for (const int size : after_on) {
+    if (size != 10) fail(name, "hint used after the port was off");
+  }
+  if (glb.hint[kHintUnknown] != 1 || glb.hint[kHintStale] != 0 || glb.irq_glb != (1u << kHintUnknown)) {
+    fail(name, "a discarded hint was counted, or the hint of a port that is off was not");
+  }
+  printf("test hint rate change: done\n");
+}
+
+// STATUS [17] from the cycle after a FRAME_NUM response to the boundary that takes the write
+void test_frame_pending() {
+  printf("test frame pending: STATUS [17] around the boundaries that take and hold FRAME_NUM writes\n");
+  const std::string name = "frame pending";
+  const uint16_t base = 0x100;
+  const uint16_t frame_num = base + 0x08;
+  constexpr uint64_t kLock = 50;
+
+  // Bits of cycles first to last, as a string of 0 and 1
+  auto bits_of = [&](Model& model, uint64_t first, uint64_t last) {
+    std::string line;
+    for (uint64_t c = first; c <= last; c++) line += model.frame_pending_at(0, c, kLock) ? '1' : '0';
+    return line;
+  };
+  auto boundary = [&](Model& model, uint64_t at, uint16_t frame) {
+    uint16_t value = 0;
+    const bool taken = model.take_frame_load(0, at, kLock, value);
+    model.snapshot(0, at, taken ? value : frame);
+    return taken;
+  };
+
+  // 10G at N = 1, boundaries every 1000 cycles from cycle 1000
+  Model model(1, 16, 64);
+  ModelBus bus{model, name};
+  bus.write(base + 0x00, 2);
+  bus.write(base + 0x04, 1);
+  model.reg_write(frame_num, 3, 40);
+  boundary(model, 1000, 1);
+  const std::string unlocked = bits_of(model, 41, 60);
+
+  // Answered at S - 5, at S - 1, in S and twice before S
+  model.reg_write(frame_num, 10, 1995);
+  boundary(model, 2000, 2);
+  const std::string before = bits_of(model, 1994, 2001);
+  model.reg_write(frame_num, 20, 2999);
+  boundary(model, 3000, 11);
+  const std::string last_cycle = bits_of(model, 2998, 3001);
+  model.reg_write(frame_num, 30, 4000);
+  boundary(model, 4000, 21);
+  boundary(model, 5000, 22);
+  const std::string in_boundary = bits_of(model, 3999, 4002) + " " + bits_of(model, 4998, 5001);
+  model.reg_write(frame_num, 40, 5500);
+  model.reg_write(frame_num, 41, 5700);
+  const bool second = boundary(model, 6000, 31);
+  const std::string twice = bits_of(model, 5500, 5502) + " " + bits_of(model, 5699, 5702) + " " +
+                            bits_of(model, 5998, 6001);
+  printf("  unlocked %s, S-5 %s, S-1 %s, in S then at the next %s, twice %s\n", unlocked.c_str(), before.c_str(),
+         last_cycle.c_str(), in_boundary.c_str(), twice.c_str());
+  if (unlocked != std::string(20, '0')) fail(name, "a write to an unlocked port shows pending");
+  if (before != "00111100") fail(name, "write answered at S - 5");
+  if (last_cycle != "0000") fail(name, "write answered at S - 1");
+  if (in_boundary != "0011 1100") fail(name, "write answered in the boundary cycle");
+  if (!second || twice != "011 1111 1100") fail(name, "two writes before one boundary");
+
+  // At 2.5G and N = 1 a discovery window every other frame runs into the next cycle, so a write
+  // answered at S - 1 of a boundary that the window runs into is held to the next boundary
+  Model held(1, 16, 64);
+  ModelBus hold_bus{held, name};
+  hold_bus.write(base + 0x00, 1);
+  hold_bus.write(base + 0x14, 4 | (8 << 8));
+  hold_bus.write(base + 0x28, 2 | (9800u << 16));
+  hold_bus.write(base + 0x04, 1);
+  boundary(held, 1000, 1);
+  const uint32_t carry = held.window_carry(0);
+  held.reg_write(frame_num, 900, 1999);
+  const bool under_window = boundary(held, 2000, 2);
+  const bool next = boundary(held, 3000, 3);
+  const std::string hold = bits_of(held, 1998, 2002) + " " + bits_of(held, 2998, 3001);
+  printf("  carry %u, write at S - 1 held %d and taken at the next boundary %d: %s\n", carry, !under_window, next,
+         hold.c_str());
+  if (carry == 0 || under_window || !next || hold != "00111 1100") fail(name, "write held under a window");
+  printf("test frame pending: done\n");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1829,6 +2014,8 @@ int main(int argc, char** argv) {
   test_window_review();
   test_range_refusal();
   test_frame_load();
+  test_hint_rate_change();
+  test_frame_pending();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures ? 1 : 0;
 }
