@@ -58,7 +58,10 @@ sets its ranging flag from the frame of the map header that carries the grant, w
 map is assembled. The model refuses a ranging request for an ONU of the active calendar
 at its write and at the head of the queue, takes a ``FRAME_NUM`` write at the next
 boundary and holds it under a window of the last cycle, and stores hints by the snapshot
-count of their frame. Ranging results are applied, saturated
+count of their frame. It discards every stored hint of a port at a boundary whose commit
+changes the port's rate, also a hint accepted in that boundary cycle, and gives ``STATUS``
+[17] of a read cycle from the responses of the ``FRAME_NUM`` writes and the boundaries
+that took them. Ranging results are applied, saturated
 and posted to ``EQD_FIFO`` at acceptance, and a read of ``EQD_FIFO`` pops the model's
 copy. Its self-test places windows worked out by hand (a window that fits, spills
 inside a cycle and into the next, a due slot under a spill, a carried window and the
@@ -208,6 +211,7 @@ Test                        What it covers
 ``hint_deleted_alloc``      Hints for removed, fixed-interval and dynamic allocs, a port that is off, bad types, counter and ``IRQ_GLB`` clears.
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
+``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with frame syncs every 2,000 cycles (each edge a re-lock) until 4 frames before the stored epochs wrap, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness.
@@ -245,6 +249,8 @@ Test                        What it covers
 ``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
 ``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
 ``range_hold_longest``      Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
+``frame_num_pending``       At 2.5G and N = 1 with a discovery window of 9,800 words every other frame, which runs into the next cycle, ``FRAME_NUM`` writes are answered 6, 3, 2 and 1 cycles before a boundary, in it and one cycle after it, a second write 2 cycles before one that follows a first write, and 4 and 1 cycles before and in a boundary that the window runs into, and one more on the port with its rate off. ``STATUS`` is read back to back from before each write to after the boundary that takes it, and every 500 cycles between, and bit 17 of every read must match the model. A write to the unlocked port shows no pending bit, and ``FRAME_NUM`` reads the written number in the frame that takes it. ``make test`` runs it on the two-port harness.
+``placement_end_late``      Port 0 at N = 4 with a calendar of 64 entries, 192 dynamic allocs, a commit at every boundary that copies every provisioned entry, discovery windows of 45,000 words every third frame, a full ranging queue and every fourth ONU in cyclic sleep, while port 1 with 800 overloaded allocs at N = 1 has its boundaries 600 cycles ahead. The test times the end of every placement of port 0 from ``dyn_ready_o`` of ``gd_qwin`` and fails unless one ends 1,000 cycles or more after its boundary, no window runs into the next cycle or no ranging window is placed. Every map is compared with the model. ``make test`` runs 6 cycles on the two-port harness.
 ``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
 ==========================  ==============================================================
 

@@ -133,6 +133,7 @@ enum PortStatusBit : int {
   kStEqdLost = 10,
   kStRangeRefused = 11,
   kStLocked = 16,
+  kStFramePending = 17,
 };
 
 // Refuse a port that this build of the harness leaves out, whose registers would answer as unmapped

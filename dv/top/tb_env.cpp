@@ -614,10 +614,21 @@ uint32_t Env::expected_irq() const {
   return irq;
 }
 
+// STATUS [17] in the read cycle of a read whose address was accepted in addr_cycle
+bool Env::frame_pending(int port, uint64_t addr_cycle) {
+  const FrameTimer& timer = *timer_[in_build(port)];
+  const uint64_t read_cycle = addr_cycle + 1;
+  if (!timer.locked_by(read_cycle)) return false;
+  return model_->frame_pending_at(port, read_cycle, timer.lock_cycle());
+}
+
 void Env::check_status(int port) {
-  const uint32_t seen = read(port_reg(port, kPortStatus)) & 0x10FFF;
+  AxilOpPtr op = axil_->post_read(port_reg(port, kPortStatus));
+  wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "a STATUS read");
+  const uint32_t seen = op->rdata & 0x30FFF;
   model_->advance(cycle_);
-  const uint32_t expected = expected_status(port);
+  uint32_t expected = expected_status(port);
+  if (frame_pending(port, op->addr_cycle)) expected |= 1u << kStFramePending;
   if (seen != expected) {
     rep().error("port %d: STATUS 0x%05x, expected 0x%05x", port, seen, expected);
   }

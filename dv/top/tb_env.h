@@ -125,6 +125,7 @@ class Env {
   uint32_t drain_eqd(int port);
   uint32_t check_eqd_read(int port, const AxilOpPtr& op);
   uint32_t expected_status(int port) const;
+  bool frame_pending(int port, uint64_t addr_cycle);
   uint32_t expected_irq() const;
   void summary();
   uint64_t min_margin() const;

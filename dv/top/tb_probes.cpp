@@ -30,6 +30,7 @@ bool Probes::resolve(VerilatedContext* context, std::string& reason) {
     ProbeValue value;
     value.label = spec.label;
     value.kind = spec.kind;
+    value.port = spec.port;
     value.data = var->datap();
     value.width = static_cast<int>(var->entBits());
     if (value.width > 64) {
@@ -41,20 +42,29 @@ bool Probes::resolve(VerilatedContext* context, std::string& reason) {
   return true;
 }
 
+namespace {
+
+uint64_t read_value(const ProbeValue& value) {
+  uint64_t raw = 0;
+  if (value.width <= 8) {
+    raw = *static_cast<const uint8_t*>(value.data);
+  } else if (value.width <= 16) {
+    raw = *static_cast<const uint16_t*>(value.data);
+  } else if (value.width <= 32) {
+    raw = *static_cast<const uint32_t*>(value.data);
+  } else {
+    raw = *static_cast<const uint64_t*>(value.data);
+  }
+  if (value.width < 64) raw &= (1ULL << value.width) - 1;
+  return raw;
+}
+
+}  // namespace
+
 void Probes::sample() {
   ++cycles_;
   for (ProbeValue& value : values_) {
-    uint64_t raw = 0;
-    if (value.width <= 8) {
-      raw = *static_cast<const uint8_t*>(value.data);
-    } else if (value.width <= 16) {
-      raw = *static_cast<const uint16_t*>(value.data);
-    } else if (value.width <= 32) {
-      raw = *static_cast<const uint32_t*>(value.data);
-    } else {
-      raw = *static_cast<const uint64_t*>(value.data);
-    }
-    if (value.width < 64) raw &= (1ULL << value.width) - 1;
+    const uint64_t raw = read_value(value);
     value.total += value.kind == ProbeKind::kActiveCycles ? (raw != 0) : __builtin_popcountll(raw);
     if (raw == 0) continue;
     if (value.first_active == 0) value.first_active = cycles_;
@@ -77,6 +87,13 @@ uint64_t Probes::total(const std::string& label) const {
     if (value.label == label) sum += value.total;
   }
   return sum;
+}
+
+uint64_t Probes::now(const std::string& label, int port) const {
+  for (const ProbeValue& value : values_) {
+    if (value.label == label && value.port == port) return read_value(value);
+  }
+  return 0;
 }
 
 bool Probes::has(const std::string& label) const {

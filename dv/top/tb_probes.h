@@ -34,7 +34,7 @@ struct ProbeSpec {
 #endif
 
 // Probe table: allocator enable, burst builder enables, est table reads, the parked entries and
-// list reads of each port, and the events and EQD_FIFO pops of each window unit
+// list reads of each port, and the events, EQD_FIFO pops and placement ends of each window unit
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
@@ -76,6 +76,10 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[1].u_qwin", 1},
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[2].u_qwin", 2},
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[3].u_qwin", 3},
+    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[0].u_qwin", 0},
+    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[1].u_qwin", 1},
+    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[2].u_qwin", 2},
+    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[3].u_qwin", 3},
 #endif
   };
   return table;
@@ -85,6 +89,7 @@ inline const std::vector<ProbeSpec>& probe_table() {
 struct ProbeValue {
   std::string label;
   ProbeKind kind;
+  int port = -1;
   const void* data = nullptr;
   int width = 0;
   uint64_t total = 0;
@@ -101,6 +106,8 @@ class Probes {
   void clear();
   uint64_t total(const std::string& label) const;
   bool has(const std::string& label) const;
+  // Current value of one probe of a port, 0 when the table has none
+  uint64_t now(const std::string& label, int port) const;
   const std::vector<ProbeValue>& values() const { return values_; }
   uint64_t cycles() const { return cycles_; }
 

@@ -31,6 +31,7 @@ TOP_TB_CI += range_full_after_boundary window_spill_bound:0.5
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
 TOP_TB_CI += range_cmd_at_boundary report_plan_overflow frame_num_history
+TOP_TB_CI += hint_rate_off_store frame_num_pending placement_end_late
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -57,6 +58,7 @@ TOP_TB_TWO += dr11_commit_refused window_spill_bound
 TOP_TB_TWO += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_TWO += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
 TOP_TB_TWO += range_cmd_at_boundary report_plan_overflow frame_num_history
+TOP_TB_TWO += hint_rate_off_store frame_num_pending placement_end_late
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -92,11 +94,12 @@ TOP_TB_HAZARD :=
 TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
-# wrap run needs the harness built with EPOCH_BITS = 9 and takes about an hour.
+# wrap runs need the harness built with EPOCH_BITS = 9. epoch_wrap takes about an hour, and
+# hint_rate_off_store, which make test runs without its wrap, a few minutes.
 TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_packed_long \
 	main_full_long activity activity_asleep activity_wakes activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision \
 	uc5_windows_long
-TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
+TOP_TB_ACCEPT_EPOCH9 := epoch_wrap hint_rate_off_store
 
 # Compile the code that runs once at -O0. The coverage table of a coverage build is one
 # function of about 16,000 calls, which took 889 s at -O1 and 13 s at -O0. Leave -O out of
