@@ -1636,6 +1636,38 @@ void test_range_refusal() {
   printf("test range refusal: done\n");
 }
 
+// Calendar ONU 2 of port 0 with a low-latency entry for alloc 20 (alloc-ID 300, default 10 and
+// maximum 90 words), written into the shadow tables
+void provision_low_latency(ModelBus& bus) {
+  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
+    bus.write(0x20, (index << 16) | tbl);
+    for (int w = 0; w < 4; w++) bus.write(uint16_t(0x30 + 4 * w), words[w]);
+    bus.write(0x24, 2);
+  };
+  uint32_t words[4];
+  OnuEntry onu;
+  onu.valid = true;
+  onu.calendar = true;
+  onu.report_alloc = 20;
+  onu.encode(words);
+  table(1, 2, words);
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 2;
+  sla.alloc_id = 300;
+  sla.maximum = 1;
+  sla.timing = 2;
+  sla.encode(words);
+  table(0, 20, words);
+  CalEntry low;
+  low.valid = true;
+  low.alloc = 20;
+  low.default_size = 10;
+  low.max_size = 90;
+  low.encode(words);
+  table(2, 0, words);
+}
+
 // FRAME_NUM writes taken at a boundary, held under a window, and stored hints across a renumbering
 void test_frame_load() {
   printf("test frame load: FRAME_NUM at the boundary, a hold under a window and hints across a renumbering\n");
@@ -1644,11 +1676,6 @@ void test_frame_load() {
   ModelBus bus{model, name};
   uint64_t& cycle = bus.cycle;
   auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
-  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
-    write(0x20, (index << 16) | tbl);
-    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
-    write(0x24, 2);
-  };
   const uint16_t base = 0x100;
   const uint16_t frame_num = base + 0x08;
 
@@ -1676,28 +1703,7 @@ void test_frame_load() {
 
   // 10G at N = 2 with a low-latency entry for calendar ONU 2
   write(base + 0x00, 2 | (1u << 4));
-  uint32_t words[4];
-  OnuEntry onu;
-  onu.valid = true;
-  onu.calendar = true;
-  onu.report_alloc = 20;
-  onu.encode(words);
-  table(1, 2, words);
-  SlaEntry sla;
-  sla.valid = true;
-  sla.onu = 2;
-  sla.alloc_id = 300;
-  sla.maximum = 1;
-  sla.timing = 2;
-  sla.encode(words);
-  table(0, 20, words);
-  CalEntry low;
-  low.valid = true;
-  low.alloc = 20;
-  low.default_size = 10;
-  low.max_size = 90;
-  low.encode(words);
-  table(2, 0, words);
+  provision_low_latency(bus);
   write(base + 0x04, 1);
   number = 7;
   const bool first = snap(true);
@@ -1799,11 +1805,6 @@ void test_hint_rate_change() {
   ModelBus bus{model, name};
   uint64_t& cycle = bus.cycle;
   auto write = [&](uint16_t addr, uint32_t data) { bus.write(addr, data); };
-  auto table = [&](unsigned tbl, unsigned index, const uint32_t words[4]) {
-    write(0x20, (index << 16) | tbl);
-    for (int w = 0; w < 4; w++) write(uint16_t(0x30 + 4 * w), words[w]);
-    write(0x24, 2);
-  };
   const uint16_t base = 0x100;
   uint16_t frame = 0;
   auto snap = [&]() {
@@ -1825,28 +1826,7 @@ void test_hint_rate_change() {
 
   // 10G at N = 1 with a low-latency entry for calendar ONU 2
   write(base + 0x00, 2);
-  uint32_t words[4];
-  OnuEntry onu;
-  onu.valid = true;
-  onu.calendar = true;
-  onu.report_alloc = 20;
-  onu.encode(words);
-  table(1, 2, words);
-  SlaEntry sla;
-  sla.valid = true;
-  sla.onu = 2;
-  sla.alloc_id = 300;
-  sla.maximum = 1;
-  sla.timing = 2;
-  sla.encode(words);
-  table(0, 20, words);
-  CalEntry low;
-  low.valid = true;
-  low.alloc = 20;
-  low.default_size = 10;
-  low.max_size = 90;
-  low.encode(words);
-  table(2, 0, words);
+  provision_low_latency(bus);
   write(base + 0x04, 1);
   snap();
 

@@ -315,6 +315,59 @@ CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShap
   return plan;
 }
 
+CalPlan spill_calendar(Env& env, const PortPlan& dynamic) {
+  std::set<int> onus_taken;
+  std::set<int> allocs_taken;
+  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
+  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
+  const std::vector<int> onus = free_indices(kOnus, onus_taken);
+  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  static const uint8_t kIntervals[] = {3, 2, 1, 0};
+  static const uint16_t kSizes[] = {20, 24, 28, 0};
+  CalPlan plan;
+  for (int o = 0; o < 4; ++o) {
+    OnuSpec onu;
+    onu.onu = onus[o];
+    onu.calendar = true;
+    onu.report_alloc = static_cast<uint16_t>(allocs[o]);
+    plan.onus.push_back(onu);
+    AllocSpec a;
+    a.index = allocs[o];
+    a.onu = onu.onu;
+    a.alloc_id = static_cast<uint16_t>(kAllocIdBase + o);
+    a.maximum = 1;
+    a.timing = o == 3 ? 2 : 1;
+    plan.allocs.push_back(a);
+    gd::CalEntry cal;
+    cal.valid = true;
+    cal.alloc = static_cast<uint16_t>(a.index);
+    if (o == 3) {
+      cal.default_size = 30;
+      cal.max_size = 60;
+      plan.low_latency.push_back({0, a.index, a.alloc_id, cal.default_size, cal.max_size});
+    } else {
+      cal.interval = kIntervals[o];
+      cal.phase = static_cast<uint8_t>(env.rng().below(1u << cal.interval));
+      cal.fixed_size = kSizes[o];
+      plan.fixed.push_back(a.index);
+    }
+    plan.entries.push_back({o, cal});
+  }
+  return plan;
+}
+
+std::vector<uint32_t> spill_anchors(const CalPlan& plan, const gd::Profile& profile, uint32_t& region) {
+  std::vector<uint32_t> anchors;
+  region = 0;
+  for (const auto& entry : plan.entries) {
+    anchors.push_back(region);
+    const uint32_t largest = entry.second.interval == 0 && entry.second.fixed_size == 0 ? entry.second.max_size
+                                                                                          : entry.second.fixed_size;
+    region += profile.guard + profile.preamble + wire_words(largest, profile.fec);
+  }
+  return anchors;
+}
+
 // Write the calendar part of a port into the shadow tables, ONUs, then allocs, then entries
 void apply_cal_plan(Env& env, CalAgent& agent, int port, const CalPlan& plan) {
   fast_axil(env);

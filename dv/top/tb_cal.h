@@ -131,6 +131,14 @@ std::vector<int> free_indices(int population, const std::set<int>& taken);
 // Calendar ONUs, allocs and entries on indices that a dynamic plan leaves free
 CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape);
 
+// Calendar ONUs of periodic entries with intervals 8, 4 and 2 in ascending slot order, then a
+// low-latency ONU, so that a window that runs s words into the next frame is held back exactly
+// when one of the first two slots is due there
+CalPlan spill_calendar(Env& env, const PortPlan& dynamic);
+
+// Slot anchors of a calendar plan of one entry per ONU, every ONU on one profile, and its region
+std::vector<uint32_t> spill_anchors(const CalPlan& plan, const gd::Profile& profile, uint32_t& region);
+
 // Write the calendar part of a port into the shadow tables and tell the agent of its allocs
 void apply_cal_plan(Env& env, CalAgent& agent, int port, const CalPlan& plan);
 

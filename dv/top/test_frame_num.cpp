@@ -24,50 +24,6 @@ struct FrameLoad {
   bool twice = false;
 };
 
-// Calendar ONUs of periodic entries with intervals 8, 4 and 2 in ascending slot order, then a
-// low-latency ONU, so that a window that runs s words into the next frame is held back exactly
-// when one of the first two slots is due there
-CalPlan frame_num_calendar(Env& env, const PortPlan& dynamic) {
-  std::set<int> onus_taken;
-  std::set<int> allocs_taken;
-  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
-  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
-  const std::vector<int> onus = free_indices(kOnus, onus_taken);
-  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
-  static const uint8_t kIntervals[] = {3, 2, 1, 0};
-  static const uint16_t kSizes[] = {20, 24, 28, 0};
-  CalPlan plan;
-  for (int o = 0; o < 4; ++o) {
-    OnuSpec onu;
-    onu.onu = onus[o];
-    onu.calendar = true;
-    onu.report_alloc = static_cast<uint16_t>(allocs[o]);
-    plan.onus.push_back(onu);
-    AllocSpec a;
-    a.index = allocs[o];
-    a.onu = onu.onu;
-    a.alloc_id = static_cast<uint16_t>(kAllocIdBase + o);
-    a.maximum = 1;
-    a.timing = o == 3 ? 2 : 1;
-    plan.allocs.push_back(a);
-    gd::CalEntry cal;
-    cal.valid = true;
-    cal.alloc = static_cast<uint16_t>(a.index);
-    if (o == 3) {
-      cal.default_size = 30;
-      cal.max_size = 60;
-      plan.low_latency.push_back({0, a.index, a.alloc_id, cal.default_size, cal.max_size});
-    } else {
-      cal.interval = kIntervals[o];
-      cal.phase = static_cast<uint8_t>(env.rng().below(1u << cal.interval));
-      cal.fixed_size = kSizes[o];
-      plan.fixed.push_back(a.index);
-    }
-    plan.entries.push_back({o, cal});
-  }
-  return plan;
-}
-
 }  // namespace
 
 // FRAME_NUM written in every frame position of a cycle at N = 4 and in the boundary cycle, with
@@ -93,7 +49,7 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
   shape.snapshot_offset = 20000;
   shape.load = 1.2;
   PortPlan plan = make_plan(env.rng(), shape);
-  const CalPlan cal = frame_num_calendar(env, plan);
+  const CalPlan cal = spill_calendar(env, plan);
   apply_cal_plan(env, agent, 0, cal);
   HintTraffic traffic;
   traffic.per_frame = 3;
@@ -101,15 +57,8 @@ TB_TEST(test_frame_num_cycle, "frame_num_cycle", 871) {
   agent.set_traffic(traffic);
 
   // Size the discovery windows from the slot layout to run into the next frame past the first two slots
-  const gd::Profile& profile = plan.setup.profile[0];
-  std::vector<uint32_t> anchors;
   uint32_t region = 0;
-  for (const auto& entry : cal.entries) {
-    anchors.push_back(region);
-    const uint32_t largest = entry.second.interval == 0 && entry.second.fixed_size == 0 ? entry.second.max_size
-                                                                                          : entry.second.fixed_size;
-    region += profile.guard + profile.preamble + wire_words(largest, profile.fec);
-  }
+  const std::vector<uint32_t> anchors = spill_anchors(cal, plan.setup.profile[0], region);
   const uint32_t spill = (anchors[1] + anchors[2]) / 2;
   const uint32_t length = kFrameWords10G - region + spill;
   env.write(port_reg(0, kPortDiscovery), 3u | (length << 16));
@@ -340,20 +289,14 @@ TB_TEST(test_window_spill_bound, "window_spill_bound", 872) {
   shape.snapshot_offset = 20000;
   shape.load = 0.8;
   PortPlan plan = make_plan(env.rng(), shape);
-  const CalPlan cal = frame_num_calendar(env, plan);
+  const CalPlan cal = spill_calendar(env, plan);
   apply_cal_plan(env, agent, 0, cal);
 
   // Lay out the slots as the calendar places them
   const gd::Profile& profile = plan.setup.profile[0];
   const uint32_t overhead = profile.guard + profile.preamble;
-  std::vector<uint32_t> anchors;
   uint32_t region = 0;
-  for (const auto& entry : cal.entries) {
-    anchors.push_back(region);
-    const uint32_t largest = entry.second.interval == 0 && entry.second.fixed_size == 0 ? entry.second.max_size
-                                                                                          : entry.second.fixed_size;
-    region += overhead + wire_words(largest, profile.fec);
-  }
+  const std::vector<uint32_t> anchors = spill_anchors(cal, profile, region);
   const auto first_due = [&](uint16_t frame) -> uint32_t {
     for (size_t i = 0; i < cal.entries.size(); ++i) {
       const gd::CalEntry& e = cal.entries[i].second;

@@ -517,16 +517,16 @@ std::string spread(std::vector<uint64_t> ends) {
 
 }  // namespace
 
-// Window placements that end late: port 0 at N = 4 with a calendar of 64 entries, a commit at every
-// boundary that copies every provisioned entry, discovery windows of 45,000 words that move and run
-// into the next frame and the next cycle, a full ranging queue and ONUs in cyclic sleep, while port 1
-// keeps the allocator busy around port 0's boundaries. Every map is compared with the model.
+// Window placements that end late: port 0 at N = 4 with a commit at every boundary that copies every
+// provisioned entry, discovery windows of about a frame that move and run into the next frame and the
+// next cycle, and a full ranging queue, while port 1 keeps the allocator busy around port 0's
+// boundaries. Every map is compared with the model.
 TB_TEST(test_placement_end_late, "placement_end_late", 883) {
   const uint64_t cycles = scaled(6, args);
   env.set_watchdog((4 * cycles + 30) * 2 * kNominalPeriod);
   env.reset();
 
-  // Port 0: dynamic ONUs, a calendar of 16 ONUs with 4 entries each and long discovery windows
+  // Port 0: dynamic ONUs and the calendar whose first two slots decide whether a window may run on
   PlanShape shape;
   shape.onus = 48;
   shape.allocs_per_onu = 4;
@@ -534,15 +534,16 @@ TB_TEST(test_placement_end_late, "placement_end_late", 883) {
   shape.snapshot_offset = 20000;
   shape.load = 1.3;
   PortPlan plan = make_plan(env.rng(), shape);
-  CalShape cal_shape;
-  cal_shape.onus = 16;
-  cal_shape.entries_per_onu = 4;
-  const CalPlan cal = make_cal_plan(env.rng(), 0, plan, cal_shape);
+  const CalPlan cal = spill_calendar(env, plan);
+  uint32_t region = 0;
+  const std::vector<uint32_t> anchors = spill_anchors(cal, plan.setup.profile[0], region);
+  const uint32_t spill = (anchors[1] + anchors[2]) / 2;
+  const uint32_t length = kFrameWords10G - region + spill;
   fast_axil(env);
   for (const OnuSpec& onu : cal.onus) env.provision_onu(0, onu);
   for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(0, alloc);
   for (const auto& entry : cal.entries) env.calendar_write(0, entry.first, entry.second);
-  env.write(port_reg(0, kPortDiscovery), 3u | (45000u << 16));
+  env.write(port_reg(0, kPortDiscovery), 3u | (length << 16));
   apply_plan(env, 0, plan);
 
   // Port 1: 200 ONUs of 4 allocs overloaded at N = 1, its snapshots 600 cycles ahead of port 0's
@@ -558,13 +559,9 @@ TB_TEST(test_placement_end_late, "placement_end_late", 883) {
   run_frames(env, 3, "lock");
   settle_commit(env, 0);
   settle_commit(env, 1);
-  rep().info("port 0: %zu dynamic allocs, %zu calendar entries, N 4, discovery every 3 frames with windows of 45000 "
-             "words; port 1: %zu allocs at N 1", plan.allocs.size(), cal.entries.size(), busy.allocs.size());
-
-  // Cyclic sleep for every fourth dynamic ONU of port 0, so that report plans carry aware ONUs
-  fast_axil(env);
-  for (size_t i = 0; i < plan.onus.size(); i += 4) power_command(env, 0, plan.onus[i].onu, 2);
-  normal_axil(env);
+  rep().info("port 0: %zu dynamic allocs, calendar region %u words, N 4, discovery every 3 frames with windows of %u "
+             "words that run %u words into the next frame; port 1: %zu allocs at N 1", plan.allocs.size(), region,
+             length, spill, busy.allocs.size());
 
   // Follow the end of each placement of port 0
   std::string reason;
@@ -580,7 +577,7 @@ TB_TEST(test_placement_end_late, "placement_end_late", 883) {
 
   // Every cycle: a full ranging queue, every provisioned entry written again and a commit
   std::vector<int> ranged;
-  for (size_t i = 1; i < plan.onus.size(); i += 4) ranged.push_back(plan.onus[i].onu);
+  for (size_t i = 0; i < plan.onus.size(); i += 4) ranged.push_back(plan.onus[i].onu);
   size_t next_range = 0;
   uint64_t commits = 0;
   for (uint64_t c = 0; c < cycles; ++c) {
@@ -592,6 +589,7 @@ TB_TEST(test_placement_end_late, "placement_end_late", 883) {
       env.write(port_reg(0, kPortRangeCmd), static_cast<uint32_t>(ranged[next_range++ % ranged.size()]));
     }
     for (const AllocSpec& alloc : plan.allocs) env.provision_alloc(0, alloc);
+    for (const OnuSpec& onu : plan.onus) env.provision_onu(0, onu);
     for (const AllocSpec& alloc : cal.allocs) env.provision_alloc(0, alloc);
     for (const auto& entry : cal.entries) env.calendar_write(0, entry.first, entry.second);
     env.commit(0);
