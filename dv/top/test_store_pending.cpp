@@ -282,17 +282,21 @@ TB_TEST(test_hint_rate_off_store, "hint_rate_off_store", 881) {
 namespace {
 
 // Where a round aims its FRAME_NUM write: cycles from the boundary, at a boundary that a window of the
-// last cycle runs into or not, with a first write before it, or on a port that is off
+// last cycle runs into or not, with a first write before it, or on a port that is off, and the cycle
+// after the response's first pending cycle at which it aims a read
 struct PendingRound {
   int64_t aim = 0;
   bool hold = false;
   bool twice = false;
   bool off = false;
+  uint64_t phase = 0;
 };
 
 // Reads of STATUS [17] in one round, relative to the write's response and the boundary that took it
 struct PendingTally {
   uint64_t reads = 0;
+  uint64_t hit_targets = 0;
+  uint64_t missed_targets = 0;
   uint64_t ones = 0;
   uint64_t mismatches = 0;
   int64_t first_one = 0;
@@ -304,20 +308,47 @@ constexpr uint64_t kDenseCycles = 200;
 constexpr uint64_t kSparseGap = 500;
 
 // Read STATUS of port 0 back to back near the write and the boundaries, and now and then between,
-// until the model has taken the write and a few cycles more, each read against the model
-PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, AxilOpPtr& write, uint64_t& take) {
+// until the model has taken the write and a few cycles more, each read against the model. A read is
+// aimed at each reachable cycle of targets, and the others fill the time between.
+PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, std::vector<uint64_t> targets, AxilOpPtr& write,
+                            uint64_t& take) {
   PendingTally tally;
   AxilOpPtr read;
+  uint64_t posted = 0;
+  uint64_t aimed_at = 0;
+  uint64_t accept_delay = 1;
+  uint64_t duration = 4;
   uint64_t next_read = post > kDenseCycles ? post - kDenseCycles / 4 : 0;
   uint64_t taken_at = 0;
+  std::sort(targets.begin(), targets.end());
   std::vector<std::pair<uint64_t, bool>> seen;
   for (;;) {
     const uint64_t now = env.cycle();
     if (!write && now >= post) write = env.axil().post_write(port_reg(0, kPortFrameNum), value);
-    if (!read && now >= next_read) read = env.axil().post_read(port_reg(0, kPortStatus));
+
+    // Post at the cycle that puts the read cycle on the next target, and between targets only when
+    // the read ends before that cycle
+    while (!targets.empty() && targets.front() < now + 1 + accept_delay) {
+      targets.erase(targets.begin());
+      ++tally.missed_targets;
+    }
+    const uint64_t aimed = targets.empty() ? ~0ULL : targets.front() - 1 - accept_delay;
+    const bool free = aimed == ~0ULL || now + duration <= aimed;
+    if (!read && (now == aimed || (free && now >= next_read))) {
+      read = env.axil().post_read(port_reg(0, kPortStatus));
+      posted = now;
+      aimed_at = now == aimed ? targets.front() : 0;
+      if (now == aimed) targets.erase(targets.begin());
+    }
     env.step();
     if (read && (read->done || read->aborted)) {
       const uint64_t read_cycle = read->addr_cycle + 1;
+      accept_delay = read->addr_cycle - posted;
+      duration = std::max<uint64_t>(env.cycle() - posted, duration);
+      if (aimed_at != 0) {
+        tally.hit_targets += read_cycle == aimed_at;
+        tally.missed_targets += read_cycle != aimed_at;
+      }
       const bool bit = ((read->rdata >> kStFramePending) & 1) != 0;
       const bool expected = env.frame_pending(0, read->addr_cycle);
       ++tally.reads;
@@ -346,6 +377,7 @@ PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, AxilOpPtr& 
     }
     if (taken_at && env.cycle() >= take + kDenseCycles / 4 && !read) break;
   }
+  tally.missed_targets += targets.size();
   for (const auto& sample : seen) {
     if (!sample.second) continue;
     const int64_t from_write = static_cast<int64_t>(sample.first) - static_cast<int64_t>(write->resp_cycle);
@@ -364,9 +396,10 @@ PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, AxilOpPtr& 
 // to back around the write and the boundary that takes it. Bit 17 must follow the model in every read.
 TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
   std::vector<PendingRound> rounds = {
-      {-6, false, false, false}, {-3, false, false, false}, {-2, false, false, false}, {-1, false, false, false},
-      {0, false, false, false},  {1, false, false, false},  {-2, false, true, false},  {-4, true, false, false},
-      {-1, true, false, false},  {0, true, false, false},   {-1, false, false, true},
+      {-6, false, false, false, 0}, {-3, false, false, false, 0}, {-3, false, false, false, 1},
+      {-2, false, false, false, 0}, {-1, false, false, false, 0}, {0, false, false, false, 0},
+      {1, false, false, false, 0},  {-2, false, true, false, 0},  {-4, true, false, false, 0},
+      {-1, true, false, false, 0},  {0, true, false, false, 0},   {-1, false, false, true, 0},
   };
   (void)args;
   env.set_watchdog((rounds.size() * 6 + 20) * 2 * kNominalPeriod);
@@ -428,9 +461,12 @@ TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
       env.axil().post_write(port_reg(0, kPortFrameNum), static_cast<uint16_t>(value ^ 0x5555));
     }
     const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + round.aim) - latency;
+    const uint64_t next = boundary + kNominalPeriod;
+    const std::vector<uint64_t> targets = {post + latency + 1 + round.phase, boundary - 1, boundary, boundary + 1,
+                                           next - 1, next, next + 1};
     AxilOpPtr write;
     uint64_t take = 0;
-    const PendingTally tally = follow_pending(env, post, value, write, take);
+    const PendingTally tally = follow_pending(env, post, value, targets, write, take);
     if (write->resp != kRespOkay) rep().error("round %zu: FRAME_NUM write answered %u", r, write->resp);
     const int64_t at = static_cast<int64_t>(write->resp_cycle) - static_cast<int64_t>(boundary);
     latency = write->resp_cycle - post;
@@ -443,11 +479,12 @@ TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
                                                    static_cast<long long>(tally.last_one))
                                             : std::string("never 1");
     rep().info("round %zu: FRAME_NUM %u%s answered at S%+lld of a boundary %s, taken %lld cycles after S; %llu STATUS "
-               "reads, [17] %s, %llu differ from the model", r, value, round.twice ? " after a first write" : "",
-               static_cast<long long>(at), round.off ? "of a port that is off"
-                                          : round.hold ? "that a window runs into" : "without a window into it",
+               "reads, %llu of %llu aimed cycles read, [17] %s, %llu differ from the model", r, value,
+               round.twice ? " after a first write" : "", static_cast<long long>(at),
+               round.off ? "of a port that is off" : round.hold ? "that a window runs into" : "without a window into it",
                static_cast<long long>(take) - static_cast<long long>(boundary),
-               static_cast<unsigned long long>(tally.reads), span.c_str(),
+               static_cast<unsigned long long>(tally.reads), static_cast<unsigned long long>(tally.hit_targets),
+               static_cast<unsigned long long>(tally.hit_targets + tally.missed_targets), span.c_str(),
                static_cast<unsigned long long>(tally.mismatches));
 
     // FRAME_NUM reads the written number once the frame that takes it has started
