@@ -267,15 +267,21 @@ std::vector<int> free_indices(int population, const std::set<int>& taken) {
   return free;
 }
 
-// Entries per ONU cycle through constant, periodic, low-latency and periodic, so that the periodic
-// words ahead of any periodic entry stay below the movement limit even with FEC
-CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape) {
+void free_plan_indices(const PortPlan& dynamic, std::vector<int>& onus, std::vector<int>& allocs) {
   std::set<int> onus_taken;
   std::set<int> allocs_taken;
   for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
   for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
-  const std::vector<int> onus = free_indices(kOnus, onus_taken);
-  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  onus = free_indices(kOnus, onus_taken);
+  allocs = free_indices(kAllocs, allocs_taken);
+}
+
+// Entries per ONU cycle through constant, periodic, low-latency and periodic, so that the periodic
+// words ahead of any periodic entry stay below the movement limit even with FEC
+CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape) {
+  std::vector<int> onus;
+  std::vector<int> allocs;
+  free_plan_indices(dynamic, onus, allocs);
   CalPlan plan;
   int next_alloc = 0;
   int entry = shape.first_entry;
@@ -316,12 +322,9 @@ CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShap
 }
 
 CalPlan spill_calendar(Env& env, const PortPlan& dynamic) {
-  std::set<int> onus_taken;
-  std::set<int> allocs_taken;
-  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
-  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
-  const std::vector<int> onus = free_indices(kOnus, onus_taken);
-  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  std::vector<int> onus;
+  std::vector<int> allocs;
+  free_plan_indices(dynamic, onus, allocs);
   static const uint8_t kIntervals[] = {3, 2, 1, 0};
   static const uint16_t kSizes[] = {20, 24, 28, 0};
   CalPlan plan;

@@ -128,6 +128,9 @@ struct CalShape {
 // Free indices below a population, lowest first
 std::vector<int> free_indices(int population, const std::set<int>& taken);
 
+// ONU and alloc indices that a dynamic plan leaves free, lowest first
+void free_plan_indices(const PortPlan& dynamic, std::vector<int>& onus, std::vector<int>& allocs);
+
 // Calendar ONUs, allocs and entries on indices that a dynamic plan leaves free
 CalPlan make_cal_plan(Rng& rng, int port, const PortPlan& dynamic, const CalShape& shape);
 

@@ -22,6 +22,11 @@ namespace tb {
 #define GD_TB_ALLOCS 1024
 #endif
 
+// Width of the stored epochs, 16 unless the harness is built for the EPOCH_BITS = 9 build
+#ifndef GD_TB_EPOCH_BITS
+#define GD_TB_EPOCH_BITS 16
+#endif
+
 constexpr int kPorts = GD_TB_PORTS;
 constexpr int kOnus = GD_TB_ONUS;
 constexpr int kAllocs = GD_TB_ALLOCS;

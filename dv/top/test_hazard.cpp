@@ -7,10 +7,6 @@
 #include "tb_report.h"
 #include "tb_test.h"
 
-#ifndef GD_TB_EPOCH_BITS
-#define GD_TB_EPOCH_BITS 16
-#endif
-
 namespace tb {
 
 namespace {

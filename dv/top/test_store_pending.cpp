@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <map>
-#include <set>
 #include <string>
 #include <vector>
 
@@ -11,10 +10,6 @@
 #include "tb_power.h"
 #include "tb_report.h"
 #include "tb_test.h"
-
-#ifndef GD_TB_EPOCH_BITS
-#define GD_TB_EPOCH_BITS 16
-#endif
 
 namespace tb {
 
@@ -40,12 +35,9 @@ struct StoreCalendar {
 };
 
 StoreCalendar provision_store_calendar(Env& env, int port, const PortPlan& dynamic) {
-  std::set<int> onus_taken;
-  std::set<int> allocs_taken;
-  for (const OnuSpec& o : dynamic.onus) onus_taken.insert(o.onu);
-  for (const AllocSpec& a : dynamic.allocs) allocs_taken.insert(a.index);
-  const std::vector<int> onus = free_indices(kOnus, onus_taken);
-  const std::vector<int> allocs = free_indices(kAllocs, allocs_taken);
+  std::vector<int> onus;
+  std::vector<int> allocs;
+  free_plan_indices(dynamic, onus, allocs);
   StoreCalendar cal;
   cal.onu = onus.at(0);
   cal.low_index = allocs.at(0);
@@ -297,6 +289,7 @@ struct PendingTally {
   uint64_t reads = 0;
   uint64_t hit_targets = 0;
   uint64_t missed_targets = 0;
+  std::string aimed;
   uint64_t ones = 0;
   uint64_t mismatches = 0;
   int64_t first_one = 0;
@@ -310,8 +303,8 @@ constexpr uint64_t kSparseGap = 500;
 // Read STATUS of port 0 back to back near the write and the boundaries, and now and then between,
 // until the model has taken the write and a few cycles more, each read against the model. A read is
 // aimed at each reachable cycle of targets, and the others fill the time between.
-PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, std::vector<uint64_t> targets, AxilOpPtr& write,
-                            uint64_t& take) {
+PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, uint64_t boundary, std::vector<uint64_t> targets,
+                            AxilOpPtr& write, uint64_t& take) {
   PendingTally tally;
   AxilOpPtr read;
   uint64_t posted = 0;
@@ -345,11 +338,12 @@ PendingTally follow_pending(Env& env, uint64_t post, uint16_t value, std::vector
       const uint64_t read_cycle = read->addr_cycle + 1;
       accept_delay = read->addr_cycle - posted;
       duration = std::max<uint64_t>(env.cycle() - posted, duration);
+      const bool bit = ((read->rdata >> kStFramePending) & 1) != 0;
       if (aimed_at != 0) {
         tally.hit_targets += read_cycle == aimed_at;
         tally.missed_targets += read_cycle != aimed_at;
+        tally.aimed += strf(" S%+lld:%d", static_cast<long long>(read_cycle) - static_cast<long long>(boundary), bit);
       }
-      const bool bit = ((read->rdata >> kStFramePending) & 1) != 0;
       const bool expected = env.frame_pending(0, read->addr_cycle);
       ++tally.reads;
       tally.ones += bit;
@@ -466,7 +460,7 @@ TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
                                            next - 1, next, next + 1};
     AxilOpPtr write;
     uint64_t take = 0;
-    const PendingTally tally = follow_pending(env, post, value, targets, write, take);
+    const PendingTally tally = follow_pending(env, post, value, boundary, targets, write, take);
     if (write->resp != kRespOkay) rep().error("round %zu: FRAME_NUM write answered %u", r, write->resp);
     const int64_t at = static_cast<int64_t>(write->resp_cycle) - static_cast<int64_t>(boundary);
     latency = write->resp_cycle - post;
@@ -479,12 +473,13 @@ TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
                                                    static_cast<long long>(tally.last_one))
                                             : std::string("never 1");
     rep().info("round %zu: FRAME_NUM %u%s answered at S%+lld of a boundary %s, taken %lld cycles after S; %llu STATUS "
-               "reads, %llu of %llu aimed cycles read, [17] %s, %llu differ from the model", r, value,
+               "reads, %llu of %llu aimed cycles read (%s), [17] %s, %llu differ from the model", r, value,
                round.twice ? " after a first write" : "", static_cast<long long>(at),
                round.off ? "of a port that is off" : round.hold ? "that a window runs into" : "without a window into it",
                static_cast<long long>(take) - static_cast<long long>(boundary),
                static_cast<unsigned long long>(tally.reads), static_cast<unsigned long long>(tally.hit_targets),
-               static_cast<unsigned long long>(tally.hit_targets + tally.missed_targets), span.c_str(),
+               static_cast<unsigned long long>(tally.hit_targets + tally.missed_targets),
+               tally.aimed.empty() ? "none" : tally.aimed.substr(1).c_str(), span.c_str(),
                static_cast<unsigned long long>(tally.mismatches));
 
     // FRAME_NUM reads the written number once the frame that takes it has started
