@@ -249,7 +249,7 @@ Test                        What it covers
 ``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
 ``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
 ``range_hold_longest``      Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
-``frame_num_pending``       At 2.5G and N = 1 with a discovery window of 9,800 words every other frame, which runs into the next cycle, ``FRAME_NUM`` writes are answered 6, 3, 2 and 1 cycles before a boundary, in it and one cycle after it, a second write 2 cycles before one that follows a first write, and 4 and 1 cycles before and in a boundary that the window runs into, and one more on the port with its rate off. ``STATUS`` is read back to back from before each write to after the boundary that takes it, with reads aimed at the first cycle after the response, the cycles around the boundary and the next boundary, and every 500 cycles between, and bit 17 of every read must match the model. A write to the unlocked port shows no pending bit, and ``FRAME_NUM`` reads the written number in the frame that takes it. ``make test`` runs it on the two-port harness.
+``frame_num_pending``       At 2.5G and N = 1 with a discovery window of 9,800 words every other frame, which runs into the next cycle, ``FRAME_NUM`` writes are answered 6, 3, 2 and 1 cycles before a boundary, in it and one cycle after it, a second write 2 cycles before one that follows a first write, and 4 and 1 cycles before and in a boundary that the window runs into, and one more on the port with its rate off. ``STATUS`` is read back to back from before each write to after the boundary that takes it, with reads aimed at the first cycle after the response, the boundary cycle and the cycles around both boundaries as far as reads three cycles apart reach them, and every 500 cycles between, and bit 17 of every read must match the model. A write to the unlocked port shows no pending bit, and ``FRAME_NUM`` reads the written number in the frame that takes it. ``make test`` runs it on the two-port harness.
 ``placement_end_late``      Port 0 at N = 4 with 192 dynamic allocs, the calendar of ``frame_num_cycle``, a commit at every boundary that copies every provisioned SLA, ONU and calendar entry, discovery windows of about a frame every third frame that run into the next frame and the next cycle when the first two calendar slots are not due there, and a full ranging queue, while port 1 with 800 overloaded allocs at N = 1 has its boundaries 600 cycles ahead. The test times the end of every placement of port 0 from ``dyn_ready_o`` of ``gd_qwin`` and fails unless one ends 1,000 cycles or more after its boundary, a window runs into the next cycle and a ranging window is placed. Every map is compared with the model. ``make test`` runs 6 cycles on the two-port harness.
 ``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
 ==========================  ==============================================================

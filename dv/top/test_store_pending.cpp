@@ -299,6 +299,20 @@ struct PendingTally {
 
 constexpr uint64_t kDenseCycles = 200;
 constexpr uint64_t kSparseGap = 500;
+constexpr uint64_t kReadSpacing = 3;
+
+// Read cycles in priority order, each kept when it is far enough from the ones kept before it for one
+// read to end before the next
+std::vector<uint64_t> spaced_reads(const std::vector<uint64_t>& wanted) {
+  std::vector<uint64_t> kept;
+  for (const uint64_t cycle : wanted) {
+    const bool near = std::any_of(kept.begin(), kept.end(), [&](uint64_t k) {
+      return (cycle > k ? cycle - k : k - cycle) < kReadSpacing;
+    });
+    if (!near) kept.push_back(cycle);
+  }
+  return kept;
+}
 
 // Read STATUS of port 0 back to back near the write and the boundaries, and now and then between,
 // until the model has taken the write and a few cycles more, each read against the model. A read is
@@ -456,8 +470,8 @@ TB_TEST(test_frame_num_pending, "frame_num_pending", 882) {
     }
     const uint64_t post = static_cast<uint64_t>(static_cast<int64_t>(boundary) + round.aim) - latency;
     const uint64_t next = boundary + kNominalPeriod;
-    const std::vector<uint64_t> targets = {post + latency + 1 + round.phase, boundary - 1, boundary, boundary + 1,
-                                           next - 1, next, next + 1};
+    const std::vector<uint64_t> targets =
+        spaced_reads({post + latency + 1 + round.phase, boundary, boundary - 1, next - 1, next, boundary + 1, next + 1});
     AxilOpPtr write;
     uint64_t take = 0;
     const PendingTally tally = follow_pending(env, post, value, boundary, targets, write, take);
