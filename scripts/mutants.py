@@ -309,7 +309,17 @@ def make_tree(name):
     return tree
 
 
-def make(tree, args, log, deadline, build_jobs):
+# CPU time of the make runs of each row and of each baseline, by name
+CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
+
+
+def charge(account, usage):
+    with CPU_LOCK:
+        CPU_SECONDS[account] = CPU_SECONDS.get(account, 0.0) + usage.ru_utime + usage.ru_stime
+
+
+def make(tree, args, log, deadline, build_jobs, account):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     # Share one compiler cache, hashed relative to the tree, so that a copy compiles only what its fault changed
     env["OBJCACHE"] = env.get("OBJCACHE") or shutil.which("ccache") or ""
@@ -322,12 +332,21 @@ def make(tree, args, log, deadline, build_jobs):
                "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs, "SIM_COVERAGE_FLAGS=", "TOP_TB_LTO="] + args
     with open(log, "a") as out:
         proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
-        try:
-            return proc.wait(timeout=left)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, 9)
-            proc.wait()
-            return "timeout"
+        # Wait with wait4, which gives the CPU time of make and of every process it waited for
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() >= deadline:
+                os.killpg(proc.pid, 9)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                proc.returncode = -9
+                charge(account, usage)
+                return "timeout"
+            time.sleep(0.5)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        charge(account, usage)
+        return proc.returncode
 
 
 def spaced(text):
@@ -423,7 +442,8 @@ class Runner:
     # Unchanged RTL
     def base_build(self, bench):
         tree = make_tree("base-" + bench.replace("/", "-"))
-        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, self.base_jobs)
+        status = make(tree, [bench], tree / "mutant.log", time.monotonic() + self.timeout, self.base_jobs,
+                      "baseline " + bench)
         self.note("baseline %s %s" % (bench, "built" if status == 0 else "did not build"))
         return tree if status == 0 else None
 
@@ -433,7 +453,8 @@ class Runner:
         if tree is None:
             return "no-bench"
         log = tree / ("%s.log" % target.replace(":", "-").replace("/", "-"))
-        status = make(tree, test_command(target), log, time.monotonic() + self.timeout, self.build_jobs)
+        status = make(tree, test_command(target), log, time.monotonic() + self.timeout, self.build_jobs,
+                      "baseline " + target)
         result = "ok" if status == 0 else "timeout" if status == "timeout" else "bench-fails"
         self.note("baseline %s %s" % (target, "passed" if result == "ok" else result))
         return result
@@ -447,7 +468,8 @@ class Runner:
             seconds = int(time.monotonic() - start)
         finally:
             self.slots.release(token)
-        self.note("%s %s after %d s (%s)" % (row["id"], status, seconds, row["target"]))
+        self.note("%s %s after %d s, %d s CPU (%s)" % (row["id"], status, seconds, CPU_SECONDS.get(row["id"], 0),
+                                                       row["target"]))
         return row["id"], status, seconds
 
     def score(self, row):
@@ -472,14 +494,14 @@ class Runner:
         deadline = time.monotonic() + self.timeout
         if target.startswith("equivalent:"):
             proof = make(tree, ["mutants-equivalence", "MUTANT_EQY=" + target.partition(":")[2],
-                                "MUTANT_GOLD=" + str(ROOT)], log, deadline, self.build_jobs)
+                                "MUTANT_GOLD=" + str(ROOT)], log, deadline, self.build_jobs, row["id"])
             return "equivalent" if proof == 0 else "timeout" if proof == "timeout" else "not-proved"
         # Build the unchanged RTL first, which fills the compiler cache that the faulty copy then uses
         bench = build_target(target)
         if self.once(("build", bench), lambda: self.base_build(bench)) is None:
             return "no-bench"
         deadline = time.monotonic() + self.timeout
-        built = make(tree, [bench], log, deadline, self.build_jobs)
+        built = make(tree, [bench], log, deadline, self.build_jobs, row["id"])
         if built == "timeout":
             return "timeout"
         if built != 0:
@@ -487,7 +509,7 @@ class Runner:
         baseline = self.once(("test", target), lambda: self.base_test(target))
         if baseline != "ok":
             return baseline
-        tested = make(tree, test_command(target), log, deadline, self.build_jobs)
+        tested = make(tree, test_command(target), log, deadline, self.build_jobs, row["id"])
         if tested == "timeout":
             return "timeout"
         return "survived" if tested == 0 else "killed"
@@ -501,6 +523,11 @@ def missing_tools(rows):
     if any(r["target"].startswith("equivalent:") for r in rows):
         tools += ["eqy", "sby", "yosys-abc", "bitwuzla"]
     return [tool for tool in tools if not shutil.which(tool)]
+
+
+def start_rank(row):
+    target = row["target"]
+    return 0 if target.startswith("equivalent:") else 1 if target.startswith("test-top") else 2
 
 
 def cores():
@@ -545,12 +572,14 @@ def run(args):
         for row in rows:
             print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
                                                      row["operator"], row["target"]), flush=True)
-        futures = [pool.submit(runner.row, row) for row in rows]
-        results = [future.result() for future in futures]
+        # Start the proofs first and the top-level rows next, the rows that take longest, so
+        # that the short bench rows fill the job slots at the end
+        futures = {row["id"]: pool.submit(runner.row, row) for row in sorted(rows, key=start_rank)}
+        results = [futures[row["id"]].result() for row in rows]
 
     if args.target:
         for result in results:
-            print("mutants: %-5s %-12s %5d s against %s" % (result + (args.target,)))
+            print("mutants: %-5s %-12s %5d s, %5d s CPU against %s" % (result + (CPU_SECONDS.get(result[0], 0), args.target)))
         print("mutants: %d rows tried in %d s, %d killed" % (
             len(results), time.monotonic() - begin, sum(r[1] == "killed" for r in results)))
         return 0 if all(r[1] in ("killed", "equivalent") for r in results) else 1
@@ -579,7 +608,9 @@ def run(args):
         else:
             counts["failed"] += 1
             shown = status + ", failed"
-        print("mutants: %-5s %5d s  %s" % (row_id, seconds, shown))
+        print("mutants: %-5s %5d s %5d s CPU  %s" % (row_id, seconds, CPU_SECONDS.get(row_id, 0), shown))
+    for account in sorted(key for key in CPU_SECONDS if key.startswith("baseline ")):
+        print("mutants: %s took %d s CPU" % (account, CPU_SECONDS[account]))
 
     # Every waived row is written down in the known issues, and more than two is reported
     waived = [r["id"] for r in read_table() if r["target"] == "waived"]
@@ -588,7 +619,8 @@ def run(args):
         print("mutants: error: %s is waived but not listed in the known issues of README.md" % row_id)
     if len(waived) > MAX_WAIVED:
         print("mutants: error: %d rows are waived, more than the %d allowed" % (len(waived), MAX_WAIVED))
-    print("mutants: %d rows in %d s" % (len(results), time.monotonic() - begin))
+    print("mutants: %d rows in %d s, %d s CPU in the builds, tests and proofs" % (
+        len(results), time.monotonic() - begin, sum(CPU_SECONDS.values())))
     print("mutants: %d killed, %d proved equivalent, %d waived, %d survived and listed in the known issues, "
           "%d failed" % (counts["killed"], counts["equivalent"], counts["waived"], counts["listed"], counts["failed"]))
     passed = len(results) - counts["failed"]
