@@ -10,10 +10,12 @@ TOP_TB_EXTRA_FLAGS ?=
 TOP_TB_CXX_JOBS ?= 4
 
 # Continuous integration runs, a test name with an optional frame-count scale, longest first
-# so that the last runs to start are short ones
-TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_switch_mid_cycle \
-	record_history_window:0.5 power_states uc4_fronthaul_short uc5_windows r2_6_calendar_wake \
-	dr1_wake_edges reset_asleep pwr_state_walk eqd_overflow eqd_saturate uc6_reprovision:0.08 \
+# so that the last runs to start are short ones. The first ones are ordered by their processor
+# time in a run of each test alone.
+TOP_TB_CI := frame_num_cycle uc5_windows backpressure_hold r2_6_calendar_wake reset_asleep \
+	uc4_fronthaul_short window_spill_bound:0.5 frame_num_history dr1_wake_edges eqd_saturate \
+	range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 pwr_state_walk eqd_overflow \
+	uc6_reprovision:0.08 eqd_read_at_post \
 	hint_window dr13_window_wakes dr6_calendar_sleep r2_2_window_skip hint_deleted_alloc \
 	ranging_traffic hint_two_same frame_timing:0.6 late_demand:0.5 error_records:0.6 \
 	hint_snapshot_edges window_kind_field:0.5 wake_latency hint_backpressure:0.5 truncation_markers \
@@ -27,10 +29,10 @@ TOP_TB_CI := frame_num_cycle backpressure_hold dr11_commit_refused:0.5 rate_swit
 	window_model_check harness_selftest
 TOP_TB_CI += ranged_onu_commit_n1 ranged_onu_commit_n4
 TOP_TB_CI += commit_parked_reads:0.75 range_full_edges eqd_read_edges
-TOP_TB_CI += range_full_after_boundary window_spill_bound:0.5
+TOP_TB_CI += range_full_after_boundary
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl report_plan_profiles
-TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
-TOP_TB_CI += range_cmd_at_boundary report_plan_overflow frame_num_history
+TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
+TOP_TB_CI += report_plan_overflow
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -44,7 +46,7 @@ TOP_TB_COV += table_write_held truncation_markers uc5_windows
 # Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
 # when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a
 # four-port harness, as do the tests of the shared units' arbitration between more than two ports.
-TOP_TB_TWO := weight_sweep record_history_window late_demand dr1_snapshot_rule
+TOP_TB_TWO := weight_sweep late_demand dr1_snapshot_rule
 TOP_TB_TWO += dr3_idle_poll r2_5_sleepers r2_6_calendar_wake dr6_calendar_sleep pwr_state_walk
 TOP_TB_TWO += hint_backpressure hint_two_same hint_reset dr16_hint_horizon dr5_hint_stale
 TOP_TB_TWO += ranging_traffic dr13_window_wakes eqd_saturate window_rules reset_window
@@ -97,6 +99,20 @@ TOP_TB_ACCEPT := overload_long fairness_a fairness_b dr3_idle_poll dr12_fec_pack
 	main_full_long activity activity_asleep activity_wakes activity_calendar uc4_fronthaul wake_latency_long uc6_reprovision \
 	uc5_windows_long
 TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
+
+# Tests that make test ran until their run time moved them here, with the scale and on the
+# harness that make test gave them: the two-port harness for those of TOP_TB_ACCEPT_CI_TWO,
+# and the four-port harness with the macro models for the others
+TOP_TB_ACCEPT_CI := power_states record_history_window:0.5
+TOP_TB_ACCEPT_CI_TWO := record_history_window
+TOP_TB_ACCEPT_CI_NAMES = $(foreach entry,$(TOP_TB_ACCEPT_CI),$(firstword $(subst :, ,$(entry))))
+ifneq ($(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES) $(TOP_TB_ACCEPT)),)
+$(error TOP_TB_ACCEPT_CI names tests that run elsewhere: $(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES) $(TOP_TB_ACCEPT)))
+endif
+ifneq ($(filter-out $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_ACCEPT_CI_TWO)),)
+$(error TOP_TB_ACCEPT_CI_TWO names tests that are not in TOP_TB_ACCEPT_CI: $(filter-out $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_ACCEPT_CI_TWO)))
+endif
+accept_ci_harness = $(if $(filter $(1),$(TOP_TB_ACCEPT_CI_TWO)),$(TOP_TB_TWO_BIN),$(TOP_TB_MACROS_BIN))
 
 # Compile the code that runs once at -O0. The coverage table of a coverage build is one
 # function of about 16,000 calls, which took 889 s at -O1 and 13 s at -O0. Leave -O out of
@@ -151,7 +167,7 @@ TEST_MODELS += top-tb $(TOP_TB_TWO_BINS) top-tb-macros $(if $(strip $(TOP_TB_PNR
 .PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-macros \
 	top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
 	accept-top \
-	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
+	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -264,8 +280,8 @@ test-top: $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS)
 
 accept: accept-top
 
-accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9))
-	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) acceptance runs passed"
+accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES))
+	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES)) acceptance runs passed"
 
 $(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_PLAIN_BIN)
 	@mkdir -p $(TOP_TB_PLAIN_DIR)/accept
@@ -276,3 +292,8 @@ $(addprefix accept-top-,$(TOP_TB_ACCEPT_EPOCH9)): accept-top-%: $(TOP_TB_EPOCH9_
 	@mkdir -p $(TOP_TB_EPOCH9_DIR)/accept
 	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_EPOCH9_DIR)/accept/$*.log"
 	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_EPOCH9_DIR)/accept/$*.log
+
+$(addprefix accept-top-,$(TOP_TB_ACCEPT_CI_NAMES)): accept-top-%: $(TOP_TB_TWO_BIN) $(TOP_TB_MACROS_BIN)
+	@mkdir -p $(TOP_TB_DIR)/accept
+	@echo "top: acceptance run $(filter $* $*:%,$(TOP_TB_ACCEPT_CI)) on $(call accept_ci_harness,$*), log in $(TOP_TB_DIR)/accept/$*.log"
+	@$(call accept_ci_harness,$*) $(filter $* $*:%,$(TOP_TB_ACCEPT_CI)) 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
