@@ -295,7 +295,14 @@ the parked and returned entries and list reads printed), ``activity_calendar``
 (the same with 16 calendar ONUs of 4 entries each on every port and about 30 active
 dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
-``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``.
+``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``. It also runs
+two tests that ``make test`` ran until their run time moved them, each at the scale and
+on the harness that ``make test`` gave it. ``power_states`` runs on the four-port harness
+with the macro models, and ``make test`` exercises the same rules with
+``pwr_state_walk`` at the top level and with ``test-pwr``, which fails unless it has seen
+every command in every state. ``record_history_window`` runs at half scale on the
+two-port harness, and ``make test`` exercises records for the frames of the history
+window with ``frame_num_history``.
 
 Unit testbenches
 ----------------
@@ -895,7 +902,10 @@ that a selected row needs is not on the path, when a waived row is missing from 
 issues of the README, or when more than two rows are waived. The run ends with the count
 of each result and the line ``mutants: N passed, N failed``, in which a listed survivor
 counts as passed. CI runs ``make mutants`` beside ``make test`` once the models of
-``make test`` are built.
+``make test`` are built. The runner starts the eqy proofs first and the rows of the
+top-level harness next, the rows that take longest, so that the short rows of the unit
+benches fill the job slots at the end. It prints the processor time of each row and of
+each build and run of the unchanged RTL, taken from the make runs with ``wait4``.
 
 ================================  ============================================================
 Target                            What the row runs
