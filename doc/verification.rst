@@ -296,13 +296,15 @@ the parked and returned entries and list reads printed), ``activity_calendar``
 dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
 ``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``. It also runs
-two tests that ``make test`` ran until their run time moved them, each at the scale and
-on the harness that ``make test`` gave it. ``power_states`` runs on the four-port harness
-with the macro models, and ``make test`` exercises the same rules with
-``pwr_state_walk`` at the top level and with ``test-pwr``, which fails unless it has seen
-every command in every state. ``record_history_window`` runs at half scale on the
-two-port harness, and ``make test`` exercises records for the frames of the history
-window with ``frame_num_history``.
+three tests that ``make test`` ran until their run time of more than about three minutes
+moved them, each at the scale and on the harness that ``make test`` gave it.
+``power_states`` runs on the four-port harness with the macro models, and ``make test``
+exercises the same rules with ``pwr_state_walk`` at the top level and with ``test-pwr``,
+which fails unless it has seen every command in every state. ``uc4_fronthaul_short``
+runs on the same harness, and ``make test`` exercises overloaded ports with calendar
+ONUs of fixed-interval and low-latency allocs and their hints with ``uc5_windows``.
+``record_history_window`` runs at half scale on the two-port harness, and ``make test``
+exercises records for the frames of the history window with ``frame_num_history``.
 
 Unit testbenches
 ----------------

@@ -12,14 +12,15 @@ TOP_TB_CXX_JOBS ?= 4
 # Continuous integration runs, a test name with an optional frame-count scale, longest first
 # so that the last runs to start are short ones. The first ones are ordered by their processor
 # time in a run of each test alone.
-TOP_TB_CI := frame_num_cycle uc5_windows backpressure_hold r2_6_calendar_wake reset_asleep \
-	uc4_fronthaul_short window_spill_bound:0.5 frame_num_history dr1_wake_edges eqd_saturate \
-	range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 pwr_state_walk eqd_overflow \
+TOP_TB_CI := frame_num_cycle uc5_windows eqd_overflow reset_asleep backpressure_hold \
+	r2_6_calendar_wake frame_timing:0.6 ranging_traffic eqd_saturate window_spill_bound:0.5 \
+	pwr_state_walk dr6_calendar_sleep dr13_window_wakes frame_num_history hint_reset dr1_wake_edges \
+	hint_deleted_alloc range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 \
 	uc6_reprovision:0.08 eqd_read_at_post \
-	hint_window dr13_window_wakes dr6_calendar_sleep r2_2_window_skip hint_deleted_alloc \
-	ranging_traffic hint_two_same frame_timing:0.6 late_demand:0.5 error_records:0.6 \
+	hint_window r2_2_window_skip \
+	hint_two_same late_demand:0.5 error_records:0.6 \
 	hint_snapshot_edges window_kind_field:0.5 wake_latency hint_backpressure:0.5 truncation_markers \
-	hint_reset deleted_alloc_record dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
+	deleted_alloc_record dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
 	eqd_back_to_back:0.75 ranging_frame_load:0.5 dr4_wake_all dr14_commit_window dr3_idle_poll:0.4 \
 	window_rules ranged_onu_n1:0.5 rate_switch_window commit_during_table_command r2_5_sleepers \
 	big_onu:0.67 activity_wakes_short dr7_aligned_drain:0.67 dr1_snapshot_rule:0.67 dr5_hint_stale \
@@ -103,7 +104,7 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 # Tests that make test ran until their run time moved them here, with the scale and on the
 # harness that make test gave them: the two-port harness for those of TOP_TB_ACCEPT_CI_TWO,
 # and the four-port harness with the macro models for the others
-TOP_TB_ACCEPT_CI := power_states record_history_window:0.5
+TOP_TB_ACCEPT_CI := power_states uc4_fronthaul_short record_history_window:0.5
 TOP_TB_ACCEPT_CI_TWO := record_history_window
 TOP_TB_ACCEPT_CI_NAMES = $(foreach entry,$(TOP_TB_ACCEPT_CI),$(firstword $(subst :, ,$(entry))))
 ifneq ($(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES) $(TOP_TB_ACCEPT)),)
