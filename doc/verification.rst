@@ -257,7 +257,7 @@ applied at its port's next cycle boundary.
 ==================================  ==============================================================
 Test                                What it covers
 ==================================  ==============================================================
-``uc6_reprovision``                 All four ports overloaded, with random SLA changes, alloc additions and deletions, ONU profile changes, ONU additions and deletions, rate switches between 2.5G and 10G, N changes, profile changes and calendar changes, each followed by a commit request three times in four. ``make test`` runs 40 frames and ``make accept`` 500.
+``uc6_reprovision``                 All four ports overloaded, with random SLA changes, alloc additions and deletions, ONU profile changes, ONU additions and deletions, rate switches between 2.5G and 10G, N changes, profile changes and calendar changes, each followed by a commit request three times in four. ``make accept`` runs 40 frames and 500.
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
@@ -296,8 +296,11 @@ the parked and returned entries and list reads printed), ``activity_calendar``
 dynamic allocs a port), ``uc4_fronthaul``,
 ``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
 ``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``. It also runs
-three tests that ``make test`` ran until their run time of more than about three minutes
-moved them, each at the scale and on the harness that ``make test`` gave it.
+four tests that ``make test`` ran until their run time of more than about three minutes
+moved them, each at the scale and on the harness that ``make test`` gave it, as
+``accept-ci-NAME``. ``uc6_reprovision`` runs its 40 frames on the four-port harness with
+the macro models, beside its 500-frame run, and ``make test`` exercises commits applied at
+boundaries under traffic with ``commit_boundary_writes``.
 ``power_states`` runs on the four-port harness with the macro models, and ``make test``
 exercises the same rules with ``pwr_state_walk`` at the top level and with ``test-pwr``,
 which fails unless it has seen every command in every state. ``uc4_fronthaul_short``

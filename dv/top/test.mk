@@ -16,7 +16,7 @@ TOP_TB_CI := frame_num_cycle uc5_windows eqd_overflow reset_asleep backpressure_
 	r2_6_calendar_wake frame_timing:0.6 ranging_traffic eqd_saturate window_spill_bound:0.5 \
 	pwr_state_walk dr6_calendar_sleep dr13_window_wakes frame_num_history hint_reset dr1_wake_edges \
 	hint_deleted_alloc range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 \
-	uc6_reprovision:0.08 eqd_read_at_post \
+	eqd_read_at_post \
 	hint_window r2_2_window_skip \
 	hint_two_same late_demand:0.5 error_records:0.6 \
 	hint_snapshot_edges window_kind_field:0.5 wake_latency hint_backpressure:0.5 truncation_markers \
@@ -103,12 +103,13 @@ TOP_TB_ACCEPT_EPOCH9 := epoch_wrap
 
 # Tests that make test ran until their run time moved them here, with the scale and on the
 # harness that make test gave them: the two-port harness for those of TOP_TB_ACCEPT_CI_TWO,
-# and the four-port harness with the macro models for the others
-TOP_TB_ACCEPT_CI := power_states uc4_fronthaul_short record_history_window:0.5
+# and the four-port harness with the macro models for the others. Each runs as accept-ci-NAME,
+# so that uc6_reprovision runs both at its make test scale and as the long run above.
+TOP_TB_ACCEPT_CI := uc6_reprovision:0.08 power_states uc4_fronthaul_short record_history_window:0.5
 TOP_TB_ACCEPT_CI_TWO := record_history_window
 TOP_TB_ACCEPT_CI_NAMES = $(foreach entry,$(TOP_TB_ACCEPT_CI),$(firstword $(subst :, ,$(entry))))
-ifneq ($(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES) $(TOP_TB_ACCEPT)),)
-$(error TOP_TB_ACCEPT_CI names tests that run elsewhere: $(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES) $(TOP_TB_ACCEPT)))
+ifneq ($(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES)),)
+$(error TOP_TB_ACCEPT_CI names tests that make test runs: $(filter $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_NAMES)))
 endif
 ifneq ($(filter-out $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_ACCEPT_CI_TWO)),)
 $(error TOP_TB_ACCEPT_CI_TWO names tests that are not in TOP_TB_ACCEPT_CI: $(filter-out $(TOP_TB_ACCEPT_CI_NAMES),$(TOP_TB_ACCEPT_CI_TWO)))
@@ -168,7 +169,7 @@ TEST_MODELS += top-tb $(TOP_TB_TWO_BINS) top-tb-macros $(if $(strip $(TOP_TB_PNR
 .PHONY: test-top $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS) top-tb top-tb-plain top-tb-two top-tb-macros \
 	top-tb-epoch9 top-tb-pnr test-top-pnr test-top-hazard accept \
 	accept-top \
-	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES))
+	$(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) $(addprefix accept-ci-,$(TOP_TB_ACCEPT_CI_NAMES))
 
 # Mark the probed signals public, from the probe table of the harness
 $(TOP_TB_PROBES): dv/top/tb_probes.h
@@ -281,7 +282,7 @@ test-top: $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS)
 
 accept: accept-top
 
-accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES))
+accept-top: $(addprefix accept-top-,$(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9)) $(addprefix accept-ci-,$(TOP_TB_ACCEPT_CI_NAMES))
 	@echo "top: $(words $(TOP_TB_ACCEPT) $(TOP_TB_ACCEPT_EPOCH9) $(TOP_TB_ACCEPT_CI_NAMES)) acceptance runs passed"
 
 $(addprefix accept-top-,$(TOP_TB_ACCEPT)): accept-top-%: $(TOP_TB_PLAIN_BIN)
@@ -294,7 +295,7 @@ $(addprefix accept-top-,$(TOP_TB_ACCEPT_EPOCH9)): accept-top-%: $(TOP_TB_EPOCH9_
 	@echo "top: acceptance run $* on the EPOCH_BITS = 9 build, log in $(TOP_TB_EPOCH9_DIR)/accept/$*.log"
 	@$(TOP_TB_EPOCH9_BIN) $* 2>&1 | tee $(TOP_TB_EPOCH9_DIR)/accept/$*.log
 
-$(addprefix accept-top-,$(TOP_TB_ACCEPT_CI_NAMES)): accept-top-%: $(TOP_TB_TWO_BIN) $(TOP_TB_MACROS_BIN)
+$(addprefix accept-ci-,$(TOP_TB_ACCEPT_CI_NAMES)): accept-ci-%: $(TOP_TB_TWO_BIN) $(TOP_TB_MACROS_BIN)
 	@mkdir -p $(TOP_TB_DIR)/accept
 	@echo "top: acceptance run $(filter $* $*:%,$(TOP_TB_ACCEPT_CI)) on $(call accept_ci_harness,$*), log in $(TOP_TB_DIR)/accept/$*.log"
 	@$(call accept_ci_harness,$*) $(filter $* $*:%,$(TOP_TB_ACCEPT_CI)) 2>&1 | tee $(TOP_TB_DIR)/accept/$*.log
