@@ -13,7 +13,8 @@ TOP_TB_CXX_JOBS ?= 4
 # so that the last runs to start are short ones. The first ones are ordered by their processor
 # time in a run of each test alone.
 TOP_TB_CI := frame_num_cycle uc5_windows eqd_overflow reset_asleep backpressure_hold \
-	r2_6_calendar_wake status_demand_gaps hint_rate_off_store frame_timing:0.6 ranging_traffic eqd_saturate window_spill_bound:0.5 \
+	r2_6_calendar_wake status_demand_gaps hint_rate_off_store frame_timing:0.6 ranging_traffic \
+	eqd_saturate window_spill_bound:0.5 \
 	pwr_state_walk dr6_calendar_sleep dr13_window_wakes frame_num_history hint_reset dr1_wake_edges \
 	hint_deleted_alloc range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 \
 	eqd_read_at_post \
