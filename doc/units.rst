@@ -455,9 +455,33 @@ because ``gd_cal`` walks at every snapshot of a port that is on.
 A dropped map sends nothing of its own. Its pieces are skipped in the map RAM, and it
 gives no ``onu_burst_valid_o`` pulse, no trim and no ranging mark. In its place
 ``gd_burst`` sends ``gd_out`` one beat with ``map_tlast_o``, a truncation marker with
-the frame of the map, ``grants_sent = 0`` and ``maps_missed = 1``. Every mismatch also
-fails ``a_cal_tag`` or ``a_awake_tag`` in ``gd_burst_tag``, since it needs a burst
-builder a whole frame behind its snapshots.
+the frame of the map, ``grants_sent = 0`` and ``maps_missed = 1``. A mismatch needs a
+burst builder a whole frame behind its snapshots, and the drop is the specified outcome,
+so no assertion fails on it. The checks of ``gd_burst_tag`` and ``gd_burst_asm`` look at
+what the map keeps and sends instead.
+
+==================  ===============================================================
+Assertion           Holds that
+==================  ===============================================================
+``a_cal_tag``       every beat taken as the map's own carries ``m``
+``a_awake_tag``     a map sends its burst bits, and so anything of its own, only
+                    when every beat of its own list met ``onu_awake_tag_i = m``
+``a_late_list``     a map sends its burst bits only when every beat of its own list
+                    was taken before the snapshot that follows the map's own
+``a_kept_awake``    a calendar grant is kept only while ``onu_awake_tag_i = m``
+``a_awake_settled`` the map enters the list state, and takes a beat of its own list
+                    against awake bits tagged ``m``, only while
+                    ``pwr_frame_ready_i`` is high
+==================  ===============================================================
+
+``a_late_list`` is the check of the late calendar walk. A commit copy, which starts the
+cycle after a boundary snapshot, or a hint for frame ``f + 16``, which ``gd_hint``
+accepts only once the map frame of the last snapshot is ``f + 1`` or later, replaces the
+entries of frame ``f`` only after the snapshot of ``f + 1``. A list that the walk built
+after that was also taken after it. The check takes the snapshots from ``frame_evt_i``
+and not from ``onu_awake_tag_i``, so it does not rely on ``gd_pwr`` to move the tag. It
+is stricter than the late walk itself, since it also fails on a list built in time and
+taken late, which ``gd_pwr`` tags the same way.
 
 gd_pwr
 ------

@@ -241,6 +241,8 @@ module fv_burst
     .onu_awake_i        (onu_awake_i),
     .onu_awake_tag_i    (onu_awake_tag_i),
     .pwr_frame_ready_i  (pwr_frame_ready_i),
+    .snapshot_i         (1'b0),
+    .snapshot_tag_i     ('0),
     .onu_burst_o        (onu_burst),
     .onu_burst_valid_o  (onu_burst_valid),
     .rep_grant_i        (rep_grant_i),

@@ -378,6 +378,8 @@ module gd_burst
     .onu_awake_i        (onu_awake_i),
     .onu_awake_tag_i    (onu_awake_tag_i),
     .pwr_frame_ready_i  (pwr_frame_ready_i),
+    .snapshot_i         (frame_evt_i.snapshot),
+    .snapshot_tag_i     (frame_evt_i.epoch[FrameTagW-1:0]),
     .onu_burst_o        (onu_burst_o),
     .onu_burst_valid_o  (onu_burst_valid_o),
     .rep_grant_i        (rep_grant_i),

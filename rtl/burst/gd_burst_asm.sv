@@ -50,6 +50,10 @@ module gd_burst_asm
   input  frame_tag_t                onu_awake_tag_i,
   input  logic                      pwr_frame_ready_i,
 
+  // Snapshots of the port, for the frame tag checks
+  input logic       snapshot_i,
+  input frame_tag_t snapshot_tag_i,
+
   // ONUs with a burst in the map, and the report grants that answer
   output logic       [NUM_ONUS-1:0] onu_burst_o,
   output logic                      onu_burst_valid_o,
@@ -128,12 +132,14 @@ module gd_burst_asm
   logic        [  OutCountW-1:0] out_count;
   logic        [PieceCountW-1:0] dyn_count;
   logic                          map_start;
+  logic                          map_send;
 
   assign map_idx   = map_q[1:0];
   assign room      = (held_q != OutCountW'(OutDepth));
   assign snapped   = (head_seen_i > map_q);
   assign all_sent  = (map_q >= head_frames_i);
   assign dyn_count = head_count_i[map_idx];
+  assign map_send  = (state_q == StBurst);
 
   // Window grant of the map, and its ranged ONU
   win_grant_t win;
@@ -152,20 +158,23 @@ module gd_burst_asm
   logic cal_take;
 
   gd_burst_tag u_tag (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .map_start_i  (map_start),
-    .map_tag_i    (head_frame_tag_i[map_idx]),
-    .taking_i     (state_q == StCal),
-    .cal_valid_i  (cal_grant_valid_i),
-    .cal_take_i   (cal_take),
-    .cal_tag_i    (cal_grant_i.frame_tag),
-    .cal_last_i   (cal_grant_i.last),
-    .awake_tag_i  (onu_awake_tag_i),
-    .cal_new_o    (cal_new),
-    .cal_discard_o(cal_discard),
-    .awake_match_o(awake_match),
-    .awake_bad_o  (awake_bad)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .map_start_i   (map_start),
+    .map_tag_i     (head_frame_tag_i[map_idx]),
+    .taking_i      (state_q == StCal),
+    .map_send_i    (map_send),
+    .snapshot_i    (snapshot_i),
+    .snapshot_tag_i(snapshot_tag_i),
+    .cal_valid_i   (cal_grant_valid_i),
+    .cal_take_i    (cal_take),
+    .cal_tag_i     (cal_grant_i.frame_tag),
+    .cal_last_i    (cal_grant_i.last),
+    .awake_tag_i   (onu_awake_tag_i),
+    .cal_new_o     (cal_new),
+    .cal_discard_o (cal_discard),
+    .awake_match_o (awake_match),
+    .awake_bad_o   (awake_bad)
   );
 
   // Keep the calendar grants of awake ONUs until the header is out
@@ -650,7 +659,11 @@ module gd_burst_asm
   `GD_COVER(c_map_dropped, (state_q == StDrop) && (state_d == StNext), clk_i, rst_ni)
 
   // Power checks
-  `GD_ASSERT(a_awake_settled, (state_q == StCal) |-> pwr_frame_ready_i, clk_i, rst_ni)
+  `GD_ASSERT(
+    a_awake_settled,
+    ((state_q != StCal) && (state_d == StCal)) || (cal_take && !cal_discard && awake_match) |-> pwr_frame_ready_i,
+    clk_i, rst_ni)
+  `GD_ASSERT(a_kept_awake, cal_push |-> awake_match, clk_i, rst_ni)
   `GD_ASSERT(a_burst_pulse, onu_burst_valid_o |=> !onu_burst_valid_o, clk_i, rst_ni)
   `GD_ASSERT(a_rep_after_burst, rep_grant_ready_o |-> (state_q == StList), clk_i, rst_ni)
   `GD_ASSERT(a_rep_read_alone, rep_read_valid |-> (state_q == StRepOut), clk_i, rst_ni)

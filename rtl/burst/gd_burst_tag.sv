@@ -8,10 +8,16 @@ module gd_burst_tag
   input logic clk_i,
   input logic rst_ni,
 
-  // Map in assembly, and the cycles in which it takes calendar lists
+  // Map in assembly, the cycles in which it takes calendar lists, and the cycle in which a kept
+  // map sends its first output, the burst bits
   input logic       map_start_i,
   input frame_tag_t map_tag_i,
   input logic       taking_i,
+  input logic       map_send_i,
+
+  // Snapshots of the port
+  input logic       snapshot_i,
+  input frame_tag_t snapshot_tag_i,
 
   // Calendar list beats and the tag of the awake bits
   input logic       cal_valid_i,
@@ -65,9 +71,49 @@ module gd_burst_tag
     end
   end
 
+`ifndef SYNTHESIS
+  // Follow the map's own list by the tag of each beat: the awake bits it met, and whether it was
+  // taken after the next snapshot. A commit copy or a hint for frame f + 16 can replace the
+  // entries of frame f only after the snapshot of frame f + 1, so a list that the calendar walk
+  // built late is also taken late.
+  frame_tag_t snapshot_tag_q;
+  logic       own_beat;
+  logic       own_awake_other_q;
+  logic       own_late_q;
+
+  assign own_beat = cal_take_i && (cal_tag_i == map_tag_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_tag_q <= '0;
+    end else if (snapshot_i) begin
+      snapshot_tag_q <= snapshot_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_awake_other_q <= 1'b0;
+      own_late_q        <= 1'b0;
+    end else if (map_start_i) begin
+      own_awake_other_q <= 1'b0;
+      own_late_q        <= 1'b0;
+    end else if (own_beat) begin
+      if (awake_tag_i != map_tag_i) begin
+        own_awake_other_q <= 1'b1;
+      end
+      if (snapshot_tag_q != map_tag_i) begin
+        own_late_q <= 1'b1;
+      end
+    end
+  end
+
+`endif
+
   // Frame tag checks
-  `GD_ASSERT(a_cal_tag, (taking_i && cal_valid_i) |-> (cal_tag_i == map_tag_i), clk_i, rst_ni)
-  `GD_ASSERT(a_awake_tag, taking_i |-> awake_match_o, clk_i, rst_ni)
+  `GD_ASSERT(a_cal_tag, (cal_take_i && !cal_discard_o) |-> (cal_tag_i == map_tag_i), clk_i, rst_ni)
+  `GD_ASSERT(a_awake_tag, map_send_i |-> !own_awake_other_q, clk_i, rst_ni)
+  `GD_ASSERT(a_late_list, map_send_i |-> !own_late_q, clk_i, rst_ni)
   `GD_ASSERT(a_new_not_taken, (cal_valid_i && cal_new_o) |-> !cal_take_i, clk_i, rst_ni)
   `GD_ASSERT(a_take_in_list, cal_take_i |-> taking_i, clk_i, rst_ni)
 
