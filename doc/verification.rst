@@ -349,10 +349,10 @@ the job's own checks. ``frame_tags`` tags the awake bits of two maps with the ne
 puts a list of an earlier frame ahead of one map's own and loses the list of another.
 It expects three maps dropped, one list dropped and every other map equal to the model.
 The held tests take lists and awake bits after later snapshots, so their late maps are
-dropped in the same way. Because the tag checks of ``gd_burst_tag`` are meant to fail
-there, the bench switches assertions off while the next map to take a list meets a list
-or awake bits of another frame, and prints each window. Verilator applies the switch to
-every assertion of the unit, so no assertion is checked in those windows.
+dropped in the same way. Every assertion of the unit is checked through the whole of
+every test. The tag checks of ``gd_burst_tag`` hold on a dropped map and fail only on a
+map that is sent with a list or awake bits of another frame, or with a list taken after
+the next snapshot.
 
 ``test-out`` drives ``gd_out_emit`` alone with directed frame events and map beats. A map
 dropped before its deadline must give nothing until the deadline and then one marker

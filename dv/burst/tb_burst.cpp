@@ -323,11 +323,6 @@ struct Bench::Impl {
   unsigned awake_tag_next = 0;
   uint64_t maps_dropped = 0;
   uint64_t lists_discarded = 0;
-  bool checks_off = false;
-  bool list_dropping = false;
-  uint64_t checks_off_since = 0;
-  uint64_t checks_off_cycles = 0;
-  uint64_t checks_off_windows = 0;
   uint64_t pwr_ready_at = 0;
   std::vector<uint8_t> asleep_next;
   size_t maps_pulsed = 0;
@@ -989,8 +984,7 @@ struct Bench::Impl {
       if (list.stale || list.serial != exp->serial) {
         error("calendar list taken for the map of frame " + std::to_string(exp->frame) + " is not its own");
       }
-      list_dropping = awake_tag != exp->tag;
-      if (list_dropping) drop_map(*exp, "its awake bits belong to another frame");
+      if (awake_tag != exp->tag) drop_map(*exp, "its awake bits belong to another frame");
       judge_serial++;
       return;
     }
@@ -1007,32 +1001,6 @@ struct Bench::Impl {
       if (!exp->list_lost) error("map of frame " + std::to_string(exp->frame) + " passed over for a later list");
       drop_map(*exp, "its calendar list is lost");
       judge_serial++;
-    }
-  }
-
-  // Switch the unit's assertions off while the next map to take a list meets a list or awake bits
-  // of another frame, which the tag checks are meant to fail. Verilator applies the switch to
-  // every assertion.
-  void guard_tag_checks() {
-    bool risk = cal_pos != 0 && list_dropping;
-    for (const ExpMap& exp : maps) risk = risk || (exp.dropped && exp.list_lost);
-    const ExpMap* next = map_by_serial(judge_serial);
-    if (next) {
-      const unsigned awake_tag = unsigned(top->onu_awake_tag_i) & kFrameTagMask;
-      risk = risk || next->list_lost || (top->pwr_frame_ready_i && awake_tag != next->tag) ||
-             (!cal_lists.empty() && (cal_lists.front().stale || cal_lists.front().serial != next->serial));
-    }
-    if (risk == checks_off) return;
-    checks_off = risk;
-    context->assertOn(!risk);
-    if (risk) {
-      checks_off_since = cycle;
-      checks_off_windows++;
-      std::printf("burst: %s: assertions off at cycle %" PRIu64 " for the map of frame %u, which meets another frame's tag\n", test.c_str(), cycle,
-                  next->frame);
-    } else {
-      checks_off_cycles += cycle - checks_off_since;
-      std::printf("burst: %s: assertions on at cycle %" PRIu64 "\n", test.c_str(), cycle);
     }
   }
 
@@ -1057,9 +1025,6 @@ struct Bench::Impl {
     next_serial = judge_serial = 0;
     awake_tag_next = 0;
     maps_dropped = lists_discarded = 0;
-    checks_off = false;
-    list_dropping = false;
-    checks_off_cycles = checks_off_windows = 0;
     pwr_ready_at = ~0ull;
     asleep_next.clear();
     maps_pulsed = maps_done = 0;
@@ -1310,7 +1275,6 @@ struct Bench::Impl {
       if (rng.chance(timing.stall)) stalled_wb = !stalled_wb;
       top->map_tready_i = !holding && !stalled_map && rng.chance(timing.map_ready);
       top->hist_wb_ready_i = !stalled_wb && rng.chance(timing.wb_ready);
-      guard_tag_checks();
       top->eval();
 
       // Output holds while not ready
@@ -1496,10 +1460,9 @@ struct Bench::Impl {
     }
     if (!rep_beats.empty()) error(std::to_string(rep_beats.size()) + " report list beats were never taken");
     if (!marks_due.empty()) error(std::to_string(marks_due.size()) + " ranging marks never came");
-    if (checks_off) checks_off_cycles += cycle - checks_off_since;
     std::printf("burst: %s: %" PRIu64 " maps dropped on their frame tags, %" PRIu64 " calendar lists of earlier frames "
-                "dropped, assertions off in %" PRIu64 " windows of %" PRIu64 " cycles in all\n",
-                name.c_str(), maps_dropped, lists_discarded, checks_off_windows, checks_off_cycles);
+                "dropped\n",
+                name.c_str(), maps_dropped, lists_discarded);
     const uint64_t faults = timing.awake_skew.size() + timing.list_lost.size();
     if (maps_dropped < faults) error("fewer maps dropped than the frame tag faults of the test");
     if (lists_discarded != timing.list_stale.size()) error("calendar lists of earlier frames not dropped as planned");
