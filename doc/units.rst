@@ -245,9 +245,12 @@ job's epoch.
 once the job has been packed and its write-back buffer is empty, so the pulse stands
 for that job and every earlier one. ``gd_est`` takes it on ``wb_done_i`` and
 ``wb_done_frame_i``. A record for one of the ``N`` frames of the newest cycle, when
-that cycle posted a job, must enter the apply pipeline after the pulse for that job,
-because before the write-back the history reads those frames as 0. ``a_record_after_wb``
-checks this.
+that cycle posted a job, must enter the apply pipeline after every write-back of that
+job, because before the write-back the history reads those frames as 0.
+``a_record_after_wb`` checks that no write-back of the newest cycle's job enters the
+pipeline after such a record, and ``a_wb_before_done`` that none enters after the pulse
+for that job. The pulse comes one or more cycles after the last write-back is taken, so
+it does not mark the earliest cycle in which a record may enter.
 
 ``gd_est`` answers the generation reads of ``gd_cal`` on ``gen_req_*`` and ``gen_rsp_*``
 once it has applied the commit copy of the port's last boundary. A read takes a cycle in

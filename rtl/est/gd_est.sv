@@ -789,20 +789,33 @@ module gd_est
                            job_frame_q[FrameW-1:RecFrameW], job_count_q[CountW-1:PosW],
                            evt.map_frame[FrameW-1:RecFrameW], evt.epoch, evt_count};
 
-  // Follow the write-backs of the job of the newest cycle, for the record check below
+  // Follow the records and write-backs of the newest cycle's job, for the record checks below
   logic cycle_job_q;
   logic wb_landed_q;
+  logic rec_applied_q;
   logic rec_newest;
+  logic newest_rec;
+  logic newest_wb;
+
+  assign newest_rec = sel_rec && op_ready && rec_op.access && cycle_job_q && rec_newest;
+  assign newest_wb  = sel_wb && op_ready && (hist_wb_i.first_frame == job_frame_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_job_q <= 1'b0;
-      wb_landed_q <= 1'b0;
+      cycle_job_q   <= 1'b0;
+      wb_landed_q   <= 1'b0;
+      rec_applied_q <= 1'b0;
     end else if (marker_take && evt.boundary) begin
-      cycle_job_q <= evt.job;
-      wb_landed_q <= 1'b0;
-    end else if (wb_done_i && (wb_done_frame_i == job_frame_q)) begin
-      wb_landed_q <= 1'b1;
+      cycle_job_q   <= evt.job;
+      wb_landed_q   <= 1'b0;
+      rec_applied_q <= 1'b0;
+    end else begin
+      if (wb_done_i && (wb_done_frame_i == job_frame_q)) begin
+        wb_landed_q <= 1'b1;
+      end
+      if (newest_rec) begin
+        rec_applied_q <= 1'b1;
+      end
     end
   end
 
@@ -829,9 +842,8 @@ module gd_est
     hist_wb_valid_i |-> (hist_wb_i.first_frame == job_frame_q) || (hist_wb_i.first_frame == last_job_frame_q),
     clk_i, rst_ni)
   `GD_ASSERT(a_wb_range, hist_wb_valid_i |-> 32'(hist_wb_i.index) < NUM_ALLOCS, clk_i, rst_ni)
-  `GD_ASSERT(a_record_after_wb,
-             (sel_rec && op_ready && rec_op.access && cycle_job_q && rec_newest) |-> wb_landed_q,
-             clk_i, rst_ni)
+  `GD_ASSERT(a_record_after_wb, newest_wb |-> !rec_applied_q, clk_i, rst_ni)
+  `GD_ASSERT(a_wb_before_done, newest_wb |-> !wb_landed_q, clk_i, rst_ni)
 
   // Sequence checks
   `GD_ASSERT(a_start_ready, gather_start_i |-> gather_ready_q, clk_i, rst_ni)
