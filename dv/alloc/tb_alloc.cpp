@@ -819,8 +819,6 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) only = arg.substr(6);
     if (arg == "+list") listing = true;
-    // Let a diagnosis run on past a design assertion
-    if (arg == "+no_rtl_assert") ctx->assertOn(false);
   }
   auto want = [&](const std::string& name) {
     if (listing) {
