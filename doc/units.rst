@@ -483,8 +483,9 @@ accepts only once the map frame of the last snapshot is ``f + 1`` or later, repl
 entries of frame ``f`` only after the snapshot of ``f + 1``. A list that the walk built
 after that was also taken after it. The check takes the snapshots from ``frame_evt_i``
 and not from ``onu_awake_tag_i``, so it does not rely on ``gd_pwr`` to move the tag. It
-is stricter than the late walk itself, since it also fails on a list built in time and
-taken late, which ``gd_pwr`` tags the same way.
+is stricter than the late walk needs, since it also fails if a list built in time but
+taken after the next snapshot reaches a sent map. The design drops such a map as well,
+because ``gd_pwr`` has moved the awake tag by then.
 
 gd_pwr
 ------
