@@ -289,14 +289,17 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - fixed, tested in the unit testbenches
      - Every list and awake-bit set carries the frame tag of its snapshot. A map whose list
        or awake bits are of another frame is dropped with a truncation marker and missed at
-       its deadline, and ``a_cal_tag`` and ``a_awake_tag`` fail.
-     - ``frame_tags``, ``held_output`` and ``windows_held`` (``test-burst``), ``test-out``
+       its deadline. ``a_cal_tag``, ``a_awake_tag`` and ``a_late_list`` fail only if such a
+       map sends anything.
+     - ``frame_tags``, ``held_output`` and ``windows_held`` (``test-burst``, with every
+       assertion on), ``test-out``
    * - RV-11
      - A record of the newest cycle applied before that cycle's write-back, and an
        allocation job that starts after its port's next boundary, were excluded by the
        timing rules but checked nowhere.
      - checked
-     - ``a_record_after_wb`` in ``gd_est`` and ``a_job_in_cycle`` in ``gd_alloc``.
+     - ``a_record_after_wb`` (no write-back of the newest job after a record of its cycle)
+       in ``gd_est`` and ``a_job_in_cycle`` in ``gd_alloc``.
      - every top-level test
    * - RV-12
      - No test of ``make test`` ran the macro models, so the read timing of the macro tiles
@@ -416,3 +419,94 @@ the reference model, because the specification did not give the rule or the cycl
      - Tests added.
      - ``frame_num_history``, ``range_hold_longest``, ``boundary_profile_ctrl`` and
        ``window_spill_bound`` (top)
+
+Fourth review of the RTL
+------------------------
+
+A fourth review read the hint store, the frame tag checks, the write-back check of
+``gd_est``, the hand-over of the window placement to ``gd_burst`` and the renumbering
+registers, and looked for the cause of the demand gaps of the fairness runs. Each fixed
+fault has a test that fails on the RTL before the fix. These fixes are the last RTL
+changes of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+   * - RV-22
+     - A stored hint stayed in the hint store after its frame. A hint whose frame had no
+       calendar list because the port's rate went off before it, and a hint that had been
+       used, were used again 65,536 frames later when the epoch wrapped to them, unless a
+       later hint for the same entry and residue replaced them. A rate off and on before
+       the frame let a hint be used after the rate change.
+     - fixed
+     - A flag per hint store word in flops. The walk of a frame clears the flag of each hint
+       that it takes, used or stale, and a rate change clears every flag of the port in the
+       two cycles after its boundary, writes of those cycles included. *Hints* states that
+       a stored hint serves only its own frame and is discarded, uncounted, at a rate
+       change.
+     - the epoch wrap passes of ``test-cal-cal``, ``hint_rate_off_store`` (top, and its
+       wrap round on the ``EPOCH_BITS = 9`` build in ``make accept``)
+   * - RV-23
+     - ``a_awake_tag`` and ``a_awake_settled`` failed on maps that the design drops as
+       specified (late maps, a lost list), so the burst bench switched every assertion off
+       for up to five frames.
+     - fixed
+     - The checks judge the beats that a map keeps and the maps that it sends, and the
+       bench no longer switches assertions off.
+     - ``test-burst``, every test of both builds with every assertion on
+   * - RV-24
+     - A list that a delayed calendar walk built after a commit copy or a hint replaced its
+       entries was checked nowhere.
+     - checked
+     - ``a_late_list`` in ``gd_burst_tag`` fails if a list taken after the next snapshot
+       reaches a map that sends its burst bits.
+     - ``held_output`` (``test-burst``) with a scratch fault of the bench's awake tag,
+       which fired it, and every test of ``test-burst``
+   * - RV-25
+     - ``a_record_after_wb`` took the end of the write-backs from ``wb_done_i``, which
+       comes one or two cycles after the last write-back, and failed on a record in
+       between.
+     - fixed
+     - It checks that no write-back of the newest job follows a record of its cycle, and
+       ``a_wb_before_done`` that none follows the pulse.
+     - every top-level test. No scratch fault was found that makes it fire, which the
+       known issues list
+   * - RV-26
+     - ``gd_burst`` had no input for the end of the window placement. It copied the
+       regions and window grants into its newest cycle context until the next boundary and
+       relied on the allocator's gather waiting for ``dyn_ready_o``, which nothing checked.
+     - fixed
+     - ``gd_qwin`` pulses ``place_done_o`` in the first cycle of ``dyn_ready_o`` after a
+       boundary. Every held context without regions takes them once at the pulse, and
+       ``grant_rec_ready_o`` stays low for a job whose context has none.
+       ``a_record_after_place`` and ``a_regions_held`` in ``gd_burst``,
+       ``a_offer_after_place`` in ``gd_top`` and ``a_place_before_boundary`` and
+       ``a_place_done_rise`` in ``gd_qwin_place`` check it.
+     - ``windows_place_late`` (``test-burst``), ``placement_end_late`` and the window tests
+       (top), the ``ctx`` proof
+   * - RV-27
+     - A ``FRAME_NUM`` write to a locked port waited for a cycle boundary, or one cycle
+       later under a window that ran into the new cycle, and no register showed it.
+     - fixed
+     - ``STATUS`` [17] of the port reads 1 from the cycle after the one in which the
+       write's response is first valid until the cycle before the boundary cycle that
+       takes the write. Assertions of ``gd_cfg_port`` check it against the write, the
+       boundary and the window spill.
+     - ``frame_num_pending`` (top), the ``frame_pending`` case of ``test-cal-cfg``
+   * - RV-28
+     - At N = 4 a status-reported alloc granted in every cycle under overload showed zero
+       demand at some boundaries, in the model and the RTL alike. When its burst of the
+       last cycle came in the cycle's last three frames, that report had not arrived, and
+       the report counted instead was 7 or 8 frames old, above the reset stale limit of 6.
+     - settled in the specification
+     - *Report age* gives the largest age of such a report, ``N * (ceil(R / N) + 1)``
+       frames for records accepted R frames late, and so the stale limit it needs, 8 at
+       N = 4. The model and the RTL are unchanged. The fairness runs use status-reported
+       allocs with that limit.
+     - ``status_demand_gaps`` (top), ``fairness_a`` and ``fairness_b`` (``make accept``)
