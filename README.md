@@ -23,7 +23,7 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - Four ports, each with its own frame timing from a frame-sync toggle, measured period,
   sync tolerance, re-lock, and a deadline 8,516 cycles before the next frame. A
   `FRAME_NUM` write takes effect at the port's next cycle boundary, so every unit of a
-  cycle works with the same frame numbers.
+  cycle works with the same frame numbers, and `STATUS` [17] shows it while it waits.
 - Demand per alloc from status reports or traffic monitoring, with a copy-on-write
   snapshot that applies the snapshot rule at acceptance, report aging and a poll sweep
   that also keeps the stored epochs of every entry in range.
@@ -45,7 +45,8 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 - One hint intake for all ports, which takes a hint every cycle, stamps it with its
   port's map frame at acceptance, checks it against the port's 64 calendar entries at
   once and stores it for up to 15 frames ahead, with a second check at use. A stored
-  hint is kept by the snapshot count of its frame, so a renumbering does not move it.
+  hint is kept by the snapshot count of its frame, so a renumbering does not move it. It
+  serves only the frame that it was accepted for, and a rate change discards it.
 - Power states per ONU (awake, doze, cyclic sleep, watchful sleep) with sleep and aware
   phases counted in frames, commanded through `PWR_CMD` at cycle boundaries and woken by
   wake requests at the next snapshot. A sleeping ONU is left out of allocation and its
@@ -61,7 +62,8 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
   so all its fields are of one snapshot.
 - Quiet windows per port: a discovery window every programmed number of frames and a
   ranging window for each ONU queued through `RANGE_CMD`, placed at the cycle boundary
-  after the report region. A window is never shortened. It moves to a later frame of the
+  after the report region. The burst builder takes the regions and window grants of a
+  cycle once, at the end of its placement. A window is never shortened. It moves to a later frame of the
   cycle, or is skipped and counted, and it may run into the next frame only over
   calendar slots that are not due there, with that frame's report region after it. A
   commit waits one cycle while a window runs into its boundary frame. A window grant
@@ -434,11 +436,14 @@ a test, a probe or by reasoning.
   only.
 - A `FRAME_NUM` write to a locked port takes effect only at the port's next cycle
   boundary, and one cycle later when a window of the last cycle runs into the first
-  frame of the new cycle. No register shows a pending write, so firmware sees that it
-  was taken only by reading `FRAME_NUM` once the frame that takes it has started. In
-  `frame_num_cycle` both writes made just before a boundary were held by such a window,
-  so no run has shown a write answered in the cycle before a boundary taken at that
-  boundary without a hold.
+  frame of the new cycle. `STATUS` [17] of the port reads 1 while the write waits and 0
+  from the boundary cycle that takes it, and `FRAME_NUM` shows the number only from the
+  start of the next frame. A write answered in the cycle before the boundary cycle that
+  takes it never sets the bit. `frame_num_pending` reads `STATUS` around writes answered
+  from 6 cycles before to 1 cycle after a boundary, with and without a window into the
+  new cycle, and a write answered in the cycle before a boundary was taken at that
+  boundary without a hold. Its reads are three cycles apart, so each round reads the
+  first pending cycle and the boundary cycle but not every cycle beside them.
 - A hint accepted before the boundary cycle that takes a `FRAME_NUM` write is judged
   with the old numbering, so a framer that names frames by the written number before
   that cycle has its hints dropped as late or too far, or stored for another frame.
@@ -455,9 +460,20 @@ a test, a probe or by reasoning.
   reads, and no test renumbers back by less than the age of a stale report that the sweep
   has not cleared. The first boundary after reset also sets every active bit when the
   first map frame is not 1.
-- A stored hint whose frame is never assembled, because its port's rate went off before
-  that frame, stays in the hint store and is used 65,536 frames later unless a later
-  hint for the same entry and epoch residue replaces it.
+- When the calendar grants of a frame are built more than a frame after its snapshot,
+  which needs jobs outside the timing rules, a hint for the same entry 16 frames later
+  may replace the frame's hint first. The replaced hint is neither used nor counted, and
+  no test reaches this case. A rate change during such a late walk also discards the
+  hints of a frame whose snapshot came before the boundary.
+- The hint flags of the calendar add 1,024 flip-flops and a 1,024-to-1 read multiplexer
+  to each port's `gd_cal`.
+- `hint_rate_off_store` runs in `make test` on the two-port harness with 16-bit epochs,
+  where no stored epoch wraps, so there it shows only that no hint is used in the 17
+  frames after a rate change. Its wrap round, in which port 0 stays off for 508 frames of
+  2,000 cycles (each edge a re-lock) until the stored epochs of the `EPOCH_BITS = 9`
+  build wrap, runs only in `make accept`. A wrap with frames of the nominal period was
+  not run. The calendar bench (`test-cal-cal`) walks the full 65,536 frames past the
+  wrap of every stored frame.
 - The harness cannot follow a `FRAME_NUM` write whose response handshake comes after a
   boundary, or after the lock, that followed the cycle in which the response was first
   valid. It reports such a write as an error, so the tests that aim `FRAME_NUM` writes
@@ -516,13 +532,11 @@ a test, a probe or by reasoning.
 - In `held_output` and `windows_held` of `make test-burst` the map stream is held for 7
   and 14 frames, so the unit takes calendar lists and awake bits after later snapshots.
   Their late maps are dropped on the frame tags (3 and 5 maps on the small build, 3 and
-  9 on the full build) and checked as markers. The bench switches every assertion off
-  while the next map to take a list meets a list or awake bits of another frame, because
-  Verilator applies `$assertoff` and `assertOn` to every assertion whatever the scope. In
-  those two tests no assertion is checked for 264,789 to 309,941 cycles, about five
-  frames, and in `frame_tags` for about 26,000 cycles. `a_awake_settled` of
-  `gd_burst_asm` also fails in `frame_tags` while a map waits for its lost list across
-  the next snapshot.
+  9 on the full build) and checked as markers, with every assertion on.
+- The burst bench moves `onu_awake_tag_i` when `pwr_frame_ready_i` rises, where
+  `gd_pwr` moves it when ready falls. A map that took its own list across the next
+  snapshot would fail `a_late_list` in the bench. No test of `make test-burst` reaches
+  this.
 - The frame tag has 4 bits, so a calendar list 8 or more frames behind its map would be
   judged to be ahead of it, and the map would be dropped. `gd_cal` queues at most 4 walk
   requests and fails `a_request_room` before that.
@@ -641,9 +655,15 @@ a test, a probe or by reasoning.
   one of them. That test holds only its allocs of 4 words or more to the rule.
 - A member's credit is clamped to two words either way. A member refused for lack of
   budget in several jobs in a row loses what it was owed beyond two words.
-- In the fairness runs some status-reported non-assured allocs at N = 4 showed zero
-  demand in some cycles, in the model and the RTL alike. The cause was not found. The
-  runs use traffic-monitored allocs on their residue ports instead.
+- The reset value of `STALE`, 6 frames, is below the report age of 8 frames that a
+  status-reported alloc granted once a cycle reaches at N = 4 when its records arrive
+  within three frames (see *Report age* in *Gerygone-DBA allocation and packing*), so
+  firmware must write 8 at N = 4. At N = 4 records that arrive more than four frames
+  after the start of their frame can make such an alloc show zero demand with any
+  limit, because 8 is the largest. The random plans of the harness pick a limit of 4 to
+  8 at every N, so the tests that use them still meet such gaps and only compare them
+  with the model. The demand checker of `status_demand_gaps` and the fairness runs counts
+  only dynamic grants, and no woken ONU was tested with it.
 - Six units have a finished layout, and all six met: `gd_alloc`, `gd_hint`, `gd_out`,
   `gd_rpt` and the wake intake on their final RTL, and `gd_qwin` on the RTL before the
   review fixes of the release before (see *Layout*). `gd_cal`, `gd_pwr` and `gd_qwin` had
@@ -754,7 +774,10 @@ a test, a probe or by reasoning.
   can still see a commit copy replace the calendar, or a hint for frame f + 16 replace
   the hint for frame f, because a list keeps the tag of the snapshot that asked for it.
   Such a map is taken after the next snapshot, so it meets the awake bits of a later
-  frame and is dropped, and `a_awake_tag` fails. No check looks at the late walk itself.
+  frame and is dropped. `a_late_list` in `gd_burst_tag` fails if a list taken after the
+  next snapshot reaches a map that sends its burst bits. It judges a list by the cycle
+  in which it is taken, so it would also fail on a list built in time and taken late,
+  and no top-level test makes a walk late.
 - Slot order puts periodic entries ahead by ascending power-of-two interval, so a
   fixed-interval start only moves at a commit, and the start variation that
   `uc4_fronthaul` measures is 0 by construction. The reason-2 check is therefore stricter
@@ -773,17 +796,23 @@ a test, a probe or by reasoning.
   steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
   it visits. Its effect on table writes was not measured.
 - A record for a frame of the newest cycle that was applied before that cycle's
-  write-back would read 0. `a_record_after_wb` in `gd_est` fails on it in every
-  top-level test. It takes the end of the write-backs from `wb_done_o` of `gd_burst`,
-  which pulses once the write-back buffer is empty, so a record that enters the apply
-  pipeline in the one or two cycles after the last write-back also fails it.
+  write-back would read 0. `a_record_after_wb` in `gd_est` fails when a write-back of the
+  newest cycle's job enters the apply pipeline after a record of that cycle. Three
+  scratch faults that let records pass such write-backs did not make it fire in
+  `late_demand`, `record_history_window`, `main_small` or `dr7_aligned_drain`, so no
+  test run was shown to reach it, and it does not fail on a job whose write-backs never
+  come.
 - `gd_burst` keeps four cycle contexts, and a boundary that finds all four held skips
   its cycle: no job is posted and the cycle's maps are missed with `no_job` set.
   `held_output` in `make test-burst` shows the skip. At the top level a skip needs jobs
   that end after the next snapshot, and the reference model does not follow one.
-- `gd_burst` has no input that tells it when the window placement of a cycle has ended.
-  It copies the regions and window grants of `gd_qwin` into its newest cycle context until
-  the next boundary, and relies on the allocator, whose gather waits for `dyn_ready_o` of
-  `gd_qwin`, to send a job's records only once they are final. No assertion checks this.
+- A cycle context of `gd_burst` takes its regions at the first placement end after it
+  opens. If a placement ended only after the next boundary, a context still waiting
+  would take the next cycle's regions, which are the ones its late gather reads, and
+  `a_job_in_cycle` of `gd_alloc` fails first. `placement_end_late` delays the end of each
+  placement by about 1,285 cycles with a commit at every boundary, and
+  `windows_place_late` of `make test-burst` by 3,000 cycles, but no test ends a
+  placement after the next boundary. `a_offer_after_place` in `gd_top` repeats the
+  allocator's rule for posting jobs, and must change with it.
 - `gd_qwin` has no unit testbench. Its window placement is checked only through the maps
   and counters of the top-level tests against the reference model.
