@@ -188,9 +188,11 @@ shared 8-core machine while other layouts, builds and simulations ran, and its r
 output of `make pnr-report PNR_REPORT_UNITS=<unit>` in that copy. Cells leave out tap and
 fill cells, and the slacks are at the 2,353 ps clock. A unit has met when no setup or
 hold slack is negative at either corner, the router reports no violation and every net
-is routed. The final RTL of this release is the RTL after the fixes of the third review of
-the RTL (see *Design review*), which changed `gd_cfg` and `gd_est` only, so a layout of
-another unit on the RTL before that review is a layout of its final RTL.
+is routed. The final RTL of release 1.0 is the RTL after the fixes of the fourth review of
+the RTL (see *Design review*). Those fixes changed `gd_cfg`, `gd_cal`, `gd_qwin` and
+`gd_burst`, and only the assertions of `gd_est`. The third review changed `gd_cfg` and
+`gd_est` only. A layout of `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr` or the wake
+intake on the RTL of either earlier review is therefore a layout of its final RTL.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -199,6 +201,7 @@ another unit on the RTL before that review is a layout of its final RTL.
 | `gd_out` | 4,999 | 0 | 1,799.2 | 34.0% | +381.3 | 0.0 | +19.9 | +694.3 | +10.0 | 0 | 0 | yes |
 | `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
+| `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,232 | 1 | 5,601.6 | 35.0% | +263.8 | 0.0 | +24.7 | +636.1 | +32.3 | 0 | 0 | yes |
 
 All rows but the last are of the final RTL of their units. `gd_alloc` was run alone with
@@ -208,15 +211,17 @@ All rows but the last are of the final RTL of their units. `gd_alloc` was run al
 `gd_hint` and `gd_out` were run with `NUM_CORES=2` at nice 5 to 12, beside two to four
 other layouts. `gd_hint` took 10,303 s with its router at 3.6 GB, and `gd_out` 4,329 s
 with its router at 2.2 GB. `gd_rpt` and the wake intake were laid out on an earlier
-release with `NUM_CORES=4`, and their RTL has not changed since. The `gd_qwin` row is of
-the RTL before the review fixes of the release before, since which the ranging refusal,
-the `RANGE_CMD` hold and the frame number load changed `gd_qwin`.
+release with `NUM_CORES=4`, and their RTL has not changed since. `gd_pwr` was laid out on
+the final RTL with `NUM_CORES=3` at nice 5, beside the checks and builds of the fourth
+review. The flow took 7,041 s, 4,975 s of them in detailed routing, and the routing step
+peaked at 6.8 GB. The `gd_qwin` row is of the RTL before the review fixes of the release
+before, since which the ranging refusal, the `RANGE_CMD` hold, the frame number load and
+the placement end changed `gd_qwin`.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
 | `gd_qwin` | its layout of the final RTL was stopped in the first pass of detailed routing | the machine had 2 GB of memory left while four routers and the checks ran, and its router was the one least far on |
 | `gd_cal` | its layout of the final RTL was stopped half way through the first pass of detailed routing (1,271 violations at 50%), after 38 minutes in detailed routing with the router at 12.4 GB, at 20% utilization and a density of 0.45 | the final `.ci/run` needed the memory, and the run would not have ended before the end of the release |
-| `gd_pwr` | its layout of the final RTL was in the first pass of detailed routing (1,437 violations at 60%) at the end of the release, and was stopped | started after the smaller units, beside three other layouts |
 | `gd_cfg` | a layout of the RTL before the third review reached clock-tree synthesis and was stopped when that review changed `gd_cfg`. An earlier one was placed at 32% utilization with +307.7 ps setup slack estimated | the RTL changed |
 | `gd_est`, `gd_burst` | not run | each is 40,000 to 52,000 cells before placement and takes about three hours and up to 20 GB alone, so each needs a session of its own |
 
