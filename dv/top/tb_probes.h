@@ -9,6 +9,8 @@ class VerilatedContext;
 
 namespace tb {
 
+// The activity tests hold every kActiveCycles probe to the enable target, so a probe of a level
+// that is not an enable, such as the placement ready, counts its bits instead
 enum class ProbeKind {
   kActiveCycles,
   kBitCount,
@@ -76,10 +78,10 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[1].u_qwin", 1},
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[2].u_qwin", 2},
     {"eqd_pop", ProbeKind::kBitCount, "gd_qwin", "eqd_pop_i", "TOP.gd_top.g_port[3].u_qwin", 3},
-    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[0].u_qwin", 0},
-    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[1].u_qwin", 1},
-    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[2].u_qwin", 2},
-    {"place_ready", ProbeKind::kActiveCycles, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[3].u_qwin", 3},
+    {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[0].u_qwin", 0},
+    {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[1].u_qwin", 1},
+    {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[2].u_qwin", 2},
+    {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[3].u_qwin", 3},
 #endif
   };
   return table;
