@@ -104,25 +104,32 @@ tests side by side, one job per core (`nproc`) unless `-j` or `JOBS` is given, a
 every Verilator build compiles through ccache (cache in `build/ccache`). The builds of
 `make test` count coverage, so `make coverage` only adds the report of the files that
 the runs of `make test` write. The top-level tests run longest first, each in a process
-of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness.
+of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness. A
+test that takes more than about three minutes of processor time on one core runs in
+`make accept` instead, at the scale and on the harness that `make test` gave it, and
+`make test` keeps a test of the same feature.
 
-The times below are wall and CPU times from the final `.ci/run` in a clean clone of this
-release with an empty HOME, on all eight cores of the 8-core machine (`nproc` gave 8),
-while two layouts ran beside it. That run took 1,843 s (30.7 minutes) from the start of
-`.ci/run`, 1,840 s of it in the checks, and its checks used 12,477 s of CPU time. No run
-on two cores was made on this release (see *Known issues*).
+The times below are wall and CPU times from a `.ci/run` of release 1.0 on two cores
+(`taskset -c 0,1`, so `nproc` gave 2) in a clean clone with an empty HOME and an empty
+compiler cache, while acceptance runs, synthesis and a layout ran on the other six cores.
+That run took 7,354 s (122.6 minutes) and 10,657 s of CPU time, over the 120 minutes of
+CI, and `make test` failed in it on `activity_wakes_short`, whose activity check held a
+probe added for `placement_end_late` (the placement ready level) to the 10% enable
+target. The harness now counts that probe by its bits, and the test passed on the same
+RTL afterwards. A `make ci` with five jobs on six of the eight cores, at the same time,
+gave the same failure and nothing else, and took 2,234 s in `make test`.
 
 | Target | What it does | Time in `.ci/run` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 45 s (42 s CPU) |
-| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 94 s (71 s CPU) |
-| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 470 s (2,483 s CPU) |
-| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 52 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 15 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 1,366 s (5,960 s CPU) |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues | 749 s (3,313 s CPU) for the 38 rows |
-| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 4 s (2 s CPU) after `make test` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one settings version per cycle context, run side by side with `nproc` jobs, each with its result and time | 354 s (606 s CPU) |
-| `make ci` | the checks above, side by side, with the wall and CPU time of each | 1,840 s (12,477 s CPU) |
-| `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`) | not run in CI |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 25 s (24 s CPU) |
+| `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 41 s (40 s CPU) |
+| models of `make test` | every bench, the reference model's self-test and four top-level harnesses (four ports with coverage, two ports without coverage, the full-size build with the macro models and the layout build), built before the checks | 1,399 s (2,219 s CPU) |
+| `make test` | unit testbenches of the allocator, the burst builder, the calendar, the hint intake, the power unit and the map emission of the output unit, the reference model's self-test and the top-level tests, each top-level test and each allocator test in a process of its own. The 15 tests of `TOP_TB_COV` run on the coverage harness, the 55 tests that drive ports 0 and 1 only on the two-port harness (`build/top-tb-two`), and the other 12 on the full-size harness with the macro models (`build/top-tb-macros`), where `dr4_wake_all` and `uc5_windows` run again. `main_full` and `main_small` run on the harness of the layout build | 5,933 s (5,502 s CPU), one test failed as described above |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each put into a copy of the RTL and run against one bench, one top-level test or its eqy proof, one row per core, failing on any row that is not killed, proved equivalent, waived or a survivor listed in the known issues. The eqy proofs start first and the top-level rows next, and each row's wall and CPU time is printed | 5,950 s (2,379 s CPU) for the 38 rows |
+| `make coverage` | merges the coverage files of the runs of `make test` and reports lines and branches per unit and for the whole RTL against 90%, with the count of every cover point of `dv/cover` and the RTL and a table of every hole (`build/cov/holes.tsv`), failing on a figure below 90% that `dv/cover/misses.tsv` does not list, a missed cover point, or a missing or unparsed coverage file | 2 s (2 s CPU) after `make test` |
+| `make formal` | the SymbiYosys proofs of `dv/formal`: order, integrity and nothing lost in the FIFO and the record, hint and wake intakes, the power-state transitions and grants, non-overlap of the bursts of a map and one version of the settings and of the regions per cycle context, run side by side with `nproc` jobs, each with its result and time | 372 s (485 s CPU) |
+| `make ci` | the checks above, side by side, with the wall and CPU time of each | 7,354 s (10,657 s CPU) |
+| `make accept` | the long acceptance runs, on a harness without coverage (`build/top-tb-plain`), the wrap runs on the `EPOCH_BITS = 9` build, and four tests moved from `make test` for their run time, each at its `make test` scale and on its `make test` harness as `accept-ci-NAME`: `power_states` (313 s of CPU time, whose feature `make test` exercises in `pwr_state_walk` and `test-pwr`), `uc6_reprovision` at 40 frames (278 s, `commit_boundary_writes`), `uc4_fronthaul_short` (181 s, `uc5_windows`) and `record_history_window` at half scale (168 s, `frame_num_history`) | not run in CI |
 | `make synth` | ASAP7 synthesis of the full-size build (4 ports, 256 ONUs, 1,024 allocs), a table of cells, flip-flops and macros per unit and the worst setup slack at the slow (WC) corner | not run in CI |
 | `make synth-pnr` | the same for the one-port layout build (1 port, 64 ONUs, 256 allocs) | not run in CI |
 | `make pnr UNIT=gd_alloc` | layout of one unit of the layout build | not run in CI |
@@ -260,11 +267,9 @@ edge with `dv/gl/gd_gl_flops.v`. The two flip-flop cells of the netlist,
 `DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, are written there with the function
 of their tables. The combinational cells are the library's own.
 
-Every row below is of the RTL before the third review of the RTL, with the `RANGE_CMD`
-hold, and none was run on the fixes of that review. The `make gl` rows are from its netlist (232,287 cells and 71 macros). The `make gl-top` rows
-are from the netlist of a second `make synth-pnr` of the same RTL, which gave the same
-cells, flip-flops, macros and worst slack. The `make test-top-pnr` rows were measured again
-on the same RTL. `make test` runs `main_full` and `main_small` on the RTL of the layout
+Every `make gl` and `make gl-top` row below is of the final RTL of release 1.0, from the
+netlist of one `make synth-pnr` (240,307 cells and 71 macros). The `make test-top-pnr`
+rows are of the RTL before the third review. `make test` runs `main_full` and `main_small` on the RTL of the layout
 build, and both passed in the final `.ci/run`.
 
 | Check | Result | Make target |
@@ -274,23 +279,18 @@ build, and both passed in the final `.ci/run`.
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
 | `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,218 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
 | `main_full` of the harness on the netlist, every grant against the model | passed. 6 maps, 408 grants, 0 mismatched, 326,218 cycles, as on the RTL | `make gl-top` |
-| `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
+| `main_small` of the harness on the netlist, every grant against the model | passed on the netlist of the RTL before the third review (24 maps, 115 grants, 0 mismatched, 1,276,387 cycles, as on the RTL), not run on the final RTL | `make gl-top GL_TOP_TEST=main_small` |
 
-`make gl` took 2.7 minutes to compile and 34 minutes to run in Icarus on the loaded
-machine. `make gl-top` verilated the 11 units one at a time and compiled each with two
-jobs (`GL_TOP_CC_JOBS=2`). Verilator took 637 s for the 11 units together and at most
-1.64 GB for one, and wrote 113 MB of C++ without a warning. From an empty build folder,
-at nice 5 on the shared machine while the full-size synthesis and layouts ran, the whole
-of `make gl-top` took 32.0 minutes and at most 1.7 GB, of which `main_full` ran 174.2 s
-(4.9 s on the RTL of the layout build). The harness on its own built in 3.6 minutes.
-`make gl-top GL_TOP_TEST=main_small` then ran `main_small` in 622.0 s on the netlist
-(20.2 s on the RTL) and 10.4 minutes in all.
+On the final RTL, `make gl` took 334 s in all and `make gl-top` 1,199 s (20.0 minutes,
+at most 1.7 GB with `GL_TOP_CC_JOBS=2`), of which `main_full` ran 99.1 s on the netlist,
+both at nice 5 beside the acceptance runs. `make gl-top GL_TOP_TEST=main_small` was not
+run on the final RTL.
 
 ## Measured results
 
 Each row names the make target that measured it. The rows of `make accept` were measured
-on the RTL before the third review of the RTL (see *Design review*), whose fixes changed
-`gd_cfg` and `gd_est` and were not run through `make accept`. The figures of the `make test` rows were read from runs
+on the final RTL of release 1.0, and gave the same figures as on the RTL before the third
+review except where a row says otherwise. The figures of the `make test` rows were read from runs
 on the RTL of this release before its review fixes (the ranging refusal, the frame number
 load and the frame tags), and the tests behind them passed again in the
 final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
@@ -298,13 +298,13 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top`, all passing in the `.ci/run` of this release, and in the 15 acceptance runs of `make accept` on the RTL before the third review (0 mismatches in 9,049 maps, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 16 acceptance runs of `make accept` on the final RTL (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | Fill totals over 64 jobs, every member and each class, in the DR-9, DR-10, 1-to-4-word share and best-effort residue cases | within 2% of water-filling, or one word | all inside, worst member 2.46% (0.96 words) at 0.61 words a job in DR-10, at most 0.95% and 0.72 words at 1 to 4 words a job, 0.37% (2.61 words) at 11 words a job in DR-10, 0.11% in DR-9, 0.99 words in the 2-to-13-word residues, class totals exact | `make test` (`test-alloc`) |
-| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 2 of 240 best-effort allocs of the 13-word residue at N = 4, 2 and 3 words against 3.28 and 4.03, 1.28 and 1.03 words short (8 allocs and up to 1.44 words before the fill level had 24 fraction bits and the late members of a rank were served first). Worst elsewhere 1.03% (0.93 words), 0.51 of the allowance, and in the 2-word residue 1.00 word | `make accept` (`fairness_a` passes, `fairness_b` fails on the 2 allocs named) |
+| Fill words over 64 DBA cycles at the top, N = 1, 2, 4, every non-assured and best-effort alloc and each class, with shares of 1 to 4 words a cycle and best-effort residues of 2 and 13 words | within 2% of water-filling, or one word | class totals exact. Every alloc inside except 1 of 240 status-reported best-effort allocs of the 13-word residue at N = 4, 3 words against 4.00, 1.00 words short (by about 0.0001 words over the allowance). In the 2-word residue the worst alloc 1 word against 0.00 | `make accept` (`fairness_a` passes, `fairness_b` fails on the alloc named) |
 | Fixed-interval start variation from one due frame to the next, 4 ports at 10G, overloaded, hints 1 to 20 frames ahead | at most 256 words | 0 words over 18,952 due frames, 0 mismatches in 815 maps, smallest release margin 17,968 cycles | `make accept` (`uc4_fronthaul`) |
 | Hints sent 2 or more frames ahead that appear in their frame, same run | every one | 10,062 of 10,062 (12,424 more were replaced by a later hint for the same frame) | `make accept` (`uc4_fronthaul`) |
 | Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,478 commit requests, 865 versions applied | `make accept` (`uc6_reprovision`) |
@@ -322,40 +322,39 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 354 s in the final `.ci/run`. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the final `.ci/run` of this release | `make mutants` |
 
-The layout build after `make synth-pnr` on the RTL before the third review of the RTL
-(see *Design review*), before placement, is below. The fixes of that review changed
-`gd_cfg` and `gd_est`, and no synthesis was run on them. The run took 10 minutes and at most 1.0 GB on the shared 8-core
-machine. A second run of the same RTL, which `make gl-top` simulates, gave the same table
-and worst slack in 11.2 minutes and at most 1.35 GB with `NUM_CORES=2`. The same target
+The layout build after `make synth-pnr` on the final RTL of release 1.0, before
+placement, is below. The run took 21.7 minutes and at most 1.4 GB with `NUM_CORES=2` at
+nice 5 on the loaded 8-core machine. The same target on the RTL before the third review
+gave 232,287 cells and 35,745 flip-flops, and the hint flags of `gd_cal` account for most
+of the growth. The same target
 before the `RANGE_CMD` hold of this release gave 231,968 cells and 35,745 flip-flops, and
 before the review fixes of the release before 230,263 cells and 35,474 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 24,546 | 3,762 | 7 |
-| `gd_alloc` | 51,947 | 8,841 | 11 |
+| `gd_cfg` | 24,326 | 3,771 | 7 |
+| `gd_alloc` | 51,905 | 8,841 | 11 |
 | `gd_hint` | 9,456 | 270 | 0 |
-| wake intake | 226 | 40 | 0 |
-| `gd_est` | 51,940 | 7,868 | 22 |
-| `gd_cal` | 20,926 | 3,633 | 11 |
-| `gd_pwr` | 14,596 | 2,090 | 2 |
-| `gd_qwin` | 12,187 | 1,266 | 1 |
-| `gd_burst` | 40,940 | 7,213 | 16 |
+| wake intake | 208 | 40 | 0 |
+| `gd_est` | 52,673 | 7,875 | 22 |
+| `gd_cal` | 29,576 | 4,661 | 11 |
+| `gd_pwr` | 14,603 | 2,090 | 2 |
+| `gd_qwin` | 12,088 | 1,267 | 1 |
+| `gd_burst` | 40,003 | 7,216 | 16 |
 | `gd_rpt` | 1,142 | 160 | 1 |
-| `gd_out` | 4,305 | 600 | 0 |
+| `gd_out` | 4,251 | 600 | 0 |
 | top-level glue | 76 | 2 | 0 |
-| total | 232,287 | 35,745 | 71 |
+| total | 240,307 | 36,793 | 71 |
 
 `gd_alloc` and `gd_est` are now just above 50,000 cells, and every other unit is below.
 Each level histogram of `gd_alloc`
 sits in one register file, and `gd_cal` keeps its sort slots and its alloc fields in two
-register files. Of the calendar's 3,633 flip-flops, 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
+register files. Of the calendar's 4,661 flip-flops, 1,024 are the hint flags and 1,984 hold the alloc-ID, maximum and low-latency bit of each entry, which
 `gd_hint` compares with a hint in one cycle. The window unit keeps its delay words in one
-register file. The worst data-path setup slack at the slow (WC) corner is +650.2 ps at
+register file. The worst data-path setup slack at the slow (WC) corner is +735.2 ps at
 the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of the
-power unit's report list to the write enable of a register-file macro of the burst
-assembly's report unit (+664.3 ps before the `RANGE_CMD` hold and +694.2 ps before the
-review fixes of the release before).
+power unit's report list to bit 10 of the extra report words of the burst assembly's
+report unit (+650.2 ps on the RTL before the third review).
 
 The full-size build after `make synth` on the RTL before the third review is below, each
 port's units summed. These are pre-placement figures. The same target on the RTL of this
@@ -552,11 +551,10 @@ a test, a probe or by reasoning.
   dropped-map marker of `gd_out`. `burst` and `ctx` of `make formal`
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
-- The tag check, the map drop, the ranging refusal and the frame number load are timed
-  only before placement, in `make synth-pnr` of the layout build and `make synth` of the
-  full-size build, both on the RTL before the third review. The fixes of that review
-  (a one-entry ranging register and a 2-bit done count per port in `gd_cfg`, and the
-  renumbering flag and the ahead flag of `gd_est`) were not synthesized.
+- The tag check, the map drop, the ranging refusal, the frame number load, the hint flags
+  and the placement end are timed only before placement, in `make synth-pnr` of the
+  layout build on the final RTL. The full-size build was timed on the RTL before the
+  third review.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
@@ -572,7 +570,8 @@ a test, a probe or by reasoning.
   never counted coverage were not in the choice, and a test added later counts only once
   it joins the list. Of the six tests added in the release before this one only
   `frame_num_cycle` is on it, so what the other five reach is not counted, and none of the
-  ten tests added with the third review of the RTL is on it. The return of
+  ten tests added with the third review of the RTL, nor of the four added with the
+  fourth, is on it. The return of
   every parked entry after a commit copy wrote a parked entry is reached by
   `commit_parked_reads`, which is not on the list.
   No test of `make test` reaches these paths (`make coverage`, `build/cov/holes.tsv`): the
@@ -641,16 +640,14 @@ a test, a probe or by reasoning.
   their lines when lines above them are added or removed, or a row can take the other
   statement.
 - `fairness_b` fails. With a best-effort residue of 13 words a cycle at N = 4, shared by
-  240 allocs of about 0.05 words a cycle each, 2 allocs got 2 and 3 words over 64 cycles
-  against water-filling shares of 3.28 and 4.03 words, 1.28 and 1.03 words short where
-  one is allowed. No word is lost after the grant, since the class total is exact and
-  every alloc's packed words match the allocation document. Each of the two took a spare
-  word in the three warm-up cycles while it was owed less than a tenth of a word, so it
-  began the 64 cycles 0.82 and 0.94 words ahead of its share, and it ended them owed
-  0.38 and 0.02 words. Truncating each share to eight fraction bits counted another 0.08
-  words short. Over any 64 cycles a member's grants can stray from its share by the
-  width of its credit range, about a word, plus what it took before them. In
-  `fairness_a` the 2-word residue at N = 2 reaches the one-word allowance exactly.
+  240 status-reported allocs, alloc 30 of port 2 got 3 words over 64 cycles against a
+  water-filling share of 4.00 words, 1.00 words short where one is allowed (by about
+  0.0001 words). No word is lost after the grant, since the class total is exact and
+  every alloc's packed words match the allocation document. Over any 64 cycles a
+  member's grants can stray from its share by the width of its credit range, about a
+  word, plus what it took before them. In `fairness_a` the 2-word residue at N = 2 stays
+  within the one-word allowance, at 1.00 of it for the worst alloc (1 word against
+  0.00).
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
   its capacity, still gets the spare words that the non-assured fill cannot place. That
   happens only when the non-assured fill has fewer open members than spare words, as
@@ -669,20 +666,21 @@ a test, a probe or by reasoning.
   8 at every N, so the tests that use them still meet such gaps and only compare them
   with the model. The demand checker of `status_demand_gaps` and the fairness runs counts
   only dynamic grants, and no woken ONU was tested with it.
-- Six units have a finished layout, and all six met: `gd_alloc`, `gd_hint`, `gd_out`,
-  `gd_rpt` and the wake intake on their final RTL, and `gd_qwin` on the RTL before the
-  review fixes of the release before (see *Layout*). `gd_cal`, `gd_pwr` and `gd_qwin` had
-  reached their first pass of detailed routing on their final RTL when they were stopped,
-  `gd_cfg` has no layout of its final RTL, and `gd_est` and `gd_burst` were not run. The
-  router of `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size
-  can only be laid out alone. No run failed, but five units did not finish in the time.
-  The whole block is timed only before placement, where the reset net from `gd_rst_sync`
-  is one unbuffered net, so its recovery checks fail by far.
-- `make gl` and `make gl-top` (`main_full` and `main_small`) passed on netlists of the
-  RTL before the third review, with `gnt_tlast_o` gated with valid. `make gl` checks the
-  control outputs only through reset, the sweep and two register reads with every
-  stream input quiet, so an unknown that only traffic reaches is not looked for at gate
-  level. The `gd_out` layout above is of the gated RTL.
+- Seven units have a finished layout, and all seven met: `gd_alloc`, `gd_hint`, `gd_out`,
+  `gd_rpt`, `gd_pwr` and the wake intake on their final RTL, and `gd_qwin` on the RTL of
+  an earlier release (see *Layout*). The fourth review changed `gd_cfg`, `gd_cal`,
+  `gd_qwin` and `gd_burst`, so those four and `gd_est` still need a layout of their final
+  RTL. `gd_est` and `gd_burst` each need a session of their own. The router of
+  `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size can only
+  be laid out alone. The whole block is timed only before placement, where the reset net
+  from `gd_rst_sync` is one unbuffered net, so its recovery checks fail by far.
+- `make gl` and `make gl-top` (`main_full`) passed on the netlist of the final RTL, and
+  `make gl-top GL_TOP_TEST=main_small` only on the RTL before the third review. `make gl`
+  checks the control outputs only through reset, the sweep and two register reads with
+  every stream input quiet, so an unknown that only traffic reaches is not looked for at
+  gate level.
+- `make synth` of the full-size build was not run on the final RTL. Its table and slack
+  under *Synthesis and layout* are of the RTL before the third review.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
   written from the tables of the two ASAP7 flip-flop cells, because the library's own
   models pass data through more than one flip-flop on a clock edge in Verilator (see
@@ -699,11 +697,11 @@ a test, a probe or by reasoning.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
 - The unit tests and most top-level tests run without `GD_ASAP7_MACROS`. `make test`
-  simulates the macro tiles in five runs only: `main_small`, `dr4_wake_all` and
-  `uc5_windows` on the full-size harness with the macro models (`build/top-tb-macros`),
-  and `main_full` and `main_small` on the harness of the layout build. The allocator
-  benches have no such option.
-- 52 top-level tests that drive ports 0 and 1 only run on a two-port harness
+  simulates the macro tiles on `build/top-tb-macros` in the 12 four-port runs that count
+  no coverage and in `dr4_wake_all` and `uc5_windows` run again, and on the harness of
+  the layout build in `main_full` and `main_small`. The allocator benches have no such
+  option.
+- 55 top-level tests that drive ports 0 and 1 only run on a two-port harness
   (`build/top-tb-two`). There they do not check that ports 2 and 3 stay quiet, and the
   shared units arbitrate between two ports. The two builds are not cycle-identical
   (`weight_sweep` ran 662,491 cycles on two ports and 662,498 on four). The harness
@@ -724,20 +722,23 @@ a test, a probe or by reasoning.
   two-port harness and the mutant copies) are therefore compiled with
   `-fno-tree-vectorize`, and every test passed again. Why the member is taken to be
   aligned was not found, and the coverage build was not tried with the option.
-- The CPU time target of CI is missed after two attempts, with a best figure of 10,857 s
-  against at most 10,000 s, measured on the release before in a `.ci/run` on 2 cores
-  (`taskset -c 0,1`), which took 6,656 s (110.9 minutes) and left 9 minutes of the 120 of
-  CI. Since then the M039 proof runs signal correspondence ahead of PDR and each mutant
-  tree holds a copy of the testbenches, which measured apart saved about 570 s of CPU
-  time, and this release added ten top-level tests of about 480 s of CPU time together
-  and builds the harnesses without link-time optimization without vectorizing. The final
-  `.ci/run` of this release ran on all eight cores while two layouts ran, in 1,843 s
-  (30.7 minutes, against the target of 30) and 12,477 s of CPU time (`make test` 5,960 s,
-  `make mutants` 3,313 s with 331 s for M039, model builds 2,483 s), more than the
-  10,857 s of the two-core run. The loaded machine shares its cores' caches and
-  hyperthreads, so the two figures were not measured under the same conditions, but no
-  `.ci/run` on two cores was made on this release, so it is not shown that one fits in
-  the 120 minutes of CI.
+- CI on two cores misses. The CPU time target was missed after two attempts on the
+  release before (best 10,857 s against at most 10,000 s), and on release 1.0 a
+  `.ci/run` on two cores in a clean clone with an empty HOME took 7,354 s (122.6
+  minutes) and 10,657 s of CPU time, over the 120 minutes that CI allows and the 100
+  minutes aimed at, while the other six cores ran release runs. Four tests of over three
+  minutes moved to `make accept` before it (940 s of CPU time) and the mutant runner
+  starts its longest rows first, but the models took 1,399 s before any check started
+  and `make test` and `make mutants` then ran side by side for 5,950 s. `frame_num_cycle`
+  (325 s) stays in `make test` because it alone hits three `FRAME_NUM` load cover points.
+  A `.ci/run` on two cores would not land, so CI must run on a machine with more cores
+  until the checks are cut further. Cuts not yet made: the coverage harness for
+  `frame_num_pending` in place of `frame_num_cycle`, mutant benches built with the flags
+  of `make test` so that their builds come from the cache (about 280 s), and shorter
+  proofs of M039, M024 and M025 (778 s together).
+- `power_states`, `uc4_fronthaul_short`, `record_history_window` and the 40-frame
+  `uc6_reprovision` run only in `make accept`, so CI no longer runs the top-level
+  command-by-state test or the randomized reprovisioning test.
 - `commit_boundary_writes` answers a write to an SLA, ONU and calendar entry, `PROFILE0`
   and `PORT_CTRL` in the boundary cycle of its port once each, the SLA and calendar
   entries also one cycle later and the ONU entry one cycle earlier.
@@ -756,22 +757,20 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Every acceptance run of `make accept` was run on the RTL before the third review of the
-  RTL, at `nice -n 5`, at most four at a time, on the 8-core machine while layouts and builds shared
-  it, so their wall times depend on that load. Fourteen passed with 0 mismatches, and
-  `fairness_b` failed on the 2 allocs listed above, with the same figures as on the RTL
-  before the review fixes. The longest were `uc4_fronthaul` (5,028 s), `uc5_windows_long`
-  (4,660 s), `epoch_wrap` (600 maps on the `EPOCH_BITS = 9` build, 3,165 s),
-  `uc6_reprovision` (500 frames, 2,914 s), `fairness_a` (1,823 s), `fairness_b` (1,789 s),
-  `wake_latency_long` (1,184 s) and `overload_long` (1,005 s). The others took 113 s to
-  345 s. `uc4_fronthaul` and `uc5_windows_long` ran at nice 19 from their 50th minute at the
-  latest to their end. The first runs of `epoch_wrap` and `uc6_reprovision` were stopped
-  after 2,406 s and 3,047 s (frame 170 of 600 and frame 171 of 500), because at their pace
-  then they would not have ended in time, and both were then run again in full. The
-  fixes of the third review (the `RANGE_CMD` queueing, the profile check and the done
-  pulses of `gd_cfg`, and the active bits of `gd_est` after a renumbering) came later, and
-  no acceptance run was made on them. `fairness_a` and `fairness_b` print no progress
-  between their setup and their results, about 30 minutes.
+- Every acceptance run of `make accept` except the four `accept-ci` runs was run on the
+  final RTL of release 1.0, at nice 5, four at a time, on cores shared with the
+  two-core `.ci/run`, synthesis and a layout, so their wall times depend on that load.
+  Sixteen passed with 0 mismatches, and `fairness_b` failed on 1 alloc (see below). The
+  four activity runs first failed on the placement ready probe of the harness (see
+  *Building and testing*) and passed after the harness fix on the same RTL with the
+  figures above. The longest were `epoch_wrap` (4,422 s), `uc6_reprovision` (500
+  frames, 3,925 s), `uc4_fronthaul` (2,533 s), `uc5_windows_long` (2,512 s),
+  `fairness_b` (1,326 s), `fairness_a` (1,311 s), `wake_latency_long` (1,009 s) and
+  `overload_long` (947 s). `accept-ci-power_states`, `accept-ci-uc6_reprovision`,
+  `accept-ci-uc4_fronthaul_short` and `accept-ci-record_history_window` were not run on
+  the final RTL. They passed on the same harnesses in the measurements of their run
+  times, on the RTL before the fourth review. `fairness_a` and `fairness_b` print no
+  progress between their setup and their results, about 20 minutes.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
   for the calendar's sort and placement.
