@@ -210,6 +210,7 @@ intake on the RTL of either earlier review is therefore a layout of its final RT
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 | `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
+| `gd_cfg` | 29,537 | 7 | 20,663.5 | 32.0% | +52.8 | 0.0 | +10.2 | +539.4 | +69.8 | 0 | 0 | yes |
 
 Every row is of the final RTL of its unit. `gd_alloc` was run alone with
 `NUM_CORES=6` at nice 10 while the checks ran on the other two cores. It took 9,962 s
@@ -221,14 +222,14 @@ with its router at 2.2 GB. `gd_rpt` and the wake intake were laid out on an earl
 release with `NUM_CORES=4`, and their RTL has not changed since. `gd_pwr` was laid out on
 the final RTL with `NUM_CORES=3` at nice 5, beside the checks and builds of the fourth
 review. The flow took 7,041 s, 4,975 s of them in detailed routing, and the routing step
-peaked at 6.8 GB. `gd_qwin` was laid out on the final RTL with `NUM_CORES=3` at nice 5 beside one other
-layout. The flow took 1,120 s, 732 s of them in detailed routing, and the router peaked at
-5.3 GB.
+peaked at 6.8 GB. `gd_qwin` and `gd_cfg` were laid out on the final RTL side by side, each with
+`NUM_CORES=3` at nice 5. The flow took 1,120 s for `gd_qwin`, 732 s of them in detailed
+routing with the router at 5.3 GB, and 2,979 s for `gd_cfg`, 2,279 s of them in detailed
+routing with the router at 10.2 GB.
 
 | Unit | State at the end of this release | Reason |
 |---|---|---|
 | `gd_cal` | its layout of the final RTL was stopped half way through the first pass of detailed routing (1,271 violations at 50%), after 38 minutes in detailed routing with the router at 12.4 GB, at 20% utilization and a density of 0.45 | the final `.ci/run` needed the memory, and the run would not have ended before the end of the release |
-| `gd_cfg` | a layout of the RTL before the third review reached clock-tree synthesis and was stopped when that review changed `gd_cfg`. An earlier one was placed at 32% utilization with +307.7 ps setup slack estimated | the RTL changed |
 | `gd_est`, `gd_burst` | not run | each is 40,000 to 52,000 cells before placement and takes about three hours and up to 20 GB alone, so each needs a session of its own |
 
 ### Gate-level simulation
@@ -665,10 +666,9 @@ a test, a probe or by reasoning.
   8 at every N, so the tests that use them still meet such gaps and only compare them
   with the model. The demand checker of `status_demand_gaps` and the fairness runs counts
   only dynamic grants, and no woken ONU was tested with it.
-- Seven units have a finished layout of their final RTL, and all seven met: `gd_alloc`,
-  `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr`, `gd_qwin` and the wake intake (see *Layout*).
-  The fourth review changed `gd_cfg`, `gd_cal` and `gd_burst`, so those three and
-  `gd_est` still need a layout of their final RTL. `gd_est` and `gd_burst` each need a session of their own. The router of
+- Eight units have a finished layout of their final RTL, and all eight met: `gd_cfg`,
+  `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr`, `gd_qwin` and the wake intake (see
+  *Layout*). `gd_cal`, `gd_burst` and `gd_est` still need a layout of their final RTL. `gd_est` and `gd_burst` each need a session of their own. The router of
   `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size can only
   be laid out alone. The whole block is timed only before placement, where the reset net
   from `gd_rst_sync` is one unbuffered net, so its recovery checks fail by far.
