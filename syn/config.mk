@@ -68,6 +68,7 @@ export ADDITIONAL_LIBS = $(sort $(wildcard $(GD_MACRO_DIR)/lib/NLDM/fakeram*.lib
   $(wildcard $(GD_MACRO_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL = $(GD_ROOT)/syn/pdn.tcl
 
 # Corners
 export CORNER = WC

@@ -27,7 +27,7 @@ GL_UNITS = $(shell grep -o '^module \\gd_[^ ]*' $(GL_NETLIST) 2>/dev/null | cut 
 GL_UNIT_STAMPS = $(foreach unit,$(GL_UNITS),$(GL_TOP_DIR)/$(unit)/built)
 gl_unit_module = $(subst __05d,],$(subst __05b,[,$(subst __02e,.,$(subst __024,$$,$(1)))))
 
-.PHONY: gl gl-top
+.PHONY: gl gl-top gl-top-run
 
 # Synthesize the layout build only when no netlist is there
 $(GL_NETLIST):
@@ -95,8 +95,12 @@ $(GL_TOP_BIN): $(GL_TOP_DIR)/gd_top.v $(GL_UNIT_STAMPS) $(GL_CELL_STAMP) dv/gl/g
 	  $(abspath $(TOP_TB_SRCS) $(TOP_MODEL_SRCS)) > $(GL_TOP_DIR)/top/build.log 2>&1 \
 	  || { tail -n 40 $(GL_TOP_DIR)/top/build.log; exit 1; }
 
-# Run the layout build's top-level test on the netlist
-gl-top: $(GL_TOP_BIN)
+# Run the layout build's top-level test on the netlist. The unit list is read from the
+# netlist when make starts, so the harness is built by a second make once the netlist is there.
+gl-top: $(GL_NETLIST)
+	@$(MAKE) --no-print-directory gl-top-run
+
+gl-top-run: $(GL_TOP_BIN)
 	@echo "gl-top: running $(GL_TOP_TEST) on the netlist, log in $(GL_TOP_DIR)/$(GL_TOP_NAME).log"
 	@$(GL_TOP_BIN) $(GL_TOP_TEST) 2>&1 | tee $(GL_TOP_DIR)/$(GL_TOP_NAME).log
 	@grep -q "^PASS $(GL_TOP_NAME) " $(GL_TOP_DIR)/$(GL_TOP_NAME).log
