@@ -84,9 +84,11 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
   built from the lists of another frame is dropped with a truncation marker.
 - AXI4-Lite registers, a C register header (`include/gd_regs.h`) and interrupts.
 
-The specification is in `doc/`: `interface.rst` (ports, descriptors, registers,
-timing), `allocation.rst` (demand, allocation and packing to the bit), `units.rst` and
-`design_review.rst`.
+The specification is *Gerygone-DBA interface specification* (ports, descriptors,
+registers, timing) with *Gerygone-DBA allocation and packing* (demand, allocation and
+packing to the bit). *Gerygone-DBA units* describes each unit in a section of its own,
+*Gerygone-DBA verification* the reference model, the testbenches, the proofs and the
+coverage, and *Design review* the findings of the reviews and their fixes.
 
 ## Building and testing
 
@@ -107,9 +109,10 @@ the runs of `make test` write. The top-level tests run longest first, each in a 
 of its own, and only the 15 tests that `TOP_TB_COV` names run on the coverage harness. A
 test that takes more than about three minutes of processor time on one core runs in
 `make accept` instead, at the scale and on the harness that `make test` gave it, and
-`make test` keeps a test of the same feature.
+`make test` keeps a narrower test of its feature, named beside it under `make accept`
+below. What CI no longer runs is listed in *Known issues*.
 
-The times below are wall and CPU times from a `.ci/run` of release 1.0 on two cores
+The times below are wall and CPU times from a `.ci/run` of the final RTL on two cores
 (`taskset -c 0,1`, so `nproc` gave 2) in a clean clone with an empty HOME and an empty
 compiler cache, while acceptance runs, synthesis and a layout ran on the other six cores.
 That run took 7,354 s (122.6 minutes) and 10,657 s of CPU time, over the 120 minutes of
@@ -117,9 +120,12 @@ CI, and `make test` failed in it on `activity_wakes_short`, whose activity check
 probe added for `placement_end_late` (the placement ready level) to the 10% enable
 target. The harness now counts that probe by its bits, and the test passed on the same
 RTL afterwards. A `make ci` with five jobs on six of the eight cores, at the same time,
-gave the same failure and nothing else, and took 2,234 s in `make test`.
+gave the same failure and nothing else, and took 2,234 s in `make test`. After the
+harness fix, a `.ci/run` in a clean clone with an empty HOME on all eight cores of the
+build machine passed in 776 s on the final RTL, and only documentation commits came
+after it.
 
-| Target | What it does | Time in `.ci/run` |
+| Target | What it does | Time in the two-core `.ci/run` |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the one-port layout build, and the Verible format of every RTL file | 25 s (24 s CPU) |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values | 41 s (40 s CPU) |
@@ -167,10 +173,10 @@ per quotient bit with the beat carried beside it, which takes more than the tabl
 
 ### Layout
 
-The block is laid out unit by unit, because the one-port layout build is about 220,000
-cells, far more than one layout run of the stock OpenROAD flow holds in the 23 GB of an
-8-core machine. The router alone took 13.5 GB for the 21,061 cells of `gd_cal` on an
-earlier release. `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`,
+The block is laid out unit by unit, because the one-port layout build is 240,307 cells
+in `make synth-pnr`, far more than one layout run of the stock OpenROAD flow holds in the
+23 GB of an 8-core machine. The router alone took 13.5 GB for the 21,061 cells of an
+earlier `gd_cal`. `make pnr UNIT=<unit>` lays out one unit of the layout build (`gd_cfg`,
 `gd_alloc`, `gd_hint`, `gd_est`, `gd_cal`, `gd_pwr`, `gd_qwin`, `gd_burst`, `gd_rpt`,
 `gd_out` or the wake intake `gd_pwr_wake`, with port 0's parameters) with the same
 configuration and constraints as synthesis. The constraints give every port of the unit
@@ -227,10 +233,10 @@ peaked at 6.8 GB. `gd_qwin` and `gd_cfg` were laid out on the final RTL side by 
 routing with the router at 5.3 GB, and 2,979 s for `gd_cfg`, 2,279 s of them in detailed
 routing with the router at 10.2 GB.
 
-| Unit | State at the end of this release | Reason |
+| Unit | State at release 1.0 | Reason |
 |---|---|---|
 | `gd_cal` | its layout of the final RTL was stopped half way through the first pass of detailed routing (1,271 violations at 50%), after 38 minutes in detailed routing with the router at 12.4 GB, at 20% utilization and a density of 0.45 | the final `.ci/run` needed the memory, and the run would not have ended before the end of the release |
-| `gd_est`, `gd_burst` | not run | each is 40,000 to 52,000 cells before placement and takes about three hours and up to 20 GB alone, so each needs a session of its own |
+| `gd_est`, `gd_burst` | not run | `gd_est` is 52,673 cells in `make synth-pnr` and `gd_burst` 40,003, near the size of `gd_alloc`, whose router peaked at 20.2 GB of the machine's 23 GB, so each needs the machine to itself for about three hours |
 
 ### Gate-level simulation
 
@@ -270,7 +276,7 @@ of their tables. The combinational cells are the library's own.
 Every `make gl` and `make gl-top` row below is of the final RTL of release 1.0, from the
 netlist of one `make synth-pnr` (240,307 cells and 71 macros). The `make test-top-pnr`
 rows are of the RTL before the third review. `make test` runs `main_full` and `main_small` on the RTL of the layout
-build, and both passed in the final `.ci/run`.
+build, and both passed in both `.ci/run`s on the final RTL.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -290,15 +296,16 @@ run on the final RTL.
 
 Each row names the make target that measured it. The rows of `make accept` were measured
 on the final RTL of release 1.0, and gave the same figures as on the RTL before the third
-review except where a row says otherwise. The figures of the `make test` rows were read from runs
-on the RTL of this release before its review fixes (the ranging refusal, the frame number
-load and the frame tags), and the tests behind them passed again in the
-final `.ci/run`, whose printed figures were not compared with them. The coverage, formal
-and mutant rows are from the final RTL. Cycle counts are at the nominal period of 53,125 cycles per frame.
+review except where a row says otherwise. The figures of the `make test` rows were read
+from runs on the RTL before the fixes of the second review of the RTL (the ranging
+refusal, the frame number load and the frame tags), and the tests behind them passed
+again in both `.ci/run`s on the final RTL, whose printed figures were not compared with
+them. The coverage, formal and mutant rows are from the final RTL. Cycle counts are at
+the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 16 acceptance runs of `make accept` on the final RTL (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 16 of the 20 runs of `make accept` that were run on the final RTL, all but the four `accept-ci` runs (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -310,8 +317,8 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | Maps matching the model under random reprovisioning, 4 ports overloaded, 500 frames, each map built from one committed version | every map | every map, 509 on each port, 0 mismatches, 1,478 commit requests, 865 versions applied | `make accept` (`uc6_reprovision`) |
 | Wake-to-grant distance, random wakes on all ports under overload, 200 frames, wakes also in the last cycle before a snapshot and in the snapshot cycle | at most 2 frames | 2 frames largest, 2,385 wakes (825 granted in the frame they named, 1,560 one frame later), 0 mismatches in 836 maps | `make accept` (`wake_latency_long`) |
 | Grants inside a quiet window and low-latency grants lost, 4 ports overloaded for 200 frames, windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, ranging requests and hints | none | 0 grants inside a window, 0 of 4,771 low-latency grants missing, 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0, 201 on port 0, 152, 50, 0 on port 1, 118, 0, 17 on port 2 and 51, 41, 40 on port 3 (50 of them running into the next frame) | `make accept` (`uc5_windows_long`) |
-| Same, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
-| Same, every ONU of a port asleep with all 1,024 alloc entries parked and woken at one boundary, three rounds, the other three ports overloaded | at most 2 frames, release margin at least 8,500 cycles | 2 frames largest over 768 wakes, 1,024 entries returned in every round, wake maps released 6,926 to 9,945 cycles after their snapshot with margins of 21,180 cycles and more, 0 mismatches | `make test` (`wake_all_parked`) |
+| Wake-to-grant distance, every ONU of a port woken in one frame, N = 1 and N = 4 | at most 2 frames | 2 frames largest over 512 wakes | `make test` (`dr4_wake_all`) |
+| Wake-to-grant distance, every ONU of a port asleep with all 1,024 alloc entries parked and woken at one boundary, three rounds, the other three ports overloaded | at most 2 frames, release margin at least 8,500 cycles | 2 frames largest over 768 wakes, 1,024 entries returned in every round, wake maps released 6,926 to 9,945 cycles after their snapshot with margins of 21,180 cycles and more, 0 mismatches | `make test` (`wake_all_parked`) |
 | Planned report region at 2.5G with 200 of 256 ONUs asleep, awake ONUs keeping their assured words | report region inside the frame, no assured words lost | 1,575 of 9,720 words largest, 0 overcommitted jobs in 20 DBA cycles | `make test` (`r2_5_sleepers`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep | at most 4 | 3.25, against 31.25 before the gather parked or cleared the entries of sleeping ONUs. Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches | `make accept` (`activity_asleep`) |
 | Table SRAM reads per active alloc per frame, 32 allocs active per port, the other 224 ONUs of each port asleep with every alloc parked, one wake a frame on every port and each woken ONU back to sleep after 3 frames, its allocs counted as active while it is awake | at most 4 | 3.35, with 308 entries parked and 360 returned by wakes while measuring, and 0.09 reads of the parked lists per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches | `make accept` (`activity_wakes`) |
@@ -319,16 +326,16 @@ and mutant rows are from the final RTL. Cycle counts are at the nominal period o
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
 | Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.3% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 67 holes | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 354 s in the final `.ci/run`. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the final `.ci/run` of this release | `make mutants` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 372 s in the two-core `.ci/run` on the final RTL. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the two-core `.ci/run` on the final RTL | `make mutants` |
 
 The layout build after `make synth-pnr` on the final RTL of release 1.0, before
 placement, is below. The run took 21.7 minutes and at most 1.4 GB with `NUM_CORES=2` at
-nice 5 on the loaded 8-core machine. The same target on the RTL before the third review
-gave 232,287 cells and 35,745 flip-flops, and the hint flags of `gd_cal` account for most
-of the growth. The same target
-before the `RANGE_CMD` hold of this release gave 231,968 cells and 35,745 flip-flops, and
-before the review fixes of the release before 230,263 cells and 35,474 flip-flops.
+nice 5 on the loaded 8-core machine. The same target gave 232,287 cells and 35,745
+flip-flops on the RTL before the third review, and the hint flags of `gd_cal`, which came
+with the fourth review, account for most of the growth since. It gave 231,968 cells and
+35,745 flip-flops before the `RANGE_CMD` hold of the second review, and 230,263 cells and
+35,474 flip-flops before the other fixes of the second review.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
@@ -357,8 +364,8 @@ power unit's report list to bit 10 of the extra report words of the burst assemb
 report unit (+650.2 ps on the RTL before the third review).
 
 The full-size build after `make synth` on the RTL before the third review is below, each
-port's units summed. These are pre-placement figures. The same target on the RTL of this
-release before its review fixes gave 1,024,999 cells and 144,921 flip-flops.
+port's units summed. These are pre-placement figures. The same target on the RTL before
+the fixes of the second review gave 1,024,999 cells and 144,921 flip-flops.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
@@ -381,10 +388,10 @@ clock, with ideal clocks and no wire load. The path runs from the read pointer o
 power unit report list to bit 15 of the extra report words of its burst assembly's report
 unit (`u_asm.u_rep.extra_words_o`). The next three paths end in other bits of that
 register at +595.1 to +595.5 ps, and the fifth runs the same way in port 2 at +618.5 ps.
-Before the review fixes it was +593.6 ps, from the same read pointer of port 3 to the
-write enable of its report slot file. No data path has negative slack. The recovery
-checks on the reset net, which is one unbuffered net before layout, fail by up to
-580,698.6 ps. The largest single unit is port 0's `gd_est`, at 85,654 cells. The run
+Before the fixes of the second review it was +593.6 ps, from the same read pointer of
+port 3 to the write enable of its report slot file. No data path has negative slack. The
+recovery checks on the reset net, which is one unbuffered net before layout, fail by up
+to 580,698.6 ps. The largest single unit is port 0's `gd_est`, at 85,654 cells. The run
 took 57 minutes (3,428 s, 52 minutes of synthesis and 5 of timing) and at most 5.2 GB of
 memory, with `NUM_CORES=2 JOBS=2` at nice 5 on the shared 8-core machine, while layouts,
 harness builds and gate-level simulations ran beside it.
@@ -434,7 +441,7 @@ a test, a probe or by reasoning.
   `gd_cfg_port` and another to the window placement of `gd_qwin`. In the layout build
   `gd_cfg` grew by 1,246 cells. In `make synth` of the full-size build on the RTL before
   the third review it has 108,086 cells and 16,163 flip-flops, 9,550 cells and 1,160
-  flip-flops more than before the review fixes of this release.
+  flip-flops more than before the fixes of the second review of the RTL.
 - The refusal of a queued ranging request at the head of the queue relies on the report
   plan waiting for the calendar of its boundary. An assertion checks this in simulation
   only.
@@ -551,25 +558,27 @@ a test, a probe or by reasoning.
   dropped-map marker of `gd_out`. `burst` and `ctx` of `make formal`
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
-- The tag check, the map drop, the ranging refusal, the frame number load, the hint flags
-  and the placement end are timed only before placement, in `make synth-pnr` of the
-  layout build on the final RTL. The full-size build was timed on the RTL before the
-  third review.
+- The tag check and the map drop of `gd_burst`, its side of the placement end and the
+  hint flags of `gd_cal` are timed only before placement, in `make synth-pnr` of the
+  layout build on the final RTL. The ranging refusal, the frame number load and the
+  `gd_qwin` side of the placement end are in units laid out on their final RTL (see
+  *Layout*). The full-size build was timed on the RTL before the third review.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
   a boundary, waits for the power unit's settled frame.
 - The power unit's settle stage does a RAM read, the state update and the aware-frame
   check in one cycle, and the second pass of the map assembly has about four 17- to
-  18-bit add and compare steps in one cycle. Both are timed only before placement.
+  18-bit add and compare steps in one cycle. The settle stage met in the layout of
+  `gd_pwr`, and the map assembly is timed only before placement.
 - Coverage counts the top-level tests of `TOP_TB_COV` only (15 of 82). The list was
   chosen from the coverage files of the 27 tests of an earlier list, and gives the same
   report, unit by unit and line by line, and the same holes. It leaves out 13 points of
   single instances (of the map emission of ports 1 and 3, the commit check and the port
   registers of `gd_cfg`) whose lines and branches other instances hit. The tests that
   never counted coverage were not in the choice, and a test added later counts only once
-  it joins the list. Of the six tests added in the release before this one only
-  `frame_num_cycle` is on it, so what the other five reach is not counted, and none of the
+  it joins the list. Of the seven tests added with the second review of the RTL only
+  `frame_num_cycle` is on it, so what the other six reach is not counted, and none of the
   ten tests added with the third review of the RTL, nor of the four added with the
   fourth, is on it. The return of
   every parked entry after a commit copy wrote a parked entry is reached by
@@ -613,11 +622,12 @@ a test, a probe or by reasoning.
 - The mutant table holds 38 rows. The six rows that eqy proves equivalent (M012, M019,
   M024, M025, M039 and M045), M044, which no test kills, and M011 and M031, whose
   statements are still in the design, had left it for `dv/mutants/pruned.tsv` and came
-  back in this release with their own faults. The rows drawn in their place stay, so
+  back to the table with their own faults. The rows drawn in their place stay, so
   `gd_alloc` and `gd_cal` have five rows and `gd_cfg`, `gd_out`, `gd_est` and `gd_qwin`
-  four. M008, M020, M026, M032
-  and M037 do not build, and the lines of M007 and M013 are gone. In the final `.ci/run`
-  on 2 cores the six proofs took 1,252 s of row time, 798 s of it for M039.
+  four. M008, M020, M026, M032 and M037 do not build, and the lines of M007 and M013 are
+  gone. In the two-core `.ci/run` after the second review of the RTL, before the M039
+  proof ran signal correspondence ahead of PDR, the six proofs took 1,252 s of row time,
+  798 s of it for M039 alone.
 - Two mutants are waived without a kill or a proof, the most allowed. M006 (the payload
   flag of the burst builder's cut size unit while it takes no request) cannot change an
   output by reasoning, but no test can kill it and no eqy proof was finished. The
@@ -643,9 +653,9 @@ a test, a probe or by reasoning.
   240 status-reported allocs, alloc 30 of port 2 got 3 words over 64 cycles against a
   water-filling share of 4.00 words, 1.00 words short where one is allowed (by about
   0.0001 words). No word is lost after the grant, since the class total is exact and
-  every alloc's packed words match the allocation document. Over any 64 cycles a
-  member's grants can stray from its share by the width of its credit range, about a
-  word, plus what it took before them. In `fairness_a` the 2-word residue at N = 2 stays
+  every alloc's packed words match *Gerygone-DBA allocation and packing*. Over any 64
+  cycles a member's grants can stray from its share by the width of its credit range,
+  about a word, plus what it took before them. In `fairness_a` the 2-word residue at N = 2 stays
   within the one-word allowance, at 1.00 of it for the worst alloc (1 word against
   0.00).
 - A best-effort alloc whose water-filling share is 0, because the non-assured fill is over
@@ -668,10 +678,11 @@ a test, a probe or by reasoning.
   only dynamic grants, and no woken ONU was tested with it.
 - Eight units have a finished layout of their final RTL, and all eight met: `gd_cfg`,
   `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr`, `gd_qwin` and the wake intake (see
-  *Layout*). `gd_cal`, `gd_burst` and `gd_est` still need a layout of their final RTL. `gd_est` and `gd_burst` each need a session of their own. The router of
-  `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that size can only
-  be laid out alone. The whole block is timed only before placement, where the reset net
-  from `gd_rst_sync` is one unbuffered net, so its recovery checks fail by far.
+  *Layout*). `gd_cal`, `gd_burst` and `gd_est` still need a layout of their final RTL.
+  The router of `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that
+  size, such as `gd_est` or `gd_burst`, needs the machine to itself. The whole block is
+  timed only before placement, where the reset net from `gd_rst_sync` is one unbuffered
+  net, so its recovery checks fail by far.
 - `make gl` and `make gl-top` (`main_full`) passed on the netlist of the final RTL, and
   `make gl-top GL_TOP_TEST=main_small` only on the RTL before the third review. `make gl`
   checks the control outputs only through reset, the sweep and two register reads with
@@ -694,6 +705,12 @@ a test, a probe or by reasoning.
   ONU 64 is refused and which then stops on port 1.
 - The synthesis maps cells with the area script of the flow. The timing-driven script
   was not run to the end.
+- The register-file and RAM macros have one timing library each, characterized at one
+  typical (TT) condition at 25 C, and `syn/config.mk` adds it to the slow and the fast
+  corner alike, so the macro pins are not timed with corner data.
+- The unit layouts take the port delays of `syn/constraints.sdc` (at most 30% and at least
+  2% of the clock outside the unit), not the delays of the neighbouring units, so paths
+  between units are not timed after placement.
 - The unit tests and most top-level tests run without `GD_ASAP7_MACROS`. `make test`
   simulates the macro tiles on `build/top-tb-macros` in the 12 four-port runs that count
   no coverage and in `dr4_wake_all` and `uc5_windows` run again, and on the harness of
@@ -720,20 +737,22 @@ a test, a probe or by reasoning.
   two-port harness and the mutant copies) are therefore compiled with
   `-fno-tree-vectorize`, and every test passed again. Why the member is taken to be
   aligned was not found, and the coverage build was not tried with the option.
-- CI on two cores misses. The CPU time target was missed after two attempts on the
-  release before (best 10,857 s against at most 10,000 s), and on release 1.0 a
-  `.ci/run` on two cores in a clean clone with an empty HOME took 7,354 s (122.6
-  minutes) and 10,657 s of CPU time, over the 120 minutes that CI allows and the 100
-  minutes aimed at, while the other six cores ran release runs. Four tests of over three
-  minutes moved to `make accept` before it (940 s of CPU time) and the mutant runner
-  starts its longest rows first, but the models took 1,399 s before any check started
-  and `make test` and `make mutants` then ran side by side for 5,950 s. `frame_num_cycle`
-  (325 s) stays in `make test` because it alone hits three `FRAME_NUM` load cover points.
-  A `.ci/run` on two cores would not land, so CI must run on a machine with more cores
-  until the checks are cut further. Cuts not yet made: the coverage harness for
-  `frame_num_pending` in place of `frame_num_cycle`, mutant benches built with the flags
-  of `make test` so that their builds come from the cache (about 280 s), and shorter
-  proofs of M039, M024 and M025 (778 s together).
+- CI on two cores misses. The CPU time target was missed after two attempts, the best in
+  the two-core `.ci/run` after the second review of the RTL (10,857 s against at most
+  10,000 s), and on the final RTL a `.ci/run` on two cores in a clean clone with an
+  empty HOME took 7,354 s (122.6 minutes) and 10,657 s of CPU time, over the 120 minutes
+  that CI allows and the 100 minutes aimed at, while the other six cores ran release
+  runs. Four tests of over three minutes moved to `make accept` before it (940 s of CPU
+  time) and the mutant runner starts its longest rows first, but the models took 1,399 s
+  before any check started and `make test` and `make mutants` then ran side by side for
+  5,950 s. `frame_num_cycle` (325 s) stays in `make test` because it alone hits three
+  `FRAME_NUM` load cover points. A `.ci/run` on two cores would not land, so CI must run
+  on a machine with more cores, such as the eight on which it passed (see *Building and
+  testing*), until the checks are cut further. Cuts not yet made: the coverage harness
+  for `frame_num_pending` in place of `frame_num_cycle`, mutant benches built with the
+  flags of `make test` so that their builds come from the cache (about 280 s), and
+  shorter proofs of M039, M024 and M025 (778 s of row time together in the two-core run
+  on the final RTL).
 - `power_states`, `uc4_fronthaul_short`, `record_history_window` and the 40-frame
   `uc6_reprovision` run only in `make accept`, so CI no longer runs the top-level
   command-by-state test or the randomized reprovisioning test.
@@ -755,16 +774,17 @@ a test, a probe or by reasoning.
   get their default size. Demand builds up over the first frames through poll grants, and
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
-- Every acceptance run of `make accept` except the four `accept-ci` runs was run on the
-  final RTL of release 1.0, at nice 5, four at a time, on cores shared with the
-  two-core `.ci/run`, synthesis and a layout, so their wall times depend on that load.
-  Sixteen passed with 0 mismatches, and `fairness_b` failed on 1 alloc (see below). The
+- `make accept` has 20 runs: the 14 of `TOP_TB_ACCEPT`, the 2 of `TOP_TB_ACCEPT_EPOCH9`
+  and the 4 `accept-ci` runs. The 16 other than the `accept-ci` runs were run on the
+  final RTL of release 1.0, at nice 5, four at a time, on cores shared with the two-core
+  `.ci/run`, synthesis and a layout, so their wall times depend on that load. All 16 had
+  0 mismatches, 15 passed, and `fairness_b` failed on 1 alloc, as described above. The
   four activity runs first failed on the placement ready probe of the harness (see
   *Building and testing*) and passed after the harness fix on the same RTL with the
-  figures above. The longest were `epoch_wrap` (4,422 s), `uc6_reprovision` (500
-  frames, 3,925 s), `uc4_fronthaul` (2,533 s), `uc5_windows_long` (2,512 s),
-  `fairness_b` (1,326 s), `fairness_a` (1,311 s), `wake_latency_long` (1,009 s) and
-  `overload_long` (947 s). `accept-ci-power_states`, `accept-ci-uc6_reprovision`,
+  figures above. The longest were `epoch_wrap` (4,422 s), `uc6_reprovision` (500 frames,
+  3,925 s), `uc4_fronthaul` (2,533 s), `uc5_windows_long` (2,512 s), `fairness_b`
+  (1,326 s), `fairness_a` (1,311 s), `wake_latency_long` (1,009 s) and `overload_long`
+  (947 s). `accept-ci-power_states`, `accept-ci-uc6_reprovision`,
   `accept-ci-uc4_fronthaul_short` and `accept-ci-record_history_window` were not run on
   the final RTL. They passed on the same harnesses in the measurements of their run
   times, on the RTL before the fourth review. `fairness_a` and `fairness_b` print no
@@ -792,11 +812,11 @@ a test, a probe or by reasoning.
   interval later (19 frames seen at an interval of 16), because the sweep reaches each
   entry once per interval. `dr3_idle_poll` enforces the interval plus two frames only
   between polls and after traffic starts.
-- `epoch_wrap`, the wrap test of *Poll sweep* on the harness built with
-  `EPOCH_BITS = 9`, took 3,165 s for its 600 frames, so it runs in
-  `make accept` and not in CI. The reference model keeps 16-bit epochs and the refresh
-  steps, so it does not take `EPOCH_BITS`. The sweep now writes back almost every entry
-  it visits. Its effect on table writes was not measured.
+- `epoch_wrap`, the wrap test of *Poll sweep* in *Gerygone-DBA allocation and packing*
+  on the harness built with `EPOCH_BITS = 9`, took 4,422 s for its 600 frames on the
+  final RTL, so it runs in `make accept` and not in CI. The reference model keeps 16-bit
+  epochs and the refresh steps, so it does not take `EPOCH_BITS`. The sweep now writes
+  back almost every entry it visits. Its effect on table writes was not measured.
 - A record for a frame of the newest cycle that was applied before that cycle's
   write-back would read 0. `a_record_after_wb` in `gd_est` fails when a write-back of the
   newest cycle's job enters the apply pipeline after a record of that cycle. Three
