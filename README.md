@@ -185,7 +185,10 @@ defines the slow (WC) and the fast (BC) corner, and repairs setup and hold at bo
 Each run uses every core of the machine unless you set `NUM_CORES`, and writes to
 `build/syn`. Every unit is placed at 30% core utilization and a placement density of
 0.60, except `gd_cal`, which `syn/config.mk` places at 20% and 0.45 because its router
-ran out of memory at the defaults.
+ran out of memory at the defaults. The power grid is the platform's, and `syn/pdn.tcl`
+adds M5 straps over any macro narrower than 6 um. The core M5 stripes repeat every 5.4 um,
+so the 4.18 um wide 512-word RAM of `gd_burst` fell between two of them, and the grid
+step failed with no via to its M4 rails. No other unit uses a macro that narrow.
 
 `make pnr-report PNR_REPORT_UNITS="<units>"` reads each finished layout and writes one
 table to `build/syn/pnr_report.md`. The final report of the flow gives only the worst
@@ -204,15 +207,15 @@ hold slack is negative at either corner, the router reports no violation and eve
 is routed. The final RTL of release 1.0 is the RTL after the fixes of the fourth review of
 the RTL (see *Design review*). Those fixes changed `gd_cfg`, `gd_cal`, `gd_qwin` and
 `gd_burst`, and only the assertions of `gd_est`. The third review changed `gd_cfg` and
-`gd_est` only. A layout of `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr` or the wake
-intake on the RTL of either earlier review is therefore a layout of its final RTL.
+`gd_est` only. A layout of `gd_alloc`, `gd_hint`, `gd_out`, `gd_pwr` or the wake intake on
+the RTL of either earlier review is therefore a layout of its final RTL.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
 | `gd_hint` | 11,488 | 0 | 3,072.6 | 36.0% | +635.5 | 0.0 | +23.5 | +868.6 | +22.9 | 0 | 0 | yes |
 | `gd_out` | 4,999 | 0 | 1,799.2 | 34.0% | +381.3 | 0.0 | +19.9 | +694.3 | +10.0 | 0 | 0 | yes |
-| `gd_rpt` | 1,662 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.8 | +804.4 | +1.4 | 0 | 0 | yes |
+| `gd_rpt` | 1,665 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.0 | +804.2 | +4.5 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 | `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
@@ -224,8 +227,10 @@ Every row is of the final RTL of its unit. `gd_alloc` was run alone with
 20.2 GB. The first pass of detailed routing left 13,923 violations, and the seventh none.
 `gd_hint` and `gd_out` were run with `NUM_CORES=2` at nice 5 to 12, beside two to four
 other layouts. `gd_hint` took 10,303 s with its router at 3.6 GB, and `gd_out` 4,329 s
-with its router at 2.2 GB. `gd_rpt` and the wake intake were laid out on an earlier
-release with `NUM_CORES=4`, and their RTL has not changed since. `gd_pwr` was laid out on
+with its router at 2.2 GB. The wake intake was laid out on an earlier release with
+`NUM_CORES=4`, and its RTL has not changed since. `gd_rpt`, whose port event gained the
+ranging refusal bit with the second review, was laid out again on the final RTL with
+`NUM_CORES=1` at nice 5, in 399 s with its router at 1.2 GB. `gd_pwr` was laid out on
 the final RTL with `NUM_CORES=3` at nice 5, beside the checks and builds of the fourth
 review. The flow took 7,041 s, 4,975 s of them in detailed routing, and the routing step
 peaked at 6.8 GB. `gd_qwin` and `gd_cfg` were laid out on the final RTL side by side, each with
@@ -305,7 +310,7 @@ the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 16 of the 20 runs of `make accept` that were run on the final RTL, all but the four `accept-ci` runs (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 20 runs of `make accept` on the final RTL (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -775,19 +780,19 @@ a test, a probe or by reasoning.
   in a 20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the
   frame end.
 - `make accept` has 20 runs: the 14 of `TOP_TB_ACCEPT`, the 2 of `TOP_TB_ACCEPT_EPOCH9`
-  and the 4 `accept-ci` runs. The 16 other than the `accept-ci` runs were run on the
-  final RTL of release 1.0, at nice 5, four at a time, on cores shared with the two-core
-  `.ci/run`, synthesis and a layout, so their wall times depend on that load. All 16 had
-  0 mismatches, 15 passed, and `fairness_b` failed on 1 alloc, as described above. The
+  and the 4 `accept-ci` runs, and all 20 were run on the final RTL of release 1.0. The 16
+  other than the `accept-ci` runs ran at nice 5, four at a time, on cores shared with the
+  two-core `.ci/run`, synthesis and a layout, so their wall times depend on that load. All
+  20 had 0 mismatches, 19 passed, and `fairness_b` failed on 1 alloc, as described above. The
   four activity runs first failed on the placement ready probe of the harness (see
   *Building and testing*) and passed after the harness fix on the same RTL with the
   figures above. The longest were `epoch_wrap` (4,422 s), `uc6_reprovision` (500 frames,
   3,925 s), `uc4_fronthaul` (2,533 s), `uc5_windows_long` (2,512 s), `fairness_b`
   (1,326 s), `fairness_a` (1,311 s), `wake_latency_long` (1,009 s) and `overload_long`
-  (947 s). `accept-ci-power_states`, `accept-ci-uc6_reprovision`,
-  `accept-ci-uc4_fronthaul_short` and `accept-ci-record_history_window` were not run on
-  the final RTL. They passed on the same harnesses in the measurements of their run
-  times, on the RTL before the fourth review. `fairness_a` and `fairness_b` print no
+  (947 s). The four `accept-ci` runs ran two at a time at nice 5 beside a layout, and
+  passed in 156.5 s (`power_states`, 2,634,063 cycles), 153.2 s (`uc6_reprovision` at 40
+  frames, 2,615,354 cycles), 94.1 s (`uc4_fronthaul_short`, 1,662,762 cycles) and 78.1 s
+  (`record_history_window` at half scale, 3,702,544 cycles). `fairness_a` and `fairness_b` print no
   progress between their setup and their results, about 20 minutes.
 - Every map header waits for the calendar grant list of its frame, about 80 cycles after
   the snapshot, and the allocation job after an applied commit waits about 840 cycles
