@@ -85,5 +85,12 @@ GD_PLACE_DENSITY := 0.60
 GD_CORE_UTILIZATION_gd_cal := 20
 GD_PLACE_DENSITY_gd_cal := 0.45
 
+# Let detailed placement move a cell as far as it must (the limits are in microns, beyond
+# any die here), because in gd_burst three flip-flops that global placement left in the
+# narrow channel between two macros found no free site within the default 500 sites and
+# 100 rows. The search goes outward from each cell, so a unit that legalizes within the
+# default gets the same placement.
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {2000 400}
+
 export CORE_UTILIZATION ?= $(or $(GD_CORE_UTILIZATION_$(GD_UNIT)),$(GD_CORE_UTILIZATION))
 export PLACE_DENSITY ?= $(or $(GD_PLACE_DENSITY_$(GD_UNIT)),$(GD_PLACE_DENSITY))
