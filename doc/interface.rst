@@ -468,11 +468,14 @@ accepts as an unknown tag.
 Register access
 ---------------
 
-Registers are 32 bits wide and word aligned. Writes with ``wstrb`` other than ``0xF``
-are accepted and ignored with an OKAY response. Reads and writes of an address that is
-not in the map get SLVERR, and a read then returns zero. The write address and write
-data channels are independent, and the slave takes a write when it has both. One
-write and one read can be in progress at once, and they are independent of each other.
+Registers are 32 bits wide and word aligned. Writes to a register with ``wstrb`` other
+than ``0xF`` are accepted and ignored with an OKAY response. Reads and writes of an
+address that is not in the map get SLVERR whatever ``wstrb`` is, and a read then returns
+zero. Bits that a register does not define read 0 and are ignored on write. A read of a
+WO register returns 0, and a write to an RO register is ignored with an OKAY response.
+The write address and write data channels are independent, and the slave takes a write
+when it has both. One write and one read can be in progress at once, and they are
+independent of each other.
 A write's response follows its effect, so a read issued after a write response sees the
 written value.
 
@@ -515,8 +518,9 @@ delay posted, window skipped or ranging request refused. A status bit is set by 
 is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and ``IRQ_GLB & IRQ_GLB_EN``. When an event and a clearing write hit the same
 bit in one cycle, the bit stays set.
 
-Counters marked RC saturate at 0xFFFFFFFF and are cleared by a write of any value. An
-event in the cycle of the clearing write is counted after the clear.
+Registers marked RC are cleared by a write of any value, and a read does not clear them.
+Counters marked RC saturate at 0xFFFFFFFF, and an event in the cycle of the clearing
+write is counted after the clear.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -542,7 +546,7 @@ Offset   Name                   Access  Reset    Fields
 0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked, [17] ``FRAME_NUM`` write pending (see *Loading the frame number*)
 0x34     ``PERIOD``             RO      53,125   [16:0] measured period P
 0x38     ``MAP_END``            RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
-0x3C     ``MIN_MARGIN``         RO      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
+0x3C     ``MIN_MARGIN``         RC      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
 0x40     ``CNT_BAD_TAG``        RC      0        records dropped for an invalid entry or old generation
 0x44     ``CNT_BAD_TYPE``       RC      0        beats of an undefined type on ``rpt``
 0x48     ``CNT_RANGING``        RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
@@ -579,8 +583,10 @@ entry through ``TBL_DATA0`` to ``TBL_DATA3`` with ``TBL_CMD``. The response to t
 ``TBL_CMD`` write is returned once the command is done. A write command that names an
 index out of range, or whose entry breaks a provisioning rule below, gets SLVERR and
 leaves the entry unchanged. A read command with an index out of range gets SLVERR and
-leaves ``TBL_DATA`` unchanged. Every written entry is marked, and the marks are copied
-into the active tables by the next commit of its port.
+leaves ``TBL_DATA`` unchanged. A ``TBL_CMD`` write of a value other than 1 or 2, or one
+whose ``TBL_SEL`` names a table above 2 or a port at or above ``NUM_PORTS``, gets SLVERR
+and changes nothing. Every written entry is marked, and the marks are copied into the
+active tables by the next commit of its port.
 
 ======  ========  ==========  ==================================================
 Table   Name      Entries     Contents
@@ -644,8 +650,10 @@ Word     Bits        Field            Meaning
 2        31:16       max_size         Low-latency maximum payload words
 =======  ==========  ===============  ==================================================
 
-Calendar rules: phase below 2^interval; default_size at most max_size; a low-latency
-entry has interval 0.
+Calendar rules: alloc below ``NUM_ALLOCS``; interval at most 4; phase below
+2^interval; default_size at most max_size; an entry whose alloc has a valid low-latency
+shadow SLA entry has interval 0. The ONU and calendar rules apply to every written
+entry, valid or not.
 
 Commit
 ------

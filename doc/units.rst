@@ -117,8 +117,9 @@ of every beat of the calendar copy, and ``cal_onus_valid_o`` is low from
 the port's boundary cycle until its calendar copy has ended, or for two cycles when no
 commit applies, and while windows can open also until the window placement of the boundary
 has ended, so that every write is judged with a complete set and the queue of the boundary. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
-set when ``eqd_valid_i`` is high, and then pulses ``eqd_pop_o`` in the cycle in which
-the read data is taken. It returns 0 when ``eqd_valid_i`` is low. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
+set when ``eqd_valid_i`` is high, and pulses ``eqd_pop_o`` in the read cycle, in which
+the head is loaded into the read data register, whatever ``rready`` does. It returns 0
+and pops nothing when ``eqd_valid_i`` is low. ``commit_pending_o`` is the pending bit of each port, and a pending commit is
 held at a boundary where ``win_spill_i`` is high. The hold comes before the check of
 reasons 1 and 2, sets ``COMMIT`` [7:4] to 3, and leaves ``COMMIT`` [1],
 ``CNT_REFUSED`` and the interrupt events alone.

@@ -76,7 +76,7 @@ PORT_REGS = [
     ("PWR_STATE", 0x84, 0, [("ONU", 0, 8), ("STATE", 8, 2), ("AWARE", 10, 1),
                              ("WOKEN", 11, 1), ("CMD_PENDING", 12, 1), ("TIMER", 16, 16)]),
     ("RANGE_CMD", 0x88, None, [("ONU", 0, 8)]),
-    ("EQD_FIFO", 0x8C, 0, [("EQD", 0, 20), ("ONU", 20, 8), ("VALID", 31, 1)]),
+    ("EQD_FIFO", 0x8C, None, [("EQD", 0, 20), ("ONU", 20, 8), ("VALID", 31, 1)]),
 ]
 
 PORT_BASE = 0x0100

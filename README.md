@@ -406,6 +406,22 @@ harness builds and gate-level simulations ran beside it.
 Each line is a missing feature, a missed or unmeasured target, or a weakness found by
 a test, a probe or by reasoning.
 
+- A register access whose address has bits 1:0 other than 0 is decoded as the register
+  word that holds it and answered with OKAY, although *Register access* gives SLVERR for
+  an address that is not in the map. A probe of `gd_cfg` alone read `ID` at 0x0001 and
+  wrote `IRQ_ENABLE` through 0x0016. `gd_cfg_regs` drops address bits 1:0 before the
+  decode, so the alignment check of `gd_cfg_port` never sees them. `axil_access` uses
+  word addresses only, so no test fails, and the model answers such an access with
+  SLVERR.
+- The model answers four register cases differently from *Register access* and
+  *Tables*, and no test exercises them. It gives OKAY for a write with a partial `wstrb`
+  to an unmapped address and for a `TBL_CMD` write of a value other than 1 or 2, it
+  accepts a calendar write of an invalid entry whatever its fields hold, and it does not
+  refuse a calendar alloc at or above `NUM_ALLOCS`. The design gives SLVERR in each case.
+- No test reads `include/gd_regs.h`. The top-level harness keeps its own offsets and
+  table layouts in `tb_common.h` and `tb_tables.h`, and `scripts/gen_regs.py` writes the
+  header and `rtl/gd_reg_pkg.sv` from one table, so only the generator ties the header
+  to the design.
 - The model counts a ranging request refused at the head of the queue in the boundary
   cycle, and the design some cycles later. The specification gives no cycle for this
   count, so `ranged_onu_commit_n1` and `ranged_onu_commit_n4` read the counters 10,000
