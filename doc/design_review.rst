@@ -5,11 +5,13 @@ The architecture was reviewed before design work by reviewers who had no part in
 and read only the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan against the requirements
 added six cases. Each finding below gives the failing case, its severity, the fix in
-the specification, and the test or run that covers it. A test named here runs in
-``make test`` unless the entry names ``make accept``, and an entry whose feature is not
-built yet says so. The fixes of the second reading went into the specification before
-the RTL was written, so "fixed" means that the design was built with the fix and that
-its test passes.
+the specification, and the test or run that covers it with the make target that runs
+it. A top-level test (top) and a unit testbench run in ``make test``. An acceptance run
+is in ``make accept`` as ``accept-top-NAME``, and a test that left ``make test`` for its
+run time is in ``make accept`` as ``accept-ci-NAME``, at its ``make test`` scale. A proof
+runs in ``make formal``. The fixes of the second reading went into the specification
+before the RTL was written, so "fixed" means that the design was built with the fix
+and that its test passes.
 
 Findings
 --------
@@ -30,98 +32,116 @@ Findings
      - serious
      - The snapshot is applied at acceptance by a marker in every input queue, and the
        gather waits for the marker.
-     - ``dr1_snapshot_rule`` (top) for records, ``hint_snapshot_edges`` (top) for hints
-       at S-1, S and S+1, ``dr1_wake_edges`` (top) for wakes at S-2, S-1, S and S+1.
+     - ``dr1_snapshot_rule`` for records, ``hint_snapshot_edges`` for hints at S-1, S and
+       S+1, and ``dr1_wake_edges`` for wakes at S-2, S-1, S and S+1 (top, ``make test``)
    * - DR-2
      - Cycle boundaries from the frame number modulo N pack a frame twice when N changes
        from 1 to 4, and a counter load mid-cycle starts a new cycle over packed frames.
      - serious
      - A frames-left count per port, reloaded with the N committed at each boundary. A
        counter load only renumbers.
-     - ``frame_timing`` (top), N changed 1, 4, 2 and a frame counter load
+     - ``frame_timing`` (top, ``make test``), N changed 1, 4, 2 and a frame counter load
    * - DR-3
      - An alloc with no demand is never granted, so it can never report.
      - serious
      - Poll sweep with a minimum poll grant after the poll interval.
-     - ``dr3_idle_poll`` (top)
+     - ``dr3_idle_poll`` (top), in ``make test`` at 0.4 of its length and in
+       ``make accept`` at full length as ``accept-top-dr3_idle_poll``. The first poll
+       grant after an alloc is provisioned can come up to about twice the poll interval
+       later, which *Known issues* in the README lists.
    * - DR-4
      - The two-frame wake bound held only for a fixed number of wakes per frame.
      - serious
      - Report grants every frame for woken ONUs until their first dynamic burst, with
        the report region sized per frame (see case 5 of the second reading).
-     - ``dr4_wake_all`` and ``wake_latency`` (top)
+     - ``dr4_wake_all`` and ``wake_latency`` (top, ``make test``) and
+       ``wake_latency_long`` (``make accept`` as ``accept-top-wake_latency_long``)
    * - DR-5
      - A hint keyed by calendar entry is applied to the alloc that a later commit puts in
        that entry, and its grant overlaps the next slot.
      - serious
      - The hint keeps its alloc-ID and is checked against the entry at use.
-     - ``dr5_hint_stale`` and ``hint_deleted_alloc`` (top)
+     - ``dr5_hint_stale`` and ``hint_deleted_alloc`` (top, ``make test``)
    * - DR-6
      - A calendar ONU put to sleep keeps its fixed-interval grants.
      - serious
      - Frame assembly masks the due calendar grants of a sleeping ONU and keeps its
        slot reserved.
-     - ``dr6_calendar_sleep`` (top)
+     - ``dr6_calendar_sleep`` (top, ``make test``)
    * - DR-7
      - The gather walked the live bitmap, so a queue that drains after the snapshot hid
        its alloc from a later port's job.
      - serious
      - The estimation unit only sets bits and only the gather clears them.
-     - ``dr7_aligned_drain`` (top)
+     - ``dr7_aligned_drain`` (top, ``make test``)
    * - DR-8
      - Five table reads per active alloc per frame.
      - serious
      - One allocation record per allocation and the active SLA fields in the est entry.
-     - ``activity`` (top, ``make accept``), table reads per active alloc
+     - ``activity`` (top, ``make accept`` as ``accept-top-activity``), table reads per
+       active alloc
    * - DR-9
      - One rounding word per alloc regardless of weight gives weight-1 allocs 3.5% over
        their share.
      - serious
      - A fractional credit per alloc carried across cycles.
-     - ``dr9`` (allocator testbench) and ``fairness_a``, ``fairness_b`` (top, ``make accept``).
-       ``fairness_b`` fails on this release: 2 of 240 best-effort allocs of a 13-word
-       residue end 1.03 and 1.28 words short of water-filling, where one word is allowed.
+     - ``dr9`` (allocator testbench, ``test-alloc-full`` in ``make test``), and
+       ``fairness_a`` and ``fairness_b`` (top, ``make accept`` as
+       ``accept-top-fairness_a`` and ``accept-top-fairness_b``). ``fairness_b`` fails on
+       this release. Of 240 status-reported best-effort allocs sharing a 13-word residue
+       at N = 4, one got 3 words over 64 cycles against a water-filling share of 4.00,
+       1.00 word short where one word is allowed (by about 0.0001 words). *Known issues*
+       in the README lists it.
    * - DR-10
      - Iterative water-filling needs a data-dependent number of passes and misses 2%
        within the deadline.
      - serious
      - Level search by a 64-bin log histogram and a 64-sub-bin refine.
-     - ``dr10-0`` to ``dr10-2`` and the random fills (allocator testbench)
+     - ``dr10-0`` to ``dr10-2`` (allocator testbench, ``test-alloc-full``) and the random
+       fills of every allocator build (``test-alloc``), in ``make test``
    * - DR-11
      - A low-latency alloc ahead of a fixed-interval alloc moves its start by up to
        1,800 words.
      - serious
      - Slot order and a commit check of the worst-case start change.
-     - ``dr11_commit_refused`` and ``calendar_check`` (top), refusal, status and
-       interrupt, then hints of every size with mixed intervals. ``uc4_fronthaul_short``
-       (top) and ``uc4_fronthaul`` (``make accept``) measure the start variation.
+     - ``dr11_commit_refused`` and ``calendar_check`` (top, ``make test``), refusal,
+       status and interrupt, then hints of every size with mixed intervals.
+       ``uc4_fronthaul_short`` and ``uc4_fronthaul`` (top, ``make accept`` as
+       ``accept-ci-uc4_fronthaul_short`` and ``accept-top-uc4_fronthaul``) measure the
+       start variation, which slot order makes 0 by construction. The short run was not
+       repeated on the final RTL and passed on the RTL before the fourth review, as
+       *Known issues* in the README states.
    * - DR-12
      - A burst cut at a frame end can need more parity words than its alloc was given.
      - minor
      - Each spare overhead includes 16 words with FEC, 8 for the extra codeword and 8 for
        the rounding of the first piece to whole codewords, which the plan's 8 missed.
-     - ``dr12_fec_packed`` (top) and ``dr12_fec_packed_long`` (``make accept``)
+     - ``dr12_fec_packed`` (top, ``make test``) and ``dr12_fec_packed_long`` (``make
+       accept`` as ``accept-top-dr12_fec_packed_long``)
    * - DR-13
      - A window spilling into the next frame covered the report slot that a wake needed.
      - minor
      - In a spill frame the report region follows the window.
-     - ``dr13_window_wakes`` (top), a 1.5-frame window with wakes around the frame it runs into
+     - ``dr13_window_wakes`` (top, ``make test``), a 1.5-frame window at N = 2 with
+       sleeping ONUs woken at random times across both frames. The wakes are not aimed at
+       the frame that the window runs into, which *Known issues* in the README lists.
    * - DR-14
      - A spilling window was placed before a commit that adds a due slot in that frame.
      - minor
      - Every commit waits while a window runs into its boundary frame (reason 3), and no
        window of that cycle runs into the next one, so the wait is one cycle at most.
-     - ``dr14_commit_window`` and ``rate_switch_window`` (top)
+     - ``dr14_commit_window`` and ``rate_switch_window`` (top, ``make test``)
    * - DR-15
      - The deadline used the nominal period, and an early sync never re-locked.
      - minor
      - Measured period, re-lock on an off-period edge, 16-cycle guard.
-     - ``frame_timing`` (top), periods 100 ppm off, missing edge, phase jump
+     - ``frame_timing`` (top, ``make test``), periods 100 ppm off, missing edge, phase
+       jump
    * - DR-16
      - Hints more than eight frames ahead were dropped.
      - minor
      - A 16-frame hint store. Hints beyond it are refused and counted.
-     - ``dr16_hint_horizon`` (top)
+     - ``dr16_hint_horizon`` (top, ``make test``)
 
 Second reading
 --------------
@@ -142,22 +162,22 @@ Second reading
      - fixed
      - The gather clears a bit only when the live demand is zero as well, and a set
        between the gather's read and its clear wins.
-     - ``late_demand`` (top)
+     - ``late_demand`` (top, ``make test``)
    * - R2-2
      - A discovery window shortened at a due slot still invites replies that land on the
        live burst after it.
      - fixed
      - A window is never shortened. It moves to the first place where its full length is
        free, and is skipped and counted when there is none.
-     - ``r2_2_window_skip`` (top), ``uc5_windows`` (top) and ``uc5_windows_long``
-       (``make accept``)
+     - ``r2_2_window_skip`` and ``uc5_windows`` (top, ``make test``) and
+       ``uc5_windows_long`` (``make accept`` as ``accept-top-uc5_windows_long``)
    * - R2-3
      - A sync edge one cycle after the port started a frame on its own timing starts a
        second frame.
      - fixed
      - An edge within the sync tolerance after an own-timing start realigns the frame
        count without a new frame, and an edge is missing only after the tolerance.
-     - ``frame_timing`` (top), an edge one cycle after an own-timing start
+     - ``frame_timing`` (top, ``make test``), an edge one cycle after an own-timing start
    * - R2-4
      - Fractional credits released all at once make a fill exceed its capacity, and the
        last burst of the cycle, with its assured words, is cut.
@@ -165,7 +185,9 @@ Second reading
      - A floor pass sums the whole-word grants of the fill before its grant pass, and the
        grant pass deals only the spare words that they leave below the capacity, so the
        rotation of the work list changes who is served first but never the fill's total.
-     - fill sums checked against the capacity in every allocator test, ``big_onu`` (top), and shortening checks in the burst builder testbench
+     - fill sums checked against the capacity in every allocator test (``test-alloc``),
+       ``big_onu`` (top), and shortening checks in the burst builder testbench
+       (``test-burst``), all in ``make test``
    * - R2-5
      - A report region sized for every sleeping ONU takes assured capacity and can exceed
        a 2.5G frame.
@@ -173,7 +195,7 @@ Second reading
      - The report region is planned per frame for the report grants due in it. A wake that
        needs room in a packed frame trims best-effort and then non-assured grants.
      - ``r2_5_sleepers`` (top), trims in ``report_trims`` and ``trim_every_fill``
-       (burst builder testbench)
+       (``test-burst``), all in ``make test``
    * - R2-6
      - A woken calendar ONU gets a second burst in the report region in every frame,
        without end.
@@ -181,7 +203,7 @@ Second reading
      - Its report grant goes in the report region only in frames in which it has no
        calendar grant, and it ends after its first calendar grant, so it never has two
        bursts in a frame.
-     - ``r2_6_calendar_wake`` (top)
+     - ``r2_6_calendar_wake`` (top, ``make test``)
 
 Review of the RTL
 -----------------
@@ -205,44 +227,55 @@ where the specification was at fault, then in the RTL and the reference model.
        boundary read about as often as before parking.
      - fixed
      - Parked entries are linked in a list per ONU, and a gather returns only the lists of the ONUs that woke, one entry a cycle, before its lanes start.
-     - ``activity_wakes_short`` (top) and ``activity_wakes`` (``make accept``)
+     - ``activity_wakes_short`` (top, ``make test``) and ``activity_wakes`` (``make
+       accept`` as ``accept-top-activity_wakes``). In the ``.ci/run`` of release 1.0
+       ``activity_wakes_short`` failed on a probe of the harness, the placement ready
+       level held to the enable target, and it passed on the same RTL once the harness
+       counted that probe by its bits (*Building and testing* in the README).
    * - RV-2
      - A ranging grant to ONU 255 carried the same ONU and tag as a discovery grant, so a
        framer could not tell the two apart from the descriptor.
      - fixed
      - Bit 53 of a window grant tells a ranging window from a discovery window, for every
        ONU.
-     - ``window_kind_field`` (top), ranging of ONU 0 and ONU 255 beside discovery windows
+     - ``window_kind_field`` (top, ``make test``), ranging of ONU 0 and ONU 255 beside
+       discovery windows
    * - RV-3
      - With ``REPORT`` 0 a window grant had size 0.
      - fixed
      - The window grant takes its own size from ``REPORT`` [15:8], which cannot be 0.
-     - ``window_grant_words`` (top), ``REPORT`` [7:0] of 0 with windows, and a write of ``Wg`` 0 refused
+     - ``window_grant_words`` (top, ``make test``), ``REPORT`` [7:0] of 0 with windows,
+       and a write of ``Wg`` 0 refused
    * - RV-4
      - A ``FRAME_NUM`` write inside a cycle dropped the result of a placed ranging grant.
      - fixed
      - The ranging flag takes its frame bits from the header of the map that carries the
        grant.
-     - ``ranging_frame_load`` (top), ``FRAME_NUM`` writes before and after the window's map
+     - ``ranging_frame_load`` (top, ``make test``), ``FRAME_NUM`` writes before and after
+       the window's map
    * - RV-5
      - A ranging grant gave its ONU a second burst in a frame.
      - fixed
      - A ranged ONU is left out of its cycle's allocation and gets no report grant in the
        frame of its window. It holds no calendar entry (see RV-8), so it has no calendar
        grant there either.
-     - ``ranged_onu_n1`` and ``ranged_onu_n4`` (top), and the one-burst check of the framer in every test
+     - ``ranged_onu_n1`` and ``ranged_onu_n4`` (top, ``make test``), and the one-burst
+       check of the framer in every top-level test
    * - RV-6
      - At the top, N = 4, 2 of 240 best-effort allocs ended 1.47 words short of
        water-filling over 64 cycles.
      - improved, still missed
-     - The fill level has 24 fraction bits, and in ranks 0 to 6 the members that a rotated start puts late are served first. 2 allocs stay outside by 1.28 and 1.03 words.
-     - ``fairness_a`` and ``fairness_b`` (``make accept``)
+     - The fill level has 24 fraction bits, and in ranks 0 to 6 the members that a
+       rotated start puts late are served first. On the final RTL one alloc stays
+       outside, 1.00 word short where one word is allowed (see DR-9).
+     - ``fairness_a`` and ``fairness_b`` (top, ``make accept`` as
+       ``accept-top-fairness_a`` and ``accept-top-fairness_b``). ``fairness_b`` fails.
    * - RV-7
      - ``PWR_STATE`` showed the state of the previous snapshot with the woken and pending
        bits of the new one during the power walk.
      - fixed
      - A read during the walk is answered when the walk has finished.
-     - ``pwr_state_walk`` (top)
+     - ``pwr_state_walk`` (top, ``make test``)
 
 Second review of the RTL
 ------------------------
@@ -271,8 +304,9 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        is refused the same way at the head of the queue. No calendar grant is dropped
        because of ranging.
      - ``ranged_onu_n1``, ``ranged_onu_n4``, ``ranged_onu_commit_n1`` and
-       ``ranged_onu_commit_n4`` (top), ``test-cal-cfg``, and the framer's count of every
-       due low-latency grant, ranged ONUs included, in every top-level test
+       ``ranged_onu_commit_n4`` (top), the rounds of ``test-cal-cfg``, and the framer's
+       count of every due low-latency grant, ranged ONUs included, in every top-level
+       test, all in ``make test``
    * - RV-9
      - A ``FRAME_NUM`` write inside a cycle renumbered the frames after the boundary that
        placed the cycle's windows, so a window that ran into the next frame could cover a
@@ -282,7 +316,8 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        later when a window of the last cycle runs into the first frame of the new cycle.
        Stored hints are kept by the epoch of their frame.
      - ``frame_num_cycle`` (top), writes in every frame position of an N = 4 cycle and in
-       its boundary cycle, ``frame_timing`` and ``ranging_frame_load`` (top), ``test-hint``
+       its boundary cycle, ``frame_timing`` and ``ranging_frame_load`` (top), and
+       ``test-hint``, all in ``make test``
    * - RV-10
      - The calendar grant lists and the awake bits paired with maps by order only, so a
        burst builder a whole frame behind its snapshots took those of the next frame.
@@ -292,7 +327,7 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        its deadline. ``a_cal_tag``, ``a_awake_tag`` and ``a_late_list`` fail only if such a
        map sends anything.
      - ``frame_tags``, ``held_output`` and ``windows_held`` (``test-burst``, with every
-       assertion on), ``test-out``
+       assertion on) and ``test-out``, both in ``make test``
    * - RV-11
      - A record of the newest cycle applied before that cycle's write-back, and an
        allocation job that starts after its port's next boundary, were excluded by the
@@ -300,15 +335,16 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - checked
      - ``a_record_after_wb`` (no write-back of the newest job after a record of its cycle)
        in ``gd_est`` and ``a_job_in_cycle`` in ``gd_alloc``.
-     - every top-level test
+     - every top-level test, in ``make test`` and ``make accept`` (see RV-25)
    * - RV-12
      - No test of ``make test`` ran the macro models, so the read timing of the macro tiles
        and the output buffer of the FIFO were simulated only outside CI.
      - fixed
-     - ``make test`` runs five tests with the macro models.
-     - ``main_full`` and ``main_small`` on the harness of the layout build, and
-       ``main_small``, ``dr4_wake_all`` and ``uc5_windows`` on the full-size harness built
-       with ``GD_ASAP7_MACROS``
+     - ``make test`` runs 16 top-level runs with the macro models.
+     - the 12 four-port tests that count no coverage (``main_full`` and ``main_small``
+       among them), and ``dr4_wake_all`` and ``uc5_windows`` again, on the full-size
+       harness built with ``GD_ASAP7_MACROS``, and ``main_full`` and ``main_small`` on the
+       harness of the layout build, all in ``make test``
    * - RV-13
      - Cases that the known issues named had no test: a commit copy of a parked entry
        followed by wakes, ``RANGE_CMD`` with a full queue and ``EQD_FIFO`` reads at the
@@ -317,18 +353,24 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - Tests added. The harness compares every bit of every ``EQD_FIFO`` read. A
        ``RANGE_CMD`` write is held until the window placement of its boundary has ended,
        so a write after the boundary finds the queue that the placement left.
-     - ``commit_parked_reads`` (reports a missed read target, see the README),
-       ``range_full_edges``, ``range_full_after_boundary`` and ``eqd_read_edges`` (top)
+     - ``commit_parked_reads`` (reports a missed read target, which *Known issues* in
+       the README lists), ``range_full_edges``, ``range_full_after_boundary`` and
+       ``eqd_read_edges`` (top, ``make test``)
    * - RV-14
      - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
        CI.
-     - fixed for the 120 minutes of CI, CPU target missed
+     - missed
      - The top-level tests that drive ports 0 and 1 only run on a two-port harness, 15
        instead of 27 count coverage, no separate four-port harness without coverage is
        built, the coverage and macro-model harnesses are optimized at link time, the unit
        benches compile their run-once code at -O0, the burst proof is one ABC run, and
-       the mutant rows run on benches and two-port tests.
-     - ``.ci/run`` under ``taskset -c 0,1``: 6,656 s, 10,857 s of CPU time (README)
+       the mutant rows run on benches and two-port tests. Four top-level tests of more
+       than about three minutes of processor time moved to ``make accept``.
+     - ``.ci/run`` under ``taskset -c 0,1``. The run of the release before, with every
+       cut but the moves to ``make accept``, took 6,656 s (110.9 minutes) and 10,857 s
+       of CPU time. Release 1.0 added top-level tests and moved four, and its run took
+       7,354 s (122.6 minutes) and 10,657 s of CPU time, over the 120 minutes of CI. Both
+       runs missed the CPU target. *Known issues* in the README lists the miss.
 
 Third review of the RTL
 -----------------------
@@ -358,20 +400,20 @@ the reference model, because the specification did not give the rule or the cycl
        register of the port until the hold ends, and further ``RANGE_CMD`` writes of the
        port are held meanwhile. ``a_range_queued_after_hold`` checks that no request is
        queued during the hold.
-     - ``range_cmd_empty_boundary`` and ``range_cmd_at_boundary`` (top). A write answered
-       one cycle before a boundary is ranged at that boundary, and one answered in the
-       boundary cycle at the next.
+     - ``range_cmd_empty_boundary`` and ``range_cmd_at_boundary`` (top, ``make test``).
+       A write answered one cycle before a boundary is ranged at that boundary, and one
+       answered in the boundary cycle at the next.
    * - RV-16
      - The reference model stopped the report plan of a frame at the first ONU whose slot
        did not fit, and the design planned every later ONU whose slot still fitted, so
        ``report_plan_profiles`` saw 19 report grants against the model's 18 in every map.
      - settled in the specification
-     - *Report region* states the design's reading. An ONU whose slot would end after
-       ``FL`` is left out, and every later ONU whose slot still ends at or before ``FL``
-       is planned after the slots taken so far. The model plans the same way, and the RTL
-       is unchanged.
+     - *Report region* in *Gerygone-DBA interface specification* states the design's
+       reading. An ONU whose slot would end after ``FL`` is left out, and every later ONU
+       whose slot still ends at or before ``FL`` is planned after the slots taken so far.
+       The model plans the same way, and the RTL is unchanged.
      - ``report_plan_profiles`` and ``report_plan_overflow`` (top), the model's self-test
-       and ``test-pwr``
+       (``test-model``) and ``test-pwr``, all in ``make test``
    * - RV-17
      - A ``PROFILE0`` to ``PROFILE2`` write did not mark the commit check dirty while a
        calendar write that gave its port its first valid entry waited for its store behind
@@ -381,7 +423,7 @@ the reference model, because the specification did not give the rule or the cycl
      - A calendar write that waits for its store counts as a valid entry of its port, so
        the profile write waits for its check. ``a_profile_dirty_with_calendar`` checks it.
      - ``calendar_store_profile`` (top) and the ``profile_behind_store`` case of
-       ``test-cal-cfg``
+       ``test-cal-cfg``, both in ``make test``
    * - RV-18
      - A boundary that came while the SLA or ONU copy of the last applied commit still ran
        lost its ``copy_done_o`` pulse, and ``a_done_is_pulse`` allowed a pulse in the cycle
@@ -391,15 +433,15 @@ the reference model, because the specification did not give the rule or the cycl
        pulse at a time once no copy of the port runs, so every boundary gets exactly one
        pulse in boundary order. ``a_done_is_pulse`` requires a cycle without a pulse after
        every pulse.
-     - the ``owed_done`` case of ``test-cal-cfg``
+     - the ``owed_done`` case of ``test-cal-cfg`` (``make test``)
    * - RV-19
      - The reference model posted a ranging result to ``EQD_FIFO`` in the cycle in which
        ``rpt`` accepted it, and the design two cycles later, so a read aimed at the post
        returned an empty FIFO in the design and the entry in the model.
      - settled in the specification
-     - *Ranging results* gives the cycle of the post (two cycles after acceptance) and the
+     - *Ranging results* in *Gerygone-DBA interface specification* gives the cycle of the post (two cycles after acceptance) and the
        read cycle of an ``EQD_FIFO`` read, and the model follows it. The RTL is unchanged.
-     - ``eqd_read_at_post`` (top)
+     - ``eqd_read_at_post`` (top, ``make test``)
    * - RV-20
      - A ``FRAME_NUM`` renumbering to lower numbers left entries out of the allocation. The
        gather of the first renumbered frame cleared the active bit of an entry whose report
@@ -409,7 +451,7 @@ the reference model, because the specification did not give the rule or the cycl
      - The gather keeps the active bit of an entry whose live report is ahead of the job's
        frame, and the commit copy after a snapshot whose map frame does not follow on sets
        every active bit.
-     - ``frame_num_history`` (top)
+     - ``frame_num_history`` (top, ``make test``)
    * - RV-21
      - No top-level test reached records and reports of frames before a renumbering, the
        longest ``RANGE_CMD`` hold, ``PROFILE0`` and ``PORT_CTRL`` writes answered beside a
@@ -418,7 +460,7 @@ the reference model, because the specification did not give the rule or the cycl
      - tested
      - Tests added.
      - ``frame_num_history``, ``range_hold_longest``, ``boundary_profile_ctrl`` and
-       ``window_spill_bound`` (top)
+       ``window_spill_bound`` (top, ``make test``)
 
 Fourth review of the RTL
 ------------------------
@@ -447,11 +489,13 @@ changes of release 1.0.
      - fixed
      - A flag per hint store word in flops. The walk of a frame clears the flag of each hint
        that it takes, used or stale, and a rate change clears every flag of the port in the
-       two cycles after its boundary, writes of those cycles included. *Hints* states that
-       a stored hint serves only its own frame and is discarded, uncounted, at a rate
-       change.
-     - the epoch wrap passes of ``test-cal-cal``, ``hint_rate_off_store`` (top, and its
-       wrap round on the ``EPOCH_BITS = 9`` build in ``make accept``)
+       two cycles after its boundary, writes of those cycles included. *Hints* in
+       *Gerygone-DBA interface specification* states that a stored hint serves only its
+       own frame and is discarded, uncounted, at a rate change.
+     - the epoch wrap passes of ``test-cal-cal`` (``make test``), and
+       ``hint_rate_off_store`` (top), in ``make test`` without its wrap round and in
+       ``make accept`` with it on the ``EPOCH_BITS = 9`` build as
+       ``accept-top-hint_rate_off_store``
    * - RV-23
      - ``a_awake_tag`` and ``a_awake_settled`` failed on maps that the design drops as
        specified (late maps, a lost list), so the burst bench switched every assertion off
@@ -459,7 +503,7 @@ changes of release 1.0.
      - fixed
      - The checks judge the beats that a map keeps and the maps that it sends, and the
        bench no longer switches assertions off.
-     - ``test-burst``, every test of both builds with every assertion on
+     - ``test-burst`` (``make test``), every test of both builds with every assertion on
    * - RV-24
      - A list that a delayed calendar walk built after a commit copy or a hint replaced its
        entries was checked nowhere.
@@ -467,7 +511,7 @@ changes of release 1.0.
      - ``a_late_list`` in ``gd_burst_tag`` fails if a list taken after the next snapshot
        reaches a map that sends its burst bits.
      - ``held_output`` (``test-burst``) with a scratch fault of the bench's awake tag,
-       which fired it, and every test of ``test-burst``
+       which fired it, and every test of ``test-burst`` (``make test``)
    * - RV-25
      - ``a_record_after_wb`` took the end of the write-backs from ``wb_done_i``, which
        comes one or two cycles after the last write-back, and failed on a record in
@@ -475,8 +519,8 @@ changes of release 1.0.
      - fixed
      - It checks that no write-back of the newest job follows a record of its cycle, and
        ``a_wb_before_done`` that none follows the pulse.
-     - every top-level test. No scratch fault was found that makes it fire, which the
-       known issues list
+     - every top-level test, in ``make test`` and ``make accept``. No scratch fault was
+       found that makes it fire, which *Known issues* in the README lists.
    * - RV-26
      - ``gd_burst`` had no input for the end of the window placement. It copied the
        regions and window grants into its newest cycle context until the next boundary and
@@ -489,7 +533,7 @@ changes of release 1.0.
        ``a_offer_after_place`` in ``gd_top`` and ``a_place_before_boundary`` and
        ``a_place_done_rise`` in ``gd_qwin_place`` check it.
      - ``windows_place_late`` (``test-burst``), ``placement_end_late`` and the window tests
-       (top), the ``ctx`` proof
+       (top), all in ``make test``, and the ``ctx`` proof (``make formal``)
    * - RV-27
      - A ``FRAME_NUM`` write to a locked port waited for a cycle boundary, or one cycle
        later under a window that ran into the new cycle, and no register showed it.
@@ -498,15 +542,19 @@ changes of release 1.0.
        write's response is first valid until the cycle before the boundary cycle that
        takes the write. Assertions of ``gd_cfg_port`` check it against the write, the
        boundary and the window spill.
-     - ``frame_num_pending`` (top), the ``frame_pending`` case of ``test-cal-cfg``
+     - ``frame_num_pending`` (top) and the ``frame_pending`` case of ``test-cal-cfg``,
+       both in ``make test``
    * - RV-28
      - At N = 4 a status-reported alloc granted in every cycle under overload showed zero
        demand at some boundaries, in the model and the RTL alike. When its burst of the
        last cycle came in the cycle's last three frames, that report had not arrived, and
        the report counted instead was 7 or 8 frames old, above the reset stale limit of 6.
      - settled in the specification
-     - *Report age* gives the largest age of such a report, ``N * (ceil(R / N) + 1)``
-       frames for records accepted R frames late, and so the stale limit it needs, 8 at
-       N = 4. The model and the RTL are unchanged. The fairness runs use status-reported
-       allocs with that limit.
-     - ``status_demand_gaps`` (top), ``fairness_a`` and ``fairness_b`` (``make accept``)
+     - *Report age* in *Gerygone-DBA allocation and packing* gives the largest age of
+       such a report, ``N * (ceil(R / N) + 1)`` frames for records accepted R frames late,
+       and so the stale limit it needs, 8 at N = 4. The model and the RTL are unchanged,
+       so firmware must write 8 at N = 4 in place of the reset value of 6, as *Known
+       issues* in the README states. The fairness runs use status-reported allocs with
+       the limit that *Report age* gives.
+     - ``status_demand_gaps`` (top, ``make test``), and ``fairness_a`` and ``fairness_b``
+       (``make accept`` as ``accept-top-fairness_a`` and ``accept-top-fairness_b``)
