@@ -29,7 +29,7 @@ computed by hand for the ranks, the spare budget and the credit clamp. It also k
 each port's active calendar, taken at every applied commit, the commit check with its
 refusal reasons, and the hint store. The harness tells it every ``hint`` beat in the
 cycle in which the design accepted it, and the model judges the hint in that cycle as
-*Hints* states.
+*Hints* in *Gerygone-DBA interface specification* states.
 
 The model also keeps the power state of every ONU. The harness tells it every ``wake``
 beat with the cycle of its acceptance, and the model settles the states at each
@@ -193,7 +193,7 @@ from them.
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
-``power_states``            Every command in every state at N = 1 (10G) and N = 4 (2.5G), phase lengths of 0 to 4 frames, a sleep command and a wake before one snapshot, a command after it, commands and a wake around a commit that changes and removes ONUs, wakes of a bad type and for a port that is off, random commands and wakes, and ``PWR_STATE`` read back.
+``power_states``            Every command in every state at N = 1 (10G) and N = 4 (2.5G), phase lengths of 0 to 4 frames, a sleep command and a wake before one snapshot, a command after it, commands and a wake around a commit that changes and removes ONUs, wakes of a bad type and for a port that is off, random commands and wakes, and ``PWR_STATE`` read back. ``make accept`` runs it as ``accept-ci-power_states``, and ``make test`` does not.
 ``wake_latency``            Random wakes on all four ports under overload at N = 1, 2 and 4, some in the cycle before a snapshot and in the snapshot cycle, 64 ONUs a port.
 ``dr4_wake_all``            All 256 ONUs of a port woken in one frame, at N = 1 and N = 4.
 ``dr6_calendar_sleep``      A calendar ONU in cyclic sleep between two others. It gets no grant outside its aware phase, and every calendar burst starts at its slot anchor.
@@ -206,12 +206,13 @@ Test                        What it covers
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
 ``wake_all_parked``         All 256 ONUs of port 0 in cyclic sleep with every one of its 1,024 alloc entries parked, each ONU's entries in one RAM half, then woken by requests accepted before one boundary snapshot while the other three ports are overloaded, three rounds. Each round fails unless the probes count 1,024 entries parked before the snapshot and 1,024 returned after it and the model has all 256 ONUs woken in it, and it checks the span of the returns against the walk bound of ``NUM_ONUS + NUM_ALLOCS + 6`` cycles.
 ``report_plan_profiles``    21 ONUs of port 0 in their aware phase at 2.5G, N = 1: 20 with report slots of 514 words, of which 18 fit the frame, then one with a slot of 6 words. Every map is compared with the model, and the test fails unless a map plans the small slot after the two large slots left out.
+``report_plan_overflow``    19 ONUs of port 0 with report slots of 514 words and 3 with slots of 16 words at 2.5G and N = 1, all asleep and then woken at once, so that the report plan of the next boundary overfills the frame. The test prints the report grants after the wakes, and every map is compared with the model.
 ==========================  ==============================================================
 
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
-``uc4_fronthaul_short``     Four ports at 10G, full tables, overloaded, 64 calendar entries a port, hints 1 to 20 frames ahead.
+``uc4_fronthaul_short``     Four ports at 10G, full tables, overloaded, 64 calendar entries a port, hints 1 to 20 frames ahead. ``make accept`` runs it as ``accept-ci-uc4_fronthaul_short``, and ``make test`` does not.
 ``dr5_hint_stale``          Stored hints whose alloc a commit deletes or moves before the target frame.
 ``dr11_commit_refused``     Commits refused for reasons 1 and 2, then hints of every size with mixed intervals.
 ``dr16_hint_horizon``       Hints 2 to 16 frames ahead all appear, 17 ahead is refused as too far.
@@ -222,46 +223,50 @@ Test                        What it covers
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with frame syncs every 2,000 cycles (each edge a re-lock) until 4 frames before the stored epochs wrap, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
-``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot.
+``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==========================  ==============================================================
-Test                        What it covers
-==========================  ==============================================================
-``window_model_check``      The model's own maps over 24 random settings of rate, cycle length, profiles, calendars, demand, wakes, windows, ranging and commits, held to the layout and window checkers without the design.
-``uc5_windows``             Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
-``dr13_window_wakes``       A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
-``dr14_commit_window``      A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
-``r2_2_window_skip``        Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
-``window_rules``            At 2.5G and N = 1, discovery windows of 30,000 words every frame and a ranging window run more than a frame into the next cycle, so each is skipped and counted, and the ranging request stays at the head of its queue. Windows of 2,000 words are then committed with a discovery period of 5 frames, then of 2 frames while the countdown is above 1, and then of 0 with two ranging requests, which both get their windows.
-``hint_window``             Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
-``ranging_traffic``         Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
-``eqd_overflow``            Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
-``eqd_back_to_back``        Four ONUs (three in ``make test``) are ranged in turn, and two copies of each result are sent back to back on ``rpt`` once the map with the ranging grant has been taken, so that the second meets the first one's delay write in the next cycle. The first is applied and read back from ``EQD_FIFO``, and the second is dropped and counted in ``CNT_RANGING``. It reaches ``gd_qwin_eqd.c_forward``.
-``eqd_saturate``            Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
-``port_off_on``             A port at 10G and N = 2 with discovery windows and ranging is turned off by a commit. While it is off it sends no map and opens no window, and records of valid tags, a ranging result and a wake for it are dropped and counted. A ranging request written while it is off gets its window once a commit turns the port on again at 2.5G and N = 4. ``make test`` runs 4 frames at 2.5G and ``port_off_on`` alone 8.
-``reset_window``            Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
-``rate_switch_window``      A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
-``window_kind_field``       ONU 255 and ONU 0, both provisioned, are ranged in turn at N = 2 beside a discovery window in the first frame of every cycle. The framer tells the kinds apart by bit 53, and every result is applied and read back from ``EQD_FIFO``.
-``window_grant_words``      ``REPORT`` [7:0] 0 with 9 and then 200 window grant words, discovery windows of 1 and 100 words, ranging, and woken ONUs. No report grant is sent, every window grant has ``Wg`` words, the window length is ``OH0 + wire0(Wg)``, and a ``REPORT`` write with [15:8] 0 is refused and changes nothing.
-``ranging_frame_load``      At N = 4 ``FRAME_NUM`` writes are made between the boundary that places a ranging window and its map, and after its map. Each write takes effect at the next boundary, each result is applied and read back from ``EQD_FIFO``, and ``CNT_RANGING`` stays 0.
-``ranged_onu_n1``           Calendar ONUs and dynamic ONUs are queued for ranging in turn at N = 1, every other pair put to sleep and woken just before the boundary. A request for a calendar ONU gets SLVERR, ``CNT_RANGE_REFUSED`` and ``STATUS`` [11], and that ONU's calendar grants are checked in the next cycle. A ranged dynamic ONU had dynamic grants or a report grant due in the window's frame. The one-burst check covers the ranging grant.
-``ranged_onu_n4``           The same at N = 4, where a woken ranged ONU also gets report grants in the other frames of its cycle.
-``ranged_onu_commit_n1``    A ranging request for a dynamic ONU is queued, and a commit gives that ONU a calendar entry before its window is placed. The request is refused at the head of the queue with its count and flag, no ranging grant is sent, and the ONU's calendar grants are delivered. N = 1.
-``ranged_onu_commit_n4``    The same at N = 4.
-``frame_num_cycle``         At N = 4, with calendar entries of intervals 2, 4 and 8 and windows that run into the next frame, ``FRAME_NUM`` is written after each snapshot of the cycle and in the boundary cycle. No grant falls inside a window, every low-latency grant is delivered and every map matches the model.
-``commit_parked_reads``     A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules.
-``range_full_edges``        ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
-``eqd_read_edges``          ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
-``range_hold_longest``      Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
-``frame_num_pending``       At 2.5G and N = 1 with a discovery window of 9,800 words every other frame, which runs into the next cycle, ``FRAME_NUM`` writes are answered 6, 3, 2 and 1 cycles before a boundary, in it and one cycle after it, a second write 2 cycles before one that follows a first write, and 4 and 1 cycles before and in a boundary that the window runs into, and one more on the port with its rate off. ``STATUS`` is read back to back from before each write to after the boundary that takes it, with reads aimed at the first cycle after the response, the boundary cycle and the cycles around both boundaries as far as reads three cycles apart reach them, and every 500 cycles between, and bit 17 of every read must match the model. A write to the unlocked port shows no pending bit, and ``FRAME_NUM`` reads the written number in the frame that takes it. ``make test`` runs it on the two-port harness.
-``placement_end_late``      Port 0 at N = 4 with 192 dynamic allocs, the calendar of ``frame_num_cycle``, a commit at every boundary that copies every provisioned SLA, ONU and calendar entry, discovery windows of about a frame every third frame that run into the next frame and the next cycle when the first two calendar slots are not due there, and a full ranging queue, while port 1 with 800 overloaded allocs at N = 1 has its boundaries 600 cycles ahead. The test times the end of every placement of port 0 from ``dyn_ready_o`` of ``gd_qwin`` and fails unless one ends 1,000 cycles or more after its boundary, a window runs into the next cycle and a ranging window is placed. Every map is compared with the model. ``make test`` runs 6 cycles on the two-port harness.
-``eqd_read_at_post``        At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
-==========================  ==============================================================
+==============================  ==============================================================
+Test                            What it covers
+==============================  ==============================================================
+``window_model_check``          The model's own maps over 24 random settings of rate, cycle length, profiles, calendars, demand, wakes, windows, ranging and commits, held to the layout and window checkers without the design.
+``uc5_windows``                 Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
+``dr13_window_wakes``           A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
+``dr14_commit_window``          A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
+``r2_2_window_skip``            Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
+``window_rules``                At 2.5G and N = 1, discovery windows of 30,000 words every frame and a ranging window run more than a frame into the next cycle, so each is skipped and counted, and the ranging request stays at the head of its queue. Windows of 2,000 words are then committed with a discovery period of 5 frames, then of 2 frames while the countdown is above 1, and then of 0 with two ranging requests, which both get their windows.
+``hint_window``                 Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
+``ranging_traffic``             Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
+``eqd_overflow``                Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
+``eqd_back_to_back``            Four ONUs (three in ``make test``) are ranged in turn, and two copies of each result are sent back to back on ``rpt`` once the map with the ranging grant has been taken, so that the second meets the first one's delay write in the next cycle. The first is applied and read back from ``EQD_FIFO``, and the second is dropped and counted in ``CNT_RANGING``. It reaches ``gd_qwin_eqd.c_forward``.
+``eqd_saturate``                Four ONUs are ranged six times, with offsets of +524,287 words three times and then -524,288 words three times, so that each delay is held at 1,048,575 once and at 0 twice. Every post is read back from ``EQD_FIFO``.
+``port_off_on``                 A port at 10G and N = 2 with discovery windows and ranging is turned off by a commit. While it is off it sends no map and opens no window, and records of valid tags, a ranging result and a wake for it are dropped and counted. A ranging request written while it is off gets its window once a commit turns the port on again at 2.5G and N = 4. ``make test`` runs 4 frames at 2.5G and ``port_off_on`` alone 8.
+``reset_window``                Reset in mid-traffic with a window open, a register access in the first cycle after reset, then windows again.
+``rate_switch_window``          A switch to 2.5G requested while a window runs into the next cycle is held for one boundary.
+``window_kind_field``           ONU 255 and ONU 0, both provisioned, are ranged in turn at N = 2 beside a discovery window in the first frame of every cycle. The framer tells the kinds apart by bit 53, and every result is applied and read back from ``EQD_FIFO``.
+``window_grant_words``          ``REPORT`` [7:0] 0 with 9 and then 200 window grant words, discovery windows of 1 and 100 words, ranging, and woken ONUs. No report grant is sent, every window grant has ``Wg`` words, the window length is ``OH0 + wire0(Wg)``, and a ``REPORT`` write with [15:8] 0 is refused and changes nothing.
+``ranging_frame_load``          At N = 4 ``FRAME_NUM`` writes are made between the boundary that places a ranging window and its map, and after its map. Each write takes effect at the next boundary, each result is applied and read back from ``EQD_FIFO``, and ``CNT_RANGING`` stays 0.
+``ranged_onu_n1``               Calendar ONUs and dynamic ONUs are queued for ranging in turn at N = 1, every other pair put to sleep and woken just before the boundary. A request for a calendar ONU gets SLVERR, ``CNT_RANGE_REFUSED`` and ``STATUS`` [11], and that ONU's calendar grants are checked in the next cycle. A ranged dynamic ONU had dynamic grants or a report grant due in the window's frame. The one-burst check covers the ranging grant.
+``ranged_onu_n4``               The same at N = 4, where a woken ranged ONU also gets report grants in the other frames of its cycle.
+``ranged_onu_commit_n1``        A ranging request for a dynamic ONU is queued, and a commit gives that ONU a calendar entry before its window is placed. The request is refused at the head of the queue with its count and flag, no ranging grant is sent, and the ONU's calendar grants are delivered. N = 1.
+``ranged_onu_commit_n4``        The same at N = 4.
+``frame_num_cycle``             At N = 4, with calendar entries of intervals 2, 4 and 8 and windows that run into the next frame, ``FRAME_NUM`` is written after each snapshot of the cycle and in the boundary cycle. No grant falls inside a window, every low-latency grant is delivered and every map matches the model.
+``commit_parked_reads``         A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules.
+``range_full_edges``            ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
+``range_full_after_boundary``   ``RANGE_CMD`` with 8 requests queued, accepted 1 to 1,000 cycles after a boundary without a commit and 30 to 3,000 cycles after one with a commit, while the window placement takes the head off the queue and after it. The test prints where the requests were refused and where taken, fails an aim that no request reached, and compares every map with the model.
+``range_cmd_at_boundary``       ``RANGE_CMD`` written with an empty queue at N = 2 and answered in the cycle before a boundary and in the boundary cycle, twice each. The boundary at which the design sends each ranging grant is compared with the model's.
+``range_cmd_empty_boundary``    The same aims once each, with the ONU that the model ranges at every boundary printed. A request answered in the cycle before a boundary is ranged at that boundary, and one answered in the boundary cycle at the next, and every map is compared with the model.
+``window_spill_bound``          Discovery windows at N = 1 that run exactly as many words into the next frame as the anchor of a calendar slot, and one word more, so that the due-slot check of a spill meets its bound on both sides. ``make test`` runs 8 frames.
+``eqd_read_edges``              ``EQD_FIFO`` is read in the cycle of a snapshot and of a boundary, empty and with an entry, and in the cycle after a boundary, each read against the model.
+``range_hold_longest``          Every SLA, ONU and calendar entry of port 0 (1,024, 256 and 64 entries) is written again and committed at N = 4 with discovery windows every other frame, and a ``RANGE_CMD`` write for a dynamic ONU is accepted in the cycle after the commit's boundary. The test prints the hold from the boundary to the response in cycles, checks the response and the ONU ranged at the next boundary against the model, and reads the ranging result back from ``EQD_FIFO``.
+``frame_num_pending``           At 2.5G and N = 1 with a discovery window of 9,800 words every other frame, which runs into the next cycle, ``FRAME_NUM`` writes are answered 6, 3, 2 and 1 cycles before a boundary, in it and one cycle after it, a second write 2 cycles before one that follows a first write, and 4 and 1 cycles before and in a boundary that the window runs into, and one more on the port with its rate off. ``STATUS`` is read back to back from before each write to after the boundary that takes it, with reads aimed at the first cycle after the response, the boundary cycle and the cycles around both boundaries as far as reads three cycles apart reach them, and every 500 cycles between, and bit 17 of every read must match the model. A write to the unlocked port shows no pending bit, and ``FRAME_NUM`` reads the written number in the frame that takes it. ``make test`` runs it on the two-port harness.
+``placement_end_late``          Port 0 at N = 4 with 192 dynamic allocs, the calendar of ``frame_num_cycle``, a commit at every boundary that copies every provisioned SLA, ONU and calendar entry, discovery windows of about a frame every third frame that run into the next frame and the next cycle when the first two calendar slots are not due there, and a full ranging queue, while port 1 with 800 overloaded allocs at N = 1 has its boundaries 600 cycles ahead. The test times the end of every placement of port 0 from ``dyn_ready_o`` of ``gd_qwin`` and fails unless one ends 1,000 cycles or more after its boundary, a window runs into the next cycle and a ranging window is placed. Every map is compared with the model. ``make test`` runs 6 cycles on the two-port harness.
+``eqd_read_at_post``            At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
+==============================  ==============================================================
 
 Reprovisioning tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -272,7 +277,7 @@ applied at its port's next cycle boundary.
 ==================================  ==============================================================
 Test                                What it covers
 ==================================  ==============================================================
-``uc6_reprovision``                 All four ports overloaded, with random SLA changes, alloc additions and deletions, ONU profile changes, ONU additions and deletions, rate switches between 2.5G and 10G, N changes, profile changes and calendar changes, each followed by a commit request three times in four. ``make accept`` runs 40 frames and 500.
+``uc6_reprovision``                 All four ports overloaded, with random SLA changes, alloc additions and deletions, ONU profile changes, ONU additions and deletions, rate switches between 2.5G and 10G, N changes, profile changes and calendar changes, each followed by a commit request three times in four. ``make accept`` runs 40 frames as ``accept-ci-uc6_reprovision`` and 500 as ``accept-top-uc6_reprovision``, and ``make test`` does not run it.
 ``rate_switch_mid_cycle``           A switch to 2.5G and back to 10G, each written in the second frame of an N = 4 cycle. The maps closed after the write keep the old rate, and the next boundary applies the new one.
 ``deleted_alloc_record``            Records of a deleted alloc, offered in every cycle from S-4 to S+4 of the boundary that applies the deletion. ``CNT_BAD_TAG`` rises by the records accepted from S on.
 ``table_write_held``                A table command of port 0 posted in the boundary cycle of a port 0 commit is answered only after the copy of the marked and calendar entries, and its entry waits for the next commit. A command of port 1 during the same copy takes as long as one outside a copy.
@@ -280,11 +285,19 @@ Test                                What it covers
 ``commit_during_table_command``     A commit requested before a table command of the same port, whose command is taken 400 and then 30 cycles before the boundary. The boundary applies the commit in both cases.
 ``commit_boundary_writes``          At N = 1 with a commit requested early in every frame, one write a frame changes an SLA entry's fixed words, an ONU entry's profile, the size of an every-frame calendar entry, the guard words of ``PROFILE0`` or the rate in ``PORT_CTRL``. Its response is aimed at the boundary cycle S for each kind, then at S-1 or S+1 for the SLA, ONU and calendar entries, from the write latency measured away from the snapshot. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles of each kind and fails a kind that never answered in S.
 ``boundary_profile_ctrl``           At N = 1 with a commit requested early in every frame, a ``PROFILE0`` write of the guard words and a ``PORT_CTRL`` write of the rate are each aimed at S-1, S and S+1 of the boundary, from the write latency measured away from the snapshot, with up to three attempts an aim. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles and fails an aim that no response reached.
+``calendar_store_profile``          A calendar write that gives port 0 its first valid entry is answered in the boundary cycle of a commit, so that the entry is stored after the copies, and a ``PROFILE0`` write follows while the copies run. The next commit is judged with the new profile, 12 words of overhead and 9,300 payload words against the 9,720 words of a 2.5G frame, so it applies where the old profile, with 510 words of overhead, would not. ``COMMIT``, the counters and every map are compared with the model.
 ==================================  ==============================================================
 
-These run in ``make test``, each in a process of its own and side by side, one per core.
-Each test writes its log to ``build/top-tb/tests``, a failed test prints the end of its log,
-and ``make test-top`` closes with the count of tests passed and failed.
+The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
+``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
+``make test`` runs the 82 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
+the four-port harness with coverage, the 55 of ``TOP_TB_TWO`` on the two-port harness,
+and the other 12 on the four-port harness with the macro models. ``dr4_wake_all`` and
+``uc5_windows`` run again on the harness with the macro models, and ``main_full`` and
+``main_small`` on the harness of the layout build, so ``make test-top`` counts 86 runs.
+Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
+and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
 fronthaul case at full length, and ``epoch_wrap`` (``make accept``) runs the wrap test of
 the poll sweep for 600 frames on a second harness build with ``EPOCH_BITS = 9``. The
@@ -292,38 +305,40 @@ option ``--model-loopback`` checks the harness against the model alone. In that 
 harness takes hints itself and holds ``tready`` low for a stand-in copy time after each
 applied commit, and the calendar checkers see the model's maps and counters.
 
-``make accept`` runs the longer acceptance runs, which are not part of ``make test``:
-``overload_long`` (all four ports at 10G with full tables, overloaded for 200 frames),
-``fairness_a`` and ``fairness_b`` (non-assured and best-effort shares over 64 DBA cycles
-at N = 1, 2 and 4, each alloc's and each class's fill words within 2% of
-double-precision water-filling or one word, whichever is larger, with allocs of 1 to 4
-words a cycle and best-effort fills left 2 and 13 words, and for the three worst allocs
-of each fill the credit before the first checked job and after the last, which tells the
-words still owed apart from shares counted short, with every alloc status-reported, the
-stale limit of *Report age* in *Gerygone-DBA allocation and packing* and the demand
-checker on every port),
-``dr12_fec_packed_long``,
-``dr3_idle_poll``, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port,
-enable activity and table reads per active alloc per frame), ``activity_asleep`` (the
-same with the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_wakes``
-(the same with every alloc of the 224 sleeping ONUs holding fixed words, so that the
-gather parks them, one wake a frame on every port and each woken ONU sent back to sleep
-after 3 frames, with the allocs of a woken ONU counted as active while it is awake, and
-the parked and returned entries and list reads printed), ``activity_calendar``
-(the same with 16 calendar ONUs of 4 entries each on every port and about 30 active
-dynamic allocs a port), ``uc4_fronthaul``,
-``wake_latency_long`` (``wake_latency`` for 200 frames with 256 ONUs a port),
-``uc6_reprovision`` (500 frames), ``uc5_windows_long`` and ``epoch_wrap``. It also runs
-four tests that ``make test`` ran until their run time of more than about three minutes
-moved them, each at the scale and on the harness that ``make test`` gave it, as
-``accept-ci-NAME``. ``uc6_reprovision`` runs its 40 frames on the four-port harness with
-the macro models, beside its 500-frame run, and ``make test`` exercises commits applied at
-boundaries under traffic with ``commit_boundary_writes``.
+``make accept`` runs 20 acceptance runs, which CI does not run. The 14 of
+``TOP_TB_ACCEPT`` run on a four-port harness without coverage (``build/top-tb-plain``),
+each as ``accept-top-NAME``: ``overload_long`` (all four ports at 10G with full tables,
+overloaded for 200 frames), ``fairness_a`` and ``fairness_b`` (non-assured and
+best-effort shares over 64 DBA cycles at N = 1, 2 and 4, each alloc's and each class's
+fill words within 2% of double-precision water-filling or one word, whichever is larger,
+with allocs of 1 to 4 words a cycle and best-effort fills left 2 and 13 words, and for
+the three worst allocs of each fill the credit before the first checked job and after the
+last, which tells the words still owed apart from shares counted short, with every alloc
+status-reported, the stale limit of *Report age* in *Gerygone-DBA allocation and packing*
+and the demand checker on every port), ``dr12_fec_packed_long``, ``dr3_idle_poll`` at
+full length, ``main_full_long``, ``activity`` (32 of 1,024 allocs active per port, enable
+activity and table reads per active alloc per frame), ``activity_asleep`` (the same with
+the 224 ONUs that carry no active alloc in cyclic sleep), ``activity_wakes`` (the same
+with every alloc of the 224 sleeping ONUs holding fixed words, so that the gather parks
+them, one wake a frame on every port and each woken ONU sent back to sleep after 3
+frames, with the allocs of a woken ONU counted as active while it is awake, and the
+parked and returned entries and list reads printed), ``activity_calendar`` (the same with
+16 calendar ONUs of 4 entries each on every port and about 30 active dynamic allocs a
+port), ``uc4_fronthaul``, ``wake_latency_long`` (``wake_latency`` for 200 frames with 256
+ONUs a port), ``uc6_reprovision`` (500 frames) and ``uc5_windows_long``. ``epoch_wrap``
+and the wrap round of ``hint_rate_off_store`` run on the ``EPOCH_BITS = 9`` build as
+``accept-top-epoch_wrap`` and ``accept-top-hint_rate_off_store``. ``fairness_b`` fails on
+this release, which *Known issues* in the README lists. ``make accept`` also runs the
+four tests of ``TOP_TB_ACCEPT_CI``, which ``make test`` ran until their run time of more
+than about three minutes moved them, each at the scale and on the harness that
+``make test`` gave it, as ``accept-ci-NAME``. ``uc6_reprovision`` runs its 40 frames on
+the four-port harness with the macro models, beside its 500-frame run, and ``make test``
+exercises commits applied at boundaries under traffic with ``commit_boundary_writes``.
 ``power_states`` runs on the four-port harness with the macro models, and ``make test``
 exercises the same rules with ``pwr_state_walk`` at the top level and with ``test-pwr``,
-which fails unless it has seen every command in every state. ``uc4_fronthaul_short``
-runs on the same harness, and ``make test`` exercises overloaded ports with calendar
-ONUs of fixed-interval and low-latency allocs and their hints with ``uc5_windows``.
+which fails unless it has seen every command in every state. ``uc4_fronthaul_short`` runs
+on the same harness, and ``make test`` exercises overloaded ports with calendar ONUs of
+fixed-interval and low-latency allocs and their hints with ``uc5_windows``.
 ``record_history_window`` runs at half scale on the two-port harness, and ``make test``
 exercises records for the frames of the history window with ``frame_num_history``.
 
@@ -359,21 +374,22 @@ fit, and sleeping calendar ONUs. Each power test fails when one of the cases it 
 not reached.
 
 Its window tests add a window grant to some frames of a cycle and set the regions as
-*Quiet windows* states, from the bench's own layout of calendar slots, planned slots and
-windows. They cover windows that end inside their frame, windows that fill a frame to its
-end (``ds(k) = FL``), windows that run into the next frame and into the first frame of
-the next cycle, extra report slots behind a window, and full frames whose extra slots are
-all dropped, next to frames with a small ``ds(k)``. The bench checks each window grant's
-fields and place in the map, ascending ``start`` order, and that no other burst has a
-word in a window. The window grants of frames past the cycle's length carry junk, which
-the unit must not read. ``windows_held`` holds the map stream for 14 frames and offers no
-grant record meanwhile, so that the records of a job arrive after the next boundary, when
-the region inputs already carry the next cycle's regions. Every other test pulses
-``place_done_i`` with the regions in the cycle after the boundary. ``windows_place_late``
-pulses it 3,000 cycles after the boundary, drives junk regions and window grants before
-the pulse and from the cycle after it, and offers the records of each job from 2 to 1,501
-cycles after the boundary. It fails when a record is taken in or before the pulse cycle
-of its job, or when no record waited for one, and every map must still equal the model.
+*Quiet windows* in *Gerygone-DBA interface specification* states, from the bench's own
+layout of calendar slots, planned slots and windows. They cover windows that end inside
+their frame, windows that fill a frame to its end (``ds(k) = FL``), windows that run into
+the next frame and into the first frame of the next cycle, extra report slots behind a
+window, and full frames whose extra slots are all dropped, next to frames with a small
+``ds(k)``. The bench checks each window grant's fields and place in the map, ascending
+``start`` order, and that no other burst has a word in a window. The window grants of
+frames past the cycle's length carry junk, which the unit must not read. ``windows_held``
+holds the map stream for 14 frames and offers no grant record meanwhile, so that the
+records of a job arrive after the next boundary, when the region inputs already carry the
+next cycle's regions. Every other test pulses ``place_done_i`` with the regions in the
+cycle after the boundary. ``windows_place_late`` pulses it 3,000 cycles after the
+boundary, drives junk regions and window grants before the pulse and from the cycle after
+it, and offers the records of each job from 2 to 1,501 cycles after the boundary. It
+fails when a record is taken in or before the pulse cycle of its job, or when no record
+waited for one, and every map must still equal the model.
 
 Every calendar list and awake bit set of the bench carries the frame tag of its snapshot.
 The bench judges each list when the unit takes its first beat, and each map whose list
@@ -390,11 +406,11 @@ map that is sent with a list or awake bits of another frame, or with a list take
 the next snapshot.
 
 ``test-out`` drives ``gd_out_emit`` alone with directed frame events and map beats. A map
-dropped before its deadline must give nothing until the deadline and then one marker
-with ``grants_sent = 0`` and ``maps_missed = 1``, and the next map must be sent whole. A
-map dropped after its deadline must give its marker at the deadline, and its late marker
-from the burst builder must be taken and dropped. The expected beats come from *Map
-emission and deadline*. The bench counts no coverage.
+dropped before its deadline must give nothing until the deadline and then one marker with
+``grants_sent = 0`` and ``maps_missed = 1``, and the next map must be sent whole. A map
+dropped after its deadline must give its marker at the deadline, and its late marker from
+the burst builder must be taken and dropped. The expected beats come from *Map emission
+and deadline* in *Gerygone-DBA interface specification*. The bench counts no coverage.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
@@ -418,12 +434,36 @@ frames and on again three frames later. Each time the bench walks on for 65,552 
 past the epoch wrap of every stored frame, and fails when a hint is used or counted
 again. The bench runs for about 35 s.
 
+``test-cal-cfg`` drives ``gd_cfg`` of one port with 16 ONUs and 64 allocs through its
+register port. In each of 30 rounds it writes random profiles, ONU, SLA and calendar
+entries sized so that a commit mostly applies, moves a start too far or overflows the
+frame, requests a commit, and checks the refusal reason against its own commit check and
+the 64 calendar copy beats of an applied commit. Each round then writes ``RANGE_CMD`` for
+every ONU and one out of range, some with a full queue, and checks the responses,
+``CNT_RANGE_REFUSED``, ``STATUS`` [11] and port event 7. Every third round writes
+``RANGE_CMD`` from the boundary cycle on, for an ONU that the commit moves into or out of
+the calendar, and the bench fails unless one such write met a moved ONU. After the last
+round every table entry is read back. Three cases then run, each in a process of its own
+that counts no coverage. ``owed_done`` holds the SLA copy across a second boundary and
+expects one ``copy_done_o`` pulse per boundary. ``profile_behind_store`` writes a profile
+while a calendar write answered at a boundary waits for its store, and expects the next
+commit to be refused for reason 1 with the new profile. ``frame_pending`` makes
+``FRAME_NUM`` writes, boundaries and ``STATUS`` reads at random cycles and checks the
+load pulse and bit 17 of every read.
+
+``test-cal-top`` builds a one-port ``gd_top`` with 16 ONUs and 64 allocs, commits four
+calendar entries (every frame, every second frame, every fourth frame and low-latency) on
+three calendar ONUs beside one dynamic ONU, and compares the calendar grants of 20 maps
+with grants worked out by hand. It fails unless poll grants of the dynamic ONU follow the
+calendar region.
+
 ``test-pwr`` drives ``gd_pwr`` with 64 ONUs behind the wake intake of a two-port block,
 through a small wrapper that flattens the package types. It plays the frame timing with
 short frames of 700 cycles, the commit copies with new port settings and ONU entries,
 the calendar region, the register writes, the generation reads and the burst builder's
 side of the report list, with random backpressure. A reference model in the bench
-settles every frame from the rules of *Power states* and plans the report regions by
+settles every frame from the rules of *Power states* in *Gerygone-DBA interface
+specification* and plans the report regions by
 stepping each timer forward frame by frame. After each settled frame the bench compares
 the awake and gather bits, the region starts of a boundary, ``PWR_STATE`` of twelve
 random ONUs and the whole report list, and at the end the wake drop, type and routing
@@ -592,9 +632,12 @@ built without them.
 Results
 ~~~~~~~
 
-The run below is the ``make formal`` of the final ``.ci/run`` of this release, on two
-cores (``taskset -c 0,1``) beside the other checks. Every proof passed, and the target
-took 265 seconds.
+The run below is the ``make formal`` of a ``.ci/run`` on two cores (``taskset -c 0,1``)
+beside the other checks, on the RTL before the third review of the RTL (see *Design
+review*). Every proof passed, and the target took 265 seconds. The ``ctx`` proof has
+taken the region starts and the window plan since, so its time is not that of the
+present proof. *Building and testing* and *Measured results* in the README give the
+result and time of ``make formal`` in the ``.ci/run`` of release 1.0.
 
 ==========  ======  ========
 Proof       Result  Time (s)
@@ -614,10 +657,11 @@ to catch: a read pointer that stands still on a push for ``fifo-flops``, a wrong
 the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU that
 enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
 on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
-``fifo-ram`` and ``burst`` were not run against a planted fault. The simulation builds
-with the bound checks passed ``test-pwr``, ``test-hint``, both ``test-burst`` benches
-and all 51 top-level tests of ``make test-top`` at their scales, run in four groups
-directly from the harness binary.
+``fifo-ram`` and ``burst`` were not run against a planted fault. When the bound checks
+were added to the simulation builds, ``test-pwr``, ``test-hint``, both ``test-burst``
+benches and the 51 top-level tests that ``make test-top`` then held passed with them at
+their scales, run in four groups directly from the harness binary.
+
 Coverage
 --------
 
@@ -728,11 +772,12 @@ holes.
 Figures
 ~~~~~~~
 
-The figures below are from a ``make coverage`` after ``make test`` on the final RTL of
-this release, over the 268 files of the unit benches and the 15 of the top-level tests
-of ``TOP_TB_COV``.
-Every unit and the whole reach the 90% target, no figure is listed as missed, and the
-target passed.
+The figures below are from a ``make coverage`` after ``make test`` on the RTL before the
+third review of the RTL (see *Design review*), over the 268 files of the unit benches and
+the 15 of the top-level tests of ``TOP_TB_COV``. Every unit and the whole reach the 90%
+target, no figure is listed as missed, and the target passed. The reviews since changed
+the RTL, so these are not the figures of the final RTL. *Measured results* in the README
+gives the figures of a later run.
 
 =========  ======  ======  =========  ========  ======  ============
 Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
@@ -799,6 +844,8 @@ a fixed-interval one, because the map assembly does not see the entry's class.
 ``hint_window`` checks the hinted grants of frames that a window runs into.
 
 The counts of the same run are below. Every point was hit.
+``gd_burst.c_record_waits_place`` came with the fourth review of the RTL, so this run
+does not count it.
 
 ========================================================  ======
 Cover point                                               Count
@@ -878,10 +925,11 @@ waives the timing checks of the cell models, the timescale that the netlist lack
 circular paths that the unit wrappers show in ``gd_top``. Nothing else is waived.
 
 On the netlist of the final RTL of this release, ``make gl-top`` passed ``main_full`` with
-408 grants in 6 maps and none mismatched in 326,218 cycles, and
+408 grants in 6 maps and none mismatched in 326,218 cycles.
 ``make gl-top GL_TOP_TEST=main_small`` passed ``main_small`` with 115 grants in 24 maps and
-none mismatched in 1,276,387 cycles. Both figures are those of ``make test-top-pnr`` on the
-RTL of the layout build.
+none mismatched in 1,276,387 cycles on the netlist of the RTL before the third review of
+the RTL, and was not run on the final RTL. Both figures are those of ``make test-top-pnr``
+on the RTL of the layout build.
 
 Mutants
 -------
@@ -936,12 +984,12 @@ number is corrected when lines above it are added or removed.
 A failed assertion or the cycle watchdog of a testbench is a kill. A build error, a
 wall-clock time-out (15 minutes a row after the unchanged RTL is built), an eqy run that
 does not end in a proof or a line that is gone is not. A row that survives its test
-fails the run unless an item of the known issues of the README names it and says that
+fails the run unless an item of *Known issues* in the README names it and says that
 it survives. Such a row is printed as "survived, listed in the known issues" and counted
 apart from the kills, the proofs and the waivers. ``make mutants`` fails unless every row
 is killed, proved equivalent, waived or a listed survivor, and it also fails when a tool
-that a selected row needs is not on the path, when a waived row is missing from the known
-issues of the README, or when more than two rows are waived. The run ends with the count
+that a selected row needs is not on the path, when a waived row is missing from *Known
+issues* in the README, or when more than two rows are waived. The run ends with the count
 of each result and the line ``mutants: N passed, N failed``, in which a listed survivor
 counts as passed. CI runs ``make mutants`` beside ``make test`` once the models of
 ``make test`` are built. The runner starts the eqy proofs first and the rows of the
@@ -958,7 +1006,7 @@ Target                            What the row runs
 ``test-top:NAME``                 One top-level test of ``make test`` at its CI scale, on the four-port harness. It fails for a test that ``make test`` runs on the two-port harness.
 ``test-top-two:NAME``             One top-level test of ``make test`` at its CI scale, on the two-port harness. It fails for a test that ``make test`` does not run on that harness.
 ``equivalent:FILE``               The eqy proof ``FILE`` of the faulty copy against the unchanged RTL, which must pass.
-``waived``                        Nothing. The row is listed in the known issues of the README, with its reason below, and at most two rows may be waived.
+``waived``                        Nothing. The row is listed in *Known issues* in the README, with its reason below, and at most two rows may be waived.
 ================================  ============================================================
 
 Each row runs against the smallest bench that kills it. A faulty copy of the full
@@ -1197,11 +1245,13 @@ an overlapping enumeration value for M032 and M037), and the unchanged copy pass
 the five stay in ``dv/mutants/pruned.tsv`` with M007 and M013. This check is a lint run
 outside the script, not a run of ``make mutants``.
 
-The results below are from six runs on the RTL of this release, on the shared 8-core
-machine while other jobs kept its load between 14 and 34. A row's time includes the build
-of its faulty copy, and for the first row of each bench in a run also the build and run of
-the unchanged RTL, so the times are longer than on an idle machine. No single
-``make mutants`` over all 38 rows was run on this branch.
+The results below are from six runs on the RTL of this release before the third review
+of the RTL, on the shared 8-core machine while other jobs kept its load between 14 and 34.
+A row's time includes the build of its faulty copy, and for the first row of each bench in
+a run also the build and run of the unchanged RTL, so the times are longer than on an idle
+machine. The six runs together are not one ``make mutants`` over all 38 rows. The whole
+table ran in the two runs described above and in the ``make mutants`` of the ``.ci/run``
+of release 1.0 on the final RTL, whose result *Measured results* in the README gives.
 
 1. ``scripts/mutants.py run --ids M012 M019 M024 M025 M039 M045 --jobs 2 --build-jobs 1``
    took 1,213 s, and eqy, with two jobs a row, proved all six rows equivalent.
@@ -1222,8 +1272,8 @@ the unchanged RTL, so the times are longer than on an idle machine. No single
    took 196 s and killed M010, which then took that target. M044 became the second waived
    row after runs 1 to 5.
 
-A row marked R in the run column was not run on this branch. Its result and time are
-those of the final ``.ci/run`` of this release (for M043, of the run of its own draw), on
+A row marked R in the run column was not run in these six runs. Its result and time are
+those of an earlier ``.ci/run`` of this release (for M043, of the run of its own draw), on
 the same RTL with the same target and bench.
 
 =====  ========  =======  ==========  ========  ===  =============================================
@@ -1358,7 +1408,7 @@ alloc belongs to another ONU) and ``truncation_markers`` (a framer that holds ``
 low across two deadlines) were added to ``make test`` and killed them then. M001 now
 survives ``calendar_check`` and goes to ``test-cal-cfg``, as the results above state.
 
-Two rows are waived, the most allowed, and the README lists both as a known issue. M006
+Two rows are waived, the most allowed, and *Known issues* in the README lists both. M006
 sets the payload flag of the cut size unit of the packer while the unit takes no request.
 The flag then travels down the seven-stage size pipeline beside an invalid request, and
 the packer reads a result only with its valid bit, seven cycles after a request it made
