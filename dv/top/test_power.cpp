@@ -1060,9 +1060,9 @@ TB_TEST(test_pwr_cmd_held_read, "pwr_cmd_held_read", 712) {
 }
 
 
-// A planned set that overfills a 2.5G frame, with a small report slot behind the first slot that
-// does not fit. The plan stops at the first ONU whose slot does not fit, so the small slot is not
-// planned and that ONU takes no extra slot either.
+// A planned set that overfills a 2.5G frame, with small report slots behind the first slot that
+// does not fit. An ONU whose slot would end past the frame is left out, and every later ONU whose
+// slot still fits is planned after the slots taken so far.
 TB_TEST(test_report_plan_overflow, "report_plan_overflow", 713) {
   constexpr int kBig = 19;
   constexpr int kSmall = 3;
