@@ -69,6 +69,7 @@ export ADDITIONAL_LIBS = $(sort $(wildcard $(GD_MACRO_DIR)/lib/NLDM/fakeram*.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(GD_ROOT)/syn/pdn.tcl
+export PRE_CTS_TCL = $(GD_ROOT)/syn/cts_pre.tcl
 
 # Corners
 export CORNER = WC

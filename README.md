@@ -290,12 +290,15 @@ build, and both passed in both `.ci/run`s on the final RTL.
 | `ID` and `STATUS` after the sweep | 0x47444241 and 0x00000001, as specified | `make gl` |
 | `main_full` and `main_small` on the RTL of the layout build, harness without probes | both passed. `main_full`: 6 maps, 408 grants, 0 mismatched, 326,218 cycles. `main_small`: 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles | `make test-top-pnr`, `make test-top-pnr TOP_TB_PNR_TEST=main_small` |
 | `main_full` of the harness on the netlist, every grant against the model | passed. 6 maps, 408 grants, 0 mismatched, 326,218 cycles, as on the RTL | `make gl-top` |
-| `main_small` of the harness on the netlist, every grant against the model | passed on the netlist of the RTL before the third review (24 maps, 115 grants, 0 mismatched, 1,276,387 cycles, as on the RTL), not run on the final RTL | `make gl-top GL_TOP_TEST=main_small` |
+| `main_small` of the harness on the netlist, every grant against the model | passed. 24 maps, 115 grants, 0 mismatched, 1,276,387 cycles, as on the RTL | `make gl-top GL_TOP_TEST=main_small` |
 
 On the final RTL, `make gl` took 334 s in all and `make gl-top` 1,199 s (20.0 minutes,
 at most 1.7 GB with `GL_TOP_CC_JOBS=2`), of which `main_full` ran 99.1 s on the netlist,
-both at nice 5 beside the acceptance runs. `make gl-top GL_TOP_TEST=main_small` was not
-run on the final RTL.
+both at nice 5 beside the acceptance runs. `make gl-top GL_TOP_TEST=main_small` ran in a
+clean copy of the tree, where it first ran `make synth-pnr` (5 minutes) and then built the
+harness and ran the test in 945 s, 224.1 s of them on the netlist, at nice 5 beside a
+layout and a synthesis run. That netlist gave the same cells, flip-flops and worst slack
+as the table under *Synthesis and layout*.
 
 ## Measured results
 
@@ -704,8 +707,8 @@ a test, a probe or by reasoning.
   size, such as `gd_est` or `gd_burst`, needs the machine to itself. The whole block is
   timed only before placement, where the reset net from `gd_rst_sync` is one unbuffered
   net, so its recovery checks fail by far.
-- `make gl` and `make gl-top` (`main_full`) passed on the netlist of the final RTL, and
-  `make gl-top GL_TOP_TEST=main_small` only on the RTL before the third review. `make gl`
+- `make gl` and `make gl-top` (`main_full` and `main_small`) passed on the netlist of the
+  final RTL. `make gl`
   checks the control outputs only through reset, the sweep and two register reads with
   every stream input quiet, so an unknown that only traffic reaches is not looked for at
   gate level.
