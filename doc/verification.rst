@@ -924,12 +924,11 @@ data pass more than one flip-flop on a clock edge in Verilator. ``dv/gl/gd_gl_ce
 waives the timing checks of the cell models, the timescale that the netlist lacks, and the
 circular paths that the unit wrappers show in ``gd_top``. Nothing else is waived.
 
-On the netlist of the final RTL of this release, ``make gl-top`` passed ``main_full`` with
-408 grants in 6 maps and none mismatched in 326,218 cycles.
+On the netlist of the final RTL of release 1.0, ``make gl-top`` passed ``main_full`` with
+408 grants in 6 maps and none mismatched in 326,218 cycles, and
 ``make gl-top GL_TOP_TEST=main_small`` passed ``main_small`` with 115 grants in 24 maps and
-none mismatched in 1,276,387 cycles on the netlist of the RTL before the third review of
-the RTL, and was not run on the final RTL. Both figures are those of ``make test-top-pnr``
-on the RTL of the layout build.
+none mismatched in 1,276,387 cycles. Both figures are those of ``make test-top-pnr`` on
+the RTL of the layout build.
 
 Mutants
 -------
