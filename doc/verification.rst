@@ -134,6 +134,7 @@ Test                        What it covers
 ==========================  ==============================================================
 ``harness_selftest``        Each framer checker flags a deliberately broken map.
 ``axil_access``             Registers, tables, every error response, backpressure, reset in mid-traffic and an access in the first cycle after it.
+``reset_first_access``      Reset on the pin while ports 0 and 1 send maps and take records, hints, wakes and register accesses. Every ready, ``gnt_tvalid_o`` and ``irq_o`` stays low while the pin is low. A register write and read and a beat on each ``rpt`` stream, the ``hint`` stream and the ``wake`` stream wait from the release, and each must be taken exactly in the first cycle after the initialization sweep. The read must show ``STATUS`` [0] set, the write must read back, and the records, the hint and the wake, all for ports that are off, must each be dropped and counted once, as the model gives. Both ports then start over. ``make test`` runs it on the two-port harness.
 ``main_small``              All four ports with small tables, bit-exact maps.
 ``main_full``               Full tables on all four ports.
 ``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load.
@@ -201,6 +202,7 @@ Test                        What it covers
 ``r2_6_calendar_wake``      A woken calendar ONU gets report grants only until its first calendar grant, three times at N = 1 and N = 4.
 ``reset_asleep``            Reset under traffic with ONUs asleep, a wake offered from the first cycle after reset, then sleep and wake again.
 ``dr1_wake_edges``          Wakes accepted at S-2, S-1, S and S+1, every second round behind a queue of 36 other wakes.
+``wake_before_release``     Wakes for ONUs in a long sleep phase, accepted in the cycle before S(f), which must give the ONU a grant in frame f, and accepted in the cycle before the header of map f is taken, after S(f), which must leave the ONU out of map f and give it a grant in frame f + 1. The framer holds map f until the wake is in. Each case runs before a boundary snapshot at N = 1 and N = 4 and before a snapshot inside the cycle at N = 4, with half of the 32 ONUs of each port awake under traffic. A case whose wake or map missed its cycle fails. ``make test`` runs it on the two-port harness.
 ``pwr_state_walk``          ``PWR_STATE`` reads of a sleeping ONU at N = 4 with 192 of 256 ONUs asleep, their address accepted 0 to 300 cycles after a snapshot, and 0 to 30 cycles after a boundary with a commit, some after a command written during the walk. Each read is compared with the model's settled state, and the reads that wait are counted and their wait checked against ``NUM_ONUS + 11`` cycles from the snapshot.
 ``pwr_cmd_held_read``       A ``PWR_STATE`` read at N = 2 with 192 of 256 ONUs asleep, its address accepted 0, 2 or 20 cycles after a snapshot, and a ``PWR_CMD`` for the read's ONU written 1, 6 or 40 cycles after the address, before the answer. Every other snapshot is a boundary with a commit. The answer must match the model's settled state with the command pending, and a second read after the walk is compared with the model, which keeps the command pending. The test counts the rounds whose command response came between the address and the answer of a held read, and fails when there are none.
 ``activity_wakes_short``    The short form of ``activity_wakes`` (below), 4 frames of warm-up and 6 measured.
@@ -240,6 +242,7 @@ Test                            What it covers
 ``r2_2_window_skip``            Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
 ``window_rules``                At 2.5G and N = 1, discovery windows of 30,000 words every frame and a ranging window run more than a frame into the next cycle, so each is skipped and counted, and the ranging request stays at the head of its queue. Windows of 2,000 words are then committed with a discovery period of 5 frames, then of 2 frames while the countdown is above 1, and then of 0 with two ranging requests, which both get their windows.
 ``hint_window``                 Hints for frames that a window runs into are used, and each window moves to the frame whose next frame has no due slot under the window.
+``hint_window_edge``            A periodic slot at word 0 due in the second frame of each N = 2 cycle, then a low-latency slot at anchor ``a``, with the anchors worked out from the calendar rules and held to the model. Discovery windows from the end of the calendar region run ``s = a`` words into the next frame, so each moves to the second frame and runs into the first frame of the next cycle up to the low-latency slot, and then ``s = a + 1``, so each is skipped. A hint for that frame with a size of 0, 1, 77 or the largest is sent at every boundary. ``CNT_WIN_OPEN``, ``CNT_WIN_MOVED`` and ``CNT_WIN_SKIP`` must rise by one a boundary as each case gives, and every hinted grant is checked. ``make test`` runs it on the two-port harness.
 ``ranging_traffic``             Ranging on two ports under traffic, a full ranging queue, a request for a sleeping ONU, results of every kind and ``EQD_FIFO`` read back.
 ``eqd_overflow``                Fourteen ranging results that no read takes fill ``EQD_FIFO``. The delays still change and the lost posts are counted.
 ``eqd_back_to_back``            Four ONUs (three in ``make test``) are ranged in turn, and two copies of each result are sent back to back on ``rpt`` once the map with the ranging grant has been taken, so that the second meets the first one's delay write in the next cycle. The first is applied and read back from ``EQD_FIFO``, and the second is dropped and counted in ``CNT_RANGING``. It reaches ``gd_qwin_eqd.c_forward``.

@@ -15,13 +15,14 @@ TOP_TB_CXX_JOBS ?= 4
 TOP_TB_CI := frame_num_cycle uc5_windows eqd_overflow reset_asleep backpressure_hold \
 	r2_6_calendar_wake status_demand_gaps hint_rate_off_store frame_timing:0.6 ranging_traffic \
 	eqd_saturate window_spill_bound:0.5 \
+	wake_before_release hint_window_edge \
 	pwr_state_walk dr6_calendar_sleep dr13_window_wakes frame_num_history hint_reset dr1_wake_edges \
 	hint_deleted_alloc range_cmd_at_boundary rate_switch_mid_cycle dr11_commit_refused:0.5 \
 	eqd_read_at_post \
 	hint_window r2_2_window_skip placement_end_late frame_num_pending \
 	hint_two_same late_demand:0.5 error_records:0.6 \
 	hint_snapshot_edges window_kind_field:0.5 wake_latency hint_backpressure:0.5 truncation_markers \
-	deleted_alloc_record dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
+	deleted_alloc_record reset_first_access dr16_hint_horizon ranged_onu_n4:0.5 window_grant_words \
 	eqd_back_to_back:0.75 ranging_frame_load:0.5 dr4_wake_all dr14_commit_window dr3_idle_poll:0.4 \
 	window_rules ranged_onu_n1:0.5 rate_switch_window commit_during_table_command r2_5_sleepers \
 	big_onu:0.67 activity_wakes_short dr7_aligned_drain:0.67 dr1_snapshot_rule:0.67 dr5_hint_stale \
@@ -63,6 +64,7 @@ TOP_TB_TWO += range_cmd_empty_boundary calendar_store_profile eqd_read_at_post
 TOP_TB_TWO += range_cmd_at_boundary report_plan_overflow frame_num_history
 TOP_TB_TWO += status_demand_gaps
 TOP_TB_TWO += hint_rate_off_store frame_num_pending placement_end_late
+TOP_TB_TWO += wake_before_release hint_window_edge reset_first_access
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

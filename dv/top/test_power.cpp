@@ -1,6 +1,7 @@
 // Power state, wake and report grant tests
 
 #include <algorithm>
+#include <array>
 #include <map>
 #include <set>
 
@@ -1185,6 +1186,217 @@ TB_TEST(test_report_plan_profiles, "report_plan_profiles", 713) {
              static_cast<unsigned long long>(planned_past));
   if (planned_past == 0) rep().error("no map planned the small slot after the large ones left out");
   final_checks(env, {0});
+}
+
+// Wakes in the last cycle before a map is closed or sent, at N = 1 and N = 4. A wake accepted
+// in the cycle before S(f) gives its ONU a grant in frame f. A wake accepted in the cycle before
+// the header of map f is taken comes after S(f), so map f leaves the ONU out and frame f + 1
+// grants it. The framer holds the map until the wake is in, and each case is run before a
+// boundary snapshot and, on port 1, before a snapshot inside the cycle.
+TB_TEST(test_wake_before_release, "wake_before_release", 714) {
+  const uint64_t repeats = scaled(2, args);
+  env.set_watchdog((repeats * 40 + 40) * 2 * kNominalPeriod);
+  env.reset();
+  const std::vector<int> ports = {0, 1};
+  PortPlan plans[2];
+  for (int p : ports) {
+    PowerShape shape;
+    shape.cycle_code = p == 0 ? 0 : 2;
+    shape.snapshot_offset = p == 0 ? 20000 : 6000;
+    shape.onus = 32;
+    shape.allocs_per_onu = 1;
+    shape.load = 1.4;
+    shape.sleep_min = 200;
+    shape.sleep_max = 400;
+    shape.aware_max = 1;
+    plans[p] = start_power_port(env, p, shape);
+  }
+  env.start_sync(0, 100, kNominalPeriod);
+  env.start_sync(1, 100 + 21011, kNominalPeriod);
+  for (int p : ports) {
+    std::vector<int> sleepers = onus_of(plans[p]);
+    sleepers.resize(sleepers.size() / 2);
+    sleep_onus(env, p, sleepers, 2);
+  }
+  run_frames(env, 6, "half of the ONUs asleep");
+  for (int p : ports) rep().info("port %d: %s", p, state_census(env, p).c_str());
+
+  // Snapshots, the ONUs granted in each map and the wakes taken
+  struct Snap {
+    uint64_t cycle;
+    uint16_t frame;
+    bool boundary;
+  };
+  std::array<std::vector<Snap>, 2> snaps;
+  std::array<std::map<uint16_t, std::set<int>>, 2> granted;
+  std::vector<std::pair<uint64_t, uint64_t>> wakes;
+  env.set_frame_hook([&](const FrameEvent& event) {
+    if (event.snapshot && event.port < 2) snaps[event.port].push_back({event.cycle, event.map_frame, event.boundary});
+  });
+  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
+    if (port > 1 || beats.empty() || bits(beats[0], 63, 60) != kDescHeader) return;
+    std::set<int>& onus = granted[port][static_cast<uint16_t>(bits(beats[0], 55, 40))];
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (bits(beats[i], 63, 60) != kDescGrant) continue;
+      const GrantDesc g = decode_grant(beats[i]);
+      if (g.kind == 3 && (g.tag & kWindowRangingBit) == 0) continue;
+      onus.insert(static_cast<int>(g.onu));
+    }
+  });
+  env.set_wake_hook([&](uint64_t beat, uint64_t cycle) { wakes.push_back({beat, cycle}); });
+
+  // Snapshot of a map frame, and whether the snapshot some steps ahead of the last is a boundary
+  auto snap_of = [&](int p, uint16_t frame) -> const Snap* {
+    for (auto it = snaps[p].rbegin(); it != snaps[p].rend(); ++it) {
+      if (it->frame == frame) return &*it;
+    }
+    return nullptr;
+  };
+  auto boundary_ahead = [&](int p, int ahead) {
+    uint16_t last_boundary = snaps[p].back().frame;
+    for (auto it = snaps[p].rbegin(); it != snaps[p].rend(); ++it) {
+      if (it->boundary) {
+        last_boundary = it->frame;
+        break;
+      }
+    }
+    const uint16_t frame = static_cast<uint16_t>(snaps[p].back().frame + ahead);
+    return static_cast<uint16_t>(frame - last_boundary) % env.model().active_cfg(p).frames() == 0;
+  };
+
+  // Wait away from the snapshots until the snapshot some steps ahead is of the kind wanted
+  auto wait_kind = [&](int p, int ahead, bool boundary) {
+    for (;;) {
+      wait_quiet(env, p);
+      if (!snaps[p].empty() && boundary_ahead(p, ahead) == boundary) return;
+      const uint64_t snap = env.timer(p).next_snapshot_estimate();
+      env.wait_until([&] { return env.cycle() > snap; }, 2 * kNominalPeriod, "the next snapshot");
+    }
+  };
+
+  // A sleeping ONU in its sleep phase for several more frames
+  auto pick_onu = [&](int p) {
+    std::vector<int> candidates;
+    for (int onu : onus_of(plans[p])) {
+      const gd::PwrOnu& pwr = env.model().power(p, onu);
+      if (pwr.sleeping() && !pwr.aware && pwr.left >= 8 && !pwr.woken) candidates.push_back(onu);
+    }
+    if (candidates.empty()) rep().fatal("port %d: no ONU left in a long sleep phase", p);
+    return candidates[env.rng().below(static_cast<uint32_t>(candidates.size()))];
+  };
+  auto wake_cycle_of = [&](int p, int onu, size_t from) -> uint64_t {
+    for (size_t i = from; i < wakes.size(); ++i) {
+      if (wakes[i].first == wake_beat(p, onu)) return wakes[i].second;
+    }
+    return ~0ULL;
+  };
+  auto wait_map = [&](int p, uint16_t frame) {
+    env.wait_until([&] { return granted[p].count(frame) != 0; }, 3 * kNominalPeriod, "the map after the wake");
+  };
+
+  uint64_t produced[2][2] = {};
+  for (uint64_t repeat = 0; repeat < repeats; ++repeat) {
+    for (int p : ports) {
+      for (const bool boundary : {true, false}) {
+        if (!boundary && env.model().active_cfg(p).frames() == 1) continue;
+        const char* kind = boundary ? "boundary" : "inside the cycle";
+
+        // A wake in the cycle before S(f)
+        wait_kind(p, 1, boundary);
+        int onu = pick_onu(p);
+        uint64_t snap = env.timer(p).next_snapshot_estimate();
+        uint16_t frame = static_cast<uint16_t>(snaps[p].back().frame + 1);
+        size_t from = wakes.size();
+        env.set_step_hook([&](uint64_t cycle) {
+          if (cycle + 1 == snap) env.wake().push(wake_beat(p, onu));
+        });
+        wait_map(p, static_cast<uint16_t>(frame + 1));
+        env.set_step_hook(nullptr);
+        const Snap* closing = snap_of(p, frame);
+        uint64_t accepted = wake_cycle_of(p, onu, from);
+        if (closing == nullptr || accepted == ~0ULL || accepted + 1 != closing->cycle ||
+            closing->boundary != boundary) {
+          rep().error("port %d: the wake for ONU %d was not accepted in the cycle before a snapshot %s of frame %u",
+                      p, onu, kind, frame);
+        } else {
+          ++produced[0][boundary];
+          rep().info("port %d: wake for ONU %d accepted at S-1 of frame %u (%s), granted in frame %u: %d, in frame "
+                     "%u: %d",
+                     p, onu, frame, kind, frame, granted[p][frame].count(onu) != 0,
+                     static_cast<uint16_t>(frame + 1), granted[p][static_cast<uint16_t>(frame + 1)].count(onu) != 0);
+          if (granted[p][frame].count(onu) == 0) {
+            rep().error("port %d: ONU %d woken by a request accepted in the cycle before S(%u) has no grant in "
+                        "frame %u",
+                        p, onu, frame, frame);
+          }
+        }
+        wait_quiet(env, p);
+        power_command(env, p, onu, 2);
+
+        // A wake in the cycle before the header of map f is taken, with map f held after S(f)
+        wait_kind(p, 2, boundary);
+        onu = pick_onu(p);
+        snap = env.timer(p).next_snapshot_estimate();
+        frame = static_cast<uint16_t>(snaps[p].back().frame + 1);
+        from = wakes.size();
+        uint64_t offered = ~0ULL;
+        uint64_t maps_before = 0;
+        bool early = false;
+        bool taken = false;
+        env.set_step_hook([&](uint64_t cycle) {
+          if (cycle == snap + 1) env.gnt(p).hold(true);
+          if (cycle > snap + 1 && offered == ~0ULL && ((env.dut().gnt_tvalid_o >> p) & 1)) {
+            env.wake().push(wake_beat(p, onu));
+            offered = cycle;
+          } else if (offered != ~0ULL && cycle == offered + 1) {
+            early = env.framer(p).in_map();
+            maps_before = env.framer(p).stats().maps;
+            env.gnt(p).set_ready_prob(1.0);
+            env.gnt(p).hold(false);
+          } else if (offered != ~0ULL && cycle == offered + 2) {
+            taken = env.framer(p).in_map() || env.framer(p).stats().maps != maps_before;
+            env.gnt(p).set_ready_prob(0.8);
+          }
+        });
+        wait_map(p, static_cast<uint16_t>(frame + 1));
+        env.set_step_hook(nullptr);
+        closing = snap_of(p, frame);
+        const Snap* next = snap_of(p, static_cast<uint16_t>(frame + 1));
+        accepted = wake_cycle_of(p, onu, from);
+        if (closing == nullptr || next == nullptr || offered == ~0ULL || accepted != offered || early || !taken ||
+            closing->cycle >= accepted || next->cycle <= accepted || next->boundary != boundary) {
+          rep().error("port %d: the wake for ONU %d was not accepted in the cycle before map %u was taken, ahead of a "
+                      "snapshot %s", p, onu, frame, kind);
+        } else {
+          ++produced[1][boundary];
+          rep().info("port %d: wake for ONU %d accepted %llu cycles after S(%u), in the cycle before the header, "
+                     "granted in frame %u: %d, in frame %u: %d (%s)", p, onu,
+                     static_cast<unsigned long long>(accepted - closing->cycle), frame, frame,
+                     granted[p][frame].count(onu) != 0, static_cast<uint16_t>(frame + 1),
+                     granted[p][static_cast<uint16_t>(frame + 1)].count(onu) != 0, kind);
+          if (granted[p][frame].count(onu) != 0) {
+            rep().error("port %d: ONU %d woken after S(%u) has a grant in map %u", p, onu, frame, frame);
+          }
+          if (granted[p][static_cast<uint16_t>(frame + 1)].count(onu) == 0) {
+            rep().error("port %d: ONU %d woken before S(%u) has no grant in frame %u", p, onu,
+                        static_cast<uint16_t>(frame + 1), static_cast<uint16_t>(frame + 1));
+          }
+        }
+        wait_quiet(env, p);
+        power_command(env, p, onu, 2);
+      }
+    }
+  }
+  env.set_frame_hook(nullptr);
+  env.set_map_hook(nullptr);
+  env.set_wake_hook(nullptr);
+  rep().info("wakes at S-1: %llu before a boundary, %llu inside a cycle; wakes before a header: %llu ahead of a "
+             "boundary, %llu inside a cycle", static_cast<unsigned long long>(produced[0][1]),
+             static_cast<unsigned long long>(produced[0][0]), static_cast<unsigned long long>(produced[1][1]),
+             static_cast<unsigned long long>(produced[1][0]));
+  run_frames(env, 2, "drain");
+  check_wake_registers(env);
+  final_checks(env, ports);
 }
 
 }  // namespace tb

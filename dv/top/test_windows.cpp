@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <iterator>
 #include <optional>
+#include <set>
 #include <vector>
 
 #include "tb_cal.h"
@@ -348,6 +349,146 @@ TB_TEST(test_hint_window, "hint_window", 806) {
   if (agent.figures().hinted_checked == 0) rep().error("no hinted size was checked");
   if (env.read_checked(port_reg(0, kPortCntWinMoved)) == 0) rep().error("no window moved");
   if (env.framer(0).stats().spilled_windows == 0) rep().error("no window ran into the next frame");
+  env.check_hint_registers();
+  final_checks(env, {0});
+}
+
+// A window that runs into the next frame up to the low-latency slot there, and one word further.
+// Ending where the slot starts, the window runs into the first frame of the next cycle beside the
+// hinted grant. One word more and it fits nowhere, so it is skipped, also when the hint for that
+// frame gives the entry no grant, because a low-latency slot is due in every frame.
+TB_TEST(test_hint_window_edge, "hint_window_edge", 812) {
+  const uint64_t cycles = scaled(5, args);
+  env.set_watchdog((4 * cycles + 40) * 2 * kNominalPeriod);
+  env.reset();
+  CalAgent agent(env);
+  WindowShape shape;
+  shape.cycle_code = 1;
+  shape.discovery_period = 0;
+  const WindowPort port = lock_window_port(env, agent, shape);
+
+  // A periodic slot at word 0 due in the second frame of each cycle, then a low-latency slot, on profile 0
+  const uint16_t first = env.model().last_job(0).first_frame;
+  std::vector<int> onus;
+  std::vector<int> allocs;
+  free_plan_indices(port.plan, onus, allocs);
+  CalPlan cal;
+  for (int o = 0; o < 2; ++o) {
+    OnuSpec onu;
+    onu.onu = onus[o];
+    onu.calendar = true;
+    onu.report_alloc = static_cast<uint16_t>(allocs[o]);
+    cal.onus.push_back(onu);
+    AllocSpec a;
+    a.index = allocs[o];
+    a.onu = onu.onu;
+    a.alloc_id = static_cast<uint16_t>(kAllocIdBase + o);
+    a.maximum = 1;
+    a.timing = o == 0 ? 1 : 2;
+    cal.allocs.push_back(a);
+    gd::CalEntry entry;
+    entry.valid = true;
+    entry.alloc = static_cast<uint16_t>(a.index);
+    if (o == 0) {
+      entry.interval = 1;
+      entry.phase = static_cast<uint8_t>((first + 1) & 1);
+      entry.fixed_size = 40;
+      cal.fixed.push_back(a.index);
+    } else {
+      entry.default_size = 12;
+      entry.max_size = 150;
+      cal.low_latency.push_back({0, a.index, a.alloc_id, entry.default_size, entry.max_size});
+    }
+    cal.entries.push_back({o, entry});
+  }
+  apply_cal_plan(env, agent, 0, cal);
+  env.commit(0);
+  settle_commit(env, 0);
+
+  // Slot anchors from the calendar rules, held to the model's calendar
+  uint32_t region = 0;
+  const std::vector<uint32_t> anchors = spill_anchors(cal, port.plan.setup.profile[0], region);
+  const gd::Calendar& calendar = env.model().calendar(0);
+  if (calendar.slots.size() != 2 || calendar.slots[1].anchor != anchors[1] || calendar.region != region) {
+    rep().fatal("calendar of %zu slots, low-latency anchor %u and region %u in the model, %u and %u expected",
+                calendar.slots.size(), calendar.slots.size() == 2 ? calendar.slots[1].anchor : 0, calendar.region,
+                anchors[1], region);
+  }
+  const LowLatencyAlloc& low = cal.low_latency.front();
+  rep().info("calendar region %u, low-latency slot at %u", region, anchors[1]);
+
+  // Count the boundaries, and hint the first frame of the next cycle at each one
+  static const uint16_t kSizes[] = {0, 150, 1, 77};
+  uint64_t boundaries = 0;
+  std::set<uint16_t> sizes;
+  bool hinting = false;
+  env.set_frame_hook([&](const FrameEvent& event) {
+    if (event.port != 0 || !event.snapshot || !event.boundary) return;
+    ++boundaries;
+    if (!hinting) return;
+    const uint16_t size = kSizes[boundaries % 4];
+    agent.send(0, low.alloc_id, static_cast<uint16_t>(event.map_frame + 2), size);
+    sizes.insert(size);
+  });
+
+  // The window starts at the calendar region end in the second frame of its cycle and runs s words on
+  struct Round {
+    const char* what;
+    uint32_t spill;
+    bool opens;
+  };
+  const Round rounds[] = {{"window ends where the low-latency slot starts", anchors[1], true},
+                          {"window one word into the low-latency slot", anchors[1] + 1, false}};
+  for (const Round& round : rounds) {
+    const uint32_t words = kFrameWords10G - region + round.spill;
+    rep().info("port 0: %s, windows of %u words every other frame, %u words into the next frame", round.what, words,
+               round.spill);
+    env.write(port_reg(0, kPortDiscovery), discovery_word(2, static_cast<uint16_t>(words)));
+    env.commit(0);
+    settle_commit(env, 0);
+    hinting = true;
+    run_frames(env, 2, "hints start");
+    wait_quiet(env, 0);
+    const uint32_t opened = env.read_checked(port_reg(0, kPortCntWinOpen));
+    const uint32_t moved = env.read_checked(port_reg(0, kPortCntWinMoved));
+    const uint32_t skipped = env.read_checked(port_reg(0, kPortCntWinSkip));
+    const uint64_t spilled = env.framer(0).stats().spilled_windows;
+    const uint64_t hinted = agent.figures().hinted_checked;
+    const uint64_t start = boundaries;
+    sizes.clear();
+    env.wait_until([&] { return boundaries >= start + cycles; }, (2 * cycles + 2) * kNominalPeriod, "the boundaries");
+    wait_quiet(env, 0);
+    hinting = false;
+    const uint64_t placed = boundaries - start;
+    const uint32_t opened_now = env.read_checked(port_reg(0, kPortCntWinOpen)) - opened;
+    const uint32_t moved_now = env.read_checked(port_reg(0, kPortCntWinMoved)) - moved;
+    const uint32_t skipped_now = env.read_checked(port_reg(0, kPortCntWinSkip)) - skipped;
+    const uint64_t spilled_now = env.framer(0).stats().spilled_windows - spilled;
+    const uint64_t hinted_now = agent.figures().hinted_checked - hinted;
+    rep().info("port 0: %llu boundaries, windows opened %u, moved %u, skipped %u, %llu seen running into the next "
+               "frame, %llu hinted low-latency grants checked with %zu sizes", static_cast<unsigned long long>(placed),
+               opened_now, moved_now, skipped_now, static_cast<unsigned long long>(spilled_now),
+               static_cast<unsigned long long>(hinted_now), sizes.size());
+    const uint64_t expect_open = round.opens ? placed : 0;
+    if (opened_now != expect_open || moved_now != expect_open || skipped_now != placed - expect_open) {
+      rep().error("port 0: %s: %llu windows placed should open and move %llu and skip %llu", round.what,
+                  static_cast<unsigned long long>(placed), static_cast<unsigned long long>(expect_open),
+                  static_cast<unsigned long long>(placed - expect_open));
+    }
+    if (round.opens ? spilled_now + 1 < placed : spilled_now != 0) {
+      rep().error("port 0: %s: %llu windows seen running into the next frame", round.what,
+                  static_cast<unsigned long long>(spilled_now));
+    }
+    if (hinted_now + 1 < placed || sizes.size() < std::min<uint64_t>(4, placed)) {
+      rep().error("port 0: %s: %llu hinted grants checked in the frames after the windows", round.what,
+                  static_cast<unsigned long long>(hinted_now));
+    }
+  }
+  env.set_frame_hook(nullptr);
+  env.run(2 * kNominalPeriod);
+  agent.report();
+  window_figures(env, 0);
+  env.check_status(0);
   env.check_hint_registers();
   final_checks(env, {0});
 }

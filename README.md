@@ -740,7 +740,7 @@ a test, a probe or by reasoning.
   no coverage and in `dr4_wake_all` and `uc5_windows` run again, and on the harness of
   the layout build in `main_full` and `main_small`. The allocator benches have no such
   option.
-- 55 top-level tests that drive ports 0 and 1 only run on a two-port harness
+- 58 top-level tests that drive ports 0 and 1 only run on a two-port harness
   (`build/top-tb-two`). There they do not check that ports 2 and 3 stay quiet, and the
   shared units arbitrate between two ports. The two builds are not cycle-identical
   (`weight_sweep` ran 662,491 cycles on two ports and 662,498 on four). The harness
