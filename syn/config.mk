@@ -69,7 +69,8 @@ export ADDITIONAL_LIBS = $(sort $(wildcard $(GD_MACRO_DIR)/lib/NLDM/fakeram*.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(GD_ROOT)/syn/pdn.tcl
-export PRE_CTS_TCL = $(GD_ROOT)/syn/cts_pre.tcl
+export PRE_CTS_TCL = $(GD_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GD_ROOT)/syn/repair.tcl
 
 # Corners
 export CORNER = WC
@@ -91,7 +92,8 @@ GD_PLACE_DENSITY_gd_cal := 0.45
 # narrow channel between two macros found no free site within the default 500 sites and
 # 100 rows. The search goes outward from each cell, so a unit that legalizes within the
 # default gets the same placement.
-export DETAIL_PLACEMENT_ARGS ?= -max_displacement {2000 400}
+export GD_MAX_DISPLACEMENT = 2000 400
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {$(GD_MAX_DISPLACEMENT)}
 
 export CORE_UTILIZATION ?= $(or $(GD_CORE_UTILIZATION_$(GD_UNIT)),$(GD_CORE_UTILIZATION))
 export PLACE_DENSITY ?= $(or $(GD_PLACE_DENSITY_$(GD_UNIT)),$(GD_PLACE_DENSITY))

@@ -371,38 +371,38 @@ the 2,353 ps clock, with ideal clocks and no wire load, from the read pointer of
 power unit's report list to bit 10 of the extra report words of the burst assembly's
 report unit (+650.2 ps on the RTL before the third review).
 
-The full-size build after `make synth` on the RTL before the third review is below, each
-port's units summed. These are pre-placement figures. The same target on the RTL before
-the fixes of the second review gave 1,024,999 cells and 144,921 flip-flops.
+The full-size build after `make synth` on the final RTL of release 1.0 is below, each
+port's units summed. These are pre-placement figures. The same target gave 1,041,244
+cells and 146,725 flip-flops on the RTL before the third review, and 1,024,999 cells and
+144,921 flip-flops before the fixes of the second review. The hint flags of `gd_cal`
+account for most of the growth since.
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---|---|---|
-| `gd_cfg` | 108,086 | 16,163 | 32 |
-| `gd_alloc` | 56,392 | 9,104 | 23 |
+| `gd_cfg` | 108,444 | 16,199 | 32 |
+| `gd_alloc` | 56,716 | 9,124 | 23 |
 | `gd_hint` | 13,472 | 273 | 0 |
 | wake intake | 377 | 43 | 0 |
-| `gd_est` | 338,361 | 39,776 | 104 |
-| `gd_cal` | 85,994 | 14,532 | 44 |
-| `gd_pwr` | 173,816 | 26,136 | 16 |
-| `gd_qwin` | 50,892 | 5,156 | 8 |
-| `gd_burst` | 192,352 | 32,500 | 84 |
+| `gd_est` | 340,651 | 39,804 | 104 |
+| `gd_cal` | 117,584 | 18,644 | 44 |
+| `gd_pwr` | 173,912 | 26,136 | 16 |
+| `gd_qwin` | 51,095 | 5,160 | 8 |
+| `gd_burst` | 189,045 | 32,512 | 84 |
 | `gd_rpt` | 4,581 | 640 | 4 |
-| `gd_out` | 16,631 | 2,400 | 0 |
+| `gd_out` | 16,716 | 2,400 | 0 |
 | top-level glue | 290 | 2 | 0 |
-| total | 1,041,244 | 146,725 | 315 |
+| total | 1,072,883 | 150,937 | 315 |
 
-Its worst data-path setup slack at the slow (WC) corner is +594.8 ps at the 2,353 ps
-clock, with ideal clocks and no wire load. The path runs from the read pointer of port 1's
-power unit report list to bit 15 of the extra report words of its burst assembly's report
-unit (`u_asm.u_rep.extra_words_o`). The next three paths end in other bits of that
-register at +595.1 to +595.5 ps, and the fifth runs the same way in port 2 at +618.5 ps.
-Before the fixes of the second review it was +593.6 ps, from the same read pointer of
-port 3 to the write enable of its report slot file. No data path has negative slack. The
-recovery checks on the reset net, which is one unbuffered net before layout, fail by up
-to 580,698.6 ps. The largest single unit is port 0's `gd_est`, at 85,654 cells. The run
-took 57 minutes (3,428 s, 52 minutes of synthesis and 5 of timing) and at most 5.2 GB of
-memory, with `NUM_CORES=2 JOBS=2` at nice 5 on the shared 8-core machine, while layouts,
-harness builds and gate-level simulations ran beside it.
+Its worst data-path setup slack at the slow (WC) corner is +650.3 ps at the 2,353 ps
+clock, with ideal clocks and no wire load. The path runs from the read pointer of port 2's
+power unit report list to the write enable of the report slot file of its burst
+assembly. It was +594.8 ps on the RTL before the third review, from the same read pointer
+of port 1 to the extra report words of that report unit. No data path has negative slack.
+The recovery checks on the reset net, which is one unbuffered net before layout, fail by
+up to 605,894.1 ps. The largest single unit is port 0's `gd_est`, at 86,032 cells. The
+run took 28.9 minutes (25.7 minutes of synthesis) and at most 4.1 GB of memory, with
+`NUM_CORES=2 JOBS=2` at nice 10 on the shared 8-core machine, while a layout, a
+gate-level build and harness builds ran beside it.
 
 ## Known issues
 
@@ -586,7 +586,7 @@ a test, a probe or by reasoning.
   hint flags of `gd_cal` are timed only before placement, in `make synth-pnr` of the
   layout build on the final RTL. The ranging refusal, the frame number load and the
   `gd_qwin` side of the placement end are in units laid out on their final RTL (see
-  *Layout*). The full-size build was timed on the RTL before the third review.
+  *Layout*). The full-size build was timed on the final RTL, before placement only.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
@@ -712,8 +712,6 @@ a test, a probe or by reasoning.
   checks the control outputs only through reset, the sweep and two register reads with
   every stream input quiet, so an unknown that only traffic reaches is not looked for at
   gate level.
-- `make synth` of the full-size build was not run on the final RTL. Its table and slack
-  under *Synthesis and layout* are of the RTL before the third review.
 - `make gl-top` simulates the flip-flops of the netlist with `dv/gl/gd_gl_flops.v`,
   written from the tables of the two ASAP7 flip-flop cells, because the library's own
   models pass data through more than one flip-flop on a clock edge in Verilator (see
