@@ -145,16 +145,17 @@ void Model::reset() {
 // Register writes
 int Model::check_write(const std::vector<PortState>& state, uint32_t sel, uint16_t addr, uint32_t data,
                        uint8_t wstrb) const {
-  if (wstrb != 0xF) return kRespOkay;
   if (addr < 0x100) {
     if (!global_mapped(addr)) return kRespSlvErr;
-    if (addr == kRegTblCmd && data == 2) return check_table_write(state, sel);
-    if (addr == kRegTblCmd && data == 1) return table_index_ok(sel) ? kRespOkay : kRespSlvErr;
-    return kRespOkay;
+    if (wstrb != 0xF || addr != kRegTblCmd) return kRespOkay;
+    if (data == 2) return check_table_write(state, sel);
+    if (data == 1) return table_index_ok(sel) ? kRespOkay : kRespSlvErr;
+    return kRespSlvErr;
   }
   const int port = (addr >> 8) - 1;
   const uint16_t offset = addr & 0xFF;
   if (port >= num_ports_ || !port_offset_mapped(offset)) return kRespSlvErr;
+  if (wstrb != 0xF) return kRespOkay;
   if (offset == kPortCtrl) {
     if ((data & 3) == 3 || ((data >> 4) & 3) == 3) return kRespSlvErr;
   } else if (offset == kPortPoll) {
@@ -206,14 +207,14 @@ int Model::check_table_write(const std::vector<PortState>& state, uint32_t sel) 
     if (old.valid && old.calendar != onu.calendar) return kRespSlvErr;
     return kRespOkay;
   }
+  // Calendar rules hold for an invalid entry too
   const CalEntry cal = CalEntry::decode(words.data());
-  if (!cal.valid) return kRespOkay;
+  if (cal.alloc >= num_allocs_) return kRespSlvErr;
   if (cal.interval > 4) return kRespSlvErr;
   if (cal.phase >= (1u << cal.interval)) return kRespSlvErr;
   if (cal.default_size > cal.max_size) return kRespSlvErr;
-  if (cal.alloc < num_allocs_ && port.sla_shadow[cal.alloc].timing == 2 && cal.interval != 0) {
-    return kRespSlvErr;
-  }
+  const SlaEntry& sla = port.sla_shadow[cal.alloc];
+  if (sla.valid && sla.timing == 2 && cal.interval != 0) return kRespSlvErr;
   return kRespOkay;
 }
 
@@ -249,7 +250,8 @@ void Model::write_view(std::vector<PortState>& state, uint32_t& sel, std::array<
     } else if (back && addr == kRegIrqStatus) {
       irq_status_ &= ~data;
     } else if (back && addr == kRegIrqEnable) {
-      irq_enable_ = data;
+      // Bits of ports that the build leaves out are not defined
+      irq_enable_ = num_ports_ < 4 ? data & ((1u << (8 * num_ports_)) - 1) : data;
     } else if (back && addr == kRegIrqGlb) {
       global_.irq_glb &= ~data;
     } else if (back && addr == kRegIrqGlbEn) {
@@ -461,6 +463,8 @@ bool Model::reg_read(uint16_t addr, uint64_t cycle, uint32_t& data, int& resp) {
     case kPortDiscovery: data = cfg.discovery_period | (uint32_t(cfg.discovery_words) << 16); return true;
     case kPortReport: data = cfg.report_words | (uint32_t(cfg.window_grant_words) << 8); return true;
     case kPortPwrState: data = pwr_state_word(state.pwr_sel, back.pwr[state.pwr_sel]); return true;
+    case kPortPwrCmd:
+    case kPortRangeCmd: return true;
     case 0x40: data = uint32_t(back.counters.bad_tag); return true;
     case 0x44: data = uint32_t(back.counters.bad_type); return true;
     case 0x48: data = uint32_t(back.counters.ranging); return true;

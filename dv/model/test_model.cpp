@@ -472,6 +472,91 @@ void test_registers() {
   printf("test registers: done\n");
 }
 
+// Check the refusals of unmapped addresses, TBL_CMD values and calendar entries on a small build
+void test_register_refusals() {
+  printf("test register refusals: one port, 64 ONUs, 256 allocs\n");
+  Model model(1, 64, 256);
+  uint64_t cycle = 100;
+  auto expect = [&](const char* what, uint16_t addr, uint32_t data, uint8_t wstrb, int resp) {
+    cycle += 5;
+    if (model.reg_write(addr, data, cycle, wstrb) != resp) fail("register refusals", what);
+  };
+
+  // Unmapped addresses whatever the strobes, a mapped one ignores partial strobes
+  for (uint8_t wstrb : {0x0, 0x1, 0x7, 0xE, 0xF}) {
+    expect("unmapped global", 0x28, 1, wstrb, kRespSlvErr);
+    expect("unaligned global", 0x16, 1, wstrb, kRespSlvErr);
+    expect("unmapped port offset", 0x178, 1, wstrb, kRespSlvErr);
+    expect("port block above NUM_PORTS", 0x200, 1, wstrb, kRespSlvErr);
+  }
+  expect("partial strobes of PORT_CTRL", 0x100, 0x33, 0x1, kRespOkay);
+
+  // TBL_CMD values other than 1 and 2
+  expect("TBL_SEL", 0x20, 2u | (5u << 16), 0xF, kRespOkay);
+  for (uint32_t value : {0u, 3u, 0x102u, 0xFFFFFFFFu}) expect("TBL_CMD value", 0x24, value, 0xF, kRespSlvErr);
+  expect("TBL_CMD read", 0x24, 1, 0xF, kRespOkay);
+
+  // Calendar ONU 1 with a low-latency alloc 20, and alloc 21 low-latency but invalid
+  auto entry = [&](uint32_t table, uint32_t index, const uint32_t words[4]) {
+    expect("TBL_SEL", 0x20, table | (index << 16), 0xF, kRespOkay);
+    for (int w = 0; w < 4; w++) expect("TBL_DATA", uint16_t(0x30 + 4 * w), words[w], 0xF, kRespOkay);
+    cycle += 5;
+    return model.reg_write(0x24, 2, cycle);
+  };
+  const uint32_t onu[4] = {1u | (1u << 3) | (20u << 8), 0, 0, 0};
+  if (entry(1, 1, onu) != kRespOkay) fail("register refusals", "calendar ONU refused");
+  SlaEntry sla;
+  sla.valid = true;
+  sla.onu = 1;
+  sla.timing = 2;
+  sla.maximum = 100;
+  uint32_t words[4];
+  sla.encode(words);
+  if (entry(0, 20, words) != kRespOkay) fail("register refusals", "low-latency SLA refused");
+  sla.valid = false;
+  sla.encode(words);
+  if (entry(0, 21, words) != kRespOkay) fail("register refusals", "invalid SLA refused");
+
+  // Calendar rules with the valid bit set and clear
+  for (bool valid : {true, false}) {
+    CalEntry cal;
+    cal.valid = valid;
+    cal.alloc = 255;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespOkay) fail("register refusals", "calendar alloc 255 refused");
+    cal.alloc = 256;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespSlvErr) fail("register refusals", "calendar alloc 256 taken");
+    cal.alloc = 20;
+    cal.interval = 1;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespSlvErr) fail("register refusals", "low-latency interval 1 taken");
+    cal.alloc = 21;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespOkay) fail("register refusals", "interval 1 of an invalid SLA refused");
+    cal.interval = 5;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespSlvErr) fail("register refusals", "interval 5 taken");
+    cal.interval = 2;
+    cal.phase = 4;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespSlvErr) fail("register refusals", "phase 4 at interval 2 taken");
+    cal.phase = 0;
+    cal.default_size = 2;
+    cal.max_size = 1;
+    cal.encode(words);
+    if (entry(2, 3, words) != kRespSlvErr) fail("register refusals", "default above max taken");
+  }
+
+  // A refused write leaves the last entry taken
+  expect("TBL_CMD read", 0x24, 1, 0xF, kRespOkay);
+  uint32_t data = 0;
+  int resp = 0;
+  model.reg_read(0x30, cycle + 1, data, resp);
+  if (data != (21u | (1u << 24))) fail("register refusals", "calendar entry changed by a refused write");
+  printf("test register refusals: done\n");
+}
+
 // Check that the sweep drops a report once it no longer counts, so that any later report counts
 void test_stale_sweep() {
   printf("test stale sweep: stale limit 2, poll interval 3\n");
@@ -1978,6 +2063,7 @@ int main(int argc, char** argv) {
   test_fill_capacity();
   test_block();
   test_registers();
+  test_register_refusals();
   test_stale_sweep();
   test_writeback_timing();
   test_calendar_layout();
