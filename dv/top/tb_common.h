@@ -141,8 +141,30 @@ enum PortStatusBit : int {
   kStFramePending = 17,
 };
 
+// Defined bits of the registers with fields
+constexpr uint32_t kConfigBits = 0xFFFFFFFF;
+constexpr uint32_t kStatusBits = 0x00000001;
+constexpr uint32_t kTblSelBits = 0x03FF030F;
+constexpr uint32_t kIrqGlbBits = 0x000000FF;
+constexpr uint32_t kPortCtrlBits = 0x00000033;
+constexpr uint32_t kCommitBits = 0xFFFF00F3;
+constexpr uint32_t kFrameNumBits = 0x0000FFFF;
+constexpr uint32_t kSnapshotBits = 0x0000FFFF;
+constexpr uint32_t kSyncBits = 0x0F01FFFF;
+constexpr uint32_t kProfileBits = 0x0001FFFF;
+constexpr uint32_t kPollBits = 0x0000FF0F;
+constexpr uint32_t kStaleBits = 0x0000000F;
+constexpr uint32_t kDiscoveryBits = 0xFFFFFFFF;
+constexpr uint32_t kReportBits = 0x0000FFFF;
+constexpr uint32_t kPortStatusBits = 0x00030FFF;
+constexpr uint32_t kCycleCountBits = 0x0001FFFF;
+constexpr uint32_t kPwrCmdBits = 0x000003FF;
+constexpr uint32_t kPwrStateBits = 0xFFFF1FFF;
+constexpr uint32_t kRangeCmdBits = 0x000000FF;
+constexpr uint32_t kEqdFifoBits = 0x8FFFFFFF;
+
 // Refuse a port that this build of the harness leaves out, whose registers would answer as unmapped
-inline uint16_t port_reg(int port, uint16_t offset) {
+constexpr uint16_t port_reg(int port, uint16_t offset) {
   if (port < 0 || port >= kPorts) {
     throw std::out_of_range("port " + std::to_string(port) + " is not in this build of the harness, which has " +
                             std::to_string(kPorts) + " ports");

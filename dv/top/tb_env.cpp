@@ -286,9 +286,10 @@ uint32_t Env::read(uint16_t addr, uint8_t* resp) {
   return op->rdata;
 }
 
-uint32_t Env::read_checked(uint16_t addr) {
+uint32_t Env::read_checked(uint16_t addr, uint8_t* resp_seen) {
   AxilOpPtr op = axil_->post_read(addr);
   wait_until([&] { return op->done || op->aborted; }, kAccessLimit, "a register read response");
+  if (resp_seen) *resp_seen = op->resp;
   uint32_t data = 0;
   int resp = 0;
   if (model_->reg_read(addr, op->addr_cycle, data, resp)) {

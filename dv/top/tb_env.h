@@ -99,7 +99,7 @@ class Env {
   // Register access, checked against the model's expected response
   uint8_t write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
   uint32_t read(uint16_t addr, uint8_t* resp = nullptr);
-  uint32_t read_checked(uint16_t addr);
+  uint32_t read_checked(uint16_t addr, uint8_t* resp = nullptr);
   uint8_t table_write(int table, int port, int index, const uint32_t words[4]);
   uint8_t table_read(int table, int port, int index, uint32_t words[4]);
   void commit(int port) { write(port_reg(port, kPortCommit), 1); }

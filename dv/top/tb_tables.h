@@ -21,7 +21,7 @@ struct SlaFields {
   uint32_t maximum = 1;
 };
 
-inline EntryWords sla_words(const SlaFields& f) {
+constexpr EntryWords sla_words(const SlaFields& f) {
   return {(f.alloc_id & 0x3FFF) | ((f.onu & 0xFF) << 16) | (static_cast<uint32_t>(f.valid) << 24) |
               ((f.elig & 3) << 25) | ((f.est_mode & 1) << 27) | ((f.timing & 3) << 28),
           (f.fixed & 0x3FFFF) | ((f.weight & 0xFF) << 24), f.assured & 0x3FFFF, f.maximum & 0x3FFFF};
@@ -42,7 +42,7 @@ struct OnuFields {
   uint32_t aware = 0;
 };
 
-inline EntryWords onu_words(const OnuFields& f) {
+constexpr EntryWords onu_words(const OnuFields& f) {
   return {static_cast<uint32_t>(f.valid) | ((f.profile & 3) << 1) |
               (static_cast<uint32_t>(f.calendar) << 3) | ((f.report_alloc & 0x3FF) << 8),
           (f.doze & 0xFFFF) | ((f.sleep & 0xFFFF) << 16), f.aware & 0xFFFF, 0};
@@ -58,7 +58,7 @@ struct CalFields {
   uint32_t max_size = 0;
 };
 
-inline EntryWords cal_words(const CalFields& f) {
+constexpr EntryWords cal_words(const CalFields& f) {
   return {(f.alloc & 0x3FF) | (static_cast<uint32_t>(f.valid) << 16) | ((f.interval & 7) << 24),
           (f.fixed_size & 0xFFFF) | ((f.phase & 0xF) << 16),
           (f.default_size & 0xFFFF) | ((f.max_size & 0xFFFF) << 16), 0};

@@ -2,7 +2,8 @@
 
 TOP_TB_DIR := build/top-tb
 TOP_TB_BIN := $(TOP_TB_DIR)/Vgd_top
-TOP_TB_SRCS := $(wildcard dv/top/*.cpp)
+TOP_TB_REGS_CHECK := dv/top/check_regs_header.cpp
+TOP_TB_SRCS := $(filter-out $(TOP_TB_REGS_CHECK),$(wildcard dv/top/*.cpp))
 TOP_MODEL_SRCS := $(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 TOP_TB_PROBES := $(TOP_TB_DIR)/probes.vlt
 TOP_RTL_FILES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
@@ -36,6 +37,7 @@ TOP_TB_CI += range_full_after_boundary
 TOP_TB_CI += range_hold_longest boundary_profile_ctrl report_plan_profiles
 TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
 TOP_TB_CI += report_plan_overflow
+TOP_TB_CI += axil_edges axil_unaligned
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -65,12 +67,20 @@ TOP_TB_TWO += range_cmd_at_boundary report_plan_overflow frame_num_history
 TOP_TB_TWO += status_demand_gaps
 TOP_TB_TWO += hint_rate_off_store frame_num_pending placement_end_late
 TOP_TB_TWO += wake_before_release hint_window_edge reset_first_access
+TOP_TB_TWO += axil_edges axil_unaligned
+
+# Runs that fail on a known issue of the design, each listed in the README's known issues.
+# make test runs them and reports them apart, and fails when one of them passes, so that a
+# fixed issue leaves the list.
+TOP_TB_KNOWN_FAIL := axil_unaligned
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
-# coverage run on the harness with the macro models as well, main_small among them.
+# coverage run on the harness with the macro models as well, main_small among them. The 256
+# allocs of the layout build let axil_edges write a calendar alloc at or above NUM_ALLOCS, which
+# the alloc field of a 1,024-alloc build cannot name.
 TOP_TB_MACROS := dr4_wake_all uc5_windows
-TOP_TB_PNR_CI := main_full main_small
+TOP_TB_PNR_CI := main_full main_small axil_edges
 
 TOP_TB_NAMES = $(foreach entry,$(TOP_TB_CI),$(firstword $(subst :, ,$(entry))))
 TOP_TB_TEST_DIR := $(TOP_TB_DIR)/tests
@@ -82,9 +92,9 @@ TOP_TB_COV_NAMES = $(filter $(TOP_TB_COV),$(TOP_TB_NAMES))
 ifneq ($(filter $(TOP_TB_COV),$(TOP_TB_TWO)),)
 $(error TOP_TB_TWO names coverage runs, which count on the four-port harness: $(filter $(TOP_TB_COV),$(TOP_TB_TWO)))
 endif
-ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)),)
-$(error TOP_TB_COV, TOP_TB_TWO or TOP_TB_MACROS names runs that are not in TOP_TB_CI: \
-  $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS)))
+ifneq ($(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS) $(TOP_TB_KNOWN_FAIL)),)
+$(error TOP_TB_COV, TOP_TB_TWO, TOP_TB_MACROS or TOP_TB_KNOWN_FAIL names runs that are not in TOP_TB_CI: \
+  $(filter-out $(TOP_TB_NAMES),$(TOP_TB_COV) $(TOP_TB_TWO) $(TOP_TB_MACROS) $(TOP_TB_KNOWN_FAIL)))
 endif
 # Harness of the other runs, the one of make test when it does not count coverage
 TOP_TB_RUN_PLAIN_BIN = $(if $(strip $(SIM_COVERAGE_FLAGS)),$(TOP_TB_MACROS_BIN),$(TOP_TB_BIN))
@@ -255,9 +265,18 @@ if $(1) $(if $(5),+verilator+coverage+file+$(5)) $(2) > $(3) 2>&1 && grep -q "^P
   echo "top: $$(grep "^PASS $$name " $(3)) on $(1) in $$(( $$(date +%s) - start )) s"; echo PASS > $(4); \
 else \
   tail -n $(TOP_TB_FAIL_LINES) $(3) | sed "s/^/top: $$name: /"; \
-  echo "top: $$name FAILED on $(1), log in $(3)"; echo FAIL > $(4); \
+  echo "top: $$name FAILED on $(1)$(if $(filter $(firstword $(subst :, ,$(2))),$(TOP_TB_KNOWN_FAIL)), as a known failure of TOP_TB_KNOWN_FAIL), log in $(3)"; \
+  echo FAIL > $(4); \
 fi
 endef
+
+# Check the register header against the harness constants
+TESTS += test-regs-header
+.PHONY: test-regs-header
+test-regs-header: $(TOP_TB_REGS_CHECK) include/gd_regs.h dv/top/tb_common.h dv/top/tb_tables.h dv/model/gd_model.h
+	@echo "regs: checking include/gd_regs.h against the harness constants"
+	g++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only -Iinclude -Idv/top -Idv/model $(TOP_TB_REGS_CHECK)
+	@echo "regs: header check passed"
 
 # Run every top-level test of make test on its harness
 $(TOP_TB_RUNS): $(TOP_TB_TEST_DIR)/%.result: $(TOP_TB_BIN) $(TOP_TB_RUN_PLAIN_BIN) $(TOP_TB_TWO_BINS)
@@ -275,15 +294,27 @@ test-top-pnr: $(TOP_TB_PNR_BIN)
 	@$(TOP_TB_PNR_BIN) $(TOP_TB_PNR_TEST) 2>&1 | tee $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log
 	@grep -q "^PASS $(firstword $(subst :, ,$(TOP_TB_PNR_TEST))) " $(TOP_TB_PNR_DIR)/$(TOP_TB_PNR_TEST).log
 
-# Count the results of every test, and fail when any test failed or left no result
+# Count the results of every test, and fail when any test failed or left no result, or when a
+# known failure passed or ended without the FAIL line that the harness prints, as in a crash
 test-top: $(TOP_TB_RUNS) $(TOP_TB_MACRO_RUNS) $(TOP_TB_PNR_RUNS)
-	@passed=0; failed=0; failures=""; \
+	@passed=0; failed=0; known=0; failures=""; \
 	for name in $(TOP_TB_RESULT_NAMES); do \
-	  if [ "$$(cat $(TOP_TB_TEST_DIR)/$$name.result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); failures="$$failures $$name"; fi; \
+	  result=$$(cat $(TOP_TB_TEST_DIR)/$$name.result 2>/dev/null); \
+	  case " $(TOP_TB_KNOWN_FAIL) " in \
+	    *" $$name "*) \
+	      if [ "$$result" = FAIL ] && grep -q "^FAIL $$name (" $(TOP_TB_TEST_DIR)/$$name.log; then \
+	        known=$$((known + 1)); echo "top: $$name: known failure, listed in TOP_TB_KNOWN_FAIL"; \
+	      elif [ "$$result" = PASS ]; then failed=$$((failed + 1)); failures="$$failures $$name"; \
+	        echo "top: $$name: PASSED but is listed in TOP_TB_KNOWN_FAIL, take it off the list and the known issues"; \
+	      else failed=$$((failed + 1)); failures="$$failures $$name"; \
+	        echo "top: $$name: listed in TOP_TB_KNOWN_FAIL but ended without its FAIL line"; fi ;; \
+	    *) \
+	      if [ "$$result" = PASS ]; then passed=$$((passed + 1)); \
+	      else failed=$$((failed + 1)); failures="$$failures $$name"; fi ;; \
+	  esac; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "top: failed:$$failures"; fi; \
-	echo "top: $$passed passed, $$failed failed"; \
+	echo "top: $$passed passed, $$failed failed, $$known known failures"; \
 	test $$failed -eq 0
 
 accept: accept-top

@@ -1,5 +1,6 @@
 // Register and table access tests
 
+#include <string>
 #include <vector>
 
 #include "tb_report.h"
@@ -99,13 +100,13 @@ uint32_t legal_value(Env& env, uint16_t offset, uint32_t mask) {
 
 void rw_readback(Env& env, int rounds) {
   static const RwReg kGlobal[] = {
-      {kRegIrqEnable, 0xFFFFFFFF}, {kRegTblSel, 0x03FF030F},      {kRegTblData0, 0xFFFFFFFF},
+      {kRegIrqEnable, 0xFFFFFFFF},    {kRegTblSel, kTblSelBits},      {kRegTblData0, 0xFFFFFFFF},
       {kRegTblData0 + 4, 0xFFFFFFFF}, {kRegTblData0 + 8, 0xFFFFFFFF}, {kRegTblData0 + 12, 0xFFFFFFFF},
   };
   static const RwReg kPort[] = {
-      {kPortCtrl, 0x33},          {kPortSnapshot, 0xFFFF},   {kPortProfile0, 0x1FFFF},
-      {kPortProfile0 + 4, 0x1FFFF}, {kPortProfile0 + 8, 0x1FFFF}, {kPortPoll, 0xFF0F},
-      {kPortStale, 0xF},          {kPortDiscovery, 0xFFFFFFFF}, {kPortReport, 0xFFFF},
+      {kPortCtrl, kPortCtrlBits},         {kPortSnapshot, kSnapshotBits},     {kPortProfile0, kProfileBits},
+      {kPortProfile0 + 4, kProfileBits}, {kPortProfile0 + 8, kProfileBits}, {kPortPoll, kPollBits},
+      {kPortStale, kStaleBits},           {kPortDiscovery, kDiscoveryBits},   {kPortReport, kReportBits},
   };
   for (int round = 0; round < rounds; ++round) {
     for (const RwReg& reg : kGlobal) {
@@ -478,6 +479,360 @@ void reset_mid_traffic(Env& env) {
   check_reset_values(env, true);
 }
 
+// Read checked against the model, with the response and data the specification gives
+uint32_t expect_read(Env& env, const std::string& what, uint16_t addr, uint8_t resp_expected) {
+  uint8_t resp = 0;
+  const uint32_t data = env.read_checked(addr, &resp);
+  expect_resp(what.c_str(), resp, resp_expected);
+  if (resp_expected != kRespOkay) expect_value(what.c_str(), data, 0);
+  return data;
+}
+
+void expect_entry(Env& env, const std::string& what, int table, int port, int index, const EntryWords& expected,
+                  const EntryWords& mask) {
+  uint32_t back[4];
+  expect_resp(strf("%s read command", what.c_str()).c_str(), env.table_read(table, port, index, back), kRespOkay);
+  for (int i = 0; i < 4; ++i) {
+    if (back[i] != (expected[i] & mask[i])) {
+      rep().error("%s: table %d port %d entry %d word %d reads 0x%08x, expected 0x%08x", what.c_str(), table, port,
+                  index, i, back[i], expected[i] & mask[i]);
+    }
+  }
+}
+
+const EntryWords& table_mask(int table) { return table == 0 ? kSlaMask : table == 1 ? kOnuMask : kCalMask; }
+
+// Partial strobes to unmapped addresses, and to mapped ones for contrast
+void unmapped_strobes(Env& env) {
+  std::vector<uint16_t> addrs = {0x0028, 0x002C, 0x0060, 0x00FC};
+  for (int p = 0; p < kPorts; ++p) {
+    for (uint16_t offset : {0x78, 0x7C, 0x90, 0xFC}) addrs.push_back(port_reg(p, offset));
+  }
+  const uint16_t absent = static_cast<uint16_t>(0x100 + 0x100 * kPorts);
+  for (uint16_t offset : {kPortCtrl, kPortProfile0, kPortEqdFifo}) {
+    addrs.push_back(static_cast<uint16_t>(absent + offset));
+  }
+  addrs.push_back(0xFF00);
+  static const uint8_t kStrobes[] = {0x0, 0x1, 0x3, 0x7, 0x8, 0xC, 0xE, 0xF};
+  for (uint16_t addr : addrs) {
+    for (uint8_t strb : kStrobes) {
+      expect_resp(strf("write of unmapped 0x%04x strb 0x%x", addr, strb).c_str(), env.write(addr, 0x5A5A5A5A, strb),
+                  kRespSlverr);
+    }
+    expect_read(env, strf("read of unmapped 0x%04x", addr), addr, kRespSlverr);
+  }
+  rep().info("%zu unmapped addresses with %zu strobe patterns", addrs.size(), sizeof(kStrobes));
+
+  // Mapped registers ignore partial strobes, reserved values included
+  env.write(kRegTblSel, 0x00050001);
+  for (int p = 0; p < kPorts; ++p) env.write(port_reg(p, kPortCtrl), 0x12);
+  for (uint8_t strb : {0x1, 0x3, 0x8, 0xE}) {
+    expect_resp("partial strobe TBL_SEL", env.write(kRegTblSel, 0xFFFFFFFF, strb), kRespOkay);
+    for (int p = 0; p < kPorts; ++p) {
+      expect_resp("partial strobe PORT_CTRL", env.write(port_reg(p, kPortCtrl), 0x33, strb), kRespOkay);
+    }
+  }
+  expect_value("TBL_SEL after partial strobes", expect_read(env, "TBL_SEL", kRegTblSel, kRespOkay), 0x00050001);
+  for (int p = 0; p < kPorts; ++p) {
+    expect_value("PORT_CTRL after partial strobes",
+                 expect_read(env, "PORT_CTRL", port_reg(p, kPortCtrl), kRespOkay), 0x12);
+    env.write(port_reg(p, kPortCtrl), 0);
+  }
+}
+
+// TBL_CMD values other than 1 and 2, and TBL_SEL naming no table or no port
+void table_commands(Env& env) {
+  const int index = 5;
+  CalFields cal;
+  cal.alloc = 12;
+  cal.interval = 1;
+  cal.phase = 1;
+  cal.fixed_size = 77;
+  const EntryWords cal_entry = cal_words(cal);
+  expect_resp("CAL entry of port 0", env.table_write(2, 0, index, cal_entry.data()), kRespOkay);
+
+  // Words that every table of every build takes, with no bit outside the fields of any
+  // table, so that a command that reached an entry would show
+  const EntryWords pattern = {0x00001001, 0x00000040, 0, 0};
+  auto load_pattern = [&] {
+    for (int i = 0; i < 4; ++i) env.write(static_cast<uint16_t>(kRegTblData0 + 4 * i), pattern[i]);
+  };
+  auto expect_pattern = [&](const std::string& what) {
+    for (int i = 0; i < 4; ++i) {
+      const uint16_t addr = static_cast<uint16_t>(kRegTblData0 + 4 * i);
+      expect_value(strf("TBL_DATA%d after %s", i, what.c_str()).c_str(), expect_read(env, "TBL_DATA", addr, kRespOkay),
+                   pattern[i]);
+    }
+  };
+
+  // Command values
+  const uint32_t select = 2u | (static_cast<uint32_t>(index) << 16);
+  env.write(kRegTblSel, select);
+  load_pattern();
+  static const uint32_t kBadCommands[] = {0, 3, 4, 0x102, 0x80000001, 0x80000002, 0xFFFFFFFF};
+  for (uint32_t value : kBadCommands) {
+    const std::string what = strf("TBL_CMD 0x%08x", value);
+    expect_resp(what.c_str(), env.write(kRegTblCmd, value), kRespSlverr);
+    expect_pattern(what);
+  }
+  expect_entry(env, "CAL entry after refused commands", 2, 0, index, cal_entry, kCalMask);
+  rep().info("%zu TBL_CMD values refused", sizeof(kBadCommands) / sizeof(kBadCommands[0]));
+
+  // Tables above 2 and ports at or above NUM_PORTS
+  struct Select {
+    uint32_t table;
+    uint32_t port;
+  };
+  std::vector<Select> selects;
+  for (uint32_t table : {3u, 4u, 5u, 6u, 7u, 8u, 15u}) selects.push_back({table, 0});
+  for (uint32_t port = kPorts; port < static_cast<uint32_t>(kMaxPorts); ++port) {
+    for (uint32_t table = 0; table < 3; ++table) selects.push_back({table, port});
+  }
+  if (kPorts == kMaxPorts) rep().info("every TBL_SEL port is in this build, no port above NUM_PORTS to name");
+  for (const Select& sel : selects) {
+    const uint32_t value = sel.table | (sel.port << 8) | (static_cast<uint32_t>(index) << 16);
+    expect_resp("TBL_SEL write", env.write(kRegTblSel, value), kRespOkay);
+    expect_value("TBL_SEL", expect_read(env, "TBL_SEL", kRegTblSel, kRespOkay), value & kTblSelBits);
+    load_pattern();
+    for (uint32_t command : {1u, 2u}) {
+      const std::string what = strf("TBL_CMD %u with table %u port %u", command, sel.table, sel.port);
+      expect_resp(what.c_str(), env.write(kRegTblCmd, command), kRespSlverr);
+      expect_pattern(what);
+    }
+  }
+
+  // Entries of the index are as before
+  const EntryWords zero{};
+  for (int p = 0; p < kPorts; ++p) {
+    for (int table = 0; table < 3; ++table) {
+      const EntryWords& expected = (p == 0 && table == 2) ? cal_entry : zero;
+      expect_entry(env, "entry after refused selects", table, p, index, expected, table_mask(table));
+    }
+  }
+  rep().info("%zu TBL_SEL values refused", selects.size());
+
+  // Each table takes the words, so the refusals above had an entry to change
+  for (int table = 0; table < 3; ++table) {
+    expect_resp("write of the words", env.table_write(table, 0, index, pattern.data()), kRespOkay);
+    expect_entry(env, "entry of the words", table, 0, index, pattern, table_mask(table));
+  }
+}
+
+// Calendar writes that break each rule, with the valid bit set and clear
+void calendar_rules(Env& env) {
+  const int p = kPorts > 1 ? 1 : 0;
+  const int entry = 9;
+
+  // Calendar ONU 6 with a low-latency alloc 40, a fixed-interval alloc 41 and an invalid
+  // low-latency alloc 42
+  OnuFields onu;
+  onu.calendar = true;
+  onu.report_alloc = 40;
+  expect_resp("calendar ONU", env.table_write(1, p, 6, onu_words(onu).data()), kRespOkay);
+  SlaFields low;
+  low.onu = 6;
+  low.timing = 2;
+  low.maximum = 500;
+  expect_resp("low-latency SLA", env.table_write(0, p, 40, sla_words(low).data()), kRespOkay);
+  SlaFields fixed = low;
+  fixed.timing = 1;
+  expect_resp("fixed-interval SLA", env.table_write(0, p, 41, sla_words(fixed).data()), kRespOkay);
+  SlaFields idle = low;
+  idle.valid = false;
+  expect_resp("invalid low-latency SLA", env.table_write(0, p, 42, sla_words(idle).data()), kRespOkay);
+
+  CalFields base;
+  base.alloc = 41;
+  base.interval = 2;
+  base.phase = 3;
+  base.fixed_size = 64;
+  EntryWords current = cal_words(base);
+  expect_resp("legal CAL entry", env.table_write(2, p, entry, current.data()), kRespOkay);
+  expect_entry(env, "legal CAL entry", 2, p, entry, current, kCalMask);
+
+  struct Case {
+    const char* what;
+    CalFields fields;
+    uint8_t resp;
+  };
+  std::vector<Case> cases;
+  auto add = [&](const char* what, uint8_t resp, auto change) {
+    CalFields f = base;
+    change(f);
+    cases.push_back({what, f, resp});
+  };
+  add("interval 5", kRespSlverr, [](CalFields& f) { f.interval = 5; f.phase = 0; });
+  add("interval 7", kRespSlverr, [](CalFields& f) { f.interval = 7; f.phase = 0; });
+  add("phase 1 at interval 0", kRespSlverr, [](CalFields& f) { f.interval = 0; f.phase = 1; });
+  add("phase 4 at interval 2", kRespSlverr, [](CalFields& f) { f.phase = 4; });
+  add("phase 8 at interval 3", kRespSlverr, [](CalFields& f) { f.interval = 3; f.phase = 8; });
+  add("default above max", kRespSlverr, [](CalFields& f) {
+    f.alloc = 40; f.interval = 0; f.phase = 0; f.default_size = 101; f.max_size = 100;
+  });
+  add("default above max of a fixed-interval alloc", kRespSlverr, [](CalFields& f) {
+    f.default_size = 1; f.max_size = 0;
+  });
+  add("low-latency alloc with interval 1", kRespSlverr, [](CalFields& f) {
+    f.alloc = 40; f.interval = 1; f.phase = 0; f.max_size = 100;
+  });
+  add("low-latency alloc with interval 4", kRespSlverr, [](CalFields& f) {
+    f.alloc = 40; f.interval = 4; f.phase = 15; f.max_size = 100;
+  });
+  if (kAllocs < kAllocIndices) {
+    add("alloc at NUM_ALLOCS", kRespSlverr, [](CalFields& f) { f.alloc = kAllocs; });
+    add("alloc 1023", kRespSlverr, [](CalFields& f) { f.alloc = kAllocIndices - 1; });
+  } else {
+    rep().info("NUM_ALLOCS is %d, so no alloc field names an alloc at or above it", kAllocs);
+  }
+
+  // Refusals leave the entry as it was
+  for (bool valid : {true, false}) {
+    for (const Case& c : cases) {
+      CalFields f = c.fields;
+      f.valid = valid;
+      const std::string what = strf("CAL rule, %s, valid %d", c.what, valid);
+      expect_resp(what.c_str(), env.table_write(2, p, entry, cal_words(f).data()), c.resp);
+      expect_entry(env, what, 2, p, entry, current, kCalMask);
+    }
+  }
+  rep().info("%zu calendar rule breaks refused, valid set and clear", cases.size());
+
+  // Entries that keep the rules, valid or not
+  cases.clear();
+  add("invalid low-latency SLA with interval 2", kRespOkay, [](CalFields& f) { f.alloc = 42; f.phase = 1; });
+  add("low-latency alloc with interval 0", kRespOkay, [](CalFields& f) {
+    f.alloc = 40; f.interval = 0; f.phase = 0; f.default_size = 100; f.max_size = 100;
+  });
+  add("alloc without an SLA entry at interval 4", kRespOkay, [](CalFields& f) {
+    f.alloc = 43; f.interval = 4; f.phase = 15;
+  });
+  add("last alloc", kRespOkay, [](CalFields& f) { f.alloc = kAllocs - 1; f.interval = 0; f.phase = 0; });
+  for (bool valid : {true, false}) {
+    for (const Case& c : cases) {
+      CalFields f = c.fields;
+      f.valid = valid;
+      const std::string what = strf("CAL entry, %s, valid %d", c.what, valid);
+      current = cal_words(f);
+      expect_resp(what.c_str(), env.table_write(2, p, entry, current.data()), c.resp);
+      expect_entry(env, what, 2, p, entry, current, kCalMask);
+    }
+  }
+
+  // Bits outside the fields are dropped
+  EntryWords noisy = cal_words(base);
+  for (int i = 0; i < 4; ++i) noisy[i] |= ~kCalMask[i];
+  expect_resp("CAL entry with undefined bits set", env.table_write(2, p, entry, noisy.data()), kRespOkay);
+  expect_entry(env, "CAL entry with undefined bits set", 2, p, entry, cal_words(base), kCalMask);
+  for (int i = 0; i < 4; ++i) {
+    const uint16_t addr = static_cast<uint16_t>(kRegTblData0 + 4 * i);
+    const uint32_t seen = expect_read(env, strf("TBL_DATA%d", i), addr, kRespOkay);
+    if (seen & ~kCalMask[i]) rep().error("TBL_DATA%d reads undefined CAL bits 0x%08x", i, seen & ~kCalMask[i]);
+  }
+
+  // ONU rules hold for an invalid entry too
+  OnuFields off;
+  off.valid = false;
+  off.profile = 2;
+  expect_resp("invalid ONU", env.table_write(1, p, 7, onu_words(off).data()), kRespOkay);
+  OnuFields bad = off;
+  bad.profile = 3;
+  expect_resp("ONU rule, profile 3, valid 0", env.table_write(1, p, 7, onu_words(bad).data()), kRespSlverr);
+  expect_entry(env, "ONU after a refused write", 1, p, 7, onu_words(off), kOnuMask);
+}
+
+// RO writes are ignored, WO registers read 0, undefined bits read 0
+void access_kinds(Env& env) {
+  const int ports = kPorts > 1 ? 2 : 1;
+  const uint32_t config = static_cast<uint32_t>(kPorts) | (static_cast<uint32_t>(kOnus) << 4) |
+                          (static_cast<uint32_t>(kAllocs) << 16);
+  struct Ro {
+    uint16_t addr;
+    uint32_t bits;
+    bool known;
+    uint32_t value;
+  };
+  std::vector<Ro> ro = {
+      {kRegId, 0xFFFFFFFF, true, 0x47444241},
+      {kRegVersion, 0xFFFFFFFF, true, 0x00010000},
+      {kRegConfig, kConfigBits, true, config},
+      {kRegStatus, kStatusBits, true, 1},
+  };
+  for (int p = 0; p < ports; ++p) {
+    ro.push_back({port_reg(p, kPortPeriod), kCycleCountBits, true, kNominalPeriod});
+    ro.push_back({port_reg(p, kPortMapEnd), kCycleCountBits, true, 0});
+    ro.push_back({port_reg(p, kPortEqdFifo), kEqdFifoBits, true, 0});
+  }
+  for (const Ro& reg : ro) {
+    const uint32_t before = expect_read(env, strf("RO 0x%04x", reg.addr), reg.addr, kRespOkay);
+    for (uint32_t value : {0xFFFFFFFFu, 0u, 0x5A5A5A5Au}) {
+      expect_resp(strf("write of RO 0x%04x", reg.addr).c_str(), env.write(reg.addr, value), kRespOkay);
+    }
+    const uint32_t after = expect_read(env, strf("RO 0x%04x", reg.addr), reg.addr, kRespOkay);
+    expect_value(strf("RO 0x%04x after writes", reg.addr).c_str(), after, before);
+    if (reg.known) expect_value(strf("RO 0x%04x", reg.addr).c_str(), after, reg.value);
+    if (after & ~reg.bits) rep().error("RO 0x%04x reads undefined bits 0x%08x", reg.addr, after & ~reg.bits);
+  }
+  rep().info("%zu RO registers kept their value", ro.size());
+
+  // WO registers, after a write that each takes
+  env.write(kRegTblSel, 0x00050002);
+  expect_resp("TBL_CMD read", env.write(kRegTblCmd, 1), kRespOkay);
+  expect_value("TBL_CMD read back", expect_read(env, "TBL_CMD", kRegTblCmd, kRespOkay), 0);
+  for (int p = 0; p < ports; ++p) {
+    expect_resp("PWR_CMD", env.write(port_reg(p, kPortPwrCmd), 0x0003), kRespOkay);
+    expect_value("PWR_CMD read back", expect_read(env, "PWR_CMD", port_reg(p, kPortPwrCmd), kRespOkay), 0);
+    expect_value("RANGE_CMD read back", expect_read(env, "RANGE_CMD", port_reg(p, kPortRangeCmd), kRespOkay), 0);
+  }
+
+  // Undefined bits of written registers
+  struct Rw {
+    uint16_t addr;
+    uint32_t value;
+    uint32_t bits;
+  };
+  const uint32_t irq_bits = kPorts < kMaxPorts ? (1u << (8 * kPorts)) - 1 : 0xFFFFFFFF;
+  std::vector<Rw> rw = {{kRegTblSel, 0xFFFFFFFF, kTblSelBits},
+                        {kRegIrqGlbEn, 0xFFFFFF00, kIrqGlbBits},
+                        {kRegIrqEnable, 0xFFFFFFFF, irq_bits}};
+  for (int p = 0; p < ports; ++p) {
+    const Rw port_rw[] = {
+        {kPortCtrl, 0xFFFFFFCE, kPortCtrlBits},     {kPortCommit, 0xFFFFFFFE, kCommitBits},
+        {kPortFrameNum, 0xFFFFFFFF, kFrameNumBits}, {kPortSnapshot, 0xFFFFFFFF, kSnapshotBits},
+        {kPortSync, 0xFFFFFFFF, kSyncBits},         {kPortProfile0, 0xFFFFFFFF, kProfileBits},
+        {kPortProfile0 + 4, 0xFFFFFFFF, kProfileBits}, {kPortProfile0 + 8, 0xFFFFFFFF, kProfileBits},
+        {kPortPoll, 0xFFFFFF07, kPollBits},         {kPortStale, 0xFFFFFFF8, kStaleBits},
+        {kPortReport, 0xFFFFFFFF, kReportBits},     {kPortStatus, 0xFFFFFFFF, kPortStatusBits},
+        {kPortPwrState, 0xFFFFFF05, kPwrStateBits}, {kPortMinMargin, 0xFFFFFFFF, kCycleCountBits},
+    };
+    for (const Rw& reg : port_rw) rw.push_back({port_reg(p, reg.addr), reg.value, reg.bits});
+  }
+  for (const Rw& reg : rw) {
+    expect_resp(strf("write of 0x%04x", reg.addr).c_str(), env.write(reg.addr, reg.value), kRespOkay);
+    const uint32_t seen = expect_read(env, strf("read of 0x%04x", reg.addr), reg.addr, kRespOkay);
+    if (seen & ~reg.bits) rep().error("0x%04x reads undefined bits 0x%08x", reg.addr, seen & ~reg.bits);
+  }
+  rep().info("%zu registers read 0 in their undefined bits", rw.size());
+
+  // Values that the written fields must read back
+  expect_value("TBL_SEL", env.read(kRegTblSel), kTblSelBits);
+  for (int p = 0; p < ports; ++p) {
+    expect_value("PORT_CTRL", env.read(port_reg(p, kPortCtrl)), 0x02);
+    expect_value("FRAME_NUM", env.read(port_reg(p, kPortFrameNum)), 0xFFFF);
+    expect_value("SYNC", env.read(port_reg(p, kPortSync)), kSyncBits);
+    expect_value("PWR_STATE ONU", env.read(port_reg(p, kPortPwrState)) & 0xFF, 0x05);
+  }
+
+  // Restore the live registers and the interrupt enables
+  expect_value("IRQ_ENABLE", env.read(kRegIrqEnable), irq_bits);
+  env.write(kRegIrqEnable, 0);
+  env.write(kRegIrqGlbEn, 0);
+  for (int p = 0; p < ports; ++p) {
+    env.write(port_reg(p, kPortSync), kNominalPeriod | (kResetTolerance << 24));
+    env.write(port_reg(p, kPortFrameNum), 0);
+    env.write(port_reg(p, kPortCtrl), 0);
+  }
+}
+
 }  // namespace
 
 TB_TEST(test_axil_access, "axil_access", 101) {
@@ -527,6 +882,42 @@ TB_TEST(test_axil_access, "axil_access", 101) {
 
   rep().info("reset in mid-traffic");
   reset_mid_traffic(env);
+}
+
+TB_TEST(test_axil_edges, "axil_edges", 102) {
+  (void)args;
+  env.set_watchdog(3000000);
+  env.reset();
+  rep().info("unmapped addresses with partial strobes");
+  unmapped_strobes(env);
+  rep().info("table commands and selects");
+  table_commands(env);
+  rep().info("calendar rules");
+  calendar_rules(env);
+  rep().info("RO, WO and undefined bits");
+  access_kinds(env);
+  if (env.irq_level()) rep().error("irq_o is high without an enabled event");
+}
+
+TB_TEST(test_axil_unaligned, "axil_unaligned", 103) {
+  (void)args;
+  env.set_watchdog(200000);
+  env.reset();
+  env.write(kRegIrqEnable, 0x0000FF00);
+
+  // Reads of addresses inside ID, VERSION, PORT_CTRL and EQD_FIFO of port 0
+  static const uint16_t kReads[] = {0x0001, 0x0006, 0x0103, 0x018E};
+  for (uint16_t addr : kReads) {
+    rep().info("read of 0x%04x", addr);
+    expect_read(env, strf("read of unaligned 0x%04x", addr), addr, kRespSlverr);
+  }
+
+  // Write inside IRQ_ENABLE
+  rep().info("write of 0x0016");
+  expect_resp("write of unaligned 0x0016", env.write(0x0016, 0x00FF00FF), kRespSlverr);
+  expect_value("IRQ_ENABLE after the write to 0x0016", expect_read(env, "IRQ_ENABLE", kRegIrqEnable, kRespOkay),
+               0x0000FF00);
+  env.write(kRegIrqEnable, 0);
 }
 
 }  // namespace tb
