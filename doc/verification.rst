@@ -129,12 +129,27 @@ and then offsets that saturate the delay at either end, results for a wrong fram
 wrong ONU, and repeated results. Firmware reads ``EQD_FIFO`` once no ranging result is
 on its way, and every read is checked against the model.
 
+``make test-regs-header``, part of ``make test``, compiles a file of static assertions
+that holds every offset, field mask and the port block base of ``include/gd_regs.h`` to
+the constants of the harness (``tb_common.h`` and ``tb_tables.h``), and the global
+interrupt bits and refusal reasons to those of the model. A difference stops the compile
+with the name of the register or field. The register tests hold the same constants to
+the design.
+
+A top-level test that fails on a known issue of the design is listed in
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` and in the README's known issues. ``make
+test`` runs it and reports it as a known failure without failing. It fails when such a
+test passes, so that the list is kept current, and when the test ends without the FAIL
+line that the harness prints, as in a crash.
+
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
 ``harness_selftest``        Each framer checker flags a deliberately broken map.
 ``axil_access``             Registers, tables, every error response, backpressure, reset in mid-traffic and an access in the first cycle after it.
 ``reset_first_access``      Reset on the pin while ports 0 and 1 send maps and take records, hints, wakes and register accesses. Every ready, ``gnt_tvalid_o`` and ``irq_o`` stays low while the pin is low. A register write and read and a beat on each ``rpt`` stream, the ``hint`` stream and the ``wake`` stream wait from the release, and each must be taken exactly in the first cycle after the initialization sweep. The read must show ``STATUS`` [0] set, the write must read back, and the records, the hint and the wake, all for ports that are off, must each be dropped and counted once, as the model gives. Both ports then start over. ``make test`` runs it on the two-port harness.
+``axil_edges``              Writes with every strobe pattern to unmapped global and port addresses and to the port block at ``NUM_PORTS``, ``TBL_CMD`` values other than 1 and 2, ``TBL_SEL`` naming tables 3 to 15 and ports at or above ``NUM_PORTS``, calendar entries that break each calendar rule with the valid bit set and clear, each read back after its SLVERR, writes to RO registers, reads of WO registers and the undefined bits of every written register. Every response and read-back is compared with the model. It runs again on the harness of the layout build, whose 256 allocs let it write a calendar alloc at or above ``NUM_ALLOCS``, which the alloc field of a 1,024-alloc build cannot name.
+``axil_unaligned``          Reads of 0x0001, 0x0006, 0x0103 and 0x018E and a write of 0x0016 with full strobes get SLVERR, read data 0 and leave ``IRQ_ENABLE`` unchanged. It fails on the design and is listed in ``TOP_TB_KNOWN_FAIL``.
 ``main_small``              All four ports with small tables, bit-exact maps.
 ``main_full``               Full tables on all four ports.
 ``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load.
@@ -293,12 +308,13 @@ Test                                What it covers
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 82 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 87 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 55 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 60 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 12 on the four-port harness with the macro models. ``dr4_wake_all`` and
-``uc5_windows`` run again on the harness with the macro models, and ``main_full`` and
-``main_small`` on the harness of the layout build, so ``make test-top`` counts 86 runs.
+``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
+``main_small`` and ``axil_edges`` on the harness of the layout build, so
+``make test-top`` counts 92 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -721,7 +737,7 @@ them, and otherwise on the four-port harness built with the macro models and wit
 coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
 than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
 side by side) and saves one harness build.
-The list holds 15 of the 82 tests. It was chosen from the coverage files of the 27 tests
+The list holds 15 of the 87 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
 those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single
