@@ -189,6 +189,10 @@ ran out of memory at the defaults. The power grid is the platform's, and `syn/pd
 adds M5 straps over any macro narrower than 6 um. The core M5 stripes repeat every 5.4 um,
 so the 4.18 um wide 512-word RAM of `gd_burst` fell between two of them, and the grid
 step failed with no via to its M4 rails. No other unit uses a macro that narrow.
+`syn/repair.tcl` raises the buffer limit of the repair steps after placement from 20% to
+60% of the instances, and gives their legalization the displacement limit of detailed
+placement, which `syn/config.mk` sets beyond any die here. A unit that repairs and
+legalizes within the defaults gets the same layout.
 
 `make pnr-report PNR_REPORT_UNITS="<units>"` reads each finished layout and writes one
 table to `build/syn/pnr_report.md`. The final report of the flow gives only the worst
@@ -220,6 +224,7 @@ the RTL of either earlier review is therefore a layout of its final RTL.
 | `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
 | `gd_cfg` | 29,537 | 7 | 20,663.5 | 32.0% | +52.8 | 0.0 | +10.2 | +539.4 | +69.8 | 0 | 0 | yes |
+| `gd_burst` | 61,351 | 16 | 40,472.2 | 34.0% | -27.0 | -679.6 | +7.0 | +504.4 | +39.6 | 0 | 0 | no |
 
 Every row is of the final RTL of its unit. `gd_alloc` was run alone with
 `NUM_CORES=6` at nice 10 while the checks ran on the other two cores. It took 9,962 s
@@ -238,10 +243,28 @@ peaked at 6.8 GB. `gd_qwin` and `gd_cfg` were laid out on the final RTL side by 
 routing with the router at 5.3 GB, and 2,979 s for `gd_cfg`, 2,279 s of them in detailed
 routing with the router at 10.2 GB.
 
+`gd_burst` misses setup at the slow corner by 27.0 ps. Every failing path starts at an
+input port of the unit. The constraints give an input port a minimum delay of 2% of the
+clock and no clock latency, while the flip-flops and macros of `gd_burst` see about
+340 ps of clock tree at the slow corner and more at the fast one. The hold repair
+therefore put chains of up to 17 buffers behind each input that reaches a register
+directly (7,786 of the 7,911 hold endpoints after clock tree synthesis started at a port,
+most of them the reset removal checks), 14,882 hold buffers in all. Where such an input
+also feeds a long path, the chain sits on that path too. The worst path runs from
+`cal_grant_i[34]` through 16 hold buffers to the calendar list buffer of the burst
+assembly. In the whole block the driving units sit on the same clock tree, so most of
+this padding would not be needed. It was run alone with `NUM_CORES=6` while simulations
+and builds ran on the other cores. The flow took 3,937 s, 2,487 s of them in detailed
+routing, and the router peaked at 20.8 GB. The first pass of detailed routing left
+about 15,000 violations and the sixth none. Four earlier runs stopped in the flow, at the
+power grid, at detailed placement, at the hold repair's buffer limit and at the
+legalization after the hold repair, which `syn/pdn.tcl`, `syn/repair.tcl` and
+`syn/config.mk` now handle.
+
 | Unit | State at release 1.0 | Reason |
 |---|---|---|
 | `gd_cal` | its layout of the final RTL was stopped half way through the first pass of detailed routing (1,271 violations at 50%), after 38 minutes in detailed routing with the router at 12.4 GB, at 20% utilization and a density of 0.45 | the final `.ci/run` needed the memory, and the run would not have ended before the end of the release |
-| `gd_est`, `gd_burst` | not run | `gd_est` is 52,673 cells in `make synth-pnr` and `gd_burst` 40,003, near the size of `gd_alloc`, whose router peaked at 20.2 GB of the machine's 23 GB, so each needs the machine to itself for about three hours |
+| `gd_est` | not run | `gd_est` is 52,673 cells in `make synth-pnr`, near the size of `gd_alloc` and `gd_burst`, whose routers peaked at 20.2 and 20.8 GB of the machine's 23 GB, so it needs the machine to itself for up to three hours |
 
 ### Gate-level simulation
 
@@ -582,11 +605,10 @@ a test, a probe or by reasoning.
   dropped-map marker of `gd_out`. `burst` and `ctx` of `make formal`
   assume that the calendar list and the awake bits carry the tag of the map, so no proof
   reaches a dropped map or a list of an earlier frame.
-- The tag check and the map drop of `gd_burst`, its side of the placement end and the
-  hint flags of `gd_cal` are timed only before placement, in `make synth-pnr` of the
-  layout build on the final RTL. The ranging refusal, the frame number load and the
-  `gd_qwin` side of the placement end are in units laid out on their final RTL (see
-  *Layout*). The full-size build was timed on the final RTL, before placement only.
+- The hint flags of `gd_cal` are timed only before placement, in `make synth-pnr` of the
+  layout build on the final RTL. The ranging refusal, the frame number load, the tag
+  check, the map drop and both sides of the placement end are in units laid out on their
+  final RTL (see *Layout*). The full-size build was timed on the final RTL, before placement only.
 - Each map now waits, before its header, for the calendar list, a pass over the frame's
   dynamic entries and the report list, about 1,300 cycles more for a frame of about
   1,000 grants. The poll sweep of each snapshot, and with it the intake of records after
@@ -700,11 +722,15 @@ a test, a probe or by reasoning.
   8 at every N, so the tests that use them still meet such gaps and only compare them
   with the model. The demand checker of `status_demand_gaps` and the fairness runs counts
   only dynamic grants, and no woken ONU was tested with it.
-- Eight units have a finished layout of their final RTL, and all eight met: `gd_cfg`,
-  `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr`, `gd_qwin` and the wake intake (see
-  *Layout*). `gd_cal`, `gd_burst` and `gd_est` still need a layout of their final RTL.
-  The router of `gd_alloc` peaked at 20.2 GB of the machine's 23 GB, so a unit of that
-  size, such as `gd_est` or `gd_burst`, needs the machine to itself. The whole block is
+- Nine units have a finished layout of their final RTL. Eight met: `gd_cfg`,
+  `gd_alloc`, `gd_hint`, `gd_out`, `gd_rpt`, `gd_pwr`, `gd_qwin` and the wake intake.
+  `gd_burst` misses setup at the slow corner by 27.0 ps (total -679.6 ps), on paths from
+  its input ports that carry the hold buffers of the minimum port delay (see *Layout*).
+  Its fix is a constraint of the unit's input delays that includes the clock latency of
+  the driving unit, which would mean laying out every unit again. `gd_cal` and `gd_est`
+  still need a layout of their final RTL. The routers of `gd_alloc` and `gd_burst` peaked
+  at 20.2 and 20.8 GB of the machine's 23 GB, so `gd_est` needs the machine to itself,
+  and `gd_cal` has not finished its detailed routing in any run. The whole block is
   timed only before placement, where the reset net from `gd_rst_sync` is one unbuffered
   net, so its recovery checks fail by far.
 - `make gl` and `make gl-top` (`main_full` and `main_small`) passed on the netlist of the
