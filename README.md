@@ -247,12 +247,12 @@ routing with the router at 10.2 GB.
 input port of the unit. The constraints give an input port a minimum delay of 2% of the
 clock and no clock latency, while the flip-flops and macros of `gd_burst` see about
 340 ps of clock tree at the slow corner and more at the fast one. The hold repair
-therefore put chains of up to 17 buffers behind each input that reaches a register
+therefore put a chain of buffers behind each input that reaches a register
 directly (7,786 of the 7,911 hold endpoints after clock tree synthesis started at a port,
 most of them the reset removal checks), 14,882 hold buffers in all. Where such an input
 also feeds a long path, the chain sits on that path too. The worst path runs from
-`cal_grant_i[34]` through 16 hold buffers to the calendar list buffer of the burst
-assembly. In the whole block the driving units sit on the same clock tree, so most of
+`cal_grant_i[34]` through 29 hold buffers, 18 of them ahead of its first gate, to the
+calendar list buffer of the burst assembly. In the whole block the driving units sit on the same clock tree, so most of
 this padding would not be needed. It was run alone with `NUM_CORES=6` while simulations
 and builds ran on the other cores. The flow took 3,937 s, 2,487 s of them in detailed
 routing, and the router peaked at 20.8 GB. The first pass of detailed routing left
