@@ -256,7 +256,7 @@ calendar list buffer of the burst assembly. In the whole block the driving units
 this padding would not be needed. It was run alone with `NUM_CORES=6` while simulations
 and builds ran on the other cores. The flow took 3,937 s, 2,487 s of them in detailed
 routing, and the router peaked at 20.8 GB. The first pass of detailed routing left
-about 15,000 violations and the sixth none. Four earlier runs stopped in the flow, at the
+14,885 violations and the last none. Four earlier runs stopped in the flow, at the
 power grid, at detailed placement, at the hold repair's buffer limit and at the
 legalization after the hold repair, which `syn/pdn.tcl`, `syn/repair.tcl` and
 `syn/config.mk` now handle.
