@@ -29,74 +29,44 @@ gate-nomatch state_q*
 use sat
 depth 5
 
-# Give the partitions that hold the sort state to PDR alone, because SAT cannot prove
-# them and each failed SAT run takes longer than the PDR run
+# Give the sort control, the run heads, the due flags and the read register to PDR
+# alone, because SAT cannot prove the partitions that hold the sort state and takes
+# longer than PDR on the read register. Signal correspondence (scorr) first merges the
+# nets of gold and gate that induction proves equal.
 [strategy pdr]
 use sby
-engine abc pdr
-pin gd_cal_order.anchor_q
-pin gd_cal_order.any_q
-pin gd_cal_order.base_q
-pin gd_cal_order.busy_o
-pin gd_cal_order.cal_due_q.0
-pin gd_cal_order.cal_due_q.100
-pin gd_cal_order.cal_due_q.112
-pin gd_cal_order.cal_due_q.128
-pin gd_cal_order.cal_due_q.144
-pin gd_cal_order.cal_due_q.16
-pin gd_cal_order.cal_due_q.160
-pin gd_cal_order.cal_due_q.176
-pin gd_cal_order.cal_due_q.192
-pin gd_cal_order.cal_due_q.208
-pin gd_cal_order.cal_due_q.224
-pin gd_cal_order.cal_due_q.240
-pin gd_cal_order.cal_due_q.32
-pin gd_cal_order.cal_due_q.48
-pin gd_cal_order.cal_due_q.64
-pin gd_cal_order.cal_due_q.80
-pin gd_cal_order.cursor_q
-pin gd_cal_order.due_found_q
-pin gd_cal_order.fill_left_q
-pin gd_cal_order.last_onu_q
-pin gd_cal_order.left_head_q.0
-pin gd_cal_order.left_head_q.16
-pin gd_cal_order.left_head_q.17
-pin gd_cal_order.left_head_q.33
-pin gd_cal_order.left_head_q.37
-pin gd_cal_order.left_head_q.39
-pin gd_cal_order.left_head_q.45
-pin gd_cal_order.left_head_q.48
-pin gd_cal_order.left_head_q.50
-pin gd_cal_order.left_head_q.58
-pin gd_cal_order.left_q
-pin gd_cal_order.order_raddr
-pin gd_cal_order.order_read
-pin gd_cal_order.out_q
-pin gd_cal_order.pass_q
-pin gd_cal_order.place_issue
-pin gd_cal_order.place_last_q
-pin gd_cal_order.place_pos_q
-pin gd_cal_order.region_q
-pin gd_cal_order.right_head
-pin gd_cal_order.right_head_q.0
-pin gd_cal_order.right_head_q.16
-pin gd_cal_order.right_head_q.17
-pin gd_cal_order.right_head_q.33
-pin gd_cal_order.right_head_q.37
-pin gd_cal_order.right_head_q.39
-pin gd_cal_order.right_head_q.45
-pin gd_cal_order.right_head_q.48
-pin gd_cal_order.right_head_q.50
-pin gd_cal_order.right_head_q.58
-pin gd_cal_order.right_q
-pin gd_cal_order.slot_write
-pin gd_cal_order.u_slots.waddr_i
-pin gd_cal_order.u_slots.wdata_i
+engine abc scorr; pdr
+pin gd_cal_order.sort_control
+pin gd_cal_order.cal_due_q
+pin gd_cal_order.left_head_q
+pin gd_cal_order.right_head_q
+pin gd_cal_order.u_slots.g_flops.rdata_q
 
-# Merge the bit partitions of the wide buses, which saves a solver run per bit. The
-# register file stays apart, because one SAT run over all of its words takes minutes.
+# Keep the bits of each bus in one partition, which saves a solver run per bit
+[collect gd_cal_order]
+join u_slots.rdata_o
+join left_key
+join right_key
+join region_o
+join slot_raddr
+join slot_waddr
+join cal_due_q
+join left_head_q
+join right_head_q
+
+# Merge the wide buses and the small partitions of the sort control, each of which
+# holds the whole sort state, so that PDR proves that state once for all of them
 [partition gd_cal_order]
 merge cal_due_o,place_side,placed
 merge slot_wdata,slot_rdata,slot_o
 merge u_wire.*
 merge wire_side,wire_words,load_slot
+name sort_control anchor_q,any_q,base_q,busy_o,cursor_q,due_found_q,fill_left_q,last_onu_q,left_q,order_raddr,order_read,out_q,pass_q,place_issue,place_last_q,place_pos_q,region_q,right_head,right_q,slot_write,u_slots.waddr_i,u_slots.wdata_i
+
+# Prove the register file in groups of up to four words (by the last digit of the word
+# index: 0-3, 4-7 and 8-9). The SAT time of a group grows faster than its size, so
+# groups of eight took longer than groups of four, and one partition of all 128 words
+# took longer still.
+merge /u_slots\.g_flops\.mem_q\[(\d*)[0-3]\]/ /u_slots\.g_flops\.mem_q\[\1[0-3]\]/
+merge /u_slots\.g_flops\.mem_q\[(\d*)[4-7]\]/ /u_slots\.g_flops\.mem_q\[\1[4-7]\]/
+merge /u_slots\.g_flops\.mem_q\[(\d*)[89]\]/ /u_slots\.g_flops\.mem_q\[\1[89]\]/

@@ -58,7 +58,26 @@ gate-nomatch range_due
 use sby
 engine abc scorr; pdr
 
+# Keep the bits of each bus in one partition. Each partition holds both copies of the
+# placement state, so PDR then proves that state once per bus rather than once per bit.
+[collect gd_qwin_place]
+join win_plan_o
+join planned_q
+join w_q
+join spill_ok_q
+join rep_start_o
+join over_q
+join next_start_q
+join next_end_q
+join grant_end_ok_q
+join fit_q
+join end_q
+join dyn_start_o
+join due_next_q
+join due_clear_q
+
 # Merge the partitions that PDR proved at once in an earlier run, which saves the
 # start-up of a solver run for each of them
 [partition gd_qwin_place]
 merge codewords,commit_sample_q,discover_on,dyn_ready_o,evt_refused_o,first_frame_q,g_judge*,grant_parity,grant_slot,grant_wire,head_asleep,head_calendar,overhead0,plan_ready_o,plan_start_o,request_hold_q,spill_words,win_spill_o,window_len
+merge window_len_q,start_taken_q,spill_q,spill_ok_q,spill_new_q,ready_q,ranged_o,period_q,overhead_q,head_judged,head_busy_o,grant_end_ok_q,fit_q,evt_moved_o,due_clear_q,discover_due_q,windows_on_q,place_done_o,next_free,head_pop_o,grant_words_q,grant_slot_q,frames_q,frame_len_q,evt_skip_o,evt_open_o,done_q
