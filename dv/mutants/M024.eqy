@@ -65,7 +65,7 @@ name sort_control anchor_q,any_q,base_q,busy_o,cursor_q,due_found_q,fill_left_q,
 
 # Prove the register file in groups of up to four words (by the last digit of the word
 # index: 0-3, 4-7 and 8-9). The SAT time of a group grows faster than its size, so
-# groups of eight took longer than groups of four, and one partition of all 128 words
+# groups of eight were no faster than groups of four, and one partition of all 128 words
 # took longer still.
 merge /u_slots\.g_flops\.mem_q\[(\d*)[0-3]\]/ /u_slots\.g_flops\.mem_q\[\1[0-3]\]/
 merge /u_slots\.g_flops\.mem_q\[(\d*)[4-7]\]/ /u_slots\.g_flops\.mem_q\[\1[4-7]\]/

@@ -797,10 +797,15 @@ a test, a probe or by reasoning.
   `FRAME_NUM` load cover points. A `.ci/run` on two cores would not land, so CI must run
   on a machine with more cores, such as the eight on which it passed (see *Building and
   testing*), until the checks are cut further. Cuts not yet made: the coverage harness
-  for `frame_num_pending` in place of `frame_num_cycle`, mutant benches built with the
-  flags of `make test` so that their builds come from the cache (about 280 s), and
-  shorter proofs of M039, M024 and M025 (778 s of row time together in the two-core run
-  on the final RTL).
+  for `frame_num_pending` in place of `frame_num_cycle`, and mutant benches built with
+  the flags of `make test` so that their builds come from the cache (about 280 s). The
+  proofs of M024, M025 and M039 (778 s of row time together in the two-core run on the
+  final RTL) were shortened after that run by proving each bus in one partition and the
+  register file of `gd_cal_order` in groups of up to four words. Each row run alone with
+  `make mutants-run MUTANT_ARGS="--ids M024 --jobs 1"` (and so on) at nice 10, with a
+  load of 1 to 3 on the machine, took 81, 90 and 213 s of CPU time before and 45, 48 and
+  107 s after (40, 44 and 98 s of wall-clock time before, 24, 25 and 56 s after). No
+  `.ci/run` on two cores was repeated with the new proofs.
 - `power_states`, `uc4_fronthaul_short`, `record_history_window` and the 40-frame
   `uc6_reprovision` run only in `make accept`, so CI no longer runs the top-level
   command-by-state test or the randomized reprovisioning test.
