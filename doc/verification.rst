@@ -1146,7 +1146,19 @@ every partition that the two copies agree outside the count. The PDR strategy of
 script now runs signal correspondence (``scorr`` of ABC) ahead of PDR (``engine abc scorr;
 pdr``). It merges the nets of gold and gate that an induction from the initial state
 proves equal, which keeps the result sound, and PDR then proves the rest. The merged
-list of nets and the 114 partitions are unchanged.
+list of nets and the 114 partitions were unchanged by that step.
+
+M024, M025 and M039 were then cut again. Each bus keeps all its bits in one partition
+(the ``join`` lines of a ``[collect]`` section), the small partitions of the sort control
+of ``gd_cal_order`` are merged into one (``sort_control``) that PDR proves after signal
+correspondence, and the register file of ``gd_cal_order`` is proved in groups of up to
+four words. M024 went from 345 partitions to 78, M025 from 326 to 75 and M039 from 116
+to 17. Each row run alone with ``make mutants-run`` at nice 10 on a lightly loaded
+machine took 81, 90 and 213 s of CPU time before and 45, 48 and 107 s after. Groups of
+8 or 16 register-file words were slower than groups of four, and one partition for all
+128 words took 47 s with signal correspondence and did not finish in 300 s without it.
+Each row still ends with eqy's full equivalence result, and each failed when its script
+was pointed at a fault near its line that is not equivalent.
 
 The figures below were measured on the shared 8-core machine under a load of 15 to 27,
 with ``/usr/bin/time -f "%U %S"`` or the process times that eqy and SymbiYosys print. Each
