@@ -5,6 +5,14 @@ OLT ports, written in SystemVerilog. Each port serves 256 ONUs and 1,024 alloc e
 at 9.95328 or 2.48832 Gb/s, and the block builds every port's 125 us bandwidth map in
 hardware from allocation records, on one clock near 425 MHz (53,125 cycles per frame).
 
+This README describes release 1.0. On its final RTL, CI passes with one listed known
+failure (an unaligned register address is answered as its word), 19 of the 20 runs of
+`make accept` pass (`fairness_b` misses its fairness bound on one alloc by about 0.0001
+words), both builds synthesize with positive data-path slack before placement, and the
+gate-level tests pass. Nine of the eleven layout units are laid out on the final RTL.
+Eight meet timing, `gd_burst` misses setup by 27.0 ps, and `gd_cal` and `gd_est` have no
+finished layout yet (see *Known issues*).
+
 ```
  AXI4-Lite --> gd_cfg (registers, shadow tables, commit check, interrupts) ---------+
                  | port settings and commit copies (SLA, ONU, calendar)            |
@@ -122,8 +130,10 @@ target. The harness now counts that probe by its bits, and the test passed on th
 RTL afterwards. A `make ci` with five jobs on six of the eight cores, at the same time,
 gave the same failure and nothing else, and took 2,234 s in `make test`. After the
 harness fix, a `.ci/run` in a clean clone with an empty HOME on all eight cores of the
-build machine passed in 776 s on the final RTL, and only documentation commits came
-after it.
+build machine passed in 776 s on the final RTL. With the tests, the model fixes and the
+shorter proofs added since, it passed again in 809 s (models 196 s, `make test` 609 s
+with 91 runs passed and `axil_unaligned` failing as its known failure, `make mutants`
+297 s, `make formal` 107 s), and only documentation commits came after it.
 
 | Target | What it does | Time in the two-core `.ci/run` |
 |---|---|---|
@@ -336,7 +346,7 @@ the nominal period of 53,125 cycles per frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 86 runs of `make test-top` on the final RTL (all passing but `activity_wakes_short`, which failed on a harness probe and passed after its fix), and in the 20 runs of `make accept` on the final RTL (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 92 runs of `make test-top` in the eight-core `.ci/run` on the final RTL (91 passed, and `axil_unaligned` failed on register responses as its listed known failure), and in the 20 runs of `make accept` on the final RTL (0 mismatches in any map, `fairness_b` fails on fill words, not on a mismatch), and every grant record of the three allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded 200 frames | at least 8,500 cycles | 24,059 cycles smallest, 0 mismatches in 800 maps | `make accept` (`overload_long`) |
 | Allocator enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | 1.02% | `make accept` (`activity`) |
 | Burst builder enable activity, same run | at most 10% of cycles | 0.34% to 0.35% per port | `make accept` (`activity`) |
@@ -356,9 +366,9 @@ the nominal period of 53,125 cycles per frame.
 | `PWR_STATE` read while the power states of a snapshot settle | every field of the settled state | 12 of 14 reads held until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a commit. Answered at most 204 cycles after a snapshot without a commit (bound 267) and 1,163 cycles after the read at a boundary with a commit, 0 mismatches | `make test` (`pwr_state_walk`) |
 | Enable activity and table reads with 16 calendar ONUs of 4 entries (16 low-latency) on every port and 120 active dynamic allocs over the 4 ports | at most 10% of cycles, at most 4 reads | allocator 0.44%, burst builders 0.14% to 0.21% of cycles, 0.92 table reads per active dynamic alloc per frame, 0 mismatches. The active allocs sent fewer records than in `activity` (96 to 240 a port over 25 maps) | `make accept` (`activity_calendar`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level (DR-9), 4,591 with both (`two-fills`), from the boundary to the last beat | `make test` (`test-alloc`) |
-| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.2% of lines and 98.3% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 37 cover points hit, 67 holes | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 372 s in the two-core `.ci/run` on the final RTL. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), all in the one `make mutants` of the two-core `.ci/run` on the final RTL | `make mutants` |
+| Line and branch coverage of `rtl/`, each unit and the whole | at least 90% each | 99.3% of lines and 98.4% of branches of `rtl/`. Every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 38 cover points hit, 64 holes, in the eight-core `.ci/run` on the final RTL | `make coverage` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 8 of 8 proofs pass, 372 s in the two-core `.ci/run` and 107 s in the eight-core one on the final RTL. The FIFO, hint and wake intake proofs and the settings version of a cycle context are unbounded. The hint proof assumes that each port's epoch equals its map frame. The power states are bounded to 24 cycles, the record intake to 10, and non-overlap to 34 cycles of the dynamic region, which reach maps of one and two bursts | `make formal` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | Of the 38 rows, 30 killed, 6 proved equivalent with eqy and 2 waived (M006, M044), in the `make mutants` of the two-core `.ci/run` on the final RTL, and again with the shorter proofs of M024, M025 and M039 in the eight-core one | `make mutants` |
 
 The layout build after `make synth-pnr` on the final RTL of release 1.0, before
 placement, is below. The run took 21.7 minutes and at most 1.4 GB with `NUM_CORES=2` at
