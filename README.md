@@ -202,7 +202,8 @@ step failed with no via to its M4 rails. No other unit uses a macro that narrow.
 `syn/repair.tcl` raises the buffer limit of the repair steps after placement from 20% to
 60% of the instances, and gives their legalization the displacement limit of detailed
 placement, which `syn/config.mk` sets beyond any die here. A unit that repairs and
-legalizes within the defaults gets the same layout.
+legalizes within the defaults is not affected by either limit, so the layouts made
+before these were added were not run again.
 
 `make pnr-report PNR_REPORT_UNITS="<units>"` reads each finished layout and writes one
 table to `build/syn/pnr_report.md`. The final report of the flow gives only the worst
@@ -258,13 +259,15 @@ input port of the unit. The constraints give an input port a minimum delay of 2%
 clock and no clock latency, while the flip-flops and macros of `gd_burst` see about
 340 ps of clock tree at the slow corner and more at the fast one. The hold repair
 therefore put a chain of buffers behind each input that reaches a register
-directly (7,786 of the 7,911 hold endpoints after clock tree synthesis started at a port,
-most of them the reset removal checks), 14,882 hold buffers in all. Where such an input
+directly, 14,882 hold buffers in all. In a probe of the placed unit after clock tree
+synthesis, 7,786 of the 7,911 endpoints with negative hold slack had a port as their
+start, most of them the removal checks of the reset. Where such an input
 also feeds a long path, the chain sits on that path too. The worst path runs from
 `cal_grant_i[34]` through 29 hold buffers, 18 of them ahead of its first gate, to the
-calendar list buffer of the burst assembly. In the whole block the driving units sit on the same clock tree, so most of
-this padding would not be needed. It was run alone with `NUM_CORES=6` while simulations
-and builds ran on the other cores. The flow took 3,937 s, 2,487 s of them in detailed
+calendar list buffer of the burst assembly. In the whole block the driving units sit on
+the same clock tree, so most of this padding would not be needed. It was run with
+`NUM_CORES=6` and no other layout, while simulations, builds and a synthesis ran on the
+other cores. The flow took 3,937 s, 2,487 s of them in detailed
 routing, and the router peaked at 20.8 GB. The first pass of detailed routing left
 14,885 violations and the last none. Four earlier runs stopped in the flow, at the
 power grid, at detailed placement, at the hold repair's buffer limit and at the
