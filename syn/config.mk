@@ -99,6 +99,9 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {$(GD_MAX_DISPLACEMENT)}
 # in gd_est, whose first layout met setup after global routing and lost 35.5 ps in
 # detailed routing, on paths from its ports that carry hold buffers
 GD_SETUP_MARGIN_gd_est := 80
+# The same margin for gd_burst, whose first layout missed setup at the slow corner by 27.0 ps
+# on paths from its input ports that carry hold buffers
+GD_SETUP_MARGIN_gd_burst := 80
 ifneq ($(GD_SETUP_MARGIN_$(GD_UNIT)),)
 export SETUP_SLACK_MARGIN ?= $(GD_SETUP_MARGIN_$(GD_UNIT))
 endif
