@@ -522,4 +522,6 @@ The calendar grants of ONUs that sleep in the frame are left out, and the report
 and the trimming of dynamic grants for extra report slots follow *Report region* in
 *Gerygone-DBA interface specification*. A trimmed grant's ``x`` words are taken off
 history slot ``(F + k) mod 8`` of its alloc when that slot still holds frame ``F + k``.
+The trims of every frame of a cycle, frame ``F`` included, are taken off after the
+write-back of the cycle's job, which has put the frames of the cycle into the history.
 The map header carries the frame number that the port gives the frame at that snapshot.

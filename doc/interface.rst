@@ -749,6 +749,11 @@ weighted max-min fairness. The grants are grouped into one burst per ONU, packed
 frames of the cycle, and emitted frame by frame. Every step is fixed to the bit in
 *Gerygone-DBA allocation and packing*.
 
+The overcommit of a cycle and the allocs whose grants were cut at packing are counted in
+``CNT_OVERCOMMIT`` and ``CNT_SHORTENED``, with their status bits and events, once the
+cycle's allocation job and its packing have run. That is after the boundary, in a cycle
+that is not specified further, and a cycle whose job is skipped counts neither.
+
 A record is checked when it is applied. It is dropped and counted in ``CNT_BAD_TAG``
 when its entry is invalid or its generation differs from the entry's. A record of a
 port whose rate is off is dropped the same way. A beat of a type other than 0x1 or 0x2
@@ -869,7 +874,9 @@ when the frame numbers wrap. The port builds the grants of a frame before its ne
 snapshot when it keeps the timing rules. When it builds them more than a frame late,
 which needs jobs outside the timing rules (see *Cycle without a job*), a hint for the
 same entry and the frame 16 frames later may replace the frame's hint first, and the
-replaced hint is then neither used nor counted.
+replaced hint is then neither used nor counted. A rate change at a boundary that comes
+before such a late walk also discards the hints of the walk's frame, although that
+frame's snapshot came before the boundary.
 
 At the boundary at which an applied commit changes the port's rate, to off, from off or
 between 2.5G and 10G, the port discards all of its stored hints. Every hint of the port
@@ -898,7 +905,9 @@ with the new map frame ``W``. A stored hint keeps its target frame across the
 renumbering. It is used, or dropped as stale, in the map of the frame that comes ``d``
 frames after the frame of ``M``, whatever number the write gives that frame, and it is
 not used in a later frame that takes its ``target_frame`` number. Two hints for one
-entry that name the same frame in the two numberings replace each other.
+entry that name the same frame in the two numberings replace each other. A hint source
+that names frames by the written number before the boundary cycle that takes the write
+therefore has its hints dropped as late or too far, or stored for another frame.
 
 Global interrupts
 ~~~~~~~~~~~~~~~~~
@@ -952,11 +961,14 @@ commit copy when S(f) is a boundary at which a commit applies, in three steps.
    its length, frame ``f`` is the first frame of its other phase.
 
 A commit copy that makes an ONU not provisioned puts it in the awake state, not woken
-and without a pending command. A wake request for an ONU that is not provisioned at
-S(f), or whose index is at or above ``NUM_ONUS``, is dropped in step 1, counted in
-``WAKE_DROP`` and raises global event 6. A wake request accepted while its port is off
-is dropped, counted and raised the same way at acceptance. The states of a port whose
-rate is off are not settled, and its pending commands and wake requests wait.
+and without a pending command. The wake requests for an ONU that is not provisioned at
+S(f) are dropped in step 1, counted once in ``WAKE_DROP`` however many are pending, and
+raise global event 6. A wake request whose ONU index is at or above ``NUM_ONUS``, or
+that is accepted while its port is off, is dropped, counted and raised the same way at
+acceptance, once for each request. Drops of several ports are counted one a cycle, so
+``WAKE_DROP`` can rise a few cycles after the snapshot or the acceptance that dropped
+the request. The states of a port whose rate is off are not settled, and its pending
+commands and wake requests wait.
 
 ``PWR_STATE`` shows the selected ONU's state, aware phase, frames left and woken flag
 as settled at the last snapshot. An ONU that is woken therefore reads woken until the
@@ -971,7 +983,8 @@ until the settling has finished is answered when it has finished, at most
 before the snapshot cycle is answered at once with the states of the snapshot before.
 
 A woken ONU stops being woken after the first frame in which it has a calendar grant
-or a dynamic grant, and when it enters a sleep state.
+or a dynamic grant, and when it enters a sleep state. A map that is dropped at assembly
+and the maps of a cycle without a job give no grant, so they end no ONU's woken state.
 
 Allocation and calendar grants of sleeping ONUs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1175,6 +1188,10 @@ open (``L`` not 0 and the port on), so a request that waits in the queue while t
 cannot is judged at the first boundary at which they can. Each placed window is
 counted in ``CNT_WIN_OPEN``, and in ``CNT_WIN_MOVED`` as well when ``j`` differs from
 ``n``. The ranging window is the one moved when a discovery window takes its frame.
+
+The counts, status bits and events of the placement, a refusal or skip of the ranging
+head included, are made after the boundary cycle and before the next boundary, in a
+cycle that is not specified further.
 
 Regions
 ^^^^^^^

@@ -57,7 +57,10 @@ sends the marked entries of the port when a commit applies, and then a ``copy_do
 pulse, which it sends at every boundary even when nothing was copied. Every boundary gets
 exactly one pulse. The pulse of a boundary that comes while a copy of the port runs is sent
 once that copy has ended, so the pulses keep the order of the boundaries, and no two pulses
-come in consecutive cycles.
+come in consecutive cycles. The owed pulses of a port are counted in 2 bits, so a fourth
+such boundary during one copy would lose a pulse, which ``a_done_owed_room`` reports in
+simulation. Owed pulses that are still being sent when a later boundary applies a commit
+follow the copies of that commit.
 
 When a commit applies at a boundary in cycle t, ``cal_copy_start_o`` pulses in cycle
 t + 1. Once the marked entries have been sent, ``gd_cfg`` sends all 64 calendar entries
@@ -113,7 +116,9 @@ one bit per ONU of each port, set for every ONU with a used entry of the active
 calendar. It is cleared by ``cal_copy_start_o`` and rebuilt from the ``used`` bit and ONU
 of every beat of the calendar copy, and ``cal_onus_valid_o`` is low from
 ``cal_copy_start_o`` until ``cal_copy_done_o``. The set is kept in flip-flops,
-``NUM_ONUS`` per port. A ``RANGE_CMD`` write of a port is held before it starts, from
+``NUM_ONUS`` per port (1,024 for the four ports at full size), and the refusal adds a ``NUM_ONUS``-to-1
+multiplexer to the write path of ``gd_cfg_port`` and another to the window placement of
+``gd_qwin``. A ``RANGE_CMD`` write of a port is held before it starts, from
 the port's boundary cycle until its calendar copy has ended, or for two cycles when no
 commit applies, and while windows can open also until the window placement of the boundary
 has ended, so that every write is judged with a complete set and the queue of the boundary. A read of ``EQD_FIFO`` returns ``eqd_head_i`` with bit 31
@@ -223,7 +228,8 @@ when the boundary posted a job. ``gd_burst`` tells it so with ``job_open_i`` in 
 boundary cycle, and the flag waits with the snapshot event for its marker. After a
 marker that is not a boundary it runs the sweep alone. The sweep starts once ``gd_pwr``
 has settled the frame (``pwr_frame_ready_i``) and marks polls only for ONUs whose bit of
-``onu_awake_i`` is 1. It keeps the last frame ``L`` of the newest cycle for the traffic
+``onu_awake_i`` is 1, so the records behind a boundary marker wait for the settled frame
+as well. It keeps the last frame ``L`` of the newest cycle for the traffic
 update of each record, taken with the record when it enters the apply pipeline. It
 compares the map frame of each snapshot with that of the snapshot before it, and the
 next commit copy after a snapshot that does not follow on sets every active bit, as a
@@ -334,6 +340,14 @@ the next cycle. ``a_job_in_cycle`` checks this for every port. ``gd_alloc`` sees
 the boundaries for which ``gd_burst`` opened a context, so a job that is still waiting
 at a skipped boundary is caught at the next boundary that opens one.
 
+A job that started later would be allocated with the next cycle's regions and could be
+shortened at packing. When that next boundary also applies a commit that copies an SLA
+or ONU entry or keeps a used calendar entry, the block would hang until reset. The
+boundary marker of ``gd_est`` waits for the late gather, the gather waits for
+``dyn_ready_o`` of ``gd_qwin``, the placement waits for ``gd_pwr``, which waits for the
+copies, and ``gd_est`` takes its copies and answers the calendar's generation reads only
+after that marker. Jobs are served in order, so every port would stop.
+
 gd_burst
 --------
 
@@ -345,7 +359,9 @@ frames of the cycle, writes the packed entries with their frame index into the m
 RAM, and sends the history and credit write-backs on ``hist_wb_o``. At the snapshot of
 each frame of the cycle, and at the boundary snapshot once packing is done, it
 assembles that frame's map and sends it to ``gd_out``. It raises
-``port_evt_o.burst_shortened`` once for each alloc that lost words.
+``port_evt_o.burst_shortened`` once for each alloc that lost words. Before the header of a
+map, the assembly takes the frame's calendar list, makes a pass over the frame's dynamic
+entries and takes the report list, about 1,300 cycles for a frame of about 1,000 grants.
 
 The dynamic region starts ``ds(k)`` on ``dyn_start_i`` and the window grants on
 ``win_plan_i`` come from ``gd_qwin``, which marks the end of the window placement of each
@@ -362,7 +378,8 @@ pulse. The allocator starts a gather only while ``dyn_ready_o`` of ``gd_qwin`` i
 so at the top level the records of a job always come after the pulse and are not held.
 ``gd_top`` checks this with ``a_offer_after_place``, which counts the jobs that the
 allocator posts for the port and fails when a record or a last beat is offered for a job
-that was posted after the latest pulse.
+that was posted after the latest pulse. It repeats the allocator's rule for posting jobs,
+so it must change with that rule.
 When they come first, as a bench can drive them, they wait on ``grant_rec_ready_o``
 and none is lost. A placement that ends only after the next boundary, which the
 allocator's ``a_job_in_cycle`` flags, is taken by every context still waiting for
@@ -401,8 +418,11 @@ the calendar region of each frame, and ``cal_due_o``. Word ``r`` of ``cal_due_o`
 anchor of the first slot that is due in the frames ``f`` with ``f mod 16 = r``, or
 0xFFFF when none is, as *Quiet windows* counts a slot due. ``dyn_ready_o`` is low from the cycle after an applied
 boundary until the region is known, and the port's allocation job does not start while
-it is low. ``copy_busy_o`` is high from the cycle after an applied boundary until the
-copy, the generation reads and the placement have ended. ``gd_hint`` sees the alloc-ID
+it is low. The sort and placement of a copy take about 840 cycles, which the allocation
+job after an applied commit waits for, and the walk of a frame ends about 80 cycles after
+its snapshot, which every map header waits for. ``copy_busy_o`` is high from the cycle
+after an applied boundary until the copy, the generation reads and the placement have
+ended. ``gd_hint`` sees the alloc-ID
 and maximum of every used low-latency entry on ``ll_view_o``.
 
 The calendar is kept in three places, each read the way its user needs it.
@@ -471,7 +491,7 @@ a map that is later dropped at assembly, so every hint leaves the store in the w
 its own frame. A clear of the passed residue at each snapshot would also clear the hint
 for 16 frames later when a walk runs late, and a whole-store clear at a rate change
 alone would keep the hints of walked frames until the epoch wraps. The flags cost 1,024
-flops per port.
+flops and a 1,024-to-1 read multiplexer per port.
 
 Assertions check that a walk reads the word of every entry, that the port writes no
 hint and holds no flag while its rate is off, and that a hint is taken only by the walk
@@ -500,6 +520,11 @@ of the beat and ``m`` the tag of the map.
 1 to 7       The map's own list is gone. The map is dropped, and the list is left
              for the next map.
 ===========  ====================================================================
+
+The tag range is split in half, so a list up to 8 frames behind its map is told from
+one up to 7 frames ahead of it. A list 9 or more frames behind would be judged ahead
+and its map dropped. ``gd_cal`` queues at most four walk requests, and
+``a_request_room`` fails in simulation before a list falls that far behind.
 
 While a list of the map is taken, ``onu_awake_tag_i`` must equal ``m``. When it does
 not, no grant of the list is kept, and the map is dropped after the end beat of the

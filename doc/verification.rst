@@ -55,8 +55,11 @@ The window grant carries ``Wg`` words and the window field, with bit 53 set for 
 ranging grant. The ONU of a placed ranging window is ranged for the cycle. The model
 leaves it out of the cycle's gather, drops its report grant in the window's frame, and
 sets its ranging flag from the frame of the map header that carries the grant, when that
-map is assembled. The model refuses a ranging request for an ONU of the active calendar
-at its write and at the head of the queue, takes a ``FRAME_NUM`` write at the next
+map is assembled. The model assembles a map at its snapshot, and the design builds the
+header later, so a result for the ONU's previous ranging grant that arrives between the
+two would be judged by the new frame bits in the model and by the old ones in the design.
+The model refuses a ranging request for an ONU of the active calendar at its write and
+at the head of the queue, takes a ``FRAME_NUM`` write at the next
 boundary and holds it under a window of the last cycle, and stores hints by the snapshot
 count of their frame. It discards every stored hint of a port at a boundary whose commit
 changes the port's rate, also a hint accepted in that boundary cycle, and gives ``STATUS``
@@ -103,13 +106,23 @@ the writes that it issued, with the cycle of each response, and decides every cy
 boundary from the cycle lengths that it committed. At a boundary that applies a commit it
 copies the marked entries, the whole calendar and the port registers into a new version,
 with the generation of every alloc whose valid bit or alloc-ID changed. Only the refusal
-of a commit is taken from the model. Each map is then held to the version in use at the
+of a commit is taken from the model, so a refusal that the design and the model get wrong
+in the same way is not caught by this check, and ``COMMIT`` and ``CNT_REFUSED`` are read
+back against the model. Each map is then held to the version in use at the
 boundary of its cycle. Every grant must name a valid alloc of that version at its
 generation, with that version's ONU and profile, and every burst must fit the frame at
 that version's rate with its profiles. A dynamic burst must start after the version's
 calendar region, and a calendar grant must lie in its ONU's slot and match a due entry of
 the version. The check is on in every top-level test, and ``harness_selftest`` shows that it
 flags a map held to the wrong version.
+
+The harness cannot follow a ``FRAME_NUM`` write whose response handshake comes after a
+boundary, or after the lock, that followed the cycle in which the response was first
+valid. It reports such a write as an error, so the tests that aim ``FRAME_NUM`` writes at
+a boundary drive the AXI4-Lite channels without delays. The random plans of the harness
+pick a stale limit of 4 to 8 at every N, so the tests that use them still meet the demand
+gaps of *Report age* in *Gerygone-DBA allocation and packing* at N = 4 and only compare
+them with the model.
 
 The harness and the model are sized for the full build unless the C++ is compiled with
 ``GD_TB_PORTS``, ``GD_TB_ONUS`` and ``GD_TB_ALLOCS``. ``GD_TB_PROBES=0`` empties the probe
@@ -120,7 +133,11 @@ the tests are written for four ports, and a smaller build takes the first of the
 ``make test-top-pnr`` builds the harness for the layout build (1 port, 64 ONUs, 256 allocs,
 ``GD_ASAP7_MACROS`` with the macro models, no probes) and runs ``main_full`` on its RTL.
 ``main_full`` provisions every ONU and alloc entry of the build it runs on, and
-``TOP_TB_PNR_TEST`` names another test.
+``TOP_TB_PNR_TEST`` names another test. The layout build therefore runs the settings of
+the first port only (10G, N = 1, no FEC), and ``make test`` runs only ``main_full``,
+``main_small`` and ``axil_edges`` on it. Tests written for four ports or for 256 ONUs stop
+there, for example ``activity``, whose provisioning of ONU 64 is refused and which then
+stops on port 1.
 
 A window checker sees every map of every test. From each window grant (kind 3) it takes
 the window ``[w, w + Lw)`` with ``w = start - OH0`` and checks that no other grant of that
@@ -183,6 +200,9 @@ the specification gives, and ``make test-regs-header`` fails when the committed 
 differs from the tables. The ``reset_values`` test reads each of these registers after
 the first reset, on both ports of the two-port harness, and compares it with that file,
 so the design's reset values are held to the specification rather than to the header.
+The 16 global registers without a reset value in the specification are not among them.
+``axil_access`` reads ``STATUS``, ``IRQ_STATUS`` and the eight hint and wake counters
+after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
 ``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk``, which is empty in this release, and in the
@@ -223,7 +243,8 @@ status-reported alloc from the newest counted report and the dynamic grants of t
 of the last eight frames, and holds the model's demand to it. While the report is at
 most 8 frames old, it holds the words taken off the report to the dynamic grant words
 that the ONU was issued after the report's frame. It fails when an alloc shows zero
-demand while the queue in its newest report is above those words.
+demand while the queue in its newest report is above those words. It counts only
+dynamic grants, and no woken ONU was run under it.
 
 Calendar and hint tests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,6 +258,12 @@ due frames (target at most 256 words) and the share of hints sent two or more fr
 ahead, inside the horizon, that appear in their frame (target every one). A hint that a
 later one replaced, or that a commit may have made stale, is left out of the share. The
 framer checks calendar grants for overlap with every other burst as it does dynamic ones.
+
+The framer takes the size of each due low-latency entry from the model's hint store, and
+the hint checker checks sizes on its own only for the hints that it classifies. The
+checkers take the used entries and the slot order from the model's calendar. Slot order
+puts the periodic entries of a slot by ascending interval, so a fixed-interval start moves
+only at a commit, and the start variation that they measure is 0 by construction.
 
 A new hazard test is listed for ``make test-top-hazard`` until it passes.
 
@@ -254,7 +281,18 @@ wake requests in chosen cycles, holds them while ``wake_tready_o`` is low, and m
 the frames from the frame in which each request was accepted to the ONU's next grant
 (target at most 2). The probes of the parked entries also keep the first and last cycle
 in which each signal was set, and ``wake_all_parked`` times the return walk of a gather
-from them.
+from them. They do not see ``gather_start_i`` or the start of the lanes, so the test times
+the returns from the first to the last (1,279 cycles in each round in ``make test``,
+against the bound of 1,286), and the rest of the bound is worked out from the RTL.
+
+The harness compares a ``PWR_STATE`` read with the model when the read completes. A read
+whose address is accepted in the cycle before a snapshot is answered with the earlier
+state, which the model no longer holds by then, so ``pwr_state_walk`` aims its reads at
+the snapshot cycle and later, the other tests read away from snapshots, and no top-level
+test checks such a read. The ``wake`` stream may hold ``tready`` low only while its queue
+is full, and the wake intake takes one request a cycle, so the 36 wakes ahead of the edge
+wakes of ``dr1_wake_edges`` never stall it. The test prints the stalled cycles of its
+flood rounds and says when the case of edge wakes behind a full queue was not reached.
 
 ==========================  ==============================================================
 Test                        What it covers
@@ -288,10 +326,10 @@ Test                        What it covers
 ``hint_deleted_alloc``      Hints for removed, fixed-interval and dynamic allocs, a port that is off, bad types, counter and ``IRQ_GLB`` clears.
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
-``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with frame syncs every 2,000 cycles (each edge a re-lock) until 4 frames before the stored epochs wrap, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it.
+``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with frame syncs every 2,000 cycles (each edge a re-lock) until 4 frames before the stored epochs wrap, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it. No wrap was run with frames of the nominal period.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
-``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness.
+``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
@@ -323,7 +361,7 @@ Test                            What it covers
 ``ranged_onu_commit_n1``        A ranging request for a dynamic ONU is queued, and a commit gives that ONU a calendar entry before its window is placed. The request is refused at the head of the queue with its count and flag, no ranging grant is sent, and the ONU's calendar grants are delivered. N = 1.
 ``ranged_onu_commit_n4``        The same at N = 4.
 ``frame_num_cycle``             At N = 4, with calendar entries of intervals 2, 4 and 8 and windows that run into the next frame, ``FRAME_NUM`` is written after each snapshot of the cycle and in the boundary cycle. No grant falls inside a window, every low-latency grant is delivered and every map matches the model.
-``commit_parked_reads``         A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules.
+``commit_parked_reads``         A commit copy writes a parked entry of a sleeping ONU on port 0 and wakes follow. The table reads per active alloc are counted in every frame and printed, and the parks are checked against the bitmap rules. The three frames after the commit read every parked entry again, as *Active-alloc bitmap* in *Gerygone-DBA allocation and packing* states (1,001 to 1,012 entries for 32 to 40 active allocs, 25.30 to 31.50 per active alloc, against 3.33 over the other frames), so the test fails only on the other frames and on parks that differ from the bitmap rules. The ``park_return`` probe does not count this return.
 ``range_full_edges``            ``RANGE_CMD`` with 8 requests queued gets SLVERR away from the snapshots, in the boundary cycle and the cycle before it, and in the cycle of a snapshot that is not a boundary and the cycles beside it.
 ``range_full_after_boundary``   ``RANGE_CMD`` with 8 requests queued, accepted 1 to 1,000 cycles after a boundary without a commit and 30 to 3,000 cycles after one with a commit, while the window placement takes the head off the queue and after it. The test prints where the requests were refused and where taken, fails an aim that no request reached, and compares every map with the model.
 ``range_cmd_at_boundary``       ``RANGE_CMD`` written with an empty queue at N = 2 and answered in the cycle before a boundary and in the boundary cycle, twice each. The boundary at which the design sends each ranging grant is compared with the model's.
@@ -335,6 +373,24 @@ Test                            What it covers
 ``placement_end_late``          Port 0 at N = 4 with 192 dynamic allocs, the calendar of ``frame_num_cycle``, a commit at every boundary that copies every provisioned SLA, ONU and calendar entry, discovery windows of about a frame every third frame that run into the next frame and the next cycle when the first two calendar slots are not due there, and a full ranging queue, while port 1 with 800 overloaded allocs at N = 1 has its boundaries 600 cycles ahead. The test times the end of every placement of port 0 from ``dyn_ready_o`` of ``gd_qwin`` and fails unless one ends 1,000 cycles or more after its boundary, a window runs into the next cycle and a ranging window is placed. Every map is compared with the model. ``make test`` runs 6 cycles on the two-port harness.
 ``eqd_read_at_post``            At N = 1 with one ranging window a frame, ``EQD_FIFO`` reads are aimed so that a ranging result is posted one cycle before, in and one cycle after the cycle in which the read is taken, with the FIFO empty, holding one entry and holding 8. The probes of the window unit give the cycles of the post and of the pop. Every read is compared with the model, and a read that finds the FIFO empty where the model gives an entry is followed by a read that must give that entry.
 ==============================  ==============================================================
+
+The model counts a ranging request refused at the head of the queue in the boundary
+cycle, and the design during the window placement after it, so ``ranged_onu_commit_n1``
+and ``ranged_onu_commit_n4`` read the counters 10,000 cycles after the boundary. A
+``RANGE_CMD`` write answered in the boundary cycle of a commit that gives its ONU calendar
+entries is tested in the model's self-test and in ``test-cal-cfg``, not at the top level.
+In ``make test`` the hold of ``range_full_after_boundary`` ended 15 cycles after a
+boundary without a commit and 989 cycles after one with a commit, and
+``range_hold_longest`` printed a hold of 2,273 cycles. That test commits port 0 alone, so
+commits of other ports at the same boundary were not tried, and it does not show the
+longest hold.
+
+``dr13_window_wakes`` sends its wakes at random times, not aimed at the frame that a
+window runs into, so it does not show how many wakes of such a frame are served there.
+On port 0 of ``uc5_windows`` (a discovery window in every frame, N = 1) every ranging
+request is skipped, so that test ranges ONUs on the other ports only. The reads of
+``eqd_read_at_post`` have ``rready`` high, and no test holds a read at ``rready`` low
+across a post.
 
 Reprovisioning tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -355,6 +411,18 @@ Test                                What it covers
 ``boundary_profile_ctrl``           At N = 1 with a commit requested early in every frame, a ``PROFILE0`` write of the guard words and a ``PORT_CTRL`` write of the rate are each aimed at S-1, S and S+1 of the boundary, from the write latency measured away from the snapshot, with up to three attempts an aim. The model puts a write answered before S in that commit and a later one in the next, and every map is compared with it. The test prints the response cycles and fails an aim that no response reached.
 ``calendar_store_profile``          A calendar write that gives port 0 its first valid entry is answered in the boundary cycle of a commit, so that the entry is stored after the copies, and a ``PROFILE0`` write follows while the copies run. The next commit is judged with the new profile, 12 words of overhead and 9,300 payload words against the 9,720 words of a 2.5G frame, so it applies where the old profile, with 510 words of overhead, would not. ``COMMIT``, the counters and every map are compared with the model.
 ==================================  ==============================================================
+
+The model counts ``CNT_OVERCOMMIT`` and ``CNT_SHORTENED`` of a cycle at its boundary, and
+the design once the cycle's job has run, so ``calendar_store_profile`` reads the counters
+half a frame after its last boundary. ``table_write_held`` can only check that a held
+table command is answered after the earliest cycle in which the copy could end (one beat
+per marked entry and 64 calendar beats after the boundary), because the end of the copy
+is not visible at the top. A table command outside any copy took 142 cycles in that test.
+``uc6_reprovision`` provisions 24 ONUs with 3 allocs each and one calendar ONU per port,
+not full tables, so that 500 frames run in about an hour. It changes no snapshot offset,
+poll, stale or discovery register and sends no hints, so low-latency entries get their
+default size. Its demand builds up over the first frames through poll grants, and in a
+20-frame run 4 to 17 of the 26 maps of each port reached to within 1% of the frame end.
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
@@ -429,7 +497,8 @@ max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-
 and residue cases every fill member's total, and each fill class's total, must lie
 within 2% of its water-filling total, or within one word when that is more. The random
 fairness cases start from random credits, so they hold every alloc whose fair share is
-at least 4 words per job within 2% and only report the totals.
+at least 4 words per job within 2% and only report the totals. The unit benches are built
+without ``GD_ASAP7_MACROS``, and the allocator benches have no option for it.
 
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing
@@ -468,8 +537,15 @@ units*. A map that it judges dropped must come as one truncation marker with its
 the job's own checks. ``frame_tags`` tags the awake bits of two maps with the next frame,
 puts a list of an earlier frame ahead of one map's own and loses the list of another.
 It expects three maps dropped, one list dropped and every other map equal to the model.
-The held tests take lists and awake bits after later snapshots, so their late maps are
-dropped in the same way. Every assertion of the unit is checked through the whole of
+The held tests (``held_output`` holds the map stream for 7 frames and ``windows_held`` for
+14) take lists and awake bits after later snapshots, so their late maps are dropped in the
+same way, 3 and 5 maps on the small build and 3 and 9 on the full build. ``held_output``
+also fills all four cycle contexts, so that a boundary skips its cycle. The bench moves
+``onu_awake_tag_i`` when ``pwr_frame_ready_i`` rises, where ``gd_pwr`` moves it when
+ready falls, so a map that took its own list across the next snapshot would fail
+``a_late_list`` in the bench. No test of ``make test-burst`` reaches this. The bench
+leaves window grants out of its one-burst-per-ONU check, which the top-level framer makes
+with window grants in every test. Every assertion of the unit is checked through the whole of
 every test. The tag checks of ``gd_burst_tag`` hold on a dropped map and fail only on a
 map that is sent with a list or awake bits of another frame, or with a list taken after
 the next snapshot.
@@ -758,8 +834,11 @@ What the proofs leave out
   did not finish cycle 30 within 15 minutes. An earlier form of the proof ran 30 cycles
   with ABC and cycles 29 to 33 with Yices as a second proof, which took 461 s of
   processor time against 147 s for one ABC run of 34 cycles.
-* The FIFO proofs are at 4 entries. The 64-entry queue of ``gd_rpt`` is proved only to
-  the depth of its bounded proof, so no proof fills it.
+* The FIFO proofs are at 4 entries, and a PDR run of the 64-entry form was stopped
+  undecided. The 64-entry queue of ``gd_rpt`` is proved only to the depth of its bounded
+  proof, so no proof fills it.
+* ``burst`` and ``ctx`` assume that the calendar list and the awake bits carry the frame
+  tag of the map, so no proof reaches a dropped map or a list of an earlier frame.
 * ``burst`` proves the assembly of the dynamic grants, not the packer that places
   them, and not the calendar grants, the planned and extra report slots, the trims and
   shifts that the extra slots cause, the window grant, FEC sizes or cycles of 2 and 4
@@ -790,6 +869,19 @@ top-level harness build and to the benches of ``gd_burst``, ``gd_hint`` and ``gd
 every test of ``make test`` that runs those units runs the same checks, with the
 contracts of ``gd_asm_in_sva`` as assertions. The allocator and calendar benches are
 built without them.
+
+Some invariants of units that no proof covers are checked only by the assertions of the
+RTL in simulation: ``a_range_judged_alone`` of ``gd_cfg`` (no ``RANGE_CMD`` write is
+judged while a queued request waits), ``a_done_owed_room`` of ``gd_cfg`` (room in the
+count of owed ``copy_done_o`` pulses), the check of ``cal_onus_valid_i`` in ``gd_qwin``
+when the ranging head is judged, ``a_no_overflow`` of the ``gd_alloc`` job queue and
+``a_event_room`` of the ``gd_est`` snapshot event FIFO.
+
+``a_record_after_wb`` of ``gd_est`` was never seen to fire. Three scratch faults that let
+records pass the write-backs of the newest cycle's job did not make it fire in
+``late_demand``, ``record_history_window``, ``main_small`` or ``dr7_aligned_drain``, so no
+test run was shown to reach it, and it does not fail on a job whose write-backs never
+come.
 
 Results
 ~~~~~~~
@@ -904,13 +996,32 @@ of ``gd_cfg``) whose lines and branches other instances hit, so they were left o
 unit by unit and line by line, and the same holes. The tests that never counted coverage
 were not in the choice. A test that is added later and reaches new logic
 must be added to the list to count. ``frame_num_cycle`` is in it because it alone hits
-the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load.
+the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load. It is the
+only test on the list that was added after the list was chosen, so what the later tests
+reach is not counted, for example the return of every parked entry of a port that
+``commit_parked_reads`` makes.
+
+The two-port harness built with coverage stops with a segmentation fault in its first
+evaluation, in the code that Verilator generates to sample the concurrent assertions, so
+the coverage runs stay on the four-port harness. The cause was not found. The two-port
+harness without coverage stopped in the same way at a 16-byte aligned load that GCC's
+vectorizer had made of a member 8 bytes off that alignment, so the harnesses built
+without link-time optimization (the two-port harness and the mutant copies) are compiled
+with ``-fno-tree-vectorize``. Why the member is taken to be aligned was not found, and the
+coverage build was not tried with the option.
 
 A test runs on the two-port harness (``build/top-tb-two``) when its code drives ports 0
 and 1 only and it counts no coverage. The tests of the shared units' arbitration between
 more than two ports, and the tests that load every port, stay on four ports. A test moved
 there runs other stimulus from the same seed, because the harness draws for two ports
-(``dr1_wake_edges`` sent 262 records on port 1 on two ports and 298 on four).
+(``dr1_wake_edges`` sent 262 records on port 1 on two ports and 298 on four), and the two
+builds are not cycle-identical (``weight_sweep`` ran 662,491 cycles on two ports and
+662,498 on four). On the two-port harness a test does not check that ports 2 and 3 stay
+quiet, and the shared units arbitrate between two ports only. The harness refuses a port
+outside its build when a test uses that port's agents or register addresses, but it sends
+hint and wake descriptors for such a port without a check, so ``power_states``, which
+sends a wake to port 2, stays on four ports. The six mutant rows that need the top level
+run tests of the two-port harness, so no mutant row checks ports 2 and 3.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
 of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,
@@ -1085,18 +1196,27 @@ Register reads after the sweep         ``ID`` does not read its reset value, or 
                                        ``STATUS`` is not 1.
 =====================================  =====================================================
 
+Every stream input stays quiet, so an unknown that only traffic reaches is not looked for
+by ``make gl``.
+
 ``make gl-top`` builds the harness of ``make test-top-pnr`` in Verilator against the same
 netlist and macro models, and runs ``main_full`` on it (``GL_TOP_TEST`` names another
 test). Every grant of every map is compared with the model, as in the RTL runs. Verilator
 has two states and starts every flip-flop and macro word from a random value, so this run
-checks what the netlist does and ``make gl`` checks that nothing is left unknown.
+checks what the netlist does and ``make gl`` checks that nothing is left unknown. It runs
+one seed of each test, and it cannot show an unknown.
 
 Each unit that synthesis kept is verilated alone with ``--lib-create`` into a library and a
 wrapper module, and ``gd_top`` is cut from the netlist with its instances renamed to those
 wrappers. Verilator's own ``--hierarchical`` build was not used, because its last pass had
 not finished after 36 minutes. The flip-flop cells are replaced by
 ``dv/gl/gd_gl_flops.v``, since the table primitives of the library's sequential cells let
-data pass more than one flip-flop on a clock edge in Verilator. ``dv/gl/gd_gl_cells.vlt``
+data pass more than one flip-flop on a clock edge in Verilator. With the library's models
+the harness failed from the first boundary that applied a commit (``hint_tready_o`` high
+in the cycle after it, then maps not complete at their deadlines). ``gd_gl_flops.v`` is
+written from the tables of the two flip-flop cells of the netlist, so a mistake in it
+would not be found by ``make gl-top``, and ``make gl`` in Icarus uses the library's own
+models. ``dv/gl/gd_gl_cells.vlt``
 waives the timing checks of the cell models, the timescale that the netlist lacks, and the
 circular paths that the unit wrappers show in ``gd_top``. Nothing else is waived.
 
@@ -1704,9 +1824,11 @@ M052  1               0                  The assertion ``a_owed_in_order`` of ``
 The run of the six took 156 s of CPU time and 156 s of wall-clock time, baselines
 included, and ended with ``mutants: 6 passed, 0 failed``. The runner prints whole
 seconds, so the rows of ``test-out`` show 0 or 1. No row needed a new test case. The
-whole table was not run again after these rows were added. The old text of M050 also occurs
+whole table of 44 rows ran in the ``make mutants`` of the ``.ci/run`` of release 1.0 on
+the final RTL, whose result *Measured results* in the README gives. The old text of M050 also occurs
 at line 427, the skip of a map whose snapshot can no longer come, so the line number of
-M050 must follow its line.
+M050 must follow its line. The same holds for M039, whose old text is at lines 179 and 182
+of ``gd_qwin_place.sv``, and for M031 (see above).
 
 ``frame_tags`` offers lists one frame behind or ahead of their map only (``d`` of 15 and
 1 in *Frame tags* of *Gerygone-DBA units*), so no test checks where the tag range is
