@@ -343,9 +343,14 @@ a word ahead of its share in every job until its credit reached the clamp.
 Words of ``B`` that no member takes stay in the fill's capacity. Those of the
 non-assured fill reach the best-effort fill, whose capacity ``Cna - Una`` counts only
 the words granted. Those of the best-effort fill are not granted. Nothing else is
-carried from one fill to the next. The fill's grant ``g`` is in wire words, and its
-payload is ``P(g)``. A fill that is all fit sets the credit of every member to 0. Work
-items that are in no fill keep their credit.
+carried from one fill to the next. A best-effort member whose water-filling share is 0,
+because the non-assured fill is over its capacity, can therefore still get the words
+that the non-assured fill leaves. That happens only when the non-assured fill has fewer
+open members than spare words, as with one open member whose share is above about
+32,768 words, where the 16 significant bits of the level leave it a few words short.
+The fill's grant ``g`` is in wire words, and its payload is ``P(g)``. A fill that is all
+fit sets the credit of every member to 0. Work items that are in no fill keep their
+credit.
 
 Work-list order
 ~~~~~~~~~~~~~~~

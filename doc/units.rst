@@ -348,6 +348,15 @@ boundary marker of ``gd_est`` waits for the late gather, the gather waits for
 copies, and ``gd_est`` takes its copies and answers the calendar's generation reads only
 after that marker. Jobs are served in order, so every port would stop.
 
+Three more faults need a job that is late past its port's next boundary, and were found
+by reading the RTL, not by a test. After a ``FRAME_NUM`` write, the write-back of the
+older of two jobs that share a first frame number takes the newer job's epoch, so the
+alloc is polled ``N`` frames late. An overflow of the job queue of ``gd_alloc`` (8
+entries) or of the snapshot event FIFO of ``gd_est`` (4 entries) serves the wrong port
+or puts the markers of ``gd_est`` out of step, and only ``a_no_overflow`` and
+``a_event_room`` guard against it, in simulation. A sweep whose marker is taken after the
+next snapshot judges its polls against the wrong frame.
+
 gd_burst
 --------
 

@@ -189,10 +189,14 @@ The script fails on a section or table that it cannot find, on a table row, fiel
 reset note that it cannot read, on a register that is in only one of the two, and on
 every difference that ``TOP_TB_REGS_KNOWN`` in ``dv/top/test.mk`` does not list. Each
 listed difference is in the README's known issues, and the script fails when one of
-them no longer occurs. The global register table gives no reset value for 16 registers
-(``STATUS``, ``IRQ_STATUS``, ``IRQ_GLB``, ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3``
-and the eight hint and wake counters), so the script prints their reset values from the
-header and compares none of them.
+them no longer occurs. The one listed difference, ``IRQ_GLB.fields``, is the field [7:0]
+of ``IRQ_GLB`` and ``IRQ_GLB_EN``, which ``include/gd_regs.h`` does not define. The header
+gives only ``GD_IRQ_GLB_EVENTS`` and the bit of each event, because
+``scripts/gen_regs.py``, which generates it, was not changed in this release. The global
+register table gives no reset value for 16 registers (``STATUS``, ``IRQ_STATUS``,
+``IRQ_GLB``, ``TBL_SEL``, ``TBL_DATA0`` to ``TBL_DATA3`` and the eight hint and wake
+counters), so the script prints their reset values from the header, all 0, and compares
+none of them.
 
 The script also writes ``dv/top/tb_spec_resets.h`` when it is run with
 ``--write-table``. The file holds the reset value of every readable register whose reset
@@ -231,7 +235,7 @@ Test                        What it covers
 ``big_onu``                 One ONU whose allocs together exceed a frame, at N = 1 and N = 4 with FEC.
 ``overload_short``          All ports overloaded for a short run.
 ``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
-``dr3_idle_poll``           Idle allocs provisioned and traffic started later.
+``dr3_idle_poll``           Idle allocs provisioned and traffic started later. The test prints the frames from the commit to the first poll of each alloc and holds them to no limit, because the sweep visits each entry once per poll interval, so the first poll can come up to about twice the interval later (19 frames at an interval of 16 in ``make accept``). It holds the later polls, and the first grant after the traffic starts, to the interval plus two frames.
 ``truncation_markers``      ``tready`` held low across two deadlines, and the markers cover at least the two missed maps.
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
 ``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
@@ -465,9 +469,13 @@ port), ``uc4_fronthaul``, ``wake_latency_long`` (``wake_latency`` for 200 frames
 ONUs a port), ``uc6_reprovision`` (500 frames) and ``uc5_windows_long``. ``epoch_wrap``
 and the wrap round of ``hint_rate_off_store`` run on the ``EPOCH_BITS = 9`` build as
 ``accept-top-epoch_wrap`` and ``accept-top-hint_rate_off_store``. ``fairness_b`` fails on
-this release, which *Known issues* in the README lists. ``make accept`` also runs the
-four tests of ``TOP_TB_ACCEPT_CI``, which ``make test`` ran until their run time of more
-than about three minutes moved them, each at the scale and on the harness that
+this release, which *Known issues* in the README lists. In its 13-word best-effort residue
+at N = 4, one of the 240 best-effort allocs got 3 words over 64 cycles against a
+water-filling share of 4.00, 1.00 words short, which is about 0.0001 words more than the
+one-word allowance, while the class total is exact. Over 64 cycles a member's grants can
+stray from its share by its credit range of about a word plus what it was owed before.
+``make accept`` also runs the four tests of ``TOP_TB_ACCEPT_CI``, which ``make test`` ran
+until their run time of more than about three minutes moved them, each at the scale and on the harness that
 ``make test`` gave it, as ``accept-ci-NAME``. ``uc6_reprovision`` runs its 40 frames on
 the four-port harness with the macro models, beside its 500-frame run, and ``make test``
 exercises commits applied at boundaries under traffic with ``commit_boundary_writes``.
@@ -497,8 +505,11 @@ max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-
 and residue cases every fill member's total, and each fill class's total, must lie
 within 2% of its water-filling total, or within one word when that is more. The random
 fairness cases start from random credits, so they hold every alloc whose fair share is
-at least 4 words per job within 2% and only report the totals. The unit benches are built
-without ``GD_ASAP7_MACROS``, and the allocator benches have no option for it.
+at least 4 words per job within 2% and only report the totals. In ``random-15`` of the
+one-port build, one word a job went to 18 best-effort allocs whose water-filling share
+is 0, up to 7 words over 64 jobs for one of them, as *Grant* in *Gerygone-DBA
+allocation and packing* allows. The unit benches are built without ``GD_ASAP7_MACROS``,
+and the allocator benches have no option for it.
 
 ``test-burst`` drives ``gd_burst`` with grant records from the model's allocation job or
 directed ones, and compares every map beat and write-back with the model's packing
@@ -540,7 +551,8 @@ It expects three maps dropped, one list dropped and every other map equal to the
 The held tests (``held_output`` holds the map stream for 7 frames and ``windows_held`` for
 14) take lists and awake bits after later snapshots, so their late maps are dropped in the
 same way, 3 and 5 maps on the small build and 3 and 9 on the full build. ``held_output``
-also fills all four cycle contexts, so that a boundary skips its cycle. The bench moves
+also fills all four cycle contexts, so that a boundary skips its cycle. The reference
+model does not follow a skipped cycle, so no top-level test skips one. The bench moves
 ``onu_awake_tag_i`` when ``pwr_frame_ready_i`` rises, where ``gd_pwr`` moves it when
 ready falls, so a map that took its own list across the next snapshot would fail
 ``a_late_list`` in the bench. No test of ``make test-burst`` reaches this. The bench
@@ -875,7 +887,10 @@ RTL in simulation: ``a_range_judged_alone`` of ``gd_cfg`` (no ``RANGE_CMD`` writ
 judged while a queued request waits), ``a_done_owed_room`` of ``gd_cfg`` (room in the
 count of owed ``copy_done_o`` pulses), the check of ``cal_onus_valid_i`` in ``gd_qwin``
 when the ranging head is judged, ``a_no_overflow`` of the ``gd_alloc`` job queue and
-``a_event_room`` of the ``gd_est`` snapshot event FIFO.
+``a_event_room`` of the ``gd_est`` snapshot event FIFO. ``a_job_in_cycle`` of ``gd_alloc``
+flags a job that starts its gather after its port's next boundary, which *gd_alloc* in
+*Gerygone-DBA units* shows can hang the block. No test or legal stimulus is known to
+make a job start, or a window placement end, that late.
 
 ``a_record_after_wb`` of ``gd_est`` was never seen to fire. Three scratch faults that let
 records pass the write-backs of the newest cycle's job did not make it fire in
