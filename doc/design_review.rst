@@ -4,27 +4,49 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it
 and read only the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan against the requirements
-added six cases. Each finding below gives the failing case, its severity, the fix in
-the specification, and the test or run that covers it with the make target that runs
-it. A top-level test (top) and a unit testbench run in ``make test``. An acceptance run
-is in ``make accept`` as ``accept-top-NAME``, and a test that left ``make test`` for its
-run time is in ``make accept`` as ``accept-ci-NAME``, at its ``make test`` scale. A proof
+added six cases, and four reviews of the RTL followed once it ran. Each finding below
+gives the failing case, its severity or outcome, the fix, the test or run that covers it
+with the make target that runs it, and its result on release 1.0.
+
+A top-level test (top) and a unit testbench run in ``make test``. An acceptance run is in
+``make accept`` as ``accept-top-NAME``, and a test that left ``make test`` for its run
+time is in ``make accept`` as ``accept-ci-NAME``, at its ``make test`` scale. A proof
 runs in ``make formal``. The fixes of the second reading went into the specification
-before the RTL was written, so "fixed" means that the design was built with the fix
-and that its test passes.
+before the RTL was written, so "fixed" means that the design was built with the fix.
+
+Results on release 1.0
+----------------------
+
+The final RTL of release 1.0 is the RTL after the fixes of the fourth review of the RTL
+and the address alignment fix of ``gd_cfg``. The last column of each table gives the
+result of the named tests and runs on release 1.0, and the RTL they ran on.
+
+* Every test of ``make test`` (the 93 top-level runs and the unit testbenches) and the 10
+  proofs of ``make formal`` passed in a ``.ci/run`` of the final RTL.
+* The four ``accept-ci`` runs of ``make accept`` passed on the final RTL.
+* The 16 ``accept-top`` runs of ``make accept``, two of them on the ``EPOCH_BITS = 9``
+  build, were run on the RTL of the fourth review, before the alignment fix. That fix
+  changes only register accesses whose address bits 1:0 are not 0, and the proofs
+  ``aligned-full`` and ``aligned-pnr`` show that every word-aligned access is unchanged.
+  15 of the 16 passed, and ``fairness_b`` failed (see DR-9).
+
+"Passes" means that every named test passed on the RTL given, and a row names any test
+of its own that failed or was not run. *Measured results* in the README gives the figures
+of the runs, and *Known issues* the open issues.
 
 Findings
 --------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Id
      - Failing case
      - Severity
      - Fix
      - Test or run
+     - Result on release 1.0
    * - DR-1
      - A record accepted just before the snapshot waits behind read-modify-writes and is
        applied after the epoch change, so it misses the map that the rule puts it in.
@@ -34,6 +56,7 @@ Findings
        gather waits for the marker.
      - ``dr1_snapshot_rule`` for records, ``hint_snapshot_edges`` for hints at S-1, S and
        S+1, and ``dr1_wake_edges`` for wakes at S-2, S-1, S and S+1 (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - DR-2
      - Cycle boundaries from the frame number modulo N pack a frame twice when N changes
        from 1 to 4, and a counter load mid-cycle starts a new cycle over packed frames.
@@ -41,6 +64,7 @@ Findings
      - A frames-left count per port, reloaded with the N committed at each boundary. A
        counter load only renumbers.
      - ``frame_timing`` (top, ``make test``), N changed 1, 4, 2 and a frame counter load
+     - Passes in ``make test`` on the final RTL.
    * - DR-3
      - An alloc with no demand is never granted, so it can never report.
      - serious
@@ -49,6 +73,8 @@ Findings
        ``make accept`` at full length as ``accept-top-dr3_idle_poll``. The first poll
        grant after an alloc is provisioned can come up to about twice the poll interval
        later, which *Known issues* in the README lists.
+     - Passes in ``make test`` on the final RTL and in ``make accept`` on the RTL of the
+       fourth review.
    * - DR-4
      - The two-frame wake bound held only for a fixed number of wakes per frame.
      - serious
@@ -56,30 +82,36 @@ Findings
        the report region sized per frame (see case 5 of the second reading).
      - ``dr4_wake_all`` and ``wake_latency`` (top, ``make test``) and
        ``wake_latency_long`` (``make accept`` as ``accept-top-wake_latency_long``)
+     - The tests of ``make test`` pass on the final RTL. ``wake_latency_long`` passes in
+       ``make accept`` on the RTL of the fourth review.
    * - DR-5
      - A hint keyed by calendar entry is applied to the alloc that a later commit puts in
        that entry, and its grant overlaps the next slot.
      - serious
      - The hint keeps its alloc-ID and is checked against the entry at use.
      - ``dr5_hint_stale`` and ``hint_deleted_alloc`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - DR-6
      - A calendar ONU put to sleep keeps its fixed-interval grants.
      - serious
      - Frame assembly masks the due calendar grants of a sleeping ONU and keeps its
        slot reserved.
      - ``dr6_calendar_sleep`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - DR-7
      - The gather walked the live bitmap, so a queue that drains after the snapshot hid
        its alloc from a later port's job.
      - serious
      - The estimation unit only sets bits and only the gather clears them.
      - ``dr7_aligned_drain`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - DR-8
      - Five table reads per active alloc per frame.
      - serious
      - One allocation record per allocation and the active SLA fields in the est entry.
      - ``activity`` (top, ``make accept`` as ``accept-top-activity``), table reads per
        active alloc
+     - Passes in ``make accept`` on the RTL of the fourth review.
    * - DR-9
      - One rounding word per alloc regardless of weight gives weight-1 allocs 3.5% over
        their share.
@@ -87,11 +119,12 @@ Findings
      - A fractional credit per alloc carried across cycles.
      - ``dr9`` (allocator testbench, ``test-alloc-full`` in ``make test``), and
        ``fairness_a`` and ``fairness_b`` (top, ``make accept`` as
-       ``accept-top-fairness_a`` and ``accept-top-fairness_b``). ``fairness_b`` fails on
-       this release. Of 240 status-reported best-effort allocs sharing a 13-word residue
-       at N = 4, one got 3 words over 64 cycles against a water-filling share of 4.00,
-       1.00 word short where one word is allowed (by about 0.0001 words). *Known issues*
-       in the README lists it.
+       ``accept-top-fairness_a`` and ``accept-top-fairness_b``)
+     - ``dr9`` passes in ``make test`` on the final RTL, and ``fairness_a`` in ``make
+       accept`` on the RTL of the fourth review. ``fairness_b`` fails there. One of 240
+       best-effort allocs got 3 words over 64 cycles at N = 4 against a share of 4.00,
+       1.00 word short where one word is allowed (by about 0.0001 words), with 0 model
+       mismatches. See *Known issues* in the README.
    * - DR-10
      - Iterative water-filling needs a data-dependent number of passes and misses 2%
        within the deadline.
@@ -99,6 +132,7 @@ Findings
      - Level search by a 64-bin log histogram and a 64-sub-bin refine.
      - ``dr10-0`` to ``dr10-2`` (allocator testbench, ``test-alloc-full``) and the random
        fills of every allocator build (``test-alloc``), in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - DR-11
      - A low-latency alloc ahead of a fixed-interval alloc moves its start by up to
        1,800 words.
@@ -108,9 +142,9 @@ Findings
        status and interrupt, then hints of every size with mixed intervals.
        ``uc4_fronthaul_short`` and ``uc4_fronthaul`` (top, ``make accept`` as
        ``accept-ci-uc4_fronthaul_short`` and ``accept-top-uc4_fronthaul``) measure the
-       start variation, which slot order makes 0 by construction. The short run was not
-       repeated on the final RTL and passed on the RTL before the fourth review, as
-       *Known issues* in the README states.
+       start variation, which slot order makes 0 by construction.
+     - The tests of ``make test`` and ``uc4_fronthaul_short`` pass on the final RTL.
+       ``uc4_fronthaul`` passes in ``make accept`` on the RTL of the fourth review.
    * - DR-12
      - A burst cut at a frame end can need more parity words than its alloc was given.
      - minor
@@ -118,6 +152,8 @@ Findings
        the rounding of the first piece to whole codewords, which the plan's 8 missed.
      - ``dr12_fec_packed`` (top, ``make test``) and ``dr12_fec_packed_long`` (``make
        accept`` as ``accept-top-dr12_fec_packed_long``)
+     - ``dr12_fec_packed`` passes in ``make test`` on the final RTL, and
+       ``dr12_fec_packed_long`` in ``make accept`` on the RTL of the fourth review.
    * - DR-13
      - A window spilling into the next frame covered the report slot that a wake needed.
      - minor
@@ -125,36 +161,41 @@ Findings
      - ``dr13_window_wakes`` (top, ``make test``), a 1.5-frame window at N = 2 with
        sleeping ONUs woken at random times across both frames. The wakes are not aimed at
        the frame that the window runs into, which *Known issues* in the README lists.
+     - Passes in ``make test`` on the final RTL.
    * - DR-14
      - A spilling window was placed before a commit that adds a due slot in that frame.
      - minor
      - Every commit waits while a window runs into its boundary frame (reason 3), and no
        window of that cycle runs into the next one, so the wait is one cycle at most.
      - ``dr14_commit_window`` and ``rate_switch_window`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - DR-15
      - The deadline used the nominal period, and an early sync never re-locked.
      - minor
      - Measured period, re-lock on an off-period edge, 16-cycle guard.
      - ``frame_timing`` (top, ``make test``), periods 100 ppm off, missing edge, phase
        jump
+     - Passes in ``make test`` on the final RTL.
    * - DR-16
      - Hints more than eight frames ahead were dropped.
      - minor
      - A 16-frame hint store. Hints beyond it are refused and counted.
      - ``dr16_hint_horizon`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
 
 Second reading
 --------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Case
      - Failing case
      - Outcome
      - Fix
      - Test or run
+     - Result on release 1.0
    * - R2-1
      - The gather clears the active bit of an alloc whose snapshot demand is zero while a
        record after the snapshot has reported new demand, so the alloc waits for the poll
@@ -163,6 +204,7 @@ Second reading
      - The gather clears a bit only when the live demand is zero as well, and a set
        between the gather's read and its clear wins.
      - ``late_demand`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - R2-2
      - A discovery window shortened at a due slot still invites replies that land on the
        live burst after it.
@@ -171,6 +213,8 @@ Second reading
        free, and is skipped and counted when there is none.
      - ``r2_2_window_skip`` and ``uc5_windows`` (top, ``make test``) and
        ``uc5_windows_long`` (``make accept`` as ``accept-top-uc5_windows_long``)
+     - The tests of ``make test`` pass on the final RTL. ``uc5_windows_long`` passes in
+       ``make accept`` on the RTL of the fourth review.
    * - R2-3
      - A sync edge one cycle after the port started a frame on its own timing starts a
        second frame.
@@ -178,6 +222,7 @@ Second reading
      - An edge within the sync tolerance after an own-timing start realigns the frame
        count without a new frame, and an edge is missing only after the tolerance.
      - ``frame_timing`` (top, ``make test``), an edge one cycle after an own-timing start
+     - Passes in ``make test`` on the final RTL.
    * - R2-4
      - Fractional credits released all at once make a fill exceed its capacity, and the
        last burst of the cycle, with its assured words, is cut.
@@ -188,6 +233,7 @@ Second reading
      - fill sums checked against the capacity in every allocator test (``test-alloc``),
        ``big_onu`` (top), and shortening checks in the burst builder testbench
        (``test-burst``), all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - R2-5
      - A report region sized for every sleeping ONU takes assured capacity and can exceed
        a 2.5G frame.
@@ -196,6 +242,7 @@ Second reading
        needs room in a packed frame trims best-effort and then non-assured grants.
      - ``r2_5_sleepers`` (top), trims in ``report_trims`` and ``trim_every_fill``
        (``test-burst``), all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - R2-6
      - A woken calendar ONU gets a second burst in the report region in every frame,
        without end.
@@ -204,6 +251,7 @@ Second reading
        calendar grant, and it ends after its first calendar grant, so it never has two
        bursts in a frame.
      - ``r2_6_calendar_wake`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
 
 Review of the RTL
 -----------------
@@ -214,24 +262,25 @@ where the specification was at fault, then in the RTL and the reference model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Case
      - Failing case
      - Outcome
      - Fix
      - Test or run
+     - Result on release 1.0
    * - RV-1
      - A wake returned every parked entry of its port, so the next gather read every busy
        entry of every sleeping ONU and parked them again. A port with a wake at every
        boundary read about as often as before parking.
      - fixed
-     - Parked entries are linked in a list per ONU, and a gather returns only the lists of the ONUs that woke, one entry a cycle, before its lanes start.
+     - Parked entries are linked in a list per ONU, and a gather returns only the lists
+       of the ONUs that woke, one entry a cycle, before its lanes start.
      - ``activity_wakes_short`` (top, ``make test``) and ``activity_wakes`` (``make
-       accept`` as ``accept-top-activity_wakes``). In the ``.ci/run`` of release 1.0
-       ``activity_wakes_short`` failed on a probe of the harness, the placement ready
-       level held to the enable target, and it passed on the same RTL once the harness
-       counted that probe by its bits (*Building and testing* in the README).
+       accept`` as ``accept-top-activity_wakes``)
+     - ``activity_wakes_short`` passes in ``make test`` on the final RTL, and
+       ``activity_wakes`` in ``make accept`` on the RTL of the fourth review.
    * - RV-2
      - A ranging grant to ONU 255 carried the same ONU and tag as a discovery grant, so a
        framer could not tell the two apart from the descriptor.
@@ -240,12 +289,14 @@ where the specification was at fault, then in the RTL and the reference model.
        ONU.
      - ``window_kind_field`` (top, ``make test``), ranging of ONU 0 and ONU 255 beside
        discovery windows
+     - Passes in ``make test`` on the final RTL.
    * - RV-3
      - With ``REPORT`` 0 a window grant had size 0.
      - fixed
      - The window grant takes its own size from ``REPORT`` [15:8], which cannot be 0.
      - ``window_grant_words`` (top, ``make test``), ``REPORT`` [7:0] of 0 with windows,
        and a write of ``Wg`` 0 refused
+     - Passes in ``make test`` on the final RTL.
    * - RV-4
      - A ``FRAME_NUM`` write inside a cycle dropped the result of a placed ranging grant.
      - fixed
@@ -253,6 +304,7 @@ where the specification was at fault, then in the RTL and the reference model.
        grant.
      - ``ranging_frame_load`` (top, ``make test``), ``FRAME_NUM`` writes before and after
        the window's map
+     - Passes in ``make test`` on the final RTL.
    * - RV-5
      - A ranging grant gave its ONU a second burst in a frame.
      - fixed
@@ -261,21 +313,25 @@ where the specification was at fault, then in the RTL and the reference model.
        grant there either.
      - ``ranged_onu_n1`` and ``ranged_onu_n4`` (top, ``make test``), and the one-burst
        check of the framer in every top-level test
+     - Passes in ``make test`` on the final RTL.
    * - RV-6
      - At the top, N = 4, 2 of 240 best-effort allocs ended 1.47 words short of
        water-filling over 64 cycles.
      - improved, still missed
      - The fill level has 24 fraction bits, and in ranks 0 to 6 the members that a
-       rotated start puts late are served first. On the final RTL one alloc stays
-       outside, 1.00 word short where one word is allowed (see DR-9).
+       rotated start puts late are served first. One alloc stays outside, 1.00 word
+       short where one word is allowed (see DR-9).
      - ``fairness_a`` and ``fairness_b`` (top, ``make accept`` as
-       ``accept-top-fairness_a`` and ``accept-top-fairness_b``). ``fairness_b`` fails.
+       ``accept-top-fairness_a`` and ``accept-top-fairness_b``)
+     - ``fairness_a`` passes in ``make accept`` on the RTL of the fourth review, and
+       ``fairness_b`` fails there (see DR-9 and *Known issues* in the README).
    * - RV-7
      - ``PWR_STATE`` showed the state of the previous snapshot with the woken and pending
        bits of the new one during the power walk.
      - fixed
      - A read during the walk is answered when the walk has finished.
      - ``pwr_state_walk`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
 
 Second review of the RTL
 ------------------------
@@ -286,13 +342,14 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Case
      - Failing case
      - Outcome
      - Fix
      - Test or run
+     - Result on release 1.0
    * - RV-8
      - A ranged calendar ONU lost its due calendar grants, low-latency ones included, in
        the frame of its ranging window, so not every low-latency grant was delivered while
@@ -307,6 +364,7 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        ``ranged_onu_commit_n4`` (top), the rounds of ``test-cal-cfg``, and the framer's
        count of every due low-latency grant, ranged ONUs included, in every top-level
        test, all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-9
      - A ``FRAME_NUM`` write inside a cycle renumbered the frames after the boundary that
        placed the cycle's windows, so a window that ran into the next frame could cover a
@@ -318,6 +376,7 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - ``frame_num_cycle`` (top), writes in every frame position of an N = 4 cycle and in
        its boundary cycle, ``frame_timing`` and ``ranging_frame_load`` (top), and
        ``test-hint``, all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-10
      - The calendar grant lists and the awake bits paired with maps by order only, so a
        burst builder a whole frame behind its snapshots took those of the next frame.
@@ -328,6 +387,7 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        map sends anything.
      - ``frame_tags``, ``held_output`` and ``windows_held`` (``test-burst``, with every
        assertion on) and ``test-out``, both in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-11
      - A record of the newest cycle applied before that cycle's write-back, and an
        allocation job that starts after its port's next boundary, were excluded by the
@@ -336,15 +396,19 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - ``a_record_after_wb`` (no write-back of the newest job after a record of its cycle)
        in ``gd_est`` and ``a_job_in_cycle`` in ``gd_alloc``.
      - every top-level test, in ``make test`` and ``make accept`` (see RV-25)
+     - Every top-level test of ``make test`` passes on the final RTL. In ``make accept``
+       every run passes but ``fairness_b``, which fails on the fill words of one alloc
+       (see DR-9).
    * - RV-12
      - No test of ``make test`` ran the macro models, so the read timing of the macro tiles
        and the output buffer of the FIFO were simulated only outside CI.
      - fixed
-     - ``make test`` runs 16 top-level runs with the macro models.
+     - ``make test`` runs 17 top-level runs with the macro models.
      - the 12 four-port tests that count no coverage (``main_full`` and ``main_small``
        among them), and ``dr4_wake_all`` and ``uc5_windows`` again, on the full-size
-       harness built with ``GD_ASAP7_MACROS``, and ``main_full`` and ``main_small`` on the
-       harness of the layout build, all in ``make test``
+       harness built with ``GD_ASAP7_MACROS``, and ``main_full``, ``main_small`` and
+       ``axil_edges`` on the harness of the layout build, all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-13
      - Cases that the known issues named had no test: a commit copy of a parked entry
        followed by wakes, ``RANGE_CMD`` with a full queue and ``EQD_FIFO`` reads at the
@@ -353,9 +417,11 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
      - Tests added. The harness compares every bit of every ``EQD_FIFO`` read. A
        ``RANGE_CMD`` write is held until the window placement of its boundary has ended,
        so a write after the boundary finds the queue that the placement left.
-     - ``commit_parked_reads`` (reports a missed read target, which *Known issues* in
-       the README lists), ``range_full_edges``, ``range_full_after_boundary`` and
+     - ``commit_parked_reads``, ``range_full_edges``, ``range_full_after_boundary`` and
        ``eqd_read_edges`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL. ``commit_parked_reads`` prints the
+       missed read target, which *Known issues* in the README lists, and does not fail
+       on it.
    * - RV-14
      - A ``.ci/run`` needed about 130 minutes on a 2-core machine, past the 120 minutes of
        CI.
@@ -366,11 +432,11 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        benches compile their run-once code at -O0, the burst proof is one ABC run, and
        the mutant rows run on benches and two-port tests. Four top-level tests of more
        than about three minutes of processor time moved to ``make accept``.
-     - ``.ci/run`` under ``taskset -c 0,1``. The run of the release before, with every
-       cut but the moves to ``make accept``, took 6,656 s (110.9 minutes) and 10,857 s
-       of CPU time. Release 1.0 added top-level tests and moved four, and its run took
-       7,354 s (122.6 minutes) and 10,657 s of CPU time, over the 120 minutes of CI. Both
-       runs missed the CPU target. *Known issues* in the README lists the miss.
+     - ``.ci/run`` under ``taskset -c 0,1``, against 120 minutes and 10,000 s of CPU time
+     - Missed. On the RTL of the fourth review the two-core run took 7,354 s (122.6
+       minutes) and 10,657 s of CPU time. It was not run on two cores on the final RTL,
+       whose ``.ci/run`` passed on four cores in 1,518 s. *Known issues* in the README
+       lists the miss.
 
 Third review of the RTL
 -----------------------
@@ -378,18 +444,19 @@ Third review of the RTL
 A third review read the commit, the power unit, the burst packing and the window
 placement line by line against the specification, and new top-level tests reached cases
 that the known issues named. Each fault below has a test that failed on the RTL before
-the fix and passes now. Two of the disagreements were settled in the specification and
-the reference model, because the specification did not give the rule or the cycle.
+the fix. Two of the disagreements were settled in the specification and the reference
+model, because the specification did not give the rule or the cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Case
      - Failing case
      - Outcome
      - Fix
      - Test or run
+     - Result on release 1.0
    * - RV-15
      - A ``RANGE_CMD`` write whose response was first valid in the boundary cycle was
        queued in the cycle before, so the window placement of that boundary judged it and
@@ -403,6 +470,7 @@ the reference model, because the specification did not give the rule or the cycl
      - ``range_cmd_empty_boundary`` and ``range_cmd_at_boundary`` (top, ``make test``).
        A write answered one cycle before a boundary is ranged at that boundary, and one
        answered in the boundary cycle at the next.
+     - Passes in ``make test`` on the final RTL.
    * - RV-16
      - The reference model stopped the report plan of a frame at the first ONU whose slot
        did not fit, and the design planned every later ONU whose slot still fitted, so
@@ -414,6 +482,7 @@ the reference model, because the specification did not give the rule or the cycl
        The model plans the same way, and the RTL is unchanged.
      - ``report_plan_profiles`` and ``report_plan_overflow`` (top), the model's self-test
        (``test-model``) and ``test-pwr``, all in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-17
      - A ``PROFILE0`` to ``PROFILE2`` write did not mark the commit check dirty while a
        calendar write that gave its port its first valid entry waited for its store behind
@@ -424,6 +493,7 @@ the reference model, because the specification did not give the rule or the cycl
        the profile write waits for its check. ``a_profile_dirty_with_calendar`` checks it.
      - ``calendar_store_profile`` (top) and the ``profile_behind_store`` case of
        ``test-cal-cfg``, both in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-18
      - A boundary that came while the SLA or ONU copy of the last applied commit still ran
        lost its ``copy_done_o`` pulse, and ``a_done_is_pulse`` allowed a pulse in the cycle
@@ -434,14 +504,17 @@ the reference model, because the specification did not give the rule or the cycl
        pulse in boundary order. ``a_done_is_pulse`` requires a cycle without a pulse after
        every pulse.
      - the ``owed_done`` case of ``test-cal-cfg`` (``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - RV-19
      - The reference model posted a ranging result to ``EQD_FIFO`` in the cycle in which
        ``rpt`` accepted it, and the design two cycles later, so a read aimed at the post
        returned an empty FIFO in the design and the entry in the model.
      - settled in the specification
-     - *Ranging results* in *Gerygone-DBA interface specification* gives the cycle of the post (two cycles after acceptance) and the
-       read cycle of an ``EQD_FIFO`` read, and the model follows it. The RTL is unchanged.
+     - *Ranging results* in *Gerygone-DBA interface specification* gives the cycle of the
+       post (two cycles after acceptance) and the read cycle of an ``EQD_FIFO`` read, and
+       the model follows it. The RTL is unchanged.
      - ``eqd_read_at_post`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - RV-20
      - A ``FRAME_NUM`` renumbering to lower numbers left entries out of the allocation. The
        gather of the first renumbered frame cleared the active bit of an entry whose report
@@ -452,6 +525,7 @@ the reference model, because the specification did not give the rule or the cycl
        frame, and the commit copy after a snapshot whose map frame does not follow on sets
        every active bit.
      - ``frame_num_history`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
    * - RV-21
      - No top-level test reached records and reports of frames before a renumbering, the
        longest ``RANGE_CMD`` hold, ``PROFILE0`` and ``PORT_CTRL`` writes answered beside a
@@ -461,6 +535,7 @@ the reference model, because the specification did not give the rule or the cycl
      - Tests added.
      - ``frame_num_history``, ``range_hold_longest``, ``boundary_profile_ctrl`` and
        ``window_spill_bound`` (top, ``make test``)
+     - Passes in ``make test`` on the final RTL.
 
 Fourth review of the RTL
 ------------------------
@@ -468,18 +543,20 @@ Fourth review of the RTL
 A fourth review read the hint store, the frame tag checks, the write-back check of
 ``gd_est``, the hand-over of the window placement to ``gd_burst`` and the renumbering
 registers, and looked for the cause of the demand gaps of the fairness runs. Each fixed
-fault has a test that fails on the RTL before the fix. These fixes are the last RTL
-changes of release 1.0.
+fault has a test that fails on the RTL before the fix. These are the last fixes of a
+review. The address alignment fix of ``gd_cfg`` came after them and completes the RTL of
+release 1.0.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 8 22 18 16
 
    * - Case
      - Failing case
      - Outcome
      - Fix
      - Test or run
+     - Result on release 1.0
    * - RV-22
      - A stored hint stayed in the hint store after its frame. A hint whose frame had no
        calendar list because the port's rate went off before it, and a hint that had been
@@ -496,6 +573,8 @@ changes of release 1.0.
        ``hint_rate_off_store`` (top), in ``make test`` without its wrap round and in
        ``make accept`` with it on the ``EPOCH_BITS = 9`` build as
        ``accept-top-hint_rate_off_store``
+     - Passes in ``make test`` on the final RTL. The wrap round of
+       ``hint_rate_off_store`` passes in ``make accept`` on the RTL of the fourth review.
    * - RV-23
      - ``a_awake_tag`` and ``a_awake_settled`` failed on maps that the design drops as
        specified (late maps, a lost list), so the burst bench switched every assertion off
@@ -504,6 +583,7 @@ changes of release 1.0.
      - The checks judge the beats that a map keeps and the maps that it sends, and the
        bench no longer switches assertions off.
      - ``test-burst`` (``make test``), every test of both builds with every assertion on
+     - Passes in ``make test`` on the final RTL.
    * - RV-24
      - A list that a delayed calendar walk built after a commit copy or a hint replaced its
        entries was checked nowhere.
@@ -512,6 +592,8 @@ changes of release 1.0.
        reaches a map that sends its burst bits.
      - ``held_output`` (``test-burst``) with a scratch fault of the bench's awake tag,
        which fired it, and every test of ``test-burst`` (``make test``)
+     - ``test-burst`` passes in ``make test`` on the final RTL. The scratch fault is in
+       no make target and was not run on release 1.0.
    * - RV-25
      - ``a_record_after_wb`` took the end of the write-backs from ``wb_done_i``, which
        comes one or two cycles after the last write-back, and failed on a record in
@@ -521,6 +603,9 @@ changes of release 1.0.
        ``a_wb_before_done`` that none follows the pulse.
      - every top-level test, in ``make test`` and ``make accept``. No scratch fault was
        found that makes it fire, which *Known issues* in the README lists.
+     - Every top-level test of ``make test`` passes on the final RTL, and every run of
+       ``make accept`` but ``fairness_b`` (see RV-11). No test is shown to reach the
+       case that the check guards.
    * - RV-26
      - ``gd_burst`` had no input for the end of the window placement. It copied the
        regions and window grants into its newest cycle context until the next boundary and
@@ -534,6 +619,7 @@ changes of release 1.0.
        ``a_place_done_rise`` in ``gd_qwin_place`` check it.
      - ``windows_place_late`` (``test-burst``), ``placement_end_late`` and the window tests
        (top), all in ``make test``, and the ``ctx`` proof (``make formal``)
+     - Passes in ``make test`` and ``make formal`` on the final RTL.
    * - RV-27
      - A ``FRAME_NUM`` write to a locked port waited for a cycle boundary, or one cycle
        later under a window that ran into the new cycle, and no register showed it.
@@ -544,6 +630,7 @@ changes of release 1.0.
        boundary and the window spill.
      - ``frame_num_pending`` (top) and the ``frame_pending`` case of ``test-cal-cfg``,
        both in ``make test``
+     - Passes in ``make test`` on the final RTL.
    * - RV-28
      - At N = 4 a status-reported alloc granted in every cycle under overload showed zero
        demand at some boundaries, in the model and the RTL alike. When its burst of the
@@ -558,3 +645,6 @@ changes of release 1.0.
        the limit that *Report age* gives.
      - ``status_demand_gaps`` (top, ``make test``), and ``fairness_a`` and ``fairness_b``
        (``make accept`` as ``accept-top-fairness_a`` and ``accept-top-fairness_b``)
+     - ``status_demand_gaps`` passes in ``make test`` on the final RTL, and ``fairness_a``
+       in ``make accept`` on the RTL of the fourth review. ``fairness_b`` fails there
+       (see DR-9).
