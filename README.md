@@ -226,7 +226,91 @@ net is routed.
 
 ## Known issues
 
-Each line is a missing feature, a missed or unmeasured target, or a weakness found by a
-test, a probe or by reasoning, with its reason.
+Each line gives a missed or unmeasured target or a weakness that a test, a probe or reasoning found.
 
-KNOWN-ISSUES-PLACEHOLDER
+**Targets and measured figures**
+- BURST-PLACEHOLDER
+- CI2-PLACEHOLDER
+- `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles
+  against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
+- Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy
+  writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
+- After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every
+  entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
+- An entry whose live report is ahead of the map frame is read at every gather for up to 128
+  frames, until the report counts or the sweep clears it, and these reads were not measured.
+- The first poll after an alloc is provisioned can take about twice the poll interval (19 frames at
+  16 in `dr3_idle_poll`, `make accept`), because the sweep visits each entry once an interval.
+- The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
+- The return walk is timed only from its first to its last return (1,279 cycles against the bound
+  of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
+- DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
+
+**Timing and gate level**
+- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset
+  is one unbuffered net whose recovery checks fail by up to 605,894.1 ps in `make synth`.
+- Paths between units, such as the hint intake's compare of `hint_tdata_i` with the port's 64
+  calendar entries, are not timed after placement, as unit layouts take fixed port delays.
+- The unit layouts' port delays carry no clock latency of the driving unit, so hold repair pads
+  every input that reaches a register, long paths included, and adding it means a new layout of each.
+- Each macro has one timing library (TT, 25 C), used at both corners, so its pins lack corner data.
+- An unknown that only traffic reaches is not looked for at gate level, because `make gl` keeps the
+  stream inputs quiet and `make gl-top` is two-state (one seed of `main_full` and `main_small`).
+- `make gl-top` replaces the library's flip-flop models, which race in Verilator, by
+  `dv/gl/gd_gl_flops.v`, written from the two cells' tables, so a mistake in it goes unseen there.
+- The layout build runs only port 0's settings (10G, N = 1, no FEC), and only three tests on them.
+
+**Design**
+- The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware
+  must write 8, and records over four frames late can still zero demand (8 is the largest limit).
+- A member's fill credit is clamped to two words either way, so a member refused for budget in
+  several jobs in a row loses what it was owed beyond two words.
+- A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer
+  open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
+- The reason-2 commit check refuses start movements that slot order already rules out, so it is
+  stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
+- For up to 8 frames after a `FRAME_NUM` write, a record can meet the wrong history slot and a
+  report be cleared as stale early, as old and new frame numbers are compared modulo 256.
+- A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind
+  a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
+- The specification gives 16 global registers no reset value, so neither the header's (all 0) nor
+  the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
+- `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
+- By reasoning, a job that starts after its port's next boundary takes the next cycle's regions and,
+  with a commit there, hangs every port until reset (see *gd_alloc* in *Gerygone-DBA units*).
+- By reading, such a late job also allows a write-back with the wrong epoch, a job queue or event
+  FIFO overflow and a sweep of the wrong frame (see *gd_alloc* in *Gerygone-DBA units*).
+- A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one
+  for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
+- Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
+
+**Verification**
+- CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch
+  wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
+- 61 top-level tests and the six top-level mutant rows run on the two-port harness, which checks
+  neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- The two-port harness crashes in its first evaluation when built with coverage, and without it
+  needs `-fno-tree-vectorize`, and the cause of neither crash was found.
+- Coverage counts 15 of the 88 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin`
+  and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation
+  reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
+- Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, FIFOs 4 entries, `hint` with epoch = map
+  frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
+- Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts
+  lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
+- A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary
+  of a commit that gives its ONU calendar entries are tested only in unit testbenches.
+- Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from
+  the model, so an error that the design and the model share is not caught there.
+- The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a
+  result of its previous ranging grant arriving in between is judged by the new frame bits.
+- The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot,
+  nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
+- `a_record_after_wb` never fired, even under three scratch faults, and misses a job with no write-back.
+- M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs
+  `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
+- `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables,
+  and changes no snapshot offset, poll, stale or discovery register and sends no hints.
+- No test holds an `EQD_FIFO` read at `rready` low across the post of a ranging result.
+- The demand checker (`status_demand_gaps`, fairness) counts only dynamic grants and met no woken ONU.
