@@ -21,6 +21,17 @@ Every stream between units is valid/ready. A beat moves in a cycle in which both
 high, the payload is stable while valid is high and ready is low, and valid does not
 fall before the beat moves. Pulses last one cycle.
 
+Storage wrappers
+----------------
+
+Every RAM of the block sits behind ``gd_ram_1rw`` or ``gd_ram_1r1w``. *Memory macros* in
+*Gerygone-DBA implementation* says which arrays are held in macros. A RAM wrapper holds
+its read data until the next read, in its flip-flop and its macro form alike. A reader
+that takes the data in the cycle after the read can clear ``HOLD_DATA``, which saves the
+hold register. A ``gd_fifo`` held in a macro keeps a two-entry output buffer in
+flip-flops in front of its register file, so its head appears in the same cycles as that
+of the flip-flop FIFO.
+
 Frame events
 ------------
 
