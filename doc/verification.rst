@@ -318,6 +318,17 @@ Test                        What it covers
 ``report_plan_overflow``    19 ONUs of port 0 with report slots of 514 words and 3 with slots of 16 words at 2.5G and N = 1, all asleep and then woken at once, so that the report plan of the next boundary overfills the frame. The test prints the report grants after the wakes, and every map is compared with the model.
 ==========================  ==============================================================
 
+The figures of three of these tests were read from ``make test`` runs on RTL before the
+final RTL. The tests passed again on the final RTL in ``.ci/run``, whose printed figures
+were not compared with them. In each of the three rounds of ``wake_all_parked``, 1,024
+entries were returned, and the wake maps were released 6,926 to 9,945 cycles after their
+snapshot with release margins of 21,180 cycles and more, with 0 mismatches. The largest report
+region of ``r2_5_sleepers`` took 1,575 of the 9,720 words of the frame, with 0
+overcommitted jobs in 20 DBA cycles. Of the 14 reads of ``pwr_state_walk``, 12 were held
+until the walk ended, 2 of them accepted in the snapshot cycle and 5 at a boundary with a
+commit. They were answered at most 204 cycles after a snapshot without a commit (bound
+267) and 1,163 cycles after the read at a boundary with a commit, with 0 mismatches.
+
 ==========================  ==============================================================
 Test                        What it covers
 ==========================  ==============================================================
@@ -487,6 +498,26 @@ fixed-interval and low-latency allocs and their hints with ``uc5_windows``.
 ``record_history_window`` runs at half scale on the two-port harness, and ``make test``
 exercises records for the frames of the history window with ``frame_num_history``.
 
+The 16 runs of ``make accept`` other than the ``accept-ci`` runs gave the figures below
+on the RTL of the fourth review of the RTL, before the address alignment fix of
+``gd_cfg`` (see *Design review*), and were not run again on the final RTL. *What was run
+on release 1.0* in the README says why they stand for it. *Measured results* in the
+README gives the figures held to targets.
+
+==================================  ==============================================================
+Run                                 Result
+==================================  ==============================================================
+``overload_long``                   0 mismatches in 800 maps, smallest release margin 24,059 cycles.
+``activity_asleep``                 Allocator enable 1.02% and burst builder enable 0.34% to 0.35% of cycles, 0 mismatches.
+``activity_wakes``                  308 entries were parked and 360 returned by wakes while measuring, and the parked lists were read 0.09 times per active alloc per frame besides. Allocator enable 1.17% and burst builder enable 0.42% to 0.43% of cycles, wake-to-grant distance at most 2 frames over 96 wakes, 0 mismatches.
+``activity_calendar``               16 calendar ONUs of 4 entries on every port, with 16 low-latency entries, and 120 active dynamic allocs over the 4 ports. The active allocs sent fewer records than in ``activity``, 96 to 240 a port over 25 maps. 0 mismatches.
+``fairness_a`` and ``fairness_b``   Class totals exact. In the 2-word best-effort residue the worst alloc got 1 word against a share of 0.00. In the 13-word residue at N = 4, 1 of the 240 status-reported best-effort allocs got 3 words against 4.00, 1.00 words short, and ``fairness_b`` fails on it.
+``uc4_fronthaul``                   0 mismatches in 815 maps, smallest release margin 17,968 cycles. 10,062 of 10,062 hints sent 2 or more frames ahead appeared in their frame, and 12,424 more were replaced by a later hint for the same frame.
+``uc6_reprovision``                 500 frames. 509 maps on each port, 0 mismatches, 1,478 commit requests and 865 versions applied.
+``wake_latency_long``               Wakes also in the last cycle before a snapshot and in the snapshot cycle. Of 2,385 wakes, 825 were granted in the frame they named and 1,560 one frame later. 0 mismatches in 836 maps.
+``uc5_windows_long``                Windows every 1, 2, 3 and 5 frames of 3,000 to 58,000 words, with ranging requests and hints. 0 mismatches in 816 maps. Windows opened, moved and skipped: 205, 0 and 201 on port 0, 152, 50 and 0 on port 1, 118, 0 and 17 on port 2, and 51, 41 and 40 on port 3, 50 of them running into the next frame.
+==================================  ==============================================================
+
 Unit testbenches
 ----------------
 
@@ -503,7 +534,11 @@ FEC, a queue of jobs from all ports, and stalls.
 The fairness tests run 64 jobs and compare the grants with double-precision weighted
 max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share
 and residue cases every fill member's total, and each fill class's total, must lie
-within 2% of its water-filling total, or within one word when that is more. The random
+within 2% of its water-filling total, or within one word when that is more. In
+``make test`` runs on RTL before the final RTL, the worst member over 64 jobs was 2.46%
+(0.96 words) off at 0.61 words a job in DR-10, at most 0.95% and 0.72 words off at 1 to
+4 words a job, 0.37% (2.61 words) off at 11 words a job in DR-10 and 0.11% in DR-9, and
+0.99 words off in the 2-to-13-word residues. The class totals were exact. The random
 fairness cases start from random credits, so they hold every alloc whose fair share is
 at least 4 words per job within 2% and only report the totals. In ``random-15`` of the
 one-port build, one word a job went to 18 best-effort allocs whose water-filling share
@@ -905,8 +940,9 @@ The run below is the ``make formal`` of a ``.ci/run`` on two cores (``taskset -c
 beside the other checks, on the RTL before the third review of the RTL (see *Design
 review*). Every proof passed, and the target took 265 seconds. The ``ctx`` proof has
 taken the region starts and the window plan since, so its time is not that of the
-present proof. *Building and testing* and *Measured results* in the README give the
-result and time of ``make formal`` in the ``.ci/run`` of release 1.0.
+present proof. *Measured results* in the README gives the result of ``make formal`` in
+the ``.ci/run`` of release 1.0, and ``make ci`` prints the wall and CPU time of each of
+its checks, ``make formal`` among them.
 
 ==========  ======  ========
 Proof       Result  Time (s)
@@ -1078,8 +1114,10 @@ The figures below are from a ``make coverage`` after ``make test`` on the RTL be
 third review of the RTL (see *Design review*), over the 268 files of the unit benches and
 the 15 of the top-level tests of ``TOP_TB_COV``. Every unit and the whole reach the 90%
 target, no figure is listed as missed, and the target passed. The reviews since changed
-the RTL, so these are not the figures of the final RTL. *Measured results* in the README
-gives the figures of a later run.
+the RTL, so these are not the figures of the final RTL. In the ``.ci/run`` on the final
+RTL, ``make coverage`` gave 99.3% of the lines and 98.4% of the branches of ``rtl/``,
+every unit at least 98.5% of lines and 95.7% of branches, 1 line excluded, all 38 cover
+points hit and 64 holes.
 
 =========  ======  ======  =========  ========  ======  ============
 Unit       Lines   Hit     Lines (%)  Branches  Hit     Branches (%)
