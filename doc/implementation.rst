@@ -77,8 +77,9 @@ among them. Where such an input also feeds a long path, the chain sits on that p
 In the whole block the driving units sit on the same clock tree, so most of these buffers
 would not be needed there.
 
-The flow defines the slow (``WC``) and the fast (``BC``) corner and repairs setup and
-hold at both. ``WC`` is the corner of the synthesis reports.
+``syn/config.mk`` gives the flow the slow (``WC``) and the fast (``BC``) corner
+(``CORNERS``), and the flow repairs setup and hold at both. ``WC`` is the corner of the
+synthesis reports.
 
 Synthesis
 ---------
@@ -173,11 +174,13 @@ in the narrow channel between two macros found no free site within the default 5
 and 100 rows. The search goes outward from each cell, so a unit that legalizes within
 the default gets the same placement.
 
-The setup margin asks the repairs after clock tree synthesis and global routing for
-80 ps of setup slack to spare. It is set for the two units whose worst paths run from
-their input ports through the hold buffers described under *Constraints*. In a layout of
-``gd_est`` without it, setup met after global routing and detailed routing then took
-35.5 ps from such paths.
+The setup margin asks every timing repair of the flow (at floorplan, after clock tree
+synthesis and after global routing) for 80 ps of setup slack to spare. ``syn/config.mk``
+sets it per unit, in ``GD_SETUP_MARGIN_gd_est`` and ``GD_SETUP_MARGIN_gd_burst``, for the
+two units whose worst paths run from their input ports through the hold buffers described
+under *Constraints*. A layout of ``gd_est`` without it met setup after global routing,
+and detailed routing then took 35.5 ps from such paths. The first layout of
+``gd_burst``, also without it, missed setup at ``WC`` by 27.0 ps on such paths.
 
 Power grid
 ~~~~~~~~~~
@@ -216,27 +219,80 @@ were taken with other work on the machine and are only a guide. The router of
 ``gd_alloc``, ``gd_est``, ``gd_cal`` or ``gd_burst`` needs 19 GB or more, so run no other
 layout beside one of them.
 
-===============  ==============  ==========  ======================  ==================
-Unit             ``NUM_CORES``   Flow (s)    Detailed routing (s)    Router peak (GB)
-===============  ==============  ==========  ======================  ==================
-``gd_cfg``       4, 6 from       2,604       1,781                   12.1
-                 detailed
-                 routing
-``gd_alloc``     6               9,962       5,023                   20.2
-``gd_hint``      2               10,303                              3.6
-``gd_est``       6               3,922       2,198                   21.9
-``gd_cal``       6               3,408       1,596                   19.3
-``gd_pwr``       3               7,041       4,975                   6.8
-``gd_qwin``      3               1,120       732                     5.3
-``gd_burst``     6               3,937       2,487                   20.8
-``gd_rpt``       1               399                                 1.2
-``gd_out``       2               4,329                               2.2
-``gd_pwr_wake``  4
-===============  ==============  ==========  ======================  ==================
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 12 22 18
+
+   * - Unit
+     - ``NUM_CORES``
+     - Flow (s)
+     - Detailed routing (s)
+     - Router peak (GB)
+   * - ``gd_cfg``
+     - 4, 6 from detailed routing
+     - 2,604
+     - 1,781
+     - 12.1
+   * - ``gd_alloc``
+     - 6
+     - 9,962
+     - 5,023
+     - 20.2
+   * - ``gd_hint``
+     - 2
+     - 10,303
+     -
+     - 3.6
+   * - ``gd_est``
+     - 6
+     - 3,922
+     - 2,198
+     - 21.9
+   * - ``gd_cal``
+     - 6
+     - 3,408
+     - 1,596
+     - 19.3
+   * - ``gd_pwr``
+     - 3
+     - 7,041
+     - 4,975
+     - 6.8
+   * - ``gd_qwin``
+     - 3
+     - 1,120
+     - 732
+     - 5.3
+   * - ``gd_burst``, without the setup margin
+     - 6
+     - 3,937
+     - 2,487
+     - 20.8
+   * - ``gd_burst``, with the setup margin
+     - BURST-PLACEHOLDER
+     -
+     -
+     -
+   * - ``gd_rpt``
+     - 1
+     - 399
+     -
+     - 1.2
+   * - ``gd_out``
+     - 2
+     - 4,329
+     -
+     - 2.2
+   * - ``gd_pwr_wake``
+     - 4
+     -
+     -
+     -
 
 Blank cells were not recorded. The ``gd_est`` layout took the placement of a run without
 the setup margin and ran again from clock tree synthesis, and its flow time is that of the
-second part. The ``gd_burst`` figures are those of its layout without the setup margin.
+second part. The first ``gd_burst`` row is its first layout, without the setup margin, and
+the second its layout with the margin, whose figures *Layout* in the README gives.
 
 Report
 ~~~~~~
