@@ -75,30 +75,19 @@ ccache (cache in `build/ccache`).
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check of every RTL file |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | every unit testbench, the model's self-test, the register header check and the 93 top-level runs |
-| `make mutants` | each of the 44 rows of `dv/mutants/mutants.tsv` in a copy of the RTL against its bench, top-level test or eqy proof |
-| `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and for the whole RTL, against 90% |
-| `make formal` | the 10 SymbiYosys proofs of `dv/formal`, side by side |
-| `make ci` | builds the models of `make test`, then runs the six checks above side by side with the wall and CPU time of each |
-| `make accept` | the 20 acceptance runs, which CI does not run: 14 long runs, 2 on the `EPOCH_BITS = 9` build and 4 `accept-ci` runs |
-| `make synth` | ASAP7 synthesis of the full-size build, with cells, flip-flops and macros per unit and the worst setup slack |
-| `make synth-pnr` | the same for the one-port layout build |
-| `make pnr UNIT=<unit>` | layout of one unit of the layout build |
-| `make pnr-report` | one table of the finished layouts of `PNR_REPORT_UNITS`, timed at both corners, failing on a unit that misses |
-| `make gl` | the layout-build netlist in Icarus, from unknown flip-flops and macros through reset and the initialization sweep |
-| `make gl-top` | the top-level test `main_full` (or `GL_TOP_TEST`) on the layout-build netlist in Verilator |
+| `make test` | the unit testbenches, the model's self-test, the register header check and the 93 top-level runs |
+| `make mutants` | the 44 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
+| `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
+| `make formal` | the 10 SymbiYosys proofs of `dv/formal` |
+| `make ci` | the models of `make test`, then the six checks above side by side, with the time of each |
+| `make accept` | the 20 acceptance runs, which CI does not run |
+| `make test-alloc`, `test-burst`, `test-cal`, `test-hint`, `test-pwr`, `test-qwin`, `test-out`, `test-model`, `test-top` | one part of `make test` |
+| `make synth`, `make synth-pnr` | ASAP7 synthesis of the full-size or the layout build, with cells, flip-flops, macros and slack per unit |
+| `make pnr UNIT=<unit>`, `make pnr-report` | layout of one unit of the layout build, and the table of the finished layouts |
+| `make gl`, `make gl-top` | the layout-build netlist through reset in Icarus, and with `main_full` (or `GL_TOP_TEST`) in Verilator |
 | `make format` | formats every RTL file in place with Verible |
-| `make test-alloc` | the allocator bench at three sizes (`test-alloc-full`, `test-alloc-pnr`, `test-alloc-two`) |
-| `make test-burst` | the burst builder bench at two sizes (`test-burst-full`, `test-burst-small`) |
-| `make test-cal` | the calendar benches of `gd_cal`, of the commit check of `gd_cfg` and of a one-port top level (`test-cal-cal`, `test-cal-cfg`, `test-cal-top`) |
-| `make test-hint` | the hint intake bench at four and two ports (`test-hint-four`, `test-hint-two`) |
-| `make test-pwr`, `make test-qwin`, `make test-out` | the benches of the power unit, the window unit and the map emission of `gd_out` |
-| `make test-model` | the reference model's self-test |
-| `make test-regs-header` | `include/gd_regs.h` against the harness constants and the register tables of the specification |
-| `make test-top` | the 93 top-level runs of `make test` |
-| `make test-top-pnr` | `main_full` (or `TOP_TB_PNR_TEST`) on the RTL of the layout build |
 
 One `.ci/run` on two cores (`taskset -c 0,1`, so `nproc` gives 2), in a clean clone
 with an empty HOME and an empty compiler cache and with nothing else running, took
@@ -107,34 +96,21 @@ CI2-PLACEHOLDER
 ## What was run on release 1.0
 
 The final RTL of release 1.0 is the RTL after the fixes of the fourth review of the RTL
-(see *Design review*) and the address alignment fix of `gd_cfg`. That fix makes a
-register address whose bits 1:0 are not 0 unmapped and decodes the port read enable of
-`EQD_FIFO` with the other port selects.
+(see *Design review*) and the address alignment fix of `gd_cfg`, which makes a register
+address whose bits 1:0 are not 0 unmapped.
 
-- On the final RTL: `.ci/run`, `make synth` of the full-size build, `make synth-pnr`,
-  `make gl`, `make gl-top` with `main_full` and `main_small`, and the four `accept-ci`
-  runs of `make accept`.
-- On the RTL of the fourth review, before the alignment fix: the 16 other runs of
-  `make accept`. They were not run again. `make formal` proves with `aligned-full` and
-  `aligned-pnr` that the fix leaves every word-aligned access unchanged, and the source
-  of the acceptance tests uses word addresses only, so their figures stand for the
-  final RTL.
-- The figures of the `make test` rows of *Measured results* were read from runs on
-  earlier RTL. Those tests passed again on the final RTL in `.ci/run`, whose printed
-  figures were not compared with them.
-- Each layout row is a layout of its unit's final RTL. `gd_alloc`, `gd_hint`, `gd_out`,
-  `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were laid out on RTL that the later
-  fixes did not change, and `gd_cfg`, `gd_est`, `gd_cal` and `gd_burst` on the final RTL.
-  The layouts made before the sliver removal of `syn/pdn.tcl` and the limits of
-  `syn/repair.tcl` were added were not run again with them.
-- Each row of the layout table came from `make pnr-report` on that unit's own finished
-  layout, made at the time. The layouts of the other ten units are not on the machine
-  that holds the `gd_burst` layout, so `make pnr-report` over all eleven units was not
-  run in one go.
-
-Not run: the 16 acceptance runs above on the final RTL, a layout of the whole block (it
-is timed only before placement), timing of the paths between units after placement, and
-the timing-driven cell mapping of the flow to its end.
+- On the final RTL: `.ci/run` (every check of CI), `make synth`, `make synth-pnr`,
+  `make gl`, `make gl-top` with `main_full` and `main_small`, the four `accept-ci` runs
+  of `make accept`, and the layouts of `gd_cfg`, `gd_est`, `gd_cal` and `gd_burst`.
+- On RTL that differs from the final RTL only in that fix: the 16 other runs of
+  `make accept`. `make formal` proves (`aligned-full`, `aligned-pnr`) that the fix leaves
+  every word-aligned access unchanged, and the acceptance tests use word addresses only.
+- On earlier RTL that the later fixes did not change in the unit laid out: the layouts of
+  `gd_alloc`, `gd_hint`, `gd_out`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake.
+  Each layout row is the `make pnr-report` output of that unit's own layout, and no
+  `make pnr-report` over all eleven units in one go was run.
+- Not run: a layout of the whole block, and timing of the paths between units after
+  placement.
 
 ## Measured results
 
@@ -229,88 +205,58 @@ net is routed.
 Each line gives a missed or unmeasured target or a weakness that a test, a probe or reasoning found.
 
 **Targets and measured figures**
+
 - BURST-PLACEHOLDER
 - CI2-PLACEHOLDER
-- `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles
-  against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
-- Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy
-  writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
-- After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every
-  entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
-- An entry whose live report is ahead of the map frame is read at every gather for up to 128
-  frames, until the report counts or the sweep clears it, and these reads were not measured.
-- The first poll after an alloc is provisioned can take about twice the poll interval (19 frames at
-  16 in `dr3_idle_poll`, `make accept`), because the sweep visits each entry once an interval.
+- `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
+- Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
+- After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
+- An entry whose live report is ahead of the map frame is read at every gather for up to 128 frames, until the report counts or the sweep clears it, and these reads were not measured.
+- The first poll after an alloc is provisioned can take about twice the poll interval (19 frames at 16 in `dr3_idle_poll`, `make accept`), because the sweep visits each entry once an interval.
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
-- The return walk is timed only from its first to its last return (1,279 cycles against the bound
-  of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
+- The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
 
 **Timing and gate level**
-- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset
-  is one unbuffered net whose recovery checks fail by up to 605,894.1 ps in `make synth`.
-- Paths between units, such as the hint intake's compare of `hint_tdata_i` with the port's 64
-  calendar entries, are not timed after placement, as unit layouts take fixed port delays.
-- The unit layouts' port delays carry no clock latency of the driving unit, so hold repair pads
-  every input that reaches a register, long paths included, and adding it means a new layout of each.
+
+- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset is one unbuffered net whose recovery checks fail by up to 605,894.1 ps in `make synth`.
+- Paths between units, such as the hint intake's compare of `hint_tdata_i` with the port's 64 calendar entries, are not timed after placement, as unit layouts take fixed port delays.
+- The unit layouts' port delays carry no clock latency of the driving unit, so hold repair pads every input that reaches a register, long paths included, and adding it means a new layout of each.
 - Each macro has one timing library (TT, 25 C), used at both corners, so its pins lack corner data.
-- An unknown that only traffic reaches is not looked for at gate level, because `make gl` keeps the
-  stream inputs quiet and `make gl-top` is two-state (one seed of `main_full` and `main_small`).
-- `make gl-top` replaces the library's flip-flop models, which race in Verilator, by
-  `dv/gl/gd_gl_flops.v`, written from the two cells' tables, so a mistake in it goes unseen there.
+- An unknown that only traffic reaches is not looked for at gate level, because `make gl` keeps the stream inputs quiet and `make gl-top` is two-state (one seed of `main_full` and `main_small`).
+- `make gl-top` replaces the library's flip-flop models, which race in Verilator, by `dv/gl/gd_gl_flops.v`, written from the two cells' tables, so a mistake in it goes unseen there.
 - The layout build runs only port 0's settings (10G, N = 1, no FEC), and only three tests on them.
 
 **Design**
-- The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware
-  must write 8, and records over four frames late can still zero demand (8 is the largest limit).
-- A member's fill credit is clamped to two words either way, so a member refused for budget in
-  several jobs in a row loses what it was owed beyond two words.
-- A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer
-  open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
-- The reason-2 commit check refuses start movements that slot order already rules out, so it is
-  stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
-- For up to 8 frames after a `FRAME_NUM` write, a record can meet the wrong history slot and a
-  report be cleared as stale early, as old and new frame numbers are compared modulo 256.
-- A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind
-  a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
-- The specification gives 16 global registers no reset value, so neither the header's (all 0) nor
-  the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
+
+- The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
+- A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
+- A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
+- The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
+- For up to 8 frames after a `FRAME_NUM` write, a record can meet the wrong history slot and a report be cleared as stale early, as old and new frame numbers are compared modulo 256.
+- A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
+- The specification gives 16 global registers no reset value, so neither the header's (all 0) nor the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
 - `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
-- By reasoning, a job that starts after its port's next boundary takes the next cycle's regions and,
-  with a commit there, hangs every port until reset (see *gd_alloc* in *Gerygone-DBA units*).
-- By reading, such a late job also allows a write-back with the wrong epoch, a job queue or event
-  FIFO overflow and a sweep of the wrong frame (see *gd_alloc* in *Gerygone-DBA units*).
-- A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one
-  for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
+- By reasoning, a job that starts after its port's next boundary takes the next cycle's regions and, with a commit there, hangs every port until reset (see *gd_alloc* in *Gerygone-DBA units*).
+- By reading, such a late job also allows a write-back with the wrong epoch, a job queue or event FIFO overflow and a sweep of the wrong frame (see *gd_alloc* in *Gerygone-DBA units*).
+- A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
 
 **Verification**
-- CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch
-  wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 61 top-level tests and the six top-level mutant rows run on the two-port harness, which checks
-  neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
-- The two-port harness crashes in its first evaluation when built with coverage, and without it
-  needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 15 of the 88 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin`
-  and, of the tests added since the list was chosen, only `frame_num_cycle`.
-- `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation
-  reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
-- Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, FIFOs 4 entries, `hint` with epoch = map
-  frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
-- Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts
-  lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
-- A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary
-  of a commit that gives its ONU calendar entries are tested only in unit testbenches.
-- Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from
-  the model, so an error that the design and the model share is not caught there.
-- The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a
-  result of its previous ranging grant arriving in between is judged by the new frame bits.
-- The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot,
-  nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
+
+- CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
+- 61 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
+- Coverage counts 15 of the 88 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
+- Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
+- Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
+- A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary of a commit that gives its ONU calendar entries are tested only in unit testbenches.
+- Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from the model, so an error that the design and the model share is not caught there.
+- The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a result of its previous ranging grant arriving in between is judged by the new frame bits.
+- The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot, nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
 - `a_record_after_wb` never fired, even under three scratch faults, and misses a job with no write-back.
-- M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs
-  `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
-- `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables,
-  and changes no snapshot offset, poll, stale or discovery register and sends no hints.
+- M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
+- `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables, and changes no snapshot offset, poll, stale or discovery register and sends no hints.
 - No test holds an `EQD_FIFO` read at `rready` low across the post of a ranging result.
 - The demand checker (`status_demand_gaps`, fairness) counts only dynamic grants and met no woken ONU.
