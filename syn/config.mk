@@ -95,7 +95,7 @@ GD_PLACE_DENSITY_gd_cal := 0.45
 export GD_MAX_DISPLACEMENT = 2000 400
 export DETAIL_PLACEMENT_ARGS ?= -max_displacement {$(GD_MAX_DISPLACEMENT)}
 
-# Ask the repairs after clock tree synthesis and global routing for setup slack to spare
+# Ask the timing repairs (floorplan, clock tree synthesis, global routing) for setup slack to spare
 # in gd_est, whose first layout met setup after global routing and lost 35.5 ps in
 # detailed routing, on paths from its ports that carry hold buffers
 GD_SETUP_MARGIN_gd_est := 80
