@@ -319,6 +319,32 @@ def charge(account, usage):
         CPU_SECONDS[account] = CPU_SECONDS.get(account, 0.0) + usage.ru_utime + usage.ru_stime
 
 
+# Make runs going on, each with its account, its targets and its start
+RUNNING = {}
+RUNNING_LOCK = threading.Lock()
+
+# Time of the last line printed, from which the progress lines count a minute of silence
+LAST_LINE = [time.monotonic()]
+PROGRESS_SECONDS = 60
+
+
+def say(text):
+    print("mutants: " + text, flush=True)
+    LAST_LINE[0] = time.monotonic()
+
+
+# Print the rows done and the make runs going on after each minute without a line
+def progress(stop, begin, done, total):
+    while not stop.wait(5):
+        now = time.monotonic()
+        if now - LAST_LINE[0] < PROGRESS_SECONDS:
+            continue
+        with RUNNING_LOCK:
+            going = ["%s in make %s for %d s" % (account, what, now - start) for account, what, start in RUNNING.values()]
+        say("still running after %d s, %d of %d rows done%s" % (now - begin, done[0], total,
+                                                                "".join(", " + text for text in going)))
+
+
 def make(tree, args, log, deadline, build_jobs, account):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     # Share one compiler cache, hashed relative to the tree, so that a copy compiles only what its fault changed
@@ -332,18 +358,24 @@ def make(tree, args, log, deadline, build_jobs, account):
                "TOP_TB_EXTRA_FLAGS=--build-jobs %d" % build_jobs, "SIM_COVERAGE_FLAGS=", "TOP_TB_LTO="] + args
     with open(log, "a") as out:
         proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
-        # Wait with wait4, which gives the CPU time of make and of every process it waited for
-        while True:
-            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-            if pid:
-                break
-            if time.monotonic() >= deadline:
-                os.killpg(proc.pid, 9)
-                pid, status, usage = os.wait4(proc.pid, 0)
-                proc.returncode = -9
-                charge(account, usage)
-                return "timeout"
-            time.sleep(0.5)
+        with RUNNING_LOCK:
+            RUNNING[proc.pid] = (account, " ".join(args), time.monotonic())
+        try:
+            # Wait with wait4, which gives the CPU time of make and of every process it waited for
+            while True:
+                pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+                if pid:
+                    break
+                if time.monotonic() >= deadline:
+                    os.killpg(proc.pid, 9)
+                    pid, status, usage = os.wait4(proc.pid, 0)
+                    proc.returncode = -9
+                    charge(account, usage)
+                    return "timeout"
+                time.sleep(0.5)
+        finally:
+            with RUNNING_LOCK:
+                del RUNNING[proc.pid]
         proc.returncode = os.waitstatus_to_exitcode(status)
         charge(account, usage)
         return proc.returncode
@@ -426,9 +458,10 @@ class Runner:
         self.slots = slots
         self.lock = threading.Lock()
         self.cells = {}
+        self.done = [0]
 
     def note(self, text):
-        print("mutants: " + text, flush=True)
+        say(text)
 
     def once(self, key, compute):
         with self.lock:
@@ -468,6 +501,8 @@ class Runner:
             seconds = int(time.monotonic() - start)
         finally:
             self.slots.release(token)
+        with self.lock:
+            self.done[0] += 1
         self.note("%s %s after %d s, %d s CPU (%s)" % (row["id"], status, seconds, CPU_SECONDS.get(row["id"], 0),
                                                        row["target"]))
         return row["id"], status, seconds
@@ -568,14 +603,19 @@ def run(args):
     BUILD.mkdir(parents=True, exist_ok=True)
     # Build the unchanged RTL on every core unless the compile jobs are given
     runner = Runner(args.timeout, build_jobs, args.build_jobs or cores(), slots)
+    stop = threading.Event()
+    ticker = threading.Thread(target=progress, args=(stop, begin, runner.done, len(rows)), daemon=True)
+    ticker.start()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row in rows:
-            print("mutants: %s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"],
-                                                     row["operator"], row["target"]), flush=True)
+            say("%s %s:%s %s %s -> %s" % (row["id"], row["file"], row["line"], row["unit"], row["operator"],
+                                          row["target"]))
         # Start the proofs first and the top-level rows next, the rows that take longest, so
         # that the short bench rows fill the job slots at the end
         futures = {row["id"]: pool.submit(runner.row, row) for row in sorted(rows, key=start_rank)}
         results = [futures[row["id"]].result() for row in rows]
+    stop.set()
+    ticker.join()
 
     if args.target:
         for result in results:

@@ -59,6 +59,7 @@ void Report::begin(const std::string& test) {
   errors_ = 0;
   first_error_.clear();
   cycle_ = 0;
+  line_cycle_ = 0;
 }
 
 void Report::info(const char* fmt, ...) {
@@ -68,6 +69,7 @@ void Report::info(const char* fmt, ...) {
   va_end(args);
   printf("[%s @%llu] %s\n", test_.c_str(), static_cast<unsigned long long>(cycle_), text.c_str());
   fflush(stdout);
+  line_cycle_ = cycle_;
 }
 
 void Report::error(const char* fmt, ...) {
@@ -84,9 +86,11 @@ void Report::error(const char* fmt, ...) {
   if (errors_ <= kPrintedErrors) {
     printf("[%s @%llu] ERROR %s\n", test_.c_str(), static_cast<unsigned long long>(cycle_),
            text.c_str());
+    line_cycle_ = cycle_;
   } else if (errors_ == kPrintedErrors + 1) {
     printf("[%s @%llu] ERROR further errors are counted but not printed\n", test_.c_str(),
            static_cast<unsigned long long>(cycle_));
+    line_cycle_ = cycle_;
   }
   fflush(stdout);
 }
@@ -101,6 +105,7 @@ void Report::fatal(const char* fmt, ...) {
   printf("[%s @%llu] FATAL %s\n", test_.c_str(), static_cast<unsigned long long>(cycle_),
          text.c_str());
   fflush(stdout);
+  line_cycle_ = cycle_;
   throw TestFailure(text);
 }
 

@@ -27,6 +27,10 @@ constexpr uint64_t kAdvanceInterval = 4096;
 // Calendar copy time that the loopback gives the hint stream after an applied commit
 constexpr uint64_t kLoopbackCopyCycles = 80;
 
+// Silent cycles after which the harness prints a progress line of its own. Eleven frames leave
+// no line to a test that prints every ten frames, as run_frames does.
+constexpr uint64_t kProgressCycles = 11ULL * kNominalPeriod;
+
 // Registers that the loopback reads from the model
 bool loopback_register(uint16_t addr) {
   if (addr == kRegIrqGlb || addr == kRegIrqGlbEn) return true;
@@ -34,6 +38,18 @@ bool loopback_register(uint16_t addr) {
   if (addr < 0x100) return false;
   const uint16_t offset = addr & 0xFF;
   return offset == kPortCommit || offset == kPortCntRefused;
+}
+
+// Print the frames, maps and errors so far, for a test that has printed nothing for a while
+void progress_line(Env& env) {
+  std::string maps;
+  for (int p = 0; p < kPorts; ++p) {
+    maps += strf(" p%d %llu", p, static_cast<unsigned long long>(env.framer(p).stats().maps));
+  }
+  rep().info("progress: %llu frame periods simulated, port 0 frame %llu, maps%s, %llu errors so far",
+             static_cast<unsigned long long>(env.cycle() / kNominalPeriod),
+             static_cast<unsigned long long>(env.timer(0).frames()), maps.c_str(),
+             static_cast<unsigned long long>(rep().errors()));
 }
 
 }  // namespace
@@ -122,6 +138,10 @@ int Env::in_build(int port) {
 void Env::step() {
   rep().set_cycle(cycle_);
   if (cycle_ >= watchdog_) rep().fatal("watchdog expired, the test hung");
+
+  // Print progress after eleven silent frames
+  if (cycle_ >= rep().line_cycle() + kProgressCycles) progress_line(*this);
+
   Vgd_top& dut = *dut_;
   if (step_hook_) step_hook_(cycle_);
 

@@ -15,6 +15,9 @@ class Report {
   void set_cycle(uint64_t cycle) { cycle_ = cycle; }
   uint64_t cycle() const { return cycle_; }
 
+  // Cycle of the last line printed
+  uint64_t line_cycle() const { return line_cycle_; }
+
   void info(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   [[noreturn]] void fatal(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
@@ -30,6 +33,7 @@ class Report {
  private:
   std::string test_;
   uint64_t cycle_ = 0;
+  uint64_t line_cycle_ = 0;
   uint64_t errors_ = 0;
   bool muted_ = false;
   uint64_t muted_errors_ = 0;

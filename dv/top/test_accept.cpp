@@ -209,8 +209,9 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
   // Tally each checked cycle after the warm-up
   std::array<uint32_t, kPorts> residue{};
   for (int p = 0; p < kPorts; ++p) residue[p] = ports[p].residue;
+  uint64_t reported = 0;
   for (int p = 0; p < kPorts; ++p) {
-    env.framer(p).set_cycle_listener([&tally, &env, &residue, warm, cycles](int port, const CycleCheck& check) {
+    env.framer(p).set_cycle_listener([&tally, &env, &residue, &reported, warm, cycles](int port, const CycleCheck& check) {
       // Keep the credits that the last checked job wrote back, as the next job reads them
       if (tally[port].cycles >= cycles && !tally[port].closed) {
         for (const gd::GatherItem& item : check.items) {
@@ -254,9 +255,19 @@ void fairness(Env& env, const TestArgs& args, const FairPort (&ports)[kMaxPorts]
           0, static_cast<int64_t>(n) * cfg.frame_words() - overhead - static_cast<int64_t>(n - 1) * spare);
       double fill_capacity = guaranteed > capacity ? 0.0 : static_cast<double>(capacity - guaranteed);
 
-      // Non-assured fill, then best effort with the capacity that the non-assured grants left
       FairTally& t = tally[port];
       ++t.cycles;
+
+      // Print the count once every port has checked another cycle
+      uint64_t checked = cycles;
+      for (const FairTally& other : tally) checked = std::min(checked, other.cycles);
+      if (checked > reported) {
+        reported = checked;
+        rep().info("fairness: %llu of %llu DBA cycles checked on every port",
+                   static_cast<unsigned long long>(checked), static_cast<unsigned long long>(cycles));
+      }
+
+      // Non-assured fill, then best effort with the capacity that the non-assured grants left
       for (uint8_t elig = 1; elig <= 2; ++elig) {
         std::vector<double> wants;
         std::vector<double> weights;
