@@ -269,10 +269,10 @@ layout beside one of them.
      - 2,487
      - 20.8
    * - ``gd_burst``, with the setup margin
-     - BURST-PLACEHOLDER
-     -
-     -
-     -
+     - 6
+     - stopped after 9,060
+     - stopped after 7,900
+     - 20.2
    * - ``gd_rpt``
      - 1
      - 399
@@ -292,7 +292,11 @@ layout beside one of them.
 Blank cells were not recorded. The ``gd_est`` layout took the placement of a run without
 the setup margin and ran again from clock tree synthesis, and its flow time is that of the
 second part. The first ``gd_burst`` row is its first layout, without the setup margin, and
-the second its layout with the margin, whose figures *Layout* in the README gives.
+the second its layout with the margin, which was stopped in detailed routing. Its
+router took the count of violations from 13,805 after the first pass to 1 after the
+20th, then spent 33 more passes on the last one without clearing it, and single passes grew to 26 minutes.
+It was stopped in the 54th of 64 passes, so that layout has no routed figures. Allow
+about four hours for a ``gd_burst`` layout with the margin.
 
 Report
 ~~~~~~

@@ -9,8 +9,9 @@ This is release 1.0. On its final RTL, `.ci/run` passes, both builds synthesize 
 positive data-path setup slack before placement, and the gate-level runs pass. Of the
 20 acceptance runs, 19 pass and `fairness_b` misses its fairness bound on one alloc by
 about 0.0001 words. Each of the eleven layout units has a layout of its final RTL, and
-the ten other than `gd_burst` meet timing and routing.
-BURST-PLACEHOLDER
+the ten other than `gd_burst` meet timing and routing. `gd_burst` missed setup by
+27.0 ps in its one routed layout, and its second layout, with 80 ps of setup margin asked
+of the repairs, was stopped in detailed routing with one violation left.
 *What was run on release 1.0* below says which run was made on which RTL.
 
 ```
@@ -195,7 +196,7 @@ net is routed.
 | `gd_cal` | 40,676 | 11 | 34,226.5 | 23.0% | +168.6 | 0.0 | +33.3 | +590.9 | +79.2 | 0 | 0 | yes |
 | `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
-| `gd_burst` | BURST-PLACEHOLDER | | | | | | | | | | | |
+| `gd_burst` | 61,351 | 16 | 40,472.2 | 34.0% | -27.0 | -679.6 | +7.0 | +504.4 | +39.6 | 0 | 0 | no |
 | `gd_rpt` | 1,665 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.0 | +804.2 | +4.5 | 0 | 0 | yes |
 | `gd_out` | 4,999 | 0 | 1,799.2 | 34.0% | +381.3 | 0.0 | +19.9 | +694.3 | +10.0 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
@@ -206,7 +207,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 **Targets and measured figures**
 
-- BURST-PLACEHOLDER
+- `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
 - CI2-PLACEHOLDER
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
