@@ -12,6 +12,9 @@ specification decides which side is fixed.
 All testbenches are C++ on Verilator, built with ``--assert``, ``--x-initial unique`` and
 ``--x-assign unique`` and run from a random initial state, so the concurrent assertions
 of every module are on. Every test has a cycle watchdog and ends with a PASS or FAIL line.
+A top-level test that has printed nothing for 11 frame periods gets a progress line from
+the harness, with the frames simulated, the maps of each port and the errors so far, and
+the fairness runs print each DBA cycle that every port has checked.
 
 Reference model
 ---------------
@@ -1346,7 +1349,8 @@ counts as passed. CI runs ``make mutants`` beside ``make test`` once the models 
 ``make test`` are built. The runner starts the eqy proofs first and the rows of the
 top-level harness next, the rows that take longest, so that the short rows of the unit
 benches fill the job slots at the end. It prints the processor time of each row and of
-each build and run of the unchanged RTL, taken from the make runs with ``wait4``.
+each build and run of the unchanged RTL, taken from the make runs with ``wait4``. After each
+minute without a line it prints the rows done and the make runs still going.
 
 ================================  ============================================================
 Target                            What the row runs
