@@ -435,9 +435,9 @@ that failed on the earlier RTL. The others are gaps in the tests and in CI.
        the mutant rows run on benches and two-port tests. Four top-level tests of more
        than about three minutes of processor time moved to ``make accept``.
      - ``.ci/run`` under ``taskset -c 0,1``, against 120 minutes and 10,000 s of CPU time
-     - *Building and testing* in the README gives the two-core time of ``.ci/run`` on
-       the final RTL. An earlier two-core run on the RTL of the fourth review took
-       7,354 s on a loaded machine.
+     - ``.ci/run`` on two cores of an idle machine passed on the final RTL in 3,862 s
+       (64.4 minutes) and 5,697 s of CPU time. An earlier two-core run on the RTL
+       of the fourth review took 7,354 s on a loaded machine.
 
 Third review of the RTL
 -----------------------

@@ -92,7 +92,7 @@ ccache (cache in `build/ccache`).
 
 One `.ci/run` on two cores (`taskset -c 0,1`, so `nproc` gives 2), in a clean clone
 with an empty HOME and an empty compiler cache and with nothing else running, took
-CI2-PLACEHOLDER
+3,862 s (64.4 minutes) on the final RTL, with 5,697 s of CPU time: models 736 s, lint 17 s, elab 24 s, formal 217 s, test 3,113 s, mutants 3,125 s, coverage 1 s. The checks run side by side, so their times overlap.
 
 ## What was run on release 1.0
 
@@ -208,7 +208,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Targets and measured figures**
 
 - `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
-- CI2-PLACEHOLDER
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
