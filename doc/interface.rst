@@ -91,7 +91,8 @@ done. There is one clock domain and one reset, so no part of the block is reset 
 
 After reset every register holds its reset value, every table entry is invalid, every
 port is off, and every port is unlocked. A port stays unlocked, issues no frame events
-and emits no map until it sees its first ``frame_sync_i`` edge.
+and emits no map until it sees its first ``frame_sync_i`` edge. Edges of ``frame_sync_i``
+before the initialization sweep has finished are ignored.
 
 Descriptor formats
 ------------------
@@ -378,8 +379,8 @@ The map of frame n+1 is emitted after S(n+1), once its allocation and packing ar
 It is a map header, then ``grant_count`` grants in ascending ``start`` order, with
 ``gnt_tlast_o`` on the last beat (on the header when there are no grants).
 
-When the deadline D(n+1) passes before the last beat of the map was accepted, the map is
-missed. The port stops the map, sets ``STATUS.deadline_miss``, raises interrupt event 0,
+When the deadline D(n+1) passes before the last beat of the map entered the port's output
+buffer, the map is missed. The port stops the map, sets ``STATUS.deadline_miss``, raises interrupt event 0,
 adds one to ``CNT_MISS`` and owes the framer a truncation marker for it. A map whose
 header had not been sent is missed whole, and its beats are dropped when they arrive.
 Grants that were not sent are lost, and the history of their allocs keeps them as
@@ -480,7 +481,8 @@ A write's response follows its effect, so a read issued after a write response s
 written value.
 
 Registers marked *shadow* are copied into use at the port's next cycle boundary after a
-commit request. Registers marked *live* take effect at once.
+commit request. A read of a shadow register returns the value written, not the value in
+use. Registers marked *live* take effect at once.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -532,7 +534,7 @@ Port p occupies 0x0100 + 0x100 * p. Access to the block of a port at or above
 Offset   Name                   Access  Reset    Fields
 =======  =====================  ======  =======  =========================================================================
 0x00     ``PORT_CTRL``          shadow  0        [1:0] rate (0 off, 1 2.5G, 2 10G), [5:4] cycle length (0 N=1, 1 N=2, 2 N=4)
-0x04     ``COMMIT``             RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused, [7:4] last refusal reason, [31:16] commits applied
+0x04     ``COMMIT``             RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused (set by a refusal, cleared when a later commit applies), [7:4] last refusal reason, [31:16] commits applied
 0x08     ``FRAME_NUM``          live    0        [15:0] number of the current frame. A write to a locked port numbers the frame after its next cycle boundary (see *Loading the frame number*).
 0x0C     ``SNAPSHOT``           shadow  0        [15:0] snapshot offset in cycles
 0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
@@ -546,8 +548,8 @@ Offset   Name                   Access  Reset    Fields
 0x30     ``STATUS``             RW1C    0        sticky: [0] sync missing, [1] sync re-lock, [2] deadline miss, [3] overcommit, [4] burst shortened, [5] commit refused, [6] record bad tag, [7] record bad type, [8] ranging result dropped, [9] window skipped, [10] equalization delay lost, [11] ranging request refused. RO level: [16] locked, [17] ``FRAME_NUM`` write pending (see *Loading the frame number*)
 0x34     ``PERIOD``             RO      53,125   [16:0] measured period P
 0x38     ``MAP_END``            RO      0        [16:0] cycles from the snapshot to the last beat of the last completed map
-0x3C     ``MIN_MARGIN``         RC      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. Write clears to 0x1FFFF.
-0x40     ``CNT_BAD_TAG``        RC      0        records dropped for an invalid entry or old generation
+0x3C     ``MIN_MARGIN``         RC      0x1FFFF  [16:0] smallest slack at the deadline over completed maps since the last write, in cycles. The slack is taken to the deadline as it fires, after any realign or re-lock, and a map counts at its deadline. Write clears to 0x1FFFF.
+0x40     ``CNT_BAD_TAG``        RC      0        records dropped for an index out of range, an invalid entry or an old generation
 0x44     ``CNT_BAD_TYPE``       RC      0        beats of an undefined type on ``rpt``
 0x48     ``CNT_RANGING``        RC      0        ranging results dropped (no ranging grant of that ONU and frame waits for one, or the port is off)
 0x4C     ``CNT_MISS``           RC      0        maps missed at their deadline, one per map
@@ -562,7 +564,7 @@ Offset   Name                   Access  Reset    Fields
 0x70     ``CNT_EQD_LOST``       RC      0        equalization delay updates not posted because ``EQD_FIFO`` was full
 0x74     ``CNT_RANGE_REFUSED``  RC      0        ranging requests refused because their ONU holds a used entry of the active calendar, at the write or at the head of the queue
 0x80     ``PWR_CMD``            WO      none     [7:0] ONU, [9:8] state (0 awake, 1 doze, 2 cyclic sleep, 3 watchful sleep). An ONU at or above ``NUM_ONUS`` gets SLVERR.
-0x84     ``PWR_STATE``          RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). A read waits while the port settles a snapshot.
+0x84     ``PWR_STATE``          RW      0        write [7:0] selects an ONU. Read [7:0] the ONU, [9:8] its state, [10] aware phase, [11] woken, [12] command pending, [31:16] frames left in its phase including the last settled frame (0 when awake). With an ONU at or above ``NUM_ONUS`` selected, [7:0] reads back the ONU and the other fields are undefined. A read waits while the port settles a snapshot.
 0x88     ``RANGE_CMD``          WO      none     [7:0] ONU to range. Queued for a ranging window. An ONU at or above ``NUM_ONUS``, an ONU that holds a used entry of the active calendar, or a full queue of 8 gets SLVERR (see *Windows due*).
 0x8C     ``EQD_FIFO``           RO      none     [31] valid, [27:20] ONU, [19:0] new equalization delay in words. A read of a valid entry pops it. With [31] clear the other bits read 0. Holds 8 entries.
 =======  =====================  ======  =======  =========================================================================
@@ -660,8 +662,9 @@ Commit
 
 A write of 1 to ``COMMIT`` bit 0 sets the port's commit pending bit. The commit is
 applied at the first cycle boundary of the port that comes strictly after the cycle in
-which the write response is first valid. A request made while a commit is pending is
-merged with it.
+which the write response is first valid. A request is pending from the cycle after the
+one in which its write response is first valid. A request made while a commit is pending
+is merged with it.
 
 At the boundary the port checks the shadow state. If the check passes, the shadow port
 registers are copied into use in the boundary cycle, and then every marked SLA and ONU
@@ -677,6 +680,9 @@ Code  Refusal reason
 2     A fixed-interval alloc's start could move by more than 256 words
 3     A window of the port runs into the first frame of the new cycle
 ====  ==========================================================================
+
+Reason 1 is not judged when the new rate is off. When reasons 1 and 2 both hold, the
+reason is 1.
 
 A commit meets reason 3 before the check of reasons 1 and 2. It is not refused but
 held: it stays pending, ``COMMIT`` [7:4] reads 3 until the next hold or refusal while [1] keeps its value, and it is
@@ -722,7 +728,7 @@ Commit pending while a window runs into the next cycle      Held at that boundar
 ``RANGE_CMD`` write with 8 queued, after a boundary         Held until the window placement has ended, then judged with the queue that the placement left.
 Commit gives a queued ranging ONU calendar entries          Refused at the head of the queue at the first boundary with that calendar, counted in ``CNT_RANGE_REFUSED``.
 Two ranging results for one ranging grant                   The first one is applied, the second is dropped and counted.
-``PWR_STATE`` read accepted in the cycle before a snapshot  Answered at once with the state settled at the snapshot before.
+``PWR_STATE`` read accepted in the cycle before a snapshot  Answered within 4 cycles with the state settled at the snapshot before.
 ``PWR_STATE`` read accepted while its snapshot settles      Answered when the settling has finished, every field of that snapshot and [12] as pending at the answer.
 ``PWR_CMD`` written while settling, then ``PWR_STATE``      The read shows the command pending. The settling does not clear it.
 Post in the read cycle of an ``EQD_FIFO`` read              The read returns and pops the old head. The post is lost when 8 entries were held before the read.
@@ -751,11 +757,12 @@ frames of the cycle, and emitted frame by frame. Every step is fixed to the bit 
 
 The overcommit of a cycle and the allocs whose grants were cut at packing are counted in
 ``CNT_OVERCOMMIT`` and ``CNT_SHORTENED``, with their status bits and events, once the
-cycle's allocation job and its packing have run. That is after the boundary, in a cycle
-that is not specified further, and a cycle whose job is skipped counts neither.
+cycle's allocation job and its packing have run. That is after the boundary and before
+the next snapshot of the port, and a cycle whose job is skipped counts neither.
 
 A record is checked when it is applied. It is dropped and counted in ``CNT_BAD_TAG``
-when its entry is invalid or its generation differs from the entry's. A record of a
+when its alloc index is at or above ``NUM_ALLOCS``, its entry is invalid or its generation
+differs from the entry's. A record of a
 port whose rate is off is dropped the same way. A beat of a type other than 0x1 or 0x2
 on ``rpt`` is dropped and counted in ``CNT_BAD_TYPE``. A ranging result is passed to the
 window unit of its port, which applies it or drops and counts it as *Quiet windows*
@@ -938,7 +945,8 @@ watchful sleep   ``sleep_frames``  1
 ===============  ================  ================
 
 A length of 0 counts as 1. The length of a phase is taken from the active entry when
-the phase starts. An ONU that is not provisioned is awake and has no pending command.
+the phase starts. An ONU that is not provisioned is awake. A command for it is pending
+until the snapshot that drops it, the next boundary for a sleep command.
 
 A power command is written to ``PWR_CMD``. The port keeps one pending command per ONU,
 and a later command for the ONU replaces it. A command is pending at the snapshot S(f)
@@ -967,7 +975,8 @@ raise global event 6. A wake request whose ONU index is at or above ``NUM_ONUS``
 that is accepted while its port is off, is dropped, counted and raised the same way at
 acceptance, once for each request. Drops of several ports are counted one a cycle, so
 ``WAKE_DROP`` can rise a few cycles after the snapshot or the acceptance that dropped
-the request. The states of a port whose rate is off are not settled, and its pending
+the request. A drop at a snapshot is counted before the next snapshot of the port.
+The states of a port whose rate is off are not settled, and its pending
 commands and wake requests wait.
 
 ``PWR_STATE`` shows the selected ONU's state, aware phase, frames left and woken flag
@@ -979,8 +988,11 @@ the snapshot changes, one ONU a cycle. The visits start 3 cycles after the snaps
 and at a boundary once the commit copy of the port has ended and the calendar region
 of the new cycle is known. A read whose address is accepted from the snapshot cycle
 until the settling has finished is answered when it has finished, at most
-``NUM_ONUS + 8`` cycles (264 at full size) after the visits start. A read accepted
-before the snapshot cycle is answered at once with the states of the snapshot before.
+``NUM_ONUS + 8`` cycles (264 at full size) after the visits start. A read accepted outside
+a settling is answered within 4 cycles, and one accepted before the snapshot cycle gets
+the states of the snapshot before. A port whose rate is off settles no state, but it
+holds reads in the same way from each snapshot until its walk, which visits no ONU, has
+ended.
 
 A woken ONU stops being woken after the first frame in which it has a calendar grant
 or a dynamic grant, and when it enters a sleep state. A map that is dropped at assembly
@@ -1090,10 +1102,11 @@ is not 0x4, or whose port is at or above ``NUM_PORTS``, is dropped, counted in
 ``tready`` low while the logic behind it is in reset, and may hold it low while its
 queue is full. Several wake requests for one ONU that are pending at one snapshot act as
 one. A wake request for an ONU that is awake and not woken only drops its pending
-command. A wake request accepted before S(f) gives the ONU a grant in frame ``f`` (a
-report grant, a calendar grant, a dynamic grant or, for a ranged ONU in the frame of its
-window, its ranging grant) unless its extra slot does not fit, which needs a frame with
-fewer fill words than the report slots that the frame lacks.
+command. A wake request for a sleeping or woken ONU accepted before S(f) gives the ONU a
+grant in frame ``f`` (a report grant, a calendar grant, a dynamic grant or, for a ranged
+ONU in the frame of its window, its ranging grant) unless its extra slot does not fit,
+which needs a frame with fewer fill words than the report slots that the frame lacks.
+With ``REPORT`` [7:0] of 0 the wake gives no report grant.
 
 Quiet windows
 ~~~~~~~~~~~~~
@@ -1190,8 +1203,8 @@ counted in ``CNT_WIN_OPEN``, and in ``CNT_WIN_MOVED`` as well when ``j`` differs
 ``n``. The ranging window is the one moved when a discovery window takes its frame.
 
 The counts, status bits and events of the placement, a refusal or skip of the ranging
-head included, are made after the boundary cycle and before the next boundary, in a
-cycle that is not specified further.
+head included, are made after the boundary cycle and before the next snapshot of the
+port.
 
 Regions
 ^^^^^^^
@@ -1240,8 +1253,15 @@ not match, or that arrives while the port is off, is dropped, counted in
 ``CNT_RANGING`` and sets ``STATUS`` [8] with port event 6. A new ranging grant to an ONU
 replaces the frame bits of the one before.
 
-A result accepted on ``rpt`` in cycle ``t`` is posted in cycle ``t + 2``, or lost and
-counted in that cycle when ``EQD_FIFO`` is full. The read cycle of an ``EQD_FIFO`` read
+A result goes through the ingest queue of its port in acceptance order with the records,
+so it waits for every record accepted ahead of it on the port, and records wait while the
+port holds them after a boundary. A result accepted on ``rpt`` in cycle ``t`` is therefore
+posted, or lost and counted when ``EQD_FIFO`` is full, at the earliest in cycle ``t + 2``.
+When it is accepted in a cycle before a boundary cycle, it is posted or lost
+before the header of the map that the boundary closes is offered on ``gnt``, so before
+that map's deadline unless the map is missed whole. No earlier bound is specified, and
+the read rules below count from the cycle of the post.
+The read cycle of an ``EQD_FIFO`` read
 is the cycle after the one in which its address is accepted. The read takes the head as
 it stands at the start of its read cycle and pops it in that cycle, whatever ``rready``
 does, and the read data then waits on the read data channel. The head holds every post
