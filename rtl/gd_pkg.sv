@@ -38,7 +38,9 @@ package gd_pkg;
   localparam int unsigned FrameWords2G5 = 9720;
   localparam int unsigned NominalPeriod = 53125;
   localparam int unsigned DeadlineLead = 8500;
-  localparam int unsigned DeadlineGuard = 16;
+  // The guard covers an edge 15 cycles early, the three cycles from the sync pin to the edge
+  // and a last beat that waits in the second entry of the output buffer
+  localparam int unsigned DeadlineGuard = 20;
 
   // FEC codeword: 8 parity words per 54 data words
   localparam int unsigned FecData = 54;
