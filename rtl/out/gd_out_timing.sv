@@ -59,6 +59,10 @@ module gd_out_timing
   logic         own_due;
   logic         on_time;
   logic         late_window;
+  logic         spaced;
+  logic         defer_q;
+  logic         defer_d;
+  logic         defer_due;
   logic         start_d;
   logic         realign;
   logic         measure;
@@ -138,6 +142,11 @@ module gd_out_timing
   assign on_time       = (count_next >= ontime_q);
   assign late_window   = wait_q & (count_next <= tolerance);
 
+  // Start a re-lock frame no earlier than one past the deadline count. The compare takes the
+  // count of this cycle, which saves the adder of the next count.
+  assign spaced        = (count_q >= deadline_at_q);
+  assign defer_due     = defer_q & spaced;
+
   always_comb begin
     locked_d     = locked_q;
     count_d      = count_next;
@@ -150,28 +159,38 @@ module gd_out_timing
     prev_edge_d  = prev_edge_q;
     missing_d    = 1'b0;
     relock_d     = 1'b0;
+    defer_d      = defer_q;
 
     if (!locked_q) begin
       count_d = '0;
+      defer_d = 1'b0;
       if (edge_seen) begin
         locked_d     = 1'b1;
         start_d      = 1'b1;
         edge_frame_d = 1'b1;
       end
     end else if (edge_seen) begin
-      count_d = '0;
-      wait_d  = 1'b0;
+      wait_d = 1'b0;
       if (late_window) begin
+        count_d      = '0;
         realign      = 1'b1;
         edge_frame_d = 1'b1;
         measure_late = prev_edge_q;
-      end else begin
+      end else if (on_time) begin
+        count_d      = '0;
         start_d      = 1'b1;
         edge_frame_d = 1'b1;
-        if (on_time) begin
-          measure = edge_frame_q;
+        defer_d      = 1'b0;
+        measure      = edge_frame_q;
+      end else begin
+        relock_d = 1'b1;
+        if (spaced) begin
+          count_d      = '0;
+          start_d      = 1'b1;
+          edge_frame_d = 1'b1;
+          defer_d      = 1'b0;
         end else begin
-          relock_d = 1'b1;
+          defer_d = 1'b1;
         end
       end
     end else if (own_due) begin
@@ -180,6 +199,13 @@ module gd_out_timing
       edge_frame_d = 1'b0;
       prev_edge_d  = edge_frame_q;
       wait_d       = 1'b1;
+      defer_d      = 1'b0;
+    end else if (defer_due) begin
+      // Time a deferred start like an own start, but wait for no edge after it
+      count_d      = '0;
+      start_d      = 1'b1;
+      edge_frame_d = 1'b0;
+      defer_d      = 1'b0;
     end else if (wait_q && !late_window) begin
       wait_d    = 1'b0;
       missing_d = 1'b1;
@@ -210,6 +236,7 @@ module gd_out_timing
       edge_frame_q  <= 1'b0;
       prev_edge_q   <= 1'b0;
       wait_q        <= 1'b0;
+      defer_q       <= 1'b0;
       missing_q     <= 1'b0;
       relock_q      <= 1'b0;
     end else begin
@@ -222,6 +249,7 @@ module gd_out_timing
       edge_frame_q  <= edge_frame_d;
       prev_edge_q   <= prev_edge_d;
       wait_q        <= wait_d;
+      defer_q       <= defer_d;
       missing_q     <= missing_d;
       relock_q      <= relock_d;
     end
@@ -363,6 +391,46 @@ module gd_out_timing
       check_map_q      <= evt_q.map_frame;
     end
   end
+
+  // Track the cycles since the last frame start, and whether a period write or a snapshot at
+  // or after the deadline count leaves the frame short of its deadline
+  logic  check_started_q;
+  logic  check_written_q;
+  logic  check_snap_late_q;
+  diff_t check_gap_q;
+  diff_t check_gap_next;
+  logic  check_period_write;
+  diff_t check_spacing;
+
+  assign check_gap_next     = (check_gap_q == '1) ? check_gap_q : check_gap_q + 1'b1;
+  assign check_period_write = locked_q & (nominal_period_i != nominal_q);
+  assign check_spacing      = diff_t'(deadline_at_q) + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_started_q   <= 1'b0;
+      check_written_q   <= 1'b0;
+      check_snap_late_q <= 1'b0;
+      check_gap_q       <= '0;
+    end else begin
+      if (start_d) begin
+        check_started_q <= 1'b1;
+        check_gap_q     <= '0;
+      end else begin
+        check_gap_q <= check_gap_next;
+      end
+      if (check_period_write) begin
+        check_written_q <= 1'b1;
+      end else if (start_d) begin
+        check_written_q <= 1'b0;
+      end
+      if (snapshot_d) begin
+        check_snap_late_q <= (count_d >= deadline_at_q);
+      end else if (start_d) begin
+        check_snap_late_q <= 1'b0;
+      end
+    end
+  end
 `endif
 
   // Frame start checks
@@ -373,10 +441,36 @@ module gd_out_timing
              clk_i, rst_ni)
   `GD_ASSERT(a_one_start_per_edge, !(start_d && realign), clk_i, rst_ni)
   `GD_ASSERT(a_own_start_at_period,
-             (start_d && !edge_seen) |-> (locked_q && (count_next >= period_q)), clk_i, rst_ni)
+             (start_d && !edge_seen && !defer_q) |-> (locked_q && (count_next >= period_q)), clk_i,
+             rst_ni)
   `GD_ASSERT(a_no_event_unlocked,
              !locked_q |-> !(evt_q.snapshot || evt_q.deadline || evt_q.frame_start), clk_i, rst_ni)
   `GD_ASSERT(a_sync_pulses_apart, !(missing_q && relock_q), clk_i, rst_ni)
+
+  // Frame spacing checks
+  `GD_ASSERT(a_start_spacing,
+             (start_d && check_started_q && !check_written_q) |-> (check_gap_next >= check_spacing),
+             clk_i, rst_ni)
+  `GD_ASSERT(
+    a_deadline_in_frame,
+    (start_d && locked_q && snap_done_q && !check_written_q && !check_snap_late_q) |-> dl_done_q,
+    clk_i, rst_ni)
+  `GD_ASSERT(a_relock_start_spaced, (start_d && relock_d) |-> spaced, clk_i, rst_ni)
+  `GD_ASSERT(a_defer_at_relock, (defer_d && !defer_q) |-> (relock_d && !start_d), clk_i, rst_ni)
+  `GD_ASSERT(a_defer_ends_at_start, (defer_q && !defer_d) |-> start_d, clk_i, rst_ni)
+  `GD_ASSERT(a_deferred_start_due, defer_due |-> start_d, clk_i, rst_ni)
+  `GD_ASSERT(a_deferred_start_spaced, (start_d && defer_q && !edge_seen && !own_due) |-> spaced,
+             clk_i, rst_ni)
+  `GD_ASSERT(a_deferred_in_time, (defer_q && $stable(deadline_at_q)
+                                 ) |-> (diff_t'(count_q) < check_spacing), clk_i, rst_ni)
+  `GD_ASSERT(a_deferred_edge_kept,
+             (defer_q && edge_seen && !start_d) |-> (relock_d && (count_d == count_next)), clk_i,
+             rst_ni)
+  `GD_ASSERT(a_deferred_no_wait,
+             (defer_due && !edge_seen && !own_due) |=> !(wait_q || edge_frame_q), clk_i, rst_ni)
+  `GD_COVER(c_relock_deferred, relock_d && !start_d && !defer_q, clk_i, rst_ni)
+  `GD_COVER(c_relock_in_deferral, relock_d && defer_q, clk_i, rst_ni)
+  `GD_COVER(c_deferred_start, defer_due && start_d, clk_i, rst_ni)
 
   // Frame number checks
   `GD_ASSERT(a_map_frame_next,
