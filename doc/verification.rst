@@ -607,6 +607,21 @@ dropped after its deadline must give its marker at the deadline, and its late ma
 the burst builder must be taken and dropped. The expected beats come from *Map emission
 and deadline* in *Gerygone-DBA interface specification*. The bench counts no coverage.
 
+A second bench of ``test-out`` drives the whole of ``gd_out`` with a ``frame_sync_i``
+toggle pattern for each case and a burst builder that offers one map per snapshot. A
+reference frame timer in the bench, written from the edge and event tables of *Frame
+timing*, gives the cycle of every frame start, snapshot, deadline, re-lock pulse and
+missing-edge pulse, and the bench compares them in every cycle. The cases are a late edge
+T + 2 cycles after an own-timed start, single early edges at counts from 3 to 15,000
+(below, at and above the frame spacing), three edges before one deferred start, and a lag of
+43,606 cycles at the nominal period that shrinks back to the edges. Each case also checks
+the start cycles that the spacing rule gives in closed form, and that every map is sent
+whole. At T = 15 with every edge 15 cycles early, the last beat of each map is offered from
+6 cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
+beat comes in the deadline cycle or later, and every map sent whole must have its last beat
+taken at least 8,500 cycles before the toggle that starts its frame, both with a framer that
+is always ready and with one that takes beats from the deadline on.
+
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
 accepted hint on its own from the specification's order of reasons, with the state of

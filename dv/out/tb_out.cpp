@@ -1,0 +1,630 @@
+// Frame timing bench for sync edges off their period and the deadline lead
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vgd_out.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr unsigned kPort = 1;
+constexpr unsigned kRate10G = 2;
+constexpr uint64_t kDescHeader = 0x8;
+constexpr uint64_t kDescGrant = 0x9;
+constexpr uint64_t kDescTruncated = 0xE;
+
+// Timing figures of the interface specification
+constexpr int64_t kDeadlineCount = 8520;
+constexpr int64_t kRequiredLead = 8500;
+constexpr int64_t kPinToEdge = 3;
+constexpr uint32_t kNominal = 53125;
+
+// Bit positions of the package structs
+constexpr unsigned kCfgPeriod = 0;
+constexpr unsigned kCfgTolerance = 17;
+constexpr unsigned kCfgSnapshot = 77;
+constexpr unsigned kCfgCycleLen = 144;
+constexpr unsigned kCfgRate = 146;
+constexpr unsigned kEvtStart = 51;
+constexpr unsigned kEvtSnapshot = 50;
+constexpr unsigned kEvtDeadline = 48;
+constexpr unsigned kEvtMapFrame = 32;
+constexpr unsigned kPortEvtMissing = 6;
+constexpr unsigned kPortEvtRelock = 5;
+constexpr unsigned kPortEvtMiss = 4;
+
+template <typename T>
+void set_bits(T& sig, unsigned lsb, unsigned width, uint64_t value) {
+  unsigned done = 0;
+  while (done < width) {
+    const unsigned bit = lsb + done;
+    const unsigned word = bit / 32;
+    const unsigned offset = bit % 32;
+    const unsigned take = std::min(32 - offset, width - done);
+    const uint32_t mask = uint32_t(((1ull << take) - 1) << offset);
+    sig[word] = (sig[word] & ~mask) | (uint32_t((value >> done) << offset) & mask);
+    done += take;
+  }
+}
+
+uint64_t bits(uint64_t value, unsigned lsb, unsigned width) { return (value >> lsb) & ((1ull << width) - 1); }
+
+uint64_t header(uint16_t frame, uint16_t count) {
+  return kDescHeader << 60 | uint64_t(kPort) << 58 | uint64_t(frame) << 40 | uint64_t(count) << 24;
+}
+
+uint64_t grant(uint16_t index) { return kDescGrant << 60 | uint64_t(index) << 32 | 16; }
+
+// Reference frame timer, written from the edge and event tables of *Frame timing*
+struct RefTimer {
+  int64_t nominal = kNominal;
+  int64_t tolerance = 8;
+  int64_t snapshot_offset = 0;
+
+  bool locked = false;
+  int64_t count = 0;
+  int64_t period = kNominal;
+  bool edge_frame = false;
+  bool before_edge = false;
+  bool waiting = false;
+  bool deferred = false;
+  int64_t last_edge = 0;
+  bool snap_done = false;
+  bool deadline_done = false;
+  uint16_t frame = 0;
+
+  // Events of the current cycle
+  bool start = false;
+  bool snapshot = false;
+  bool deadline = false;
+  bool relock = false;
+  bool missing = false;
+  uint16_t map_frame = 0;
+
+  int relocks = 0;
+  int missings = 0;
+  std::vector<int64_t> starts;
+  std::vector<int64_t> deadlines;
+
+  int64_t deadline_count() const { return period >= kDeadlineCount ? period - kDeadlineCount : 0; }
+  int64_t spacing() const { return deadline_count() + 1; }
+
+  void begin_frame(int64_t cycle) {
+    start = true;
+    count = 0;
+    if (locked && snap_done && !deadline_done) deadline = true;
+    snap_done = false;
+    deadline_done = false;
+    starts.push_back(cycle);
+  }
+
+  // Step one cycle, with an edge when the synchronized toggle reaches the port
+  void step(int64_t cycle, bool edge) {
+    start = snapshot = deadline = relock = missing = false;
+    if (!locked) {
+      if (!edge) return;
+      begin_frame(cycle);
+      locked = true;
+      edge_frame = true;
+      last_edge = cycle;
+    } else {
+      const int64_t at = count + 1;
+      const int64_t ontime = std::max<int64_t>(period - tolerance, 0);
+      if (edge && waiting && at <= tolerance) {
+        // Realign the own-timed frame on its late edge
+        if (before_edge) period = cycle - last_edge;
+        waiting = false;
+        edge_frame = true;
+        last_edge = cycle;
+        count = 0;
+      } else if (edge && at >= ontime) {
+        if (edge_frame) period = cycle - last_edge;
+        frame++;
+        begin_frame(cycle);
+        waiting = false;
+        deferred = false;
+        edge_frame = true;
+        last_edge = cycle;
+      } else if (edge) {
+        relock = true;
+        relocks++;
+        waiting = false;
+        if (at >= spacing()) {
+          frame++;
+          begin_frame(cycle);
+          deferred = false;
+          edge_frame = true;
+          last_edge = cycle;
+        } else {
+          deferred = true;
+          count = at;
+        }
+      } else if (at >= period) {
+        frame++;
+        begin_frame(cycle);
+        before_edge = edge_frame;
+        edge_frame = false;
+        waiting = true;
+        deferred = false;
+      } else if (deferred && at >= spacing()) {
+        frame++;
+        begin_frame(cycle);
+        edge_frame = false;
+        deferred = false;
+      } else {
+        count = at;
+        if (waiting && at > tolerance) {
+          waiting = false;
+          missing = true;
+          missings++;
+        }
+      }
+    }
+
+    // Fire the snapshot at its offset and the deadline after it
+    if (!snap_done && !deadline && count >= snapshot_offset) {
+      snapshot = true;
+      snap_done = true;
+      map_frame = uint16_t(frame + 1);
+    } else if (snap_done && !deadline_done && !start && count >= deadline_count()) {
+      deadline = true;
+    }
+    if (deadline) {
+      deadline_done = !start;
+      deadlines.push_back(cycle);
+    }
+  }
+};
+
+// One map offered on map_t*
+struct Map {
+  uint16_t frame;
+  int64_t first_offer;
+  std::vector<uint64_t> beats;
+  size_t next = 0;
+};
+
+// Result of one map at the output
+struct MapResult {
+  uint16_t frame = 0;
+  bool whole = false;
+  bool marker = false;
+  int64_t last_taken = -1;
+  int64_t deadline = -1;
+};
+
+struct Bench {
+  std::string name;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vgd_out> top;
+  RefTimer ref;
+  int64_t cycle = 0;
+  int errors = 0;
+  int design_misses = 0;
+  int design_relocks = 0;
+  int design_missings = 0;
+  bool sync_level = false;
+  std::set<int64_t> toggles;
+  std::vector<int64_t> toggle_log;
+  std::deque<Map> maps;
+  std::vector<MapResult> results;
+  std::vector<int64_t> design_starts;
+  std::vector<int64_t> design_deadlines;
+  bool in_map = false;
+  uint16_t out_frame = 0;
+  int64_t map_delay = 130;
+  int map_grants = 2;
+  bool ready = true;
+
+  // Hooks of a test, called in every cycle and at every reference frame start and snapshot
+  std::function<void(Bench&)> on_cycle;
+  std::function<void(Bench&)> on_start;
+  std::function<int64_t(Bench&)> map_offer;
+
+  explicit Bench(const std::string& test) : name(test) {
+    context = std::make_unique<VerilatedContext>();
+    top = std::make_unique<Vgd_out>(context.get(), "tb");
+  }
+
+  void error(const std::string& text) {
+    if (errors < 20) std::printf("out-timing: %s: ERROR at cycle %" PRId64 ": %s\n", name.c_str(), cycle, text.c_str());
+    errors++;
+  }
+
+  void configure(uint32_t period, uint32_t tolerance, uint32_t snapshot) {
+    set_bits(top->port_cfg_i, kCfgPeriod, 17, period);
+    set_bits(top->port_cfg_i, kCfgTolerance, 4, tolerance);
+    set_bits(top->port_cfg_i, kCfgSnapshot, 16, snapshot);
+    set_bits(top->port_cfg_i, kCfgCycleLen, 2, 0);
+    set_bits(top->port_cfg_i, kCfgRate, 2, kRate10G);
+    ref.nominal = period;
+    ref.period = period;
+    ref.tolerance = tolerance;
+    ref.snapshot_offset = snapshot;
+  }
+
+  void reset() {
+    top->clk_i = 0;
+    top->rst_ni = 0;
+    top->init_done_i = 0;
+    top->frame_sync_i = 0;
+    top->frame_load_i = 0;
+    top->frame_load_value_i = 0;
+    top->win_spill_i = 0;
+    top->min_margin_clear_i = 0;
+    top->map_tdata_i = 0;
+    top->map_tvalid_i = 0;
+    top->map_tlast_i = 0;
+    top->cycle_skipped_i = 0;
+    top->gnt_tready_i = 1;
+    for (int i = 0; i < 4; i++) clock();
+    top->rst_ni = 1;
+    top->init_done_i = 1;
+    cycle = 0;
+  }
+
+  void clock() {
+    top->clk_i = 1;
+    top->eval();
+    top->clk_i = 0;
+    top->eval();
+  }
+
+  // Toggle the pin in a cycle, so that its edge reaches the port three cycles later
+  void toggle_at(int64_t when) { toggles.insert(when); }
+
+  void offer_map(int64_t last_offer, uint16_t frame) {
+    Map map;
+    map.frame = frame;
+    map.beats.push_back(header(frame, uint16_t(map_grants)));
+    for (int i = 0; i < map_grants; i++) map.beats.push_back(grant(uint16_t(i)));
+    map.first_offer = last_offer - int64_t(map.beats.size()) + 1;
+    maps.push_back(map);
+  }
+
+  void tick() {
+    if (on_cycle) on_cycle(*this);
+
+    // Drive the pin
+    if (toggles.count(cycle)) {
+      sync_level = !sync_level;
+      toggle_log.push_back(cycle);
+    }
+    top->frame_sync_i = sync_level;
+    top->gnt_tready_i = ready;
+
+    // Offer the next map beat
+    const bool offering = !maps.empty() && cycle >= maps.front().first_offer;
+    top->map_tvalid_i = offering;
+    if (offering) {
+      const Map& map = maps.front();
+      top->map_tdata_i = map.beats[map.next];
+      top->map_tlast_i = map.next + 1 == map.beats.size();
+    }
+    top->eval();
+
+    // Step the reference with the edge that the pin toggle gives three cycles later
+    const bool edge = toggles.count(cycle - kPinToEdge) != 0 && cycle >= kPinToEdge;
+    ref.step(cycle, edge);
+    if (ref.start && on_start) on_start(*this);
+
+    // Compare the frame events
+    const uint64_t evt = top->frame_evt_o;
+    const bool start = bits(evt, kEvtStart, 1);
+    const bool snapshot = bits(evt, kEvtSnapshot, 1);
+    const bool deadline = bits(evt, kEvtDeadline, 1);
+    const uint16_t map_frame = uint16_t(bits(evt, kEvtMapFrame, 16));
+    const bool relock = bits(top->port_evt_o, kPortEvtRelock, 1);
+    const bool missing = bits(top->port_evt_o, kPortEvtMissing, 1);
+    if (start != ref.start) error(std::string("frame start ") + (start ? "seen" : "missing") + ", reference " + (ref.start ? "starts" : "does not"));
+    if (snapshot != ref.snapshot) error(std::string("snapshot ") + (snapshot ? "seen" : "missing") + " against the reference");
+    if (deadline != ref.deadline) error(std::string("deadline ") + (deadline ? "seen" : "missing") + " against the reference");
+    if (relock != ref.relock) error(std::string("re-lock pulse ") + (relock ? "seen" : "missing") + " against the reference");
+    if (missing != ref.missing) error(std::string("missing-edge pulse ") + (missing ? "seen" : "missing") + " against the reference");
+    if (snapshot && ref.snapshot && map_frame != ref.map_frame) error("snapshot of map frame " + std::to_string(map_frame) + ", reference " + std::to_string(ref.map_frame));
+    if (start) design_starts.push_back(cycle);
+    if (deadline) design_deadlines.push_back(cycle);
+    if (relock) design_relocks++;
+    if (missing) design_missings++;
+    if (bits(top->port_evt_o, kPortEvtMiss, 1)) design_misses++;
+
+    // Plan the map of each snapshot
+    if (snapshot) {
+      const int64_t last = map_offer ? map_offer(*this) : cycle + map_delay + map_grants;
+      offer_map(last, map_frame);
+    }
+    if (deadline && !results.empty() && results.back().deadline < 0) results.back().deadline = cycle;
+    if (snapshot) {
+      MapResult result;
+      result.frame = map_frame;
+      results.push_back(result);
+    }
+
+    // Take the output beat
+    if (top->gnt_tvalid_o && top->gnt_tready_i) {
+      const uint64_t beat = top->gnt_tdata_o;
+      const uint64_t type = beat >> 60;
+      const uint16_t frame = uint16_t(bits(beat, 40, 16));
+      if (type == kDescHeader) out_frame = frame;
+      for (MapResult& result : results) {
+        if (type == kDescTruncated && result.frame == frame) result.marker = true;
+        if (type != kDescTruncated && result.frame == out_frame && top->gnt_tlast_o) {
+          result.whole = true;
+          result.last_taken = cycle;
+        }
+      }
+    }
+    if (offering && top->map_tready_o) {
+      Map& map = maps.front();
+      if (++map.next == map.beats.size()) maps.pop_front();
+    }
+
+    clock();
+    cycle++;
+  }
+
+  void run(int64_t cycles) {
+    const int64_t end = cycle + cycles;
+    while (cycle < end) tick();
+  }
+
+  // Compare the counts and check the rules that hold for every frame
+  void check_common() {
+    if (design_relocks != ref.relocks) error("re-locks " + std::to_string(design_relocks) + ", expected " + std::to_string(ref.relocks));
+    if (design_missings != ref.missings) error("missing edges " + std::to_string(design_missings) + ", expected " + std::to_string(ref.missings));
+    for (size_t i = 1; i < ref.starts.size(); i++) {
+      if (ref.starts[i] - ref.starts[i - 1] < ref.spacing() && ref.period == ref.nominal) {
+        error("reference frames " + std::to_string(ref.starts[i] - ref.starts[i - 1]) + " cycles apart");
+      }
+    }
+  }
+
+  void expect_starts(const std::vector<int64_t>& expected, const std::string& what) {
+    std::vector<int64_t> seen;
+    for (int64_t s : design_starts) {
+      if (s >= expected.front() - 1 && seen.size() < expected.size()) seen.push_back(s);
+    }
+    if (seen != expected) {
+      std::string text = what + ": frame starts";
+      for (int64_t s : seen) text += " " + std::to_string(s);
+      text += ", expected";
+      for (int64_t s : expected) text += " " + std::to_string(s);
+      error(text);
+    } else {
+      std::printf("out-timing: %s: %s as expected\n", name.c_str(), what.c_str());
+    }
+  }
+
+  void expect_every_map_whole() {
+    int whole = 0;
+    for (const MapResult& result : results) {
+      if (result.deadline < 0) continue;
+      if (!result.whole || result.marker) error("map of frame " + std::to_string(result.frame) + " not sent whole");
+      whole++;
+    }
+    if (design_misses != 0) error(std::to_string(design_misses) + " maps missed, expected none");
+    std::printf("out-timing: %s: %d maps sent whole, %d missed\n", name.c_str(), whole, design_misses);
+  }
+
+  int finish() {
+    check_common();
+    top->final();
+    std::printf("out-timing: %s: %s after %" PRId64 " cycles, %d errors\n", name.c_str(), errors ? "FAILED" : "passed", cycle, errors);
+    return errors;
+  }
+};
+
+// Lock on a first toggle and keep edges exactly on the period
+void lock_steady(Bench& bench, int64_t first, int64_t period, int frames) {
+  for (int i = 0; i <= frames; i++) bench.toggle_at(first + i * period);
+}
+
+// A late edge T + 2 cycles after an own-timed start, then the source keeps its period
+int test_late_edge() {
+  Bench bench("late edge T + 2 after an own start");
+  const int64_t period = 20000;
+  const int64_t tol = 8;
+  bench.reset();
+  bench.configure(period, tol, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 3);
+  const int64_t late = first + 3 * period + period + 10;
+  for (int i = 0; i < 6; i++) bench.toggle_at(late + i * period);
+  bench.run(late + 6 * period);
+
+  // Start on own timing at c = P, then defer the re-lock to the spacing
+  const int64_t smin = period - kDeadlineCount + 1;
+  const int64_t b1 = first + 4 * period + kPinToEdge;
+  const int64_t edge1 = late + kPinToEdge;
+  const int64_t edge2 = edge1 + period;
+  const int64_t edge3 = edge2 + period;
+  const int64_t s1 = b1 + smin;
+  const int64_t s2 = (edge2 - s1 >= smin) ? edge2 : s1 + smin;
+  const int64_t s3 = (edge3 - s2 >= smin) ? edge3 : s2 + smin;
+  bench.expect_starts({b1, s1, s2, s3, edge3 + period}, "own start, two deferred starts, back on the edges");
+  if (bench.ref.relocks != 3 || bench.ref.missings != 1) bench.error("reference counts re-locks " + std::to_string(bench.ref.relocks) + " and missing " + std::to_string(bench.ref.missings) + ", the input gives 3 and 1");
+  bench.expect_every_map_whole();
+  return bench.finish();
+}
+
+// One early edge at a given count, then the source keeps its period from it
+int test_early_edge(int64_t at, bool first_of_edge_frame) {
+  Bench bench("early edge at c = " + std::to_string(at));
+  const int64_t period = 20000;
+  const int64_t tol = 8;
+  bench.reset();
+  bench.configure(period, tol, 1000);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + at - kPinToEdge;
+  for (int i = 0; i < 5; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 6 * period);
+
+  const int64_t smin = period - kDeadlineCount + 1;
+  const int64_t edge = early + kPinToEdge;
+  const int64_t start = at >= smin ? edge : frame_edge + smin;
+  std::vector<int64_t> expected = {frame_edge, start};
+  int64_t lag = start - edge;
+  int64_t prev = start;
+  for (int i = 1; i < 4; i++) {
+    const int64_t next_edge = edge + i * period;
+    const int64_t next = (next_edge - prev >= smin) ? next_edge : prev + smin;
+    expected.push_back(next);
+    prev = next;
+  }
+  bench.expect_starts(expected, std::string(first_of_edge_frame ? "re-lock inside the first T cycles" : "re-lock") + ", lag " + std::to_string(lag));
+  bench.expect_every_map_whole();
+  return bench.finish();
+}
+
+// Two more edges before a deferred start count as re-locks and change nothing else
+int test_edges_in_deferral() {
+  Bench bench("three edges before one deferred start");
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(period, 8, 500);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t smin = period - kDeadlineCount + 1;
+  bench.toggle_at(frame_edge + 3000 - kPinToEdge);
+  bench.toggle_at(frame_edge + 6000 - kPinToEdge);
+  const int64_t last = frame_edge + 9000 - kPinToEdge;
+  for (int i = 0; i < 4; i++) bench.toggle_at(last + i * period);
+  bench.run(last + 5 * period);
+
+  const int64_t edge = last + kPinToEdge;
+  const int64_t start = frame_edge + smin;
+  const int64_t s2 = (edge + period - start >= smin) ? edge + period : start + smin;
+  bench.expect_starts({frame_edge, start, s2}, "one deferred start at the spacing");
+  if (bench.design_relocks < 3) bench.error("fewer than three re-locks counted");
+  bench.expect_every_map_whole();
+  return bench.finish();
+}
+
+// An early edge at the nominal period leaves a lag that shrinks by P - Smin a frame
+int test_lag_shrinks() {
+  Bench bench("lag shrinking back to the edges");
+  const int64_t period = kNominal;
+  bench.reset();
+  bench.configure(period, 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + 1000 - kPinToEdge;
+  for (int i = 0; i < 10; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 11 * period);
+
+  const int64_t smin = period - kDeadlineCount + 1;
+  const int64_t step = period - smin;
+  int64_t lag = smin - 1000;
+  const int64_t frames = (lag + step - 1) / step;
+  std::vector<int64_t> expected = {frame_edge};
+  int64_t start = frame_edge + smin;
+  expected.push_back(start);
+  const int64_t edge = early + kPinToEdge;
+  for (int64_t i = 1; i <= frames; i++) {
+    lag -= step;
+    start = lag > 0 ? edge + i * period + lag : edge + i * period;
+    expected.push_back(start);
+  }
+  expected.push_back(edge + (frames + 1) * period);
+  bench.expect_starts(expected, "back on the edges after " + std::to_string(frames) + " frames");
+  if (bench.design_relocks != frames + 1) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected " + std::to_string(frames + 1));
+  for (size_t i = 1; i < bench.design_deadlines.size() && i < bench.design_starts.size(); i++) {
+    if (bench.design_deadlines[i - 1] >= bench.design_starts[i]) bench.error("deadline at " + std::to_string(bench.design_deadlines[i - 1]) + " not before the frame start at " + std::to_string(bench.design_starts[i]));
+  }
+  bench.expect_every_map_whole();
+  return bench.finish();
+}
+
+// At T = 15 with every edge 15 early, a map on time has its last beat 8,500 cycles ahead of the toggle
+int test_guard(bool hold_before_deadline) {
+  Bench bench(std::string("deadline lead at T = 15") + (hold_before_deadline ? ", framer ready from the deadline" : ""));
+  const int64_t period = 20000;
+  const int64_t tol = 15;
+  bench.reset();
+  bench.configure(period, tol, 2000);
+  bench.map_grants = 1;
+  const int64_t first = 100;
+  bench.toggle_at(first);
+
+  // Bring each edge 15 cycles early, and offer the last beat of each map around the deadline
+  const std::vector<int64_t> deltas = {-6, -3, -2, -1, 0, 1, 2, 3, 4, 5};
+  std::vector<int64_t> planned;
+  bench.on_start = [](Bench& b) { b.toggle_at(b.cycle + b.ref.period - tol - kPinToEdge); };
+  bench.map_offer = [&](Bench& b) {
+    const int64_t deadline = b.cycle - b.ref.count + b.ref.deadline_count();
+    const size_t index = planned.size() % deltas.size();
+    planned.push_back(deadline + deltas[index]);
+    return planned.back();
+  };
+  if (hold_before_deadline) {
+    bench.on_cycle = [&](Bench& b) {
+      b.ready = true;
+      for (int64_t last : planned) {
+        if (b.cycle >= last - 1 && b.cycle <= last) b.ready = false;
+      }
+    };
+  }
+  bench.run(first + int64_t(deltas.size() + 2) * period);
+
+  int checked = 0;
+  int64_t least = -1;
+  for (size_t i = 0; i + 1 < bench.results.size() && i < planned.size(); i++) {
+    const MapResult& result = bench.results[i];
+    const int64_t delta = deltas[i % deltas.size()];
+    const bool on_time = delta <= -1;
+    if (result.deadline < 0) continue;
+    if (result.whole != on_time || result.marker == on_time) {
+      bench.error("map of frame " + std::to_string(result.frame) + " with its last beat offered " + std::to_string(delta) + " cycles from the deadline count " + (result.whole ? "sent whole" : "missed") + ", expected " + (on_time ? "sent whole" : "missed"));
+    }
+    if (!result.whole) continue;
+
+    // Measure from the last beat taken to the toggle that starts the map's frame
+    int64_t toggle = -1;
+    for (int64_t t : bench.toggle_log) {
+      if (t > result.last_taken) {
+        toggle = t;
+        break;
+      }
+    }
+    if (toggle < 0) continue;
+    const int64_t lead = toggle - result.last_taken;
+    if (lead < kRequiredLead) bench.error("map of frame " + std::to_string(result.frame) + " has its last beat " + std::to_string(lead) + " cycles ahead of the toggle, at least 8,500 required");
+    if (least < 0 || lead < least) least = lead;
+    checked++;
+  }
+  std::printf("out-timing: %s: %d maps on time, least lead %" PRId64 " cycles\n", bench.name.c_str(), checked, least);
+  if (checked < 3) bench.error("fewer than three maps on time to measure");
+  return bench.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int failed = 0;
+  int run = 0;
+  auto count = [&](int errors) {
+    run++;
+    if (errors) failed++;
+  };
+  count(test_late_edge());
+  for (int64_t at : {3, 10, 5000, 11479, 11480, 11481, 15000}) count(test_early_edge(at, at <= 8));
+  count(test_edges_in_deferral());
+  count(test_lag_shrinks());
+  count(test_guard(false));
+  count(test_guard(true));
+  std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
+  return failed ? 1 : 0;
+}
