@@ -258,27 +258,52 @@ Edge with ``P - T <= c <= P``       A new frame starts at the edge. ``P`` become
 ``c`` reaches ``P`` with no edge    A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
 Edge within ``T`` after such start  The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge when that edge started or realigned the frame before.
 No edge within ``T`` after it       The edge is missing. ``STATUS.sync_missing`` is set and counted.
-Edge with ``T <= c < P - T``        The port re-locks. A new frame starts at the edge and ``STATUS.sync_relock`` is set and counted. ``P`` is not changed.
+Edge with ``T <= c < P - T``        The port re-locks. ``STATUS.sync_relock`` is set and counted in the cycle of the edge, and ``P`` is not changed. A new frame starts at the edge when ``c >= Smin``, and otherwise in the cycle in which ``c`` reaches ``Smin``.
+Edge before such a deferred start   The port re-locks again. Nothing else changes.
 ==================================  ============================================================
 
 An edge inside the first ``T`` cycles of a frame that started or was realigned on an
-edge is also a re-lock edge. The period follows a source that is slower or faster than
+edge is also a re-lock edge. The frame spacing ``Smin`` is one more than the deadline
+count below, ``P - 8,519`` (1 when ``P`` is 8,520 or less), so no frame starts less than
+``Smin`` cycles after the previous frame start. A deferred start has ``c = 0`` in its
+cycle, and its frame is timed like a frame on the port's own timing, except that the port
+waits for no edge after it and the next edge measures no period from it. After an early
+edge the frame starts lag the edges. The lag shrinks by ``P - Smin`` (8,519 cycles) a
+frame, each of those frames counts one re-lock, and the port is back on the edges after at
+most ``ceil(lag / 8,519)`` frames. The period follows a source that is slower or faster than
 ``P`` by up to ``T`` cycles a frame, so the reset tolerance of 8 cycles covers a source
 100 ppm off the nominal period (5.3 cycles). Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16, except at a frame that takes a written number.
 Firmware sets the frame number through ``FRAME_NUM``. A write only renumbers frames.
 It changes no timing, and it never moves a cycle boundary, because the frames-left count
 places the boundaries.
 
-Three events per frame are derived from the frame count of frame ``n``. Each fires once
-per frame, even when a late edge restarts the count.
+Three events per frame are derived from the frame count of frame ``n``. Each fires at most
+once per frame, even when a late edge restarts the count.
 
 ==================  ==============================  ======================================================
 Event               Time in frame n                 What happens
 ==================  ==============================  ======================================================
 Snapshot S(n+1)     ``c == snapshot_offset``        The inputs of the map of frame n+1 are closed.
 Cycle boundary      at S(n+1) when frames left = 0  A pending commit is applied, frames left is reloaded with N - 1, and an allocation job for frames n+1 to n+N is posted.
-Deadline D(n+1)     ``c == P - 8,516``              The last beat of the map of frame n+1 must have been accepted.
+Deadline D(n+1)     ``c == P - 8,520``              The last beat of the map of frame n+1 must have been accepted.
 ==================  ==============================  ======================================================
+
+The deadline comes 8,500 cycles (20 us) and a guard of 20 cycles before the end of the
+period. The guard covers an edge 15 cycles early (the largest ``T``), the three cycles from
+the ``frame_sync_i`` toggle to the edge, and a last beat that waits in the output buffer.
+A map that is not missed therefore has its last beat taken at least 8,501 cycles before
+the toggle that starts its frame on time, when the framer takes every beat that is offered
+from the deadline on (``make test-out`` measures this lead at ``T = 15``). A snapshot
+offset at or above the deadline count moves the deadline to the cycle after the snapshot.
+
+Because of the frame spacing, a re-lock never ends a frame before its deadline count, so
+every deadline fires inside its own frame while the snapshot offset is below the deadline
+count. A ``SYNC`` write that lowers the nominal period below the count can still end a
+frame early. A deadline that is still open then fires in the cycle of the next frame
+start, so the map is missed unless its last beat had already entered the output buffer,
+and a snapshot due at count 0 comes one cycle later. A frame that ends before its snapshot
+offset is reached (a ``SNAPSHOT`` offset of ``Smin`` or more, or a ``SYNC`` write) has no
+snapshot, so the map of the frame after it is neither built nor marked.
 
 The frames-left count is 0 after reset, so the first snapshot after lock is a cycle
 boundary. At other snapshots it counts down by one. N is the DBA cycle length of the

@@ -187,6 +187,15 @@ the marker that waits for the output buffer, and later misses merge into it. Whi
 without a job, and their maps are missed whole without waiting for a header.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
+The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``
+(``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``), and it keeps the frame spacing of
+*Frame timing* in *Gerygone-DBA interface specification*. A re-lock edge that comes while
+the count is at or below the deadline count sets a deferral flag, the count runs on, and the
+frame starts in the cycle after the deadline count. The flag makes no edge frame and no
+wait for an edge, and later edges only add re-locks until the start clears it. Assertions
+check the spacing from one frame start to the next and that every deadline fires before
+the next frame start while the period is unchanged.
+
 The frame timing numbers the frames. While the port is unlocked, a ``frame_load_i``
 pulse loads ``frame_load_value_i`` into the frame number at once. Once the port is
 locked, the pulse writes a pending register instead, and a later pulse replaces its

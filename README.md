@@ -30,7 +30,7 @@ of the repairs, was stopped in detailed routing with one violation left.
 ## Features
 
 - Four ports, each with its own frame timing from a frame-sync toggle (measured period,
-  sync tolerance and re-lock) and a map deadline 8,516 cycles before the next frame.
+  sync tolerance and re-lock) and a map deadline 8,520 cycles before the next frame.
 - Demand per alloc from status reports or traffic monitoring, with report aging and a
   poll sweep.
 - One shared allocator with two pipelines of one alloc a cycle. Fixed, assured and poll
