@@ -620,7 +620,11 @@ whole. At T = 15 with every edge 15 cycles early, the last beat of each map is o
 6 cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
 beat comes in the deadline cycle or later, and every map sent whole must have its last beat
 taken at least 8,500 cycles before the toggle that starts its frame, both with a framer that
-is always ready and with one that takes beats from the deadline on.
+is always ready and with one that takes beats from the deadline on. Two more cases end a frame
+early. A ``SYNC`` write below the count must fire the open deadline with the next frame
+start, with the map sent whole when its last beat had entered and missed when it had not.
+A snapshot offset of 12,000, above the spacing, must give a frame that a re-lock ends at
+the spacing no snapshot, so the map of the frame after it has neither beats nor a marker.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every

@@ -66,6 +66,7 @@ uint64_t grant(uint16_t index) { return kDescGrant << 60 | uint64_t(index) << 32
 // Reference frame timer, written from the edge and event tables of *Frame timing*
 struct RefTimer {
   int64_t nominal = kNominal;
+  int nominal_delay = 0;
   int64_t tolerance = 8;
   int64_t snapshot_offset = 0;
 
@@ -109,6 +110,9 @@ struct RefTimer {
   // Step one cycle, with an edge when the synchronized toggle reaches the port
   void step(int64_t cycle, bool edge) {
     start = snapshot = deadline = relock = missing = false;
+
+    // Follow a written nominal period from the count of the cycle after the write
+    if (nominal_delay > 0 && --nominal_delay == 0) period = nominal;
     if (!locked) {
       if (!edge) return;
       begin_frame(cycle);
@@ -216,6 +220,7 @@ struct Bench {
   std::vector<int64_t> toggle_log;
   std::deque<Map> maps;
   std::vector<MapResult> results;
+  std::set<uint16_t> marker_frames;
   std::vector<int64_t> design_starts;
   std::vector<int64_t> design_deadlines;
   bool in_map = false;
@@ -249,6 +254,13 @@ struct Bench {
     ref.period = period;
     ref.tolerance = tolerance;
     ref.snapshot_offset = snapshot;
+  }
+
+  // Write the nominal period of SYNC in this cycle
+  void write_period(uint32_t period) {
+    set_bits(top->port_cfg_i, kCfgPeriod, 17, period);
+    ref.nominal = period;
+    ref.nominal_delay = 3;
   }
 
   void reset() {
@@ -354,6 +366,7 @@ struct Bench {
       const uint64_t type = beat >> 60;
       const uint16_t frame = uint16_t(bits(beat, 40, 16));
       if (type == kDescHeader) out_frame = frame;
+      if (type == kDescTruncated) marker_frames.insert(frame);
       for (MapResult& result : results) {
         if (type == kDescTruncated && result.frame == frame) result.marker = true;
         if (type != kDescTruncated && result.frame == out_frame && top->gnt_tlast_o) {
@@ -548,6 +561,82 @@ int test_lag_shrinks() {
 }
 
 // At T = 15 with every edge 15 early, a map on time has its last beat 8,500 cycles ahead of the toggle
+// A SYNC write below the count ends a frame before its deadline, which fires with the next start
+int test_period_write(bool map_in_buffer) {
+  Bench bench(std::string("period write below the count, map ") + (map_in_buffer ? "in the buffer" : "late"));
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(period, 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t write = frame_edge + 5000;
+  bench.map_offer = [&](Bench& b) { return b.cycle >= frame_edge && b.cycle < write ? (map_in_buffer ? b.cycle + 200 : write + 20) : b.cycle + 132; };
+  bench.on_cycle = [&](Bench& b) {
+    if (b.cycle == write) b.write_period(4000);
+  };
+  bench.run(write + 3000);
+
+  // Expect the open deadline with the next frame start and the snapshot one cycle later
+  const int64_t start = write + 2;
+  bench.expect_starts({frame_edge, start}, "own start after the write");
+  const bool deadline_at_start = std::count(bench.design_deadlines.begin(), bench.design_deadlines.end(), start) == 1;
+  if (!deadline_at_start) bench.error("no deadline in the cycle of the frame start after the write");
+  const MapResult* open = nullptr;
+  for (const MapResult& result : bench.results) {
+    if (result.deadline == start) open = &result;
+  }
+  if (!open) {
+    bench.error("no map owed at the frame start after the write");
+  } else if (open->whole != map_in_buffer || open->marker == map_in_buffer) {
+    bench.error("map of frame " + std::to_string(open->frame) + (open->whole ? " sent whole" : " missed") + ", expected " + (map_in_buffer ? "sent whole" : "missed"));
+  } else {
+    std::printf("out-timing: %s: map of frame %u %s at the deadline of the frame start\n", bench.name.c_str(), open->frame, map_in_buffer ? "sent whole" : "missed");
+  }
+  if (bench.design_misses != (map_in_buffer ? 0 : 1) + int(std::count_if(bench.results.begin(), bench.results.end(), [&](const MapResult& r) { return r.deadline > start; }))) {
+    bench.error("misses " + std::to_string(bench.design_misses) + " against the maps after the write");
+  }
+  return bench.finish();
+}
+
+// A snapshot offset above the spacing gives a deferred frame no snapshot, so no map and no marker
+int test_snapshot_after_spacing() {
+  Bench bench("snapshot offset above the spacing");
+  const int64_t period = 20000;
+  const int64_t offset = 12000;
+  bench.reset();
+  bench.configure(period, 8, offset);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + 3000 - kPinToEdge;
+  for (int i = 0; i < 4; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 4 * period);
+
+  const int64_t smin = period - kDeadlineCount + 1;
+  const int64_t start = frame_edge + smin;
+  bench.expect_starts({frame_edge, start}, "deferred start before the snapshot offset");
+  for (int64_t s : bench.design_deadlines) {
+    if (s > frame_edge && s < start) bench.error("deadline in the frame without a snapshot");
+  }
+  std::set<uint16_t> frames;
+  for (const MapResult& result : bench.results) frames.insert(result.frame);
+  const uint16_t skipped = uint16_t(bench.results.empty() ? 0 : bench.results.front().frame + 2);
+  if (frames.count(skipped)) bench.error("map frame " + std::to_string(skipped) + " closed by a snapshot");
+  if (bench.marker_frames.count(skipped)) bench.error("marker for map frame " + std::to_string(skipped));
+
+  // Expect every other map missed, because its deadline comes in the cycle after its snapshot
+  int owed = 0;
+  for (const MapResult& result : bench.results) {
+    if (result.deadline < 0) continue;
+    owed++;
+    if (result.deadline != 0 && !result.marker) bench.error("map of frame " + std::to_string(result.frame) + " not marked");
+  }
+  if (bench.design_misses != owed) bench.error("misses " + std::to_string(bench.design_misses) + ", expected " + std::to_string(owed));
+  std::printf("out-timing: %s: no snapshot, map or marker of frame %u, %d other maps missed\n", bench.name.c_str(), skipped, owed);
+  return bench.finish();
+}
+
 int test_guard(bool hold_before_deadline) {
   Bench bench(std::string("deadline lead at T = 15") + (hold_before_deadline ? ", framer ready from the deadline" : ""));
   const int64_t period = 20000;
@@ -625,6 +714,9 @@ int main(int argc, char** argv) {
   count(test_lag_shrinks());
   count(test_guard(false));
   count(test_guard(true));
+  count(test_period_write(true));
+  count(test_period_write(false));
+  count(test_snapshot_after_spacing());
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }
