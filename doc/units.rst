@@ -191,8 +191,8 @@ The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``
 (``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``), and it keeps the frame spacing of
 *Frame timing* in *Gerygone-DBA interface specification*. A re-lock edge that comes while
 the count is at or below the deadline count sets a deferral flag, the count runs on, and the
-frame starts in the cycle after the deadline count. The flag makes no edge frame and no
-wait for an edge, and later edges only add re-locks until the start clears it. Assertions
+frame starts in the cycle after the deadline count. That frame is no edge frame and waits
+for no edge, and later edges only add re-locks until the start clears the flag. Assertions
 check the spacing from one frame start to the next and that every deadline fires before
 the next frame start while the period is unchanged.
 
