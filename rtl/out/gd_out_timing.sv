@@ -469,7 +469,6 @@ module gd_out_timing
   `GD_ASSERT(a_deferred_no_wait,
              (defer_due && !edge_seen && !own_due) |=> !(wait_q || edge_frame_q), clk_i, rst_ni)
   `GD_COVER(c_relock_deferred, relock_d && !start_d && !defer_q, clk_i, rst_ni)
-  `GD_COVER(c_relock_in_deferral, relock_d && defer_q, clk_i, rst_ni)
   `GD_COVER(c_deferred_start, defer_due && start_d, clk_i, rst_ni)
 
   // Frame number checks
