@@ -607,6 +607,25 @@ dropped after its deadline must give its marker at the deadline, and its late ma
 the burst builder must be taken and dropped. The expected beats come from *Map emission
 and deadline* in *Gerygone-DBA interface specification*. The bench counts no coverage.
 
+A second bench of ``test-out`` drives the whole of ``gd_out`` with a ``frame_sync_i``
+toggle pattern for each case and a burst builder that offers one map per snapshot. A
+reference frame timer in the bench, written from the edge and event tables of *Frame
+timing*, gives the cycle of every frame start, snapshot, deadline, re-lock pulse and
+missing-edge pulse, and the bench compares them in every cycle. The cases are a late edge
+T + 2 cycles after an own-timed start, single early edges at counts from 3 to 15,000
+(below, at and above the frame spacing), three edges before one deferred start, and a lag of
+43,606 cycles at the nominal period that shrinks back to the edges. Each case also checks
+the start cycles that the spacing rule gives in closed form, and that every map is sent
+whole. At T = 15 with every edge 15 cycles early, the last beat of each map is offered from
+6 cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
+beat comes in the deadline cycle or later, and every map sent whole must have its last beat
+taken at least 8,500 cycles before the toggle that starts its frame, both with a framer that
+is always ready and with one that takes beats from the deadline on. Two more cases end a frame
+early. A ``SYNC`` write below the count must fire the open deadline with the next frame
+start, with the map sent whole when its last beat had entered and missed when it had not.
+A snapshot offset of 12,000, above the spacing, must give a frame that a re-lock ends at
+the spacing no snapshot, so the map of the frame after it has neither beats nor a marker.
+
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
 accepted hint on its own from the specification's order of reasons, with the state of
@@ -1189,6 +1208,8 @@ a fixed-interval one, because the map assembly does not see the entry's class.
 The counts of the same run are below. Every point was hit.
 ``gd_burst.c_record_waits_place`` came with the fourth review of the RTL, so this run
 does not count it.
+``gd_out_timing.c_relock_deferred`` and ``gd_out_timing.c_deferred_start`` came with the
+frame spacing, so this run does not count them either.
 
 ========================================================  ======
 Cover point                                               Count
