@@ -11,6 +11,7 @@ bind gd_burst_asm gd_map_sva u_map_sva (
   .rst_ni          (rst_ni),
   .head_profiles_i (head_profiles_i),
   .head_frame_len_i(head_frame_len_i),
+  .dyn_start_i     (head_dyn_start_i[map_idx]),
   .push_i          (push),
   .push_last_i     (push_beat.last),
   .push_data_i     (push_beat.data)

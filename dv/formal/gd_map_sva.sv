@@ -10,6 +10,7 @@ module gd_map_sva
   input logic                           rst_ni,
   input profile_t    [NumProfiles-1:0]  head_profiles_i,
   input words_t                         head_frame_len_i,
+  input words_t                         dyn_start_i,
   input logic                           push_i,
   input logic                           push_last_i,
   input logic        [63:0]             push_data_i
@@ -33,6 +34,8 @@ module gd_map_sva
   line_t  end_q;
   onu_t   onu_q;
   count_t left_q;
+  logic   win_q;
+  line_t  dyn_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,17 +44,24 @@ module gd_map_sva
       end_q    <= '0;
       onu_q    <= '0;
       left_q   <= '0;
+      win_q       <= 1'b0;
+      dyn_start_q <= '0;
     end else if (push_i) begin
       in_map_q <= !push_last_i;
       if (!in_map_q) begin
-        any_q  <= 1'b0;
-        end_q  <= '0;
-        left_q <= header.grant_count;
+        any_q       <= 1'b0;
+        end_q       <= '0;
+        left_q      <= header.grant_count;
+        win_q       <= 1'b0;
+        dyn_start_q <= line_t'(dyn_start_i);
       end else begin
         any_q  <= 1'b1;
         end_q  <= grant_end;
         onu_q  <= grant.onu;
         left_q <= left_q - 1'b1;
+        if (grant.kind == GrantWindow) begin
+          win_q <= 1'b1;
+        end
       end
     end
   end
@@ -76,6 +86,11 @@ module gd_map_sva
   `GD_FV_ASSERT(a_fv_burst_joined, grant_push && !grant.burst_first,
                 any_q && (line_t'(grant.start) == end_q) && (grant.onu == onu_q), clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_in_frame, grant_push, grant_end <= line_t'(head_frame_len_i), clk_i, rst_ni)
+
+  // A window is alone from its start to ds(k), so the extra report slots and the dynamic grants
+  // start their bursts at or after ds(k)
+  `GD_FV_ASSERT(a_fv_win_span, grant_push && grant.burst_first && win_q,
+                burst_start >= dyn_start_q, clk_i, rst_ni)
   `GD_FV_ASSERT(a_fv_profile, grant_push, 32'(grant.profile) < NumProfiles, clk_i, rst_ni)
 
 endmodule

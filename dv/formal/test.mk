@@ -5,14 +5,15 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS ?= $(shell nproc)
 
 # Each proof is a script with an optional task
-FORMAL_PROOFS := fifo-flops fifo-ram rpt hint wake pwr burst ctx aligned-full aligned-pnr
+FORMAL_PROOFS := fifo-flops fifo-ram rpt hint wake pwr burst burst-lead ctx aligned-full aligned-pnr
 FORMAL_SBY_fifo-flops := dv/formal/fifo.sby flops
 FORMAL_SBY_fifo-ram := dv/formal/fifo.sby ram
 FORMAL_SBY_rpt := dv/formal/rpt.sby
 FORMAL_SBY_hint := dv/formal/hint.sby
 FORMAL_SBY_wake := dv/formal/wake.sby
 FORMAL_SBY_pwr := dv/formal/pwr.sby
-FORMAL_SBY_burst := dv/formal/burst.sby
+FORMAL_SBY_burst := dv/formal/burst.sby dynamic
+FORMAL_SBY_burst-lead := dv/formal/burst.sby lead
 FORMAL_SBY_ctx := dv/formal/ctx.sby
 FORMAL_SBY_aligned-full := dv/formal/aligned.sby full
 FORMAL_SBY_aligned-pnr := dv/formal/aligned.sby pnr
