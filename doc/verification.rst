@@ -775,10 +775,15 @@ pwr         ``gd_pwr``, 4 ONUs and 8    Only the transitions of *Power states*: 
 burst       burst assembly              No two bursts of a map overlap, the guard, preamble and     BMC with ABC, 34
             ``gd_burst_asm`` with the   delimiter included. Each burst starts at or after word 0,   cycles
             map RAM, 4 ONUs and 8       the grants of one burst are contiguous and of one ONU, no
-            allocs, one frame per       grant ends past the frame, and every map is a header with
-            cycle, frames of at most    exactly ``grant_count`` grants and the last beat on the
-            63 words, the dynamic       last.
-            region only
+            allocs, one frame per       grant ends past the frame, every burst behind a window
+            cycle, frames of at most    grant starts at or after ``ds(k)``, and every map is a
+            63 words, dynamic grants    header with exactly ``grant_count`` grants and the last
+            only, with and without FEC  beat on the last.
+burst-lead  The same with calendar and  The same properties for the calendar grants, the planned   BMC with
+            report lists, windows, FEC  and extra report grants and the window grant of the first  Bitwuzla, 22
+            and cycles of 1, 2 and 4    map of a cycle, with and without FEC.                       cycles
+            frames, without dynamic
+            grants
 ctx         ``gd_burst``, 4 ONUs and 8  A cycle context takes the port settings of the cycle after  k-induction of
             allocs                      its boundary, in which the boundary's commit is in use,     depth 5 with
                                         and keeps them unchanged until it is opened again, so that  Yices, unbounded
@@ -818,20 +823,23 @@ assumptions that are not written as checks on the driving unit are listed here.
   the copy, a snapshot comes only once the last frame is settled and its report list and
   copy have ended, a report list starts only in a settled frame, and a generation
   response answers a request. Port settings, commands, wakes and burst bits are free.
-* ``burst``: one cycle context at a time, with its settings held until it retires and
-  the packer's pieces written before it is placed. A frame has at most 63 words and at
-  most 2 pieces, and guard and preamble are at most 15 words each. The inputs from
-  ``gd_cal``, ``gd_pwr`` and ``gd_qwin`` and the pieces read from the map RAM are assumed through
-  the contract checker ``gd_asm_in_sva``, which simulation asserts on what those units
-  send: the calendar grants, then the planned report slots, then the window grant, lie
-  in that order without overlap and end before ``ds(k)``, the pieces of the frame lie
-  from ``ds(k)`` without overlap with contiguous bursts inside the frame, the report list
-  is in ascending ONU order, both lists hold their beats until taken, and the awake bits
-  do not change while the calendar list is taken. The proof itself keeps to the
-  dynamic region: the calendar and report lists are empty, no frame has a window, and
-  FEC is off in every profile. Runs with the lists, the window and FEC, with ABC,
-  Yices and Bitwuzla, did not get past a depth of 20 within 10 minutes each, and runs
-  with frames of up to 255 words stopped at the first cycle in which a grant can leave.
+* ``burst`` and ``burst-lead``: one cycle context at a time, with its settings held until
+  it retires and the packer's pieces written in frame order before it is placed. A cycle
+  has 1, 2 or 4 frames (1 in ``burst``), and a frame past the cycle has no pieces and no
+  window. A window grant has 1 to 255 words, a discovery grant carries ONU 0xFF, and
+  calendar grants and pieces lie inside the frame. Three reductions keep the proofs inside
+  their time, and the proofs say nothing outside them: a frame has at most 63 words (the
+  specification gives 9,720 or 38,880), guard and preamble are at most 15 words each, and a
+  frame has at most 2 pieces. The inputs from ``gd_cal``, ``gd_pwr`` and ``gd_qwin`` and
+  the pieces read from the map RAM are assumed through the contract checker
+  ``gd_asm_in_sva``, which simulation asserts on what those units send: the calendar
+  grants, then the planned report slots, then the window grant, lie in that order without
+  overlap and end before ``ds(k)``, the pieces of the frame lie from ``ds(k)`` without
+  overlap with contiguous bursts inside the frame, the report list is in ascending ONU
+  order, both lists hold their beats until taken, and the awake bits do not change while
+  the calendar list is taken. ``burst`` keeps to the dynamic grants, so its calendar and
+  report lists are empty and no frame has a window. ``burst-lead`` places no pieces, so
+  its maps have no dynamic grants.
 * ``fifo-flops`` and ``fifo-ram``: every input is free, except that the words that are
   not tracked carry zero, since the FIFO never reads its data.
 * ``ctx``, ``hint`` and ``wake``: every input is free.
@@ -881,21 +889,33 @@ What the proofs leave out
   phase. A cover run with the proof's frames of at most 63 words pushed a map of one
   grant in cycle 30 and a map that ends with a second burst in cycle 33, so ``burst``
   runs 34 cycles, in which the first grants of a map can leave. An ABC run of 48 cycles
-  did not finish cycle 30 within 15 minutes. An earlier form of the proof ran 30 cycles
-  with ABC and cycles 29 to 33 with Yices as a second proof, which took 461 s of
-  processor time against 147 s for one ABC run of 34 cycles.
+  did not finish cycle 30 within 15 minutes. In a cover run of ``burst-lead`` the first
+  calendar grant, window grant and grant with FEC left in cycle 17, and the first planned
+  and extra report grants in cycle 19, so its 22 cycles cover the first map of a cycle and
+  a few grants of each kind. A map sends its header about 13 cycles after it starts, and
+  the first map ends in cycle 16 at the earliest, so the proof reaches no later map of a
+  cycle of 2 or 4 frames. Cycle 22 of ``burst-lead`` did not finish within 5 more minutes
+  of Bitwuzla. Runs with the lists, windows, FEC and pieces in one proof did not finish
+  cycle 21 within 5 minutes with ABC, Yices or Bitwuzla, and runs with the report lists
+  and pieces did not finish cycle 24 within 7 minutes, while the first dynamic grant
+  leaves in cycle 30. An earlier form of ``burst`` ran 30 cycles with ABC and cycles 29
+  to 33 with Yices as a second proof, which took 461 s of processor time against 147 s
+  for one ABC run of 34 cycles.
 * The FIFO proofs are at 4 entries, and a PDR run of the 64-entry form was stopped
   undecided. The 64-entry queue of ``gd_rpt`` is proved only to the depth of its bounded
   proof, so no proof fills it.
-* ``burst`` and ``ctx`` assume that the calendar list and the awake bits carry the frame
-  tag of the map, so no proof reaches a dropped map or a list of an earlier frame.
-* ``burst`` proves the assembly of the dynamic grants, not the packer that places
-  them, and not the calendar grants, the planned and extra report slots, the trims and
-  shifts that the extra slots cause, the window grant, FEC sizes or cycles of 2 and 4
-  frames. The packer, the calendar walk, the report plan and the window placement are
-  held to the contracts above in every simulation that builds the unit, and the burst
-  bench and the top-level framer check overlap on every map. The window's extent of
-  ``Lw`` words is checked only by the top-level window checker.
+* ``burst``, ``burst-lead`` and ``ctx`` assume that the calendar list and the awake bits
+  carry the frame tag of the map, so no proof reaches a dropped map or a list of an earlier frame.
+* ``burst`` and ``burst-lead`` prove the assembly, not the packer that places the pieces.
+  No proof covers a dynamic grant in a map with calendar, report or window grants, the
+  trims and shifts that extra report slots cause, a later map of a cycle of 2 or 4 frames,
+  a window that runs into the next frame, or frames above 63 words. The packer, the
+  calendar walk, the report plan and the window placement are held to the contracts above
+  in every simulation that builds the unit, and the burst bench and the top-level framer
+  check overlap on every map. ``a_fv_win_span`` checks that no burst behind the window
+  grant starts before ``ds(k)``, which *Regions* sets to ``w + Lw``, or to ``FL`` for a
+  window that runs into the next frame. That ``gd_qwin`` sets ``ds(k)`` so, and the part
+  of a window in the next frame, are checked only by the top-level window checker.
 * ``ctx`` checks when a context takes its region starts and window plan, not which
   context takes them at a pulse, and not that the pulse comes before the first record
   of the job. ``a_record_after_place`` in ``gd_burst`` and ``a_offer_after_place`` in
@@ -966,15 +986,23 @@ the two took 2 s, and the target took 121 s (213 s of CPU time). Run alone, they
 1.6 s and 1.2 s of CPU time. An earlier form without the register assertions, proved
 with ABC PDR, took 30 s and 20 s of CPU time.
 
+``burst-lead`` was added, and ``burst`` was given FEC profiles, after those runs. In a ``make formal``
+run with ``FORMAL_JOBS=3`` on the build machine, all 11 proofs passed, and the target took
+251 s (454 s of CPU time). ``burst`` took 78 s and ``burst-lead`` 235 s of CPU
+time. No two-core run of ``make formal`` was made with these two proofs.
+
 Each proof was also run against a copy of the RTL with one planted fault, which it had
 to catch: a read pointer that stands still on a push for ``fifo-flops``, a wrong ONU in
 the wake request, a wrong hint size, a wrong ``used`` field of a record, an ONU that
 enters sleep in its aware phase, and port settings loaded at every snapshot. Each failed
 on the expected assertion (for ``ctx``, ``a_fv_cfg_loaded`` in the base case).
-``fifo-ram`` and ``burst`` were not run against a planted fault. When the bound checks
-were added to the simulation builds, ``test-pwr``, ``test-hint``, both ``test-burst``
-benches and the 51 top-level tests that ``make test-top`` then held passed with them at
-their scales, run in four groups directly from the harness binary.
+``burst-lead`` failed on ``a_fv_burst_apart`` in cycle 19 with an extra report slot whose
+start leaves out the guard. ``fifo-ram`` and ``burst`` were not run against a planted
+fault. When the bound checks were added to the simulation builds, ``test-pwr``,
+``test-hint``, both ``test-burst`` benches and the 51 top-level tests that ``make
+test-top`` then held passed with them at their scales, run in four groups directly from
+the harness binary. ``make test-burst`` passed with ``a_fv_win_span`` bound, 33 tests in
+each bench, in 277 s (230 s of CPU time).
 
 For both aligned proofs, each of five changes made the proof fail: a write alignment
 check that accepts bits 1:0 of ``01`` (``a_fv_wr_error`` in the base case), the write

@@ -81,7 +81,7 @@ ccache (cache in `build/ccache`).
 | `make test` | the unit testbenches, the model's self-test, the register header check and the 93 top-level runs |
 | `make mutants` | the 44 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
-| `make formal` | the 10 SymbiYosys proofs of `dv/formal` |
+| `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
 | `make ci` | the models of `make test`, then the six checks above side by side, with the time of each |
 | `make accept` | the 20 acceptance runs, which CI does not run |
 | `make test-alloc`, `test-burst`, `test-cal`, `test-hint`, `test-pwr`, `test-qwin`, `test-out`, `test-model`, `test-top` | one part of `make test` |
@@ -139,10 +139,10 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | `PWR_STATE` read while a snapshot settles | every field of the settled state | 14 reads, 0 mismatches, answered at most 204 cycles after a snapshot without a commit (bound 267) | `make test` (`pwr_state_walk`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
 | Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.3% of lines and 98.4% of branches, every unit at least 98.5% and 95.7%, 38 of 38 cover points | `make coverage` |
-| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 10 of 10 proofs pass | `make formal` |
+| SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 44 rows: 36 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
-The coverage, proof and mutant rows are from `.ci/run` on the final RTL. On the netlist
+The coverage and mutant rows are from `.ci/run` on the final RTL, and the proof row is from `make formal` with `FORMAL_JOBS=3` once `burst-lead` was added. On the netlist
 of the layout build, `make gl` found all 11 control outputs known in each of 1,508
 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
@@ -249,7 +249,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
 - Coverage counts 15 of the 88 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
-- Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
+- Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
+- Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
+- No proof covers a dynamic grant in a map with calendar, report or window grants, the trims and shifts that extra report slots cause, a later map of a cycle of 2 or 4 frames, or the part of a window in the next frame, because proofs of the lists, windows, FEC and pieces together did not finish cycle 21 within 5 minutes, and the first dynamic grant leaves in cycle 30.
 - Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
 - A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary of a commit that gives its ONU calendar entries are tested only in unit testbenches.
 - Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from the model, so an error that the design and the model share is not caught there.
