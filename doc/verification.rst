@@ -1002,7 +1002,9 @@ fault. When the bound checks were added to the simulation builds, ``test-pwr``,
 ``test-hint``, both ``test-burst`` benches and the 51 top-level tests that ``make
 test-top`` then held passed with them at their scales, run in four groups directly from
 the harness binary. ``make test-burst`` passed with ``a_fv_win_span`` bound, 33 tests in
-each bench, in 277 s (230 s of CPU time).
+each bench, in 277 s (230 s of CPU time), and so did ``window_rules``,
+``window_spill_bound``, ``dr12_fec_packed``, ``dr13_window_wakes`` and
+``report_plan_profiles``, run directly from the top-level harness without coverage.
 
 For both aligned proofs, each of five changes made the proof fail: a write alignment
 check that accepts bits 1:0 of ``01`` (``a_fv_wr_error`` in the base case), the write
