@@ -779,8 +779,8 @@ burst       burst assembly              No two bursts of a map overlap, the guar
             cycle, frames of at most    grant starts at or after ``ds(k)``, and every map is a
             63 words, dynamic grants    header with exactly ``grant_count`` grants and the last
             only, with and without FEC  beat on the last.
-burst-lead  The same with calendar and  The same properties for the calendar grants, the planned   BMC with
-            report lists, windows, FEC  and extra report grants and the window grant of the first  Bitwuzla, 22
+burst-lead  The same with calendar and  The same properties for the calendar grants, the planned    BMC with
+            report lists, windows, FEC  and extra report grants and the window grant of the first   Bitwuzla, 22
             and cycles of 1, 2 and 4    map of a cycle, with and without FEC.                       cycles
             frames, without dynamic
             grants
