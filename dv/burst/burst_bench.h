@@ -120,7 +120,7 @@ struct CyclePlan {
 struct Timing {
   uint32_t period = 53125;
   uint32_t snapshot_offset = 1000;
-  uint32_t deadline_lead = 8516;
+  uint32_t deadline_lead = 8520;
   uint32_t record_delay_min = 20;
   uint32_t record_delay_max = 2000;
   double record_gap = 0.3;
