@@ -33,6 +33,9 @@ void FrameTimer::reset() {
   started_by_edge_ = false;
   previous_by_edge_ = false;
   own_wait_ = false;
+  deferred_ = false;
+  late_deadline_ = false;
+  snap_delayed_ = false;
   snap_fired_ = false;
   deadline_fired_ = false;
   frame_ = 0;
@@ -45,6 +48,7 @@ void FrameTimer::reset() {
   frames_left_ = 0;
   missing_ = 0;
   relocks_ = 0;
+  deferred_starts_ = 0;
   frames_ = 0;
 }
 
@@ -62,12 +66,15 @@ uint64_t FrameTimer::next_snapshot_estimate() const {
 }
 
 uint64_t FrameTimer::next_deadline_estimate() const {
-  const uint64_t in_frame = frame_start_cycle_ + period_ - kDeadlineLead;
+  const uint64_t in_frame = frame_start_cycle_ + deadline_count();
   return deadline_fired_ ? in_frame + period_ : in_frame;
 }
 
 void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge) {
   event.frame_start = true;
+
+  // Fire a deadline still open in the frame that ends here
+  late_deadline_ = !event.lock && !deadline_fired_;
   if (!event.lock) frame_ = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);
   renumber_ = false;
   count_ = 0;
@@ -107,7 +114,13 @@ void FrameTimer::tick(uint64_t cycle) {
       event.missing = true;
       ++missing_;
     }
-    if (edge_now) {
+    if (edge_now && deferred_ && c < min_spacing()) {
+      // Count an edge before the deferred start as a re-lock, and change nothing else
+      event.relock = true;
+      ++relocks_;
+      count_ = c;
+    } else if (edge_now) {
+      deferred_ = false;
       if (own_wait_) {
         if (previous_by_edge_) period_ = static_cast<uint32_t>(cycle - last_edge_);
         count_ = 0;
@@ -122,8 +135,20 @@ void FrameTimer::tick(uint64_t cycle) {
       } else {
         event.relock = true;
         ++relocks_;
-        start_frame(event, cycle, true);
+        if (c >= min_spacing()) {
+          start_frame(event, cycle, true);
+        } else {
+          deferred_ = true;
+          count_ = c;
+        }
       }
+    } else if (deferred_ && c >= min_spacing()) {
+      // Start the frame of an early re-lock edge once the frame spacing allows it
+      deferred_ = false;
+      own_wait_ = false;
+      ++deferred_starts_;
+      event.deferred = true;
+      start_frame(event, cycle, false);
     } else if (c >= period_) {
       previous_by_edge_ = started_by_edge_;
       start_frame(event, cycle, false);
@@ -138,7 +163,12 @@ void FrameTimer::tick(uint64_t cycle) {
   uint32_t offset = 0;
   int cycle_frames = 1;
   if (cfg_query_) cfg_query_(port_, offset, cycle_frames);
-  if (!snap_fired_ && count_ == offset) {
+  // A snapshot due at count 0 comes one cycle after a deadline fired at the frame start
+  const bool snap_now = snap_delayed_ ? count_ == 1 : count_ == offset;
+  snap_delayed_ = false;
+  if (event.frame_start && late_deadline_ && offset == 0) {
+    snap_delayed_ = true;
+  } else if (!snap_fired_ && snap_now) {
     snap_fired_ = true;
     event.snapshot = true;
     event.boundary = frames_left_ == 0;
@@ -157,7 +187,12 @@ void FrameTimer::tick(uint64_t cycle) {
     ++epoch_;
     last_snapshot_ = cycle;
   }
-  if (!deadline_fired_ && count_ + kDeadlineLead == period_) {
+  if (event.frame_start && late_deadline_) {
+    late_deadline_ = false;
+    event.deadline = true;
+    event.deadline_frame = frame_;
+  }
+  if (!deadline_fired_ && count_ == deadline_count() && !event.deadline) {
     deadline_fired_ = true;
     event.deadline = true;
     event.deadline_frame = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);

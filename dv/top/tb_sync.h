@@ -71,6 +71,7 @@ struct FrameEvent {
   bool boundary = false;
   bool deadline = false;
   bool restart = false;
+  bool deferred = false;
   uint16_t frame = 0;
   uint16_t map_frame = 0;
   uint16_t deadline_frame = 0;
@@ -94,10 +95,11 @@ class FrameTimer {
 
   void reset();
   void edge(uint64_t edge_cycle) { edges_.push_back(edge_cycle); }
+  // A write takes effect at once, and the new nominal period replaces the measured one
   void set_sync(uint32_t nominal, uint32_t tolerance) {
     nominal_ = nominal;
     tolerance_ = tolerance;
-    if (!locked_) period_ = nominal;
+    period_ = nominal;
   }
   void load_frame(uint16_t value) {
     frame_ = value;
@@ -122,6 +124,8 @@ class FrameTimer {
   uint64_t frame_start_cycle() const { return frame_start_cycle_; }
   uint64_t missing() const { return missing_; }
   uint64_t relocks() const { return relocks_; }
+  uint64_t deferred_starts() const { return deferred_starts_; }
+  bool start_deferred() const { return deferred_; }
   uint64_t frames() const { return frames_; }
   uint64_t last_snapshot() const { return last_snapshot_; }
   uint64_t next_deadline_estimate() const;
@@ -130,6 +134,8 @@ class FrameTimer {
 
  private:
   void start_frame(FrameEvent& event, uint64_t cycle, bool by_edge);
+  uint32_t deadline_count() const { return period_ > kDeadlineLead ? period_ - kDeadlineLead : 0; }
+  uint32_t min_spacing() const { return deadline_count() + 1; }
 
   int port_;
   Listener listener_;
@@ -147,6 +153,9 @@ class FrameTimer {
   bool previous_by_edge_ = false;
   uint64_t last_edge_ = 0;
   bool own_wait_ = false;
+  bool deferred_ = false;
+  bool late_deadline_ = false;
+  bool snap_delayed_ = false;
   bool snap_fired_ = false;
   bool deadline_fired_ = false;
   uint16_t frame_ = 0;
@@ -161,6 +170,7 @@ class FrameTimer {
   uint64_t last_snapshot_ = 0;
   uint64_t missing_ = 0;
   uint64_t relocks_ = 0;
+  uint64_t deferred_starts_ = 0;
   uint64_t frames_ = 0;
 };
 
