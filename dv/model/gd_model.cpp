@@ -928,6 +928,11 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
   job.dyn_start = state.dyn_start;
   trace.dyn_start = state.dyn_start;
   trace.alloc = alloc_job(trace.lane0, trace.lane1, job);
+  JobUndo& undo = state.undo;
+  undo = JobUndo();
+  undo.valid = true;
+  const uint32_t status_before = state.counters.status;
+  undo.overcommit = trace.alloc.summary.overcommit;
   if (trace.alloc.summary.overcommit) {
     state.counters.overcommit = saturate_add(state.counters.overcommit);
     set_status(port, kStatusOvercommit);
@@ -945,8 +950,13 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
     state.counters.shortened = saturate_add(state.counters.shortened);
   }
   if (!trace.pack.shortened.empty()) set_status(port, kStatusShortened);
+  undo.shortened = trace.pack.shortened.size();
+  undo.status_set = state.counters.status & ~status_before;
   state.pending_epoch = state.epoch;
   for (const HistWb& wb : trace.pack.writebacks) {
+    const EstEntry& before = state.est[wb.index];
+    undo.entries.push_back(
+        {wb.index, before.hist, before.hist_last, before.credit, before.last_grant_epoch, before.poll_pending});
     if (report_writebacks_) {
       state.pending_wb[wb.index] = wb;
       continue;
@@ -956,6 +966,38 @@ void Model::run_job(int port, uint64_t cycle, uint16_t first_frame) {
     apply_writeback(entry, wb, state.epoch);
   }
   state.cycle_pack = trace.pack;
+}
+
+// Skipped job
+bool Model::skip_job(int port) {
+  PortState& state = ports_[port];
+  JobUndo& undo = state.undo;
+  if (!undo.valid) return false;
+  undo.valid = false;
+
+  // Drop the write-backs and put back the fields that they wrote
+  state.pending_wb.clear();
+  for (const EntryBefore& before : undo.entries) {
+    EstEntry& entry = state.est[before.index];
+    entry.hist = before.hist;
+    entry.hist_last = before.hist_last;
+    entry.credit = before.credit;
+    entry.last_grant_epoch = before.last_grant_epoch;
+    entry.poll_pending = before.poll_pending;
+    state.prior_hist.erase(before.index);
+  }
+
+  // Take back the counts of the fill and the packing
+  PortCounters& cnt = state.counters;
+  if (undo.overcommit && cnt.overcommit > 0) cnt.overcommit--;
+  cnt.shortened -= std::min(cnt.shortened, undo.shortened);
+  cnt.status &= ~undo.status_set;
+
+  // Keep the woken state of ONUs whose grants were never sent
+  for (uint8_t onu : undo.woken_ended) state.pwr[onu].woken = true;
+  state.cycle_pack = PackResult();
+  state.skipped_jobs++;
+  return true;
 }
 
 // Snapshot
@@ -1005,6 +1047,7 @@ SnapInfo Model::snapshot(int port, uint64_t cycle, uint16_t map_frame) {
   // Sweep, then run the job
   sweep(port, map_frame);
   if (info.boundary) {
+    state.undo = JobUndo();
     state.cycle_has_job = state.active.rate != 0;
     if (state.cycle_has_job) run_job(port, cycle, map_frame);
     info.job = state.cycle_has_job;
@@ -1210,6 +1253,7 @@ Model::MapEntry Model::assemble(int port, uint16_t map_frame, uint64_t cycle) {
 
   // End the woken state of ONUs with a calendar or dynamic grant
   for (int i = 0; i < num_onus_; i++) {
+    if (burst[i] && state.pwr[i].woken) state.undo.woken_ended.push_back(uint8_t(i));
     if (burst[i]) state.pwr[i].woken = false;
   }
 

@@ -743,6 +743,11 @@ class Model {
   int num_onus() const { return num_onus_; }
   int num_allocs() const { return num_allocs_; }
 
+  // Undo the last job of a port, which the design skipped: no gather, fill or write-back, so
+  // the est state keeps its demand for the next job. False when the port has no job to undo.
+  bool skip_job(int port);
+  uint64_t skipped_jobs(int port) const { return ports_[port].skipped_jobs; }
+
   // Demand parts of one est entry as the job of map frame first_frame sees it
   ItemParts entry_parts(int port, int index, uint16_t first_frame, uint32_t& demand) const;
 
@@ -761,6 +766,26 @@ class Model {
     uint16_t frame;
     std::vector<uint64_t> beats;
     MapInfo info;
+  };
+
+  // Est fields of one entry before a job wrote it back
+  struct EntryBefore {
+    uint16_t index = 0;
+    std::array<uint16_t, 8> hist{};
+    uint8_t hist_last = 0;
+    uint16_t credit = 0;
+    uint16_t last_grant_epoch = 0;
+    bool poll_pending = false;
+  };
+
+  // What the last job changed, for a job that the design turns out to have skipped
+  struct JobUndo {
+    bool valid = false;
+    std::vector<EntryBefore> entries;
+    bool overcommit = false;
+    uint64_t shortened = 0;
+    uint32_t status_set = 0;
+    std::vector<uint8_t> woken_ended;
   };
 
   struct PortState {
@@ -827,6 +852,8 @@ class Model {
     uint64_t eqd_pop_cycle = ~0ull;
     int ranged_onu = -1;
     int ranged_frame = -1;
+    JobUndo undo;
+    uint64_t skipped_jobs = 0;
   };
 
   void apply_event(const Event& event);

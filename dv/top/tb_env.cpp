@@ -109,6 +109,7 @@ Env::Env(uint64_t seed) : rng_(seed) {
       if (map_hook_ && !model_loopback()) map_hook_(port, beats);
     });
     framer_[p]->set_compare(!model_loopback());
+    framer_[p]->set_skip_listener([this](int port, uint64_t cycle_id) { on_skip(port, cycle_id); });
   }
 
   // Start in reset, with a falling edge on the reset pin
@@ -449,6 +450,23 @@ void Env::on_frame_event(const FrameEvent& event) {
   }
   if (event.deadline) framer_[p]->deadline(event.deadline_frame, event.cycle);
   if (frame_hook_) frame_hook_(event);
+}
+
+// Follow a job that the ports show skipped, before the model runs the next job of the port
+void Env::on_skip(int port, uint64_t cycle_id) {
+  if (cycle_id != cycle_ids_[port]) {
+    rep().error("port %d: the skip of DBA cycle %llu was seen after the boundary of cycle %llu, so the model "
+                "cannot follow it", port, static_cast<unsigned long long>(cycle_id),
+                static_cast<unsigned long long>(cycle_ids_[port]));
+    return;
+  }
+  if (!model_->skip_job(port)) {
+    rep().error("port %d: DBA cycle %llu shows a skipped job, but the model has no job of it to undo", port,
+                static_cast<unsigned long long>(cycle_id));
+    return;
+  }
+  rep().info("port %d: DBA cycle %llu skipped, the model keeps its demand", port,
+             static_cast<unsigned long long>(cycle_id));
 }
 
 void Env::check_model_job(int port, uint16_t frame, const gd::JobTrace& trace, const SpecJob& spec) {

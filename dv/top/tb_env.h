@@ -177,6 +177,7 @@ class Env {
   void on_write_response(const AxilOp& op);
   void on_frame_event(const FrameEvent& event);
   void on_record(int port, uint64_t beat, uint64_t cycle);
+  void on_skip(int port, uint64_t cycle_id);
   void check_init_quiet();
   void check_model_job(int port, uint16_t frame, const gd::JobTrace& trace, const SpecJob& spec);
   void check_rtl_error();

@@ -249,8 +249,9 @@ void Framer::take_marker(uint64_t marker, int header_frame, size_t grants) {
     rep().error("port %d: bad truncation marker fields %s", port_, describe_beat(marker).c_str());
     return;
   }
-  if (bits(marker, 16, 16)) {
-    rep().error("port %d: marker %s has no_job set, but no top-level job is ever skipped", port_,
+  const bool no_job = bits(marker, 16, 16) != 0;
+  if (no_job && !allow_skips_) {
+    rep().error("port %d: marker %s has no_job set, but this test skips no job", port_,
                 describe_beat(marker).c_str());
   }
 
@@ -292,7 +293,7 @@ void Framer::take_marker(uint64_t marker, int header_frame, size_t grants) {
                   expected_.front().frame);
       expected_.pop_front();
     }
-    account_cycle({}, expected_.front(), true);
+    account_cycle({}, expected_.front(), true, no_job && allow_skips_);
     expected_.pop_front();
     note_frame(covered, false);
   }
@@ -644,7 +645,7 @@ void Framer::check_report(const GrantDesc& g, const ExpectedMap& expected) {
 }
 
 void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
-                           bool truncated) {
+                           bool truncated, bool skipped) {
   for (auto it = cycles_.begin(); it != cycles_.end(); ++it) {
     if (it->cycle_id != expected.cycle_id) continue;
     for (size_t i = 1; i < beats.size(); ++i) {
@@ -658,8 +659,19 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
       for (const auto& trim : expected.info.trims) it->seen[trim.first] += trim.second;
     }
     it->truncated |= truncated;
+    it->skipped_maps += skipped;
+    stats_.no_job_maps += skipped;
     ++it->maps_seen;
     if (it->maps_seen == it->frames) {
+      // A skipped job shows as no_job markers that cover every frame of its cycle
+      if (it->skipped_maps == it->frames) {
+        ++stats_.skipped_cycles;
+        if (skip_listener_) skip_listener_(port_, it->cycle_id);
+      } else if (it->skipped_maps != 0) {
+        rep().error("port %d cycle %llu: markers with no_job set cover %d of its %d maps, a skipped job "
+                    "misses every frame of its cycle", port_, static_cast<unsigned long long>(it->cycle_id),
+                    it->skipped_maps, it->frames);
+      }
       evaluate_cycle(*it);
       if (cycle_listener_) cycle_listener_(port_, *it);
       cycles_.erase(it);

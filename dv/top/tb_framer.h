@@ -32,6 +32,7 @@ struct CycleCheck {
   uint64_t cycle_id = 0;
   int frames = 1;
   int maps_seen = 0;
+  int skipped_maps = 0;
   bool overcommit = false;
   bool shortened = false;
   bool truncated = false;
@@ -54,6 +55,8 @@ struct FramerStats {
   uint64_t largest_merge = 0;
   uint64_t late_maps = 0;
   uint64_t checked_cycles = 0;
+  uint64_t skipped_cycles = 0;
+  uint64_t no_job_maps = 0;
   uint64_t min_margin = ~0ULL;
   uint64_t min_slack = ~0ULL;
   uint64_t last_map_end = 0;
@@ -76,6 +79,7 @@ class Framer {
  public:
   using MapListener = std::function<void(int port, const std::vector<uint64_t>& beats)>;
   using CycleListener = std::function<void(int port, const CycleCheck& check)>;
+  using SkipListener = std::function<void(int port, uint64_t cycle_id)>;
 
   Framer(int port, const gd::Model& model) : port_(port), model_(model) {}
 
@@ -83,6 +87,8 @@ class Framer {
   void set_map_listener(MapListener listener) { listener_ = std::move(listener); }
   void set_cycle_listener(CycleListener listener) { cycle_listener_ = std::move(listener); }
   void set_allow_truncation(bool allow) { allow_truncation_ = allow; }
+  void set_skip_listener(SkipListener listener) { skip_listener_ = std::move(listener); }
+  void set_allow_skips(bool allow) { allow_skips_ = allow; }
   void set_compare(bool compare) { compare_ = compare; }
 
   void expect(const ExpectedMap& map);
@@ -120,14 +126,17 @@ class Framer {
   void check_version(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void check_report(const GrantDesc& grant, const ExpectedMap& expected);
   void check_windows(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
-  void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated);
+  void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated,
+                     bool skipped = false);
   void evaluate_cycle(CycleCheck& check);
 
   int port_;
   const gd::Model& model_;
   MapListener listener_;
   CycleListener cycle_listener_;
+  SkipListener skip_listener_;
   bool allow_truncation_ = false;
+  bool allow_skips_ = false;
   bool compare_ = true;
   std::deque<ExpectedMap> expected_;
   std::vector<uint64_t> current_;
