@@ -78,6 +78,7 @@ void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge) {
   if (!event.lock) frame_ = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);
   renumber_ = false;
   count_ = 0;
+  event.on_edge = by_edge;
   started_by_edge_ = by_edge;
   if (by_edge) last_edge_ = cycle;
   snap_fired_ = false;

@@ -72,6 +72,7 @@ struct FrameEvent {
   bool deadline = false;
   bool restart = false;
   bool deferred = false;
+  bool on_edge = false;
   uint16_t frame = 0;
   uint16_t map_frame = 0;
   uint16_t deadline_frame = 0;
