@@ -91,10 +91,7 @@ Env::Env(uint64_t seed) : rng_(seed) {
     gnt_[p]->set_listener([this](int port, uint64_t beat, bool last, uint64_t cycle) {
       framer_[port]->beat(beat, last, cycle);
     });
-    sync_[p]->set_listener([this](int port, uint64_t edge) {
-      timer_[port]->edge(edge);
-      edges_[port].push_back(edge);
-    });
+    sync_[p]->set_listener([this](int port, uint64_t edge) { timer_[port]->edge(edge); });
     timer_[p]->set_listener([this](const FrameEvent& event) { on_frame_event(event); });
     timer_[p]->set_load_query([this](int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
       return model_->take_frame_load(port, cycle, lock_cycle, value);
@@ -184,12 +181,8 @@ void Env::step() {
   }
   if (probes_on_) probes_.sample();
 
-  // Reference frame timing and real edges
+  // Reference frame timing
   for (int p = 0; p < kPorts; ++p) {
-    while (!edges_[p].empty() && edges_[p].front() <= cycle_) {
-      framer_[p]->real_edge(edges_[p].front());
-      edges_[p].pop_front();
-    }
     if (!in_reset_) timer_[p]->tick(cycle_);
   }
 
@@ -258,7 +251,6 @@ void Env::assert_reset() {
     timer_[p]->reset();
     onus_[p]->clear();
     framer_[p]->clear();
-    edges_[p].clear();
   }
   model_->reset();
   versions_.reset();
@@ -382,6 +374,9 @@ void Env::on_record(int port, uint64_t beat, uint64_t cycle) {
 
 void Env::on_frame_event(const FrameEvent& event) {
   const int p = event.port;
+
+  // Measure the release margins to the frame start, or to the edge that realigns an own-timed start
+  if (event.frame_start || event.restart) framer_[p]->real_edge(event.cycle);
   if (event.frame_start) {
     const gd::PortCfg& cfg = model_->active_cfg(p);
     const uint32_t words = cfg.frame_words() ? cfg.frame_words() : kFrameWords10G;

@@ -195,7 +195,6 @@ class Env {
   std::vector<std::unique_ptr<FrameTimer>> timer_;
   std::vector<std::unique_ptr<OnuPort>> onus_;
   std::vector<std::unique_ptr<Framer>> framer_;
-  std::array<std::deque<uint64_t>, kPorts> edges_;
   std::array<uint64_t, kPorts> cycle_ids_{};
   std::array<uint64_t, kPorts> last_ranging_{};
   std::array<uint64_t, kPorts> held_commits_{};
