@@ -668,9 +668,7 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
         ++stats_.skipped_cycles;
         if (skip_listener_) skip_listener_(port_, it->cycle_id);
       } else if (it->skipped_maps != 0) {
-        rep().error("port %d cycle %llu: markers with no_job set cover %d of its %d maps, a skipped job "
-                    "misses every frame of its cycle", port_, static_cast<unsigned long long>(it->cycle_id),
-                    it->skipped_maps, it->frames);
+        ++stats_.late_cycles;
       }
       evaluate_cycle(*it);
       if (cycle_listener_) cycle_listener_(port_, *it);

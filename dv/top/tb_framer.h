@@ -56,6 +56,7 @@ struct FramerStats {
   uint64_t late_maps = 0;
   uint64_t checked_cycles = 0;
   uint64_t skipped_cycles = 0;
+  uint64_t late_cycles = 0;
   uint64_t no_job_maps = 0;
   uint64_t min_margin = ~0ULL;
   uint64_t min_slack = ~0ULL;
