@@ -87,7 +87,9 @@ edges, phase jumps and one cycle of jitter), and sinks the four ``gnt`` streams 
 random backpressure. ONU models hold per-alloc queues fed by traffic sources and answer
 every grant with one allocation record after an equalization delay of one to two frames.
 The framer model checks the map format, compares every map with the model, measures each
-map's release margin against the real next sync edge, and checks that bursts never
+map's release margin against the start of the next frame as the reference frame timer
+gives it (the edge that starts a frame or realigns an own-timed start, or a deferred start),
+and checks that bursts never
 overlap (guard included), never cross the frame end, stay one per ONU per frame, and that
 no alloc gets less than its fixed, assured and poll words for the model's demand or more
 than its maximum. A second allocation job, written apart from the model, is fed the same
@@ -102,6 +104,30 @@ macro models), ``axil_unaligned`` was the only test that sent an unaligned addre
 other runs sent 244,483 write and 7,890 read addresses, all of them aligned. Since its round
 with entries in ``EQD_FIFO`` was added, ``axil_unaligned`` sends 1 unaligned address of its
 148 writes and 10 of its 58 reads (its own run on the two-port harness).
+
+The reference frame timer of the harness follows *Frame timing* with the frame spacing
+of the deadline count. An edge that re-locks the port is counted at the edge, and when it
+comes before the count ``P - 8,519`` the timer starts the frame in the cycle in which the
+count reaches that value, as an own-timed frame without the wait for an edge. An edge in
+the cycle of that deferred start starts the frame as an edge frame. The timer fires a
+deadline that is still open at a frame start in that cycle, and a snapshot due at count 0
+one cycle later. A ``SYNC`` write replaces the measured period at once, which is how the
+design behaves. The deadline of the harness is ``P - 8,520`` (``kDeadlineLead``).
+
+The framer model rejects every marker with ``no_job = 1`` unless the test allows skipped
+jobs. A test that allows them takes a DBA cycle whose every frame is covered by markers
+with ``no_job = 1`` as a skipped job, and the harness tells the model. The model then
+undoes that job as *Gerygone-DBA allocation and packing* states for a skipped job. It puts
+back the history, credits, ``last_grant_epoch`` and ``poll_pending`` that the job's
+write-backs changed, the overcommit and shortened counts that the job added and the woken
+flags that its maps ended, so the next job sees the demand kept. The markers of the last
+frame of a cycle come at its deadline, before the next boundary snapshot, and a skip seen
+later fails the test. The model does not undo the windows, ranging flags, calendar grants
+or hints of a skipped cycle, so the tests that skip jobs use none of them. A job that
+starts late, after the deadline of a frame of its cycle, also gives markers with
+``no_job = 1`` and runs, so a cycle whose frames are all covered by them is not always a
+skipped one. At N = 1 the ports do not show which of the two it was, and the harness
+takes it as a skip.
 
 The harness also follows the committed table versions itself, so that no map can mix old
 and new settings unnoticed. It keeps its own copy of the shadow registers and tables from
@@ -229,7 +255,7 @@ Test                        What it covers
 ``axil_unaligned``          Reads of 0x0001, 0x0006, 0x0103 and 0x018E (``EQD_FIFO`` of port 0, empty) and a write of 0x0016 with full strobes get SLVERR, read data 0 and leave ``IRQ_ENABLE`` unchanged. Once two ranging results have been posted to ``EQD_FIFO`` of ports 0 and 1, reads of its three unaligned addresses on each port (0x018D to 0x018F and 0x028D to 0x028F) get SLVERR and read data 0, and the aligned reads that follow return both entries in order, as the model gives them, and then find the FIFO empty.
 ``main_small``              All four ports with small tables, bit-exact maps.
 ``main_full``               Full tables on all four ports.
-``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load.
+``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load. The phase jump of 20,000 cycles gives four re-locks, three of them with a deferred frame start.
 ``dr1_snapshot_rule``       Records accepted at S-2, S-1, S and S+1 with the ingest FIFO full.
 ``late_demand``             A record after the snapshot reports new demand for an alloc whose snapshot demand was zero.
 ``status_demand_gaps``      Ports 0 and 1 at N = 4, one without FEC and a snapshot offset of 12,000 cycles and one with FEC and 27,000, each with 16 ONUs of one status-reported non-assured and one status-reported best-effort alloc. Every alloc has fixed words, so it is granted and reports in every cycle, and its traffic keeps the port overloaded. The equalization delays are one to one and a half frames, and the stale limit is the one that *Report age* in *Gerygone-DBA allocation and packing* gives. The demand checker below prints every alloc's demand and ONU queue at each boundary. The test fails unless a counted report reached the age of 8 frames. ``make test`` runs it on the two-port harness.
@@ -345,6 +371,10 @@ Test                        What it covers
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with frame syncs every 2,000 cycles (each edge a re-lock) until 4 frames before the stored epochs wrap, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it. No wrap was run with frames of the nominal period.
+``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge re-locks with a deferred start and the commit applies there. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
+``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge is a re-lock and frames start at the frame spacing until the lag is gone. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
+``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
+``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and a map that is not must be marked. The test prints each margin. ``make test`` runs it on the two-port harness.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
