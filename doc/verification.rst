@@ -111,7 +111,8 @@ comes before the count ``P - 8,519`` the timer starts the frame in the cycle in 
 count reaches that value, as an own-timed frame without the wait for an edge. An edge in
 the cycle of that deferred start starts the frame as an edge frame. The timer fires a
 deadline that is still open at a frame start in that cycle, and a snapshot due at count 0
-one cycle later. A ``SYNC`` write replaces the measured period at once, which is how the
+one cycle later. A snapshot offset at or above the deadline count moves the deadline to
+the cycle after the snapshot. A ``SYNC`` write replaces the measured period at once, which is how the
 design behaves. The deadline of the harness is ``P - 8,520`` (``kDeadlineLead``).
 
 The framer model rejects every marker with ``no_job = 1`` unless the test allows skipped

@@ -36,6 +36,7 @@ void FrameTimer::reset() {
   deferred_ = false;
   late_deadline_ = false;
   snap_delayed_ = false;
+  deadline_after_snap_ = false;
   snap_fired_ = false;
   deadline_fired_ = false;
   frame_ = 0;
@@ -193,7 +194,11 @@ void FrameTimer::tick(uint64_t cycle) {
     event.deadline = true;
     event.deadline_frame = frame_;
   }
-  if (!deadline_fired_ && count_ == deadline_count() && !event.deadline) {
+  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot
+  const bool late_offset = offset >= deadline_count();
+  const bool deadline_now = late_offset ? deadline_after_snap_ : count_ == deadline_count();
+  deadline_after_snap_ = late_offset && event.snapshot;
+  if (!deadline_fired_ && deadline_now && !event.deadline) {
     deadline_fired_ = true;
     event.deadline = true;
     event.deadline_frame = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);

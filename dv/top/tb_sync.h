@@ -157,6 +157,7 @@ class FrameTimer {
   bool deferred_ = false;
   bool late_deadline_ = false;
   bool snap_delayed_ = false;
+  bool deadline_after_snap_ = false;
   bool snap_fired_ = false;
   bool deadline_fired_ = false;
   uint16_t frame_ = 0;
