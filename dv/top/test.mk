@@ -15,7 +15,7 @@ TOP_TB_CXX_JOBS ?= 4
 # Continuous integration runs, a test name with an optional frame-count scale, longest first
 # so that the last runs to start are short ones. The first ones are ordered by their processor
 # time in a run of each test alone.
-TOP_TB_CI := frame_num_cycle uc5_windows eqd_overflow reset_asleep backpressure_hold \
+TOP_TB_CI := frame_num_cycle early_edges uc5_windows eqd_overflow reset_asleep backpressure_hold short_period_skip \
 	r2_6_calendar_wake status_demand_gaps hint_rate_off_store frame_timing:0.6 ranging_traffic \
 	eqd_saturate window_spill_bound:0.5 \
 	wake_before_release hint_window_edge \
@@ -41,7 +41,7 @@ TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
 TOP_TB_CI += report_plan_overflow
 TOP_TB_CI += axil_edges axil_unaligned
 TOP_TB_CI += reset_values
-TOP_TB_CI += early_edges short_period_skip relock_commit deadline_guard_t15
+TOP_TB_CI += relock_commit deadline_guard_t15
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
