@@ -91,10 +91,7 @@ Env::Env(uint64_t seed) : rng_(seed) {
     gnt_[p]->set_listener([this](int port, uint64_t beat, bool last, uint64_t cycle) {
       framer_[port]->beat(beat, last, cycle);
     });
-    sync_[p]->set_listener([this](int port, uint64_t edge) {
-      timer_[port]->edge(edge);
-      edges_[port].push_back(edge);
-    });
+    sync_[p]->set_listener([this](int port, uint64_t edge) { timer_[port]->edge(edge); });
     timer_[p]->set_listener([this](const FrameEvent& event) { on_frame_event(event); });
     timer_[p]->set_load_query([this](int port, uint64_t cycle, uint64_t lock_cycle, uint16_t& value) {
       return model_->take_frame_load(port, cycle, lock_cycle, value);
@@ -109,6 +106,7 @@ Env::Env(uint64_t seed) : rng_(seed) {
       if (map_hook_ && !model_loopback()) map_hook_(port, beats);
     });
     framer_[p]->set_compare(!model_loopback());
+    framer_[p]->set_skip_listener([this](int port, uint64_t cycle_id) { on_skip(port, cycle_id); });
   }
 
   // Start in reset, with a falling edge on the reset pin
@@ -183,12 +181,8 @@ void Env::step() {
   }
   if (probes_on_) probes_.sample();
 
-  // Reference frame timing and real edges
+  // Reference frame timing
   for (int p = 0; p < kPorts; ++p) {
-    while (!edges_[p].empty() && edges_[p].front() <= cycle_) {
-      framer_[p]->real_edge(edges_[p].front());
-      edges_[p].pop_front();
-    }
     if (!in_reset_) timer_[p]->tick(cycle_);
   }
 
@@ -257,7 +251,6 @@ void Env::assert_reset() {
     timer_[p]->reset();
     onus_[p]->clear();
     framer_[p]->clear();
-    edges_[p].clear();
   }
   model_->reset();
   versions_.reset();
@@ -381,6 +374,9 @@ void Env::on_record(int port, uint64_t beat, uint64_t cycle) {
 
 void Env::on_frame_event(const FrameEvent& event) {
   const int p = event.port;
+
+  // Measure the release margins to the frame start, or to the edge that realigns an own-timed start
+  if (event.frame_start || event.restart) framer_[p]->real_edge(event.cycle);
   if (event.frame_start) {
     const gd::PortCfg& cfg = model_->active_cfg(p);
     const uint32_t words = cfg.frame_words() ? cfg.frame_words() : kFrameWords10G;
@@ -449,6 +445,23 @@ void Env::on_frame_event(const FrameEvent& event) {
   }
   if (event.deadline) framer_[p]->deadline(event.deadline_frame, event.cycle);
   if (frame_hook_) frame_hook_(event);
+}
+
+// Follow a job that the ports show skipped, before the model runs the next job of the port
+void Env::on_skip(int port, uint64_t cycle_id) {
+  if (cycle_id != cycle_ids_[port]) {
+    rep().error("port %d: the skip of DBA cycle %llu was seen after the boundary of cycle %llu, so the model "
+                "cannot follow it", port, static_cast<unsigned long long>(cycle_id),
+                static_cast<unsigned long long>(cycle_ids_[port]));
+    return;
+  }
+  if (!model_->skip_job(port)) {
+    rep().error("port %d: DBA cycle %llu shows a skipped job, but the model has no job of it to undo", port,
+                static_cast<unsigned long long>(cycle_id));
+    return;
+  }
+  rep().info("port %d: DBA cycle %llu skipped, the model keeps its demand", port,
+             static_cast<unsigned long long>(cycle_id));
 }
 
 void Env::check_model_job(int port, uint16_t frame, const gd::JobTrace& trace, const SpecJob& spec) {
