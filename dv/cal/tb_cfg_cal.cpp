@@ -618,6 +618,159 @@ class Bench {
     }
   }
 
+  // Shadow entries as the provisioning rules of Tables see them
+  struct RuleSla {
+    bool valid = false;
+    unsigned onu = 0;
+    unsigned timing = 0;
+  };
+  struct RuleOnu {
+    bool valid = false;
+    bool calendar = false;
+  };
+
+  // Write an entry and return the response, keeping the words of an accepted write
+  unsigned table_try(unsigned table, unsigned index, const uint32_t words[4]) {
+    write(0x20, table | (index << 16));
+    for (unsigned w = 0; w < 4; w++) write(0x30 + 4 * w, words[w]);
+    const unsigned resp = write(0x24, 2);
+    if (resp == 0) std::copy(words, words + 4, written[table][index]);
+    return resp;
+  }
+
+  // Expected response of an SLA write: valid entries are dynamic exactly when the shadow ONU
+  // entry is not a calendar ONU, and the other rules of Tables
+  unsigned sla_expect(const RuleOnu* onus, bool valid, unsigned onu, unsigned timing, unsigned elig,
+                      unsigned weight, unsigned assured, unsigned maximum) const {
+    if (!valid) return 0;
+    if (onu >= unsigned(kOnus) || maximum == 0 || assured > maximum || timing == 3 || elig == 3) return 2;
+    if (elig != 0 && weight == 0) return 2;
+    if ((timing == 0) == onus[onu].calendar) return 2;
+    if (timing != 0 && (elig != 0 || assured != 0)) return 2;
+    return 0;
+  }
+
+  // Expected response of an ONU write: the calendar bit changes only while the shadow entry is
+  // invalid and no valid shadow SLA entry names the ONU
+  unsigned onu_expect(const RuleOnu* onus, const RuleSla* slas, unsigned onu, bool calendar,
+                      unsigned profile) const {
+    if (profile == 3) return 2;
+    if (calendar == onus[onu].calendar) return 0;
+    if (onus[onu].valid) return 2;
+    for (int a = 0; a < kAllocs; a++) {
+      if (slas[a].valid && slas[a].onu == onu) return 2;
+    }
+    return 0;
+  }
+
+  // A calendar ONU never carries a dynamic alloc and a dynamic ONU never a calendar alloc,
+  // whichever entry is written last. Both write orders of the defect are refused, a delete and
+  // re-provision is accepted, and random writes to a few entries get the responses of the rules.
+  void calendar_rule() {
+    RuleOnu onus[kOnus];
+    RuleSla slas[kAllocs];
+    unsigned cases = 0;
+    unsigned refusals = 0;
+    write(0x100, 2);
+    auto onu_write = [&](const std::string& what, unsigned o, bool valid, bool calendar, unsigned profile) {
+      const unsigned expect = onu_expect(onus, slas, o, calendar, profile);
+      const uint32_t words[4] = {unsigned(valid) | (profile << 1) | (unsigned(calendar) << 3), 0, 0, 0};
+      const unsigned resp = table_try(1, o, words);
+      if (!what.empty()) {
+        std::printf("cfg_cal: %s: ONU %u valid %d calendar %d answered %u, expected %u\n", what.c_str(), o,
+                    int(valid), int(calendar), resp, expect);
+      }
+      if (resp != expect) {
+        fail("ONU " + std::to_string(o) + " write with calendar bit " + std::to_string(calendar) + " answered " +
+             std::to_string(resp) + ", expected " + std::to_string(expect));
+      }
+      if (resp == 0) onus[o] = {valid, calendar};
+      cases++;
+      refusals += resp != 0;
+    };
+    auto sla_write = [&](const std::string& what, unsigned a, bool valid, unsigned o, unsigned timing) {
+      const unsigned elig = timing == 0 ? 1 : 0;
+      const unsigned assured = timing == 0 ? 100 : 0;
+      const unsigned expect = sla_expect(onus, valid, o, timing, elig, 1, assured, 1000);
+      const uint32_t words[4] = {a | (o << 16) | (unsigned(valid) << 24) | (elig << 25) | (timing << 28),
+                                 1u << 24, assured, 1000};
+      const unsigned resp = table_try(0, a, words);
+      if (!what.empty()) {
+        std::printf("cfg_cal: %s: SLA %u valid %d ONU %u timing %u answered %u, expected %u\n", what.c_str(), a,
+                    int(valid), o, timing, resp, expect);
+      }
+      if (resp != expect) {
+        fail("SLA " + std::to_string(a) + " write of ONU " + std::to_string(o) + " timing " + std::to_string(timing) +
+             " answered " + std::to_string(resp) + ", expected " + std::to_string(expect));
+      }
+      if (resp == 0) slas[a] = {valid, o, timing};
+      cases++;
+      refusals += resp != 0;
+    };
+
+    // A dynamic alloc on an invalid ONU, then the ONU made a valid calendar ONU
+    onu_write("dynamic first", 3, false, false, 0);
+    sla_write("dynamic first", 10, true, 3, 0);
+    onu_write("dynamic first", 3, true, true, 0);
+    sla_write("dynamic first", 11, true, 3, 1);
+
+    // A fixed-interval alloc on an invalid calendar ONU, then the ONU made a valid dynamic ONU
+    onu_write("calendar first", 5, false, true, 0);
+    sla_write("calendar first", 12, true, 5, 1);
+    onu_write("calendar first", 5, true, false, 0);
+
+    // Delete the allocs and provision the ONUs again with the other calendar bit
+    sla_write("re-provision", 10, false, 3, 0);
+    onu_write("re-provision", 3, true, true, 0);
+    sla_write("re-provision", 11, true, 3, 1);
+    sla_write("re-provision", 12, false, 5, 1);
+    onu_write("re-provision", 5, true, false, 0);
+    sla_write("re-provision", 12, true, 5, 0);
+
+    // Move an alloc to another ONU, which frees the calendar bit of the first ONU only
+    onu_write("move", 7, false, false, 0);
+    onu_write("move", 8, false, false, 0);
+    sla_write("move", 13, true, 7, 0);
+    sla_write("move", 13, true, 8, 0);
+    onu_write("move", 7, false, true, 0);
+    onu_write("move", 8, false, true, 0);
+
+    // Commit a calendar entry of the fixed-interval alloc of the calendar ONU
+    const uint32_t cal_words[4] = {11u | (1u << 16), 50, 0, 0};
+    if (table_try(2, 0, cal_words) != 0) fail("calendar entry 0 refused");
+    const uint32_t before = read(0x104);
+    beats.clear();
+    write(0x104, 1);
+    boundary();
+    const uint32_t after = read(0x104);
+    if ((after >> 16) == (before >> 16)) fail("the commit of the calendar ONU was not applied");
+    if (beats.size() != size_t(kEntries) || beats[0][1] != 1 || beats[0][5] != 3) {
+      fail("calendar entry 0 of alloc 11 on calendar ONU 3 is not used after the commit");
+    }
+    std::printf("cfg_cal: the commit copied calendar entry 0 of alloc 11 on calendar ONU 3 as used\n");
+
+    // Random writes to four ONUs and eight allocs
+    std::mt19937_64 gen(41);
+    for (int i = 0; i < 600; i++) {
+      if (gen() % 3 == 0) {
+        onu_write("", unsigned(gen() % 4), gen() % 2 != 0, gen() % 2 != 0, gen() % 16 == 0 ? 3 : 0);
+      } else {
+        const unsigned o = gen() % 32 == 0 ? 20 : unsigned(gen() % 4);
+        sla_write("", 20 + unsigned(gen() % 8), gen() % 4 != 0, o, unsigned(gen() % 3));
+      }
+    }
+
+    // Read every entry back and check the rule on the shadow state
+    check_tables();
+    for (int a = 0; a < kAllocs; a++) {
+      if (slas[a].valid && (slas[a].timing == 0) == onus[slas[a].onu].calendar) {
+        fail("SLA entry " + std::to_string(a) + " breaks the calendar rule of ONU " + std::to_string(slas[a].onu));
+      }
+    }
+    std::printf("cfg_cal: %u table writes answered as the rules give, %u refused, every entry read back\n", cases,
+                refusals);
+  }
+
   std::mt19937_64 rng;
   std::mt19937_64 range_rng;
   std::unique_ptr<VerilatedContext> context;
@@ -643,10 +796,18 @@ int main(int argc, char** argv) {
   bool owed_case = false;
   bool profile_case = false;
   bool frame_case = false;
+  bool rule_case = false;
   for (int i = 1; i < argc; i++) {
     owed_case |= std::string(argv[i]) == "+case=owed_done";
     profile_case |= std::string(argv[i]) == "+case=profile_behind_store";
     frame_case |= std::string(argv[i]) == "+case=frame_pending";
+    rule_case |= std::string(argv[i]) == "+case=calendar_rule";
+  }
+  if (rule_case) {
+    bench.calendar_rule();
+    gd_cover::write(bench.context.get());
+    std::printf("cfg_cal: PASS, no committed state puts a dynamic alloc on a calendar ONU or the reverse\n");
+    return 0;
   }
   if (frame_case) {
     bench.frame_pending();

@@ -57,7 +57,7 @@ test-cal-cal test-cal-top: test-cal-%:
 
 # Cases of the gd_cfg calendar bench that run after its rounds, each in a process of its own
 # without a coverage file, so that the coverage of the bench stays that of its rounds
-CAL_TB_CASES := owed_done profile_behind_store frame_pending
+CAL_TB_CASES := owed_done profile_behind_store frame_pending calendar_rule
 
 # Run the named cases of the gd_cfg calendar bench and fail on any that fails: cases, kind
 cal_run_cases = @failed=""; for name in $(1); do \

@@ -5,6 +5,7 @@ rtl/cfg/gd_cfg_axil.sv
 rtl/cfg/gd_cfg_marks.sv
 rtl/cfg/gd_cfg_cal.sv
 rtl/cfg/gd_cfg_onus.sv
+rtl/cfg/gd_cfg_count.sv
 rtl/cfg/gd_cfg_shadow.sv
 rtl/cfg/gd_cfg_tables.sv
 rtl/cfg/gd_cfg_check.sv

@@ -89,6 +89,7 @@ module gd_cfg
 
   localparam int unsigned SlaAddrW = $clog2(NUM_ALLOCS);
   localparam int unsigned OnuAddrW = $clog2(NUM_ONUS);
+  localparam int unsigned SlaCountW = $clog2(NUM_ALLOCS + 1);
 
   // AXI4-Lite slave
   logic        wr_start;
@@ -241,30 +242,35 @@ module gd_cfg
   );
 
   // Table command engine
-  logic        [               NUM_PORTS-1:0] tbl_hold;
-  logic        [               NUM_PORTS-1:0] tbl_over;
-  table_e                                     tbl_over_table;
-  logic        [               NUM_PORTS-1:0] tbl_over_cal_valid;
-  logic        [               NUM_PORTS-1:0] tbl_lock;
-  logic        [               NUM_PORTS-1:0] tbl_check_dirty;
-  logic        [               NUM_PORTS-1:0] tbl_check_relevant;
-  logic        [               NUM_PORTS-1:0] cal_any_valid;
-  logic        [               NUM_PORTS-1:0] tbl_sla_req;
-  logic                                       tbl_sla_write;
-  logic        [                SlaAddrW-1:0] tbl_sla_addr;
-  sla_entry_t                                 tbl_sla_wdata;
-  sla_entry_t  [               NUM_PORTS-1:0] sla_rdata;
-  logic        [               NUM_PORTS-1:0] tbl_onu_req;
-  logic                                       tbl_onu_write;
-  logic        [                OnuAddrW-1:0] tbl_onu_addr;
-  onu_shadow_t                                tbl_onu_wdata;
-  onu_shadow_t [               NUM_PORTS-1:0] onu_rdata;
-  logic        [               NUM_PORTS-1:0] tbl_cal_write;
-  cal_idx_t                                   tbl_cal_index;
-  cal_entry_t                                 tbl_cal_wdata;
-  cal_entry_t  [               NUM_PORTS-1:0] cal_rdata;
+  logic        [               NUM_PORTS-1:0]                tbl_hold;
+  logic        [               NUM_PORTS-1:0]                tbl_over;
+  table_e                                                    tbl_over_table;
+  logic        [               NUM_PORTS-1:0]                tbl_over_cal_valid;
+  logic        [               NUM_PORTS-1:0]                tbl_lock;
+  logic        [               NUM_PORTS-1:0]                tbl_check_dirty;
+  logic        [               NUM_PORTS-1:0]                tbl_check_relevant;
+  logic        [               NUM_PORTS-1:0]                cal_any_valid;
+  logic        [               NUM_PORTS-1:0]                tbl_sla_req;
+  logic                                                      tbl_sla_write;
+  logic        [                SlaAddrW-1:0]                tbl_sla_addr;
+  sla_entry_t                                                tbl_sla_wdata;
+  sla_entry_t  [               NUM_PORTS-1:0]                sla_rdata;
+  logic        [               NUM_PORTS-1:0]                tbl_onu_req;
+  logic                                                      tbl_onu_write;
+  logic        [                OnuAddrW-1:0]                tbl_onu_addr;
+  onu_shadow_t                                               tbl_onu_wdata;
+  onu_shadow_t [               NUM_PORTS-1:0]                onu_rdata;
+  logic        [               NUM_PORTS-1:0]                tbl_cal_write;
+  cal_idx_t                                                  tbl_cal_index;
+  cal_entry_t                                                tbl_cal_wdata;
+  cal_entry_t  [               NUM_PORTS-1:0]                cal_rdata;
+  logic        [               NUM_PORTS-1:0]                tbl_count_req;
+  logic                                                      tbl_count_write;
+  logic        [                OnuAddrW-1:0]                tbl_count_addr;
+  logic        [               SlaCountW-1:0]                tbl_count_wdata;
+  logic        [               NUM_PORTS-1:0][SlaCountW-1:0] count_rdata;
 
-  logic        [gd_reg_pkg::TblSelIndexW-1:0] tbl_over_index;
+  logic        [gd_reg_pkg::TblSelIndexW-1:0]                tbl_over_index;
 
   gd_cfg_tables #(
     .NUM_PORTS (NUM_PORTS),
@@ -305,7 +311,12 @@ module gd_cfg
     .cal_write_o     (tbl_cal_write),
     .cal_index_o     (tbl_cal_index),
     .cal_wdata_o     (tbl_cal_wdata),
-    .cal_rdata_i     (cal_rdata)
+    .cal_rdata_i     (cal_rdata),
+    .count_req_o     (tbl_count_req),
+    .count_write_o   (tbl_count_write),
+    .count_addr_o    (tbl_count_addr),
+    .count_wdata_o   (tbl_count_wdata),
+    .count_rdata_i   (count_rdata)
   );
 
   // Calendar region check and calendar copy
@@ -371,6 +382,7 @@ module gd_cfg
   // Ports
   logic [NUM_PORTS-1:0] init_done;
   logic [NUM_PORTS-1:0] cal_init_done;
+  logic [NUM_PORTS-1:0] count_init_done;
   logic [NUM_PORTS-1:0] copy_start;
   onu_t [NUM_PORTS-1:0] port_range_cmd;
   logic [NUM_PORTS-1:0] port_range_valid;
@@ -505,6 +517,20 @@ module gd_cfg
       .any_valid_o  (cal_any_valid[p])
     );
 
+    gd_cfg_count #(
+      .NUM_ONUS  (NUM_ONUS),
+      .NUM_ALLOCS(NUM_ALLOCS)
+    ) u_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(count_init_done[p]),
+      .req_i      (tbl_count_req[p]),
+      .write_i    (tbl_count_write),
+      .addr_i     (tbl_count_addr),
+      .wdata_i    (tbl_count_wdata),
+      .rdata_o    (count_rdata[p])
+    );
+
     gd_cfg_onus #(
       .NUM_ONUS(NUM_ONUS)
     ) u_onus (
@@ -553,7 +579,7 @@ module gd_cfg
     );
   end
 
-  assign init_done_o = (&init_done) & (&cal_init_done);
+  assign init_done_o = (&init_done) & (&cal_init_done) & (&count_init_done);
 
   // Unit checks
   `GD_ASSERT_PARAM(a_ports_param, NUM_PORTS >= 1 && NUM_PORTS <= MaxPorts)

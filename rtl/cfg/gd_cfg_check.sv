@@ -475,6 +475,12 @@ module gd_cfg_check
   `GD_ASSERT(a_region_bound, region_acc_q < region_t'(CalEntries * (75247 + 510) + 1), clk_i,
              rst_ni)
   `GD_ASSERT_ONEHOT0(a_one_sla_req, sla_req_o, clk_i, rst_ni)
+
+  // Every valid SLA entry that a copy commits is dynamic exactly when its ONU is not a calendar ONU
+  `GD_ASSERT(
+    a_copy_calendar_rule,
+    copy_mode_q && g_valid_q[3] && g2_sla_q.valid |-> ((g2_sla_q.timing == TimingDynamic) != onu_rdata.entry.calendar),
+    clk_i, rst_ni)
   `GD_ASSERT_ONEHOT0(a_one_copy_out, cal_copy_valid_o, clk_i, rst_ni)
   `GD_ASSERT_STABLE_HS(a_copy_stable, copy_valid && copy_mode_q, cal_copy_ready_i[port_q],
                        copy_head, clk_i, rst_ni)

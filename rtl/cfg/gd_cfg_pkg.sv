@@ -51,7 +51,8 @@ package gd_cfg_pkg;
     TblData = 3'd3,
     TblWrite = 3'd4,
     TblWaitCheck = 3'd5,
-    TblDone = 3'd6
+    TblDone = 3'd6,
+    TblCount = 3'd7
   } tbl_state_e;
 
   // Shadow calendar entry

@@ -12,6 +12,7 @@ module gd_cfg_tables
   parameter  int unsigned NUM_ALLOCS = 1024,
   localparam int unsigned SlaAddrW   = $clog2(NUM_ALLOCS),
   localparam int unsigned OnuAddrW   = $clog2(NUM_ONUS),
+  localparam int unsigned SlaCountW  = $clog2(NUM_ALLOCS + 1),
   localparam int unsigned IndexW     = TblSelIndexW
 ) (
   input logic clk_i,
@@ -52,7 +53,14 @@ module gd_cfg_tables
   output logic        [NUM_PORTS-1:0] cal_write_o,
   output cal_idx_t                    cal_index_o,
   output cal_entry_t                  cal_wdata_o,
-  input  cal_entry_t  [NUM_PORTS-1:0] cal_rdata_i
+  input  cal_entry_t  [NUM_PORTS-1:0] cal_rdata_i,
+
+  // Valid shadow SLA entries per ONU
+  output logic [NUM_PORTS-1:0]                count_req_o,
+  output logic                                count_write_o,
+  output logic [ OnuAddrW-1:0]                count_addr_o,
+  output logic [SlaCountW-1:0]                count_wdata_o,
+  input  logic [NUM_PORTS-1:0][SlaCountW-1:0] count_rdata_i
 );
 
   localparam int unsigned TableW = TblSelTableW;
@@ -147,6 +155,35 @@ module gd_cfg_tables
   assign onu_read = onu_rdata_i[port_q];
   assign cal_read = cal_rdata_i[port_q];
 
+  // Count the valid SLA entries of each ONU. The count of the new entry's ONU is read with its
+  // ONU entry and the count of the old entry's ONU once the old entry is read. A store moves
+  // the entry out of the old count and into the new one, the second of two writes following
+  // in TblCount. The counts belong to the table commands alone, so a read keeps its data
+  // until the next read.
+  logic [SlaCountW-1:0] count_read;
+  logic [SlaCountW-1:0] count_new_q;
+  logic                 old_valid_q;
+  onu_t                 old_onu_q;
+  logic                 count_inc;
+  logic                 count_dec;
+
+  assign count_read = count_rdata_i[port_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_new_q <= '0;
+      old_valid_q <= 1'b0;
+      old_onu_q   <= '0;
+    end else if (state_q == TblData && table_q == TableSla && write_q) begin
+      count_new_q <= count_read;
+      old_valid_q <= sla_read.valid;
+      old_onu_q   <= sla_read.onu;
+    end
+  end
+
+  assign count_inc = sla_new.valid & ~(old_valid_q & (old_onu_q == sla_new.onu));
+  assign count_dec = old_valid_q & ~(sla_new.valid & (old_onu_q == sla_new.onu));
+
   // Check the provisioning rules against the shadow entry just read
   logic sla_ok;
   logic onu_ok;
@@ -189,6 +226,9 @@ module gd_cfg_tables
       onu_ok = 1'b0;
     end
     if (onu_read.entry.valid && onu_new.entry.calendar != onu_read.entry.calendar) begin
+      onu_ok = 1'b0;
+    end
+    if (count_read != '0 && onu_new.entry.calendar != onu_read.entry.calendar) begin
       onu_ok = 1'b0;
     end
   end
@@ -273,8 +313,11 @@ module gd_cfg_tables
         end
         TblWrite: begin
           if (!port_hold) begin
-            state_q <= TblIdle;
+            state_q <= (table_q == TableSla && count_inc && count_dec) ? TblCount : TblIdle;
           end
+        end
+        TblCount: begin
+          state_q <= TblIdle;
         end
         default: state_q <= TblIdle;
       endcase
@@ -314,11 +357,10 @@ module gd_cfg_tables
     if (state_q == TblRead) begin
       unique case (table_q)
         TableSla: begin
+          sla_access = 1'b1;
           if (write_q) begin
             onu_access = 1'b1;
             onu_addr_o = OnuAddrW'(sla_new.onu);
-          end else begin
-            sla_access = 1'b1;
           end
         end
         TableOnu: onu_access = 1'b1;
@@ -342,6 +384,35 @@ module gd_cfg_tables
     end
   end
 
+  // Read and write the counts
+  logic count_access;
+
+  always_comb begin
+    count_access  = 1'b0;
+    count_write_o = 1'b0;
+    count_addr_o  = OnuAddrW'(sla_new.onu);
+    count_wdata_o = count_new_q + 1'b1;
+    if (state_q == TblRead && write_q) begin
+      count_access = (table_q == TableSla) || (table_q == TableOnu);
+      if (table_q == TableOnu) begin
+        count_addr_o = OnuAddrW'(sel_index_q);
+      end
+    end else if (state_q == TblData && write_q && table_q == TableSla) begin
+      count_access = 1'b1;
+      count_addr_o = OnuAddrW'(sla_read.onu);
+    end else if (store && table_q == TableSla) begin
+      count_access  = count_inc | count_dec;
+      count_write_o = 1'b1;
+      if (count_dec) begin
+        count_addr_o  = OnuAddrW'(old_onu_q);
+        count_wdata_o = count_read - 1'b1;
+      end
+    end else if (state_q == TblCount) begin
+      count_access  = 1'b1;
+      count_write_o = 1'b1;
+    end
+  end
+
   assign sla_wdata_o = sla_new;
   assign onu_wdata_o = onu_new;
   assign cal_wdata_o = cal_new;
@@ -354,6 +425,7 @@ module gd_cfg_tables
     assign sla_req_o[p] = sla_access & on_port;
     assign onu_req_o[p] = onu_access & on_port;
     assign cal_write_o[p] = cal_access & on_port;
+    assign count_req_o[p] = count_access & on_port;
     assign lock_o[p] = on_port & (state_q == TblRead || state_q == TblData || store);
     assign check_dirty_o[p] = on_port & relevant_q & write_q & rules_ok & (state_q == TblData);
     assign check_relevant_o[p] = on_port & relevant_q & ~error_q &
@@ -379,5 +451,37 @@ module gd_cfg_tables
   `GD_ASSERT(a_port_in_range, (state_q != TblIdle && !error_q) |-> (32'(port_q) < NUM_PORTS),
              clk_i, rst_ni)
   `GD_ASSERT_ONEHOT0(a_one_port_locked, lock_o, clk_i, rst_ni)
+
+  // Count checks. The old entry of an SLA write is a shadow entry that the next commit of its
+  // port copies or has copied, so it follows the calendar rule of its ONU.
+  logic count_land_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_land_q <= 1'b0;
+    end else begin
+      count_land_q <= (state_q == TblData) && write_q && (table_q == TableSla);
+    end
+  end
+
+  `GD_ASSERT(
+    a_count_no_overflow,
+    store && (table_q == TableSla) && count_inc && !count_dec |-> (32'(count_new_q) < NUM_ALLOCS),
+    clk_i, rst_ni)
+  `GD_ASSERT(a_count_no_underflow,
+             store && (table_q == TableSla) && count_dec |-> (count_read != '0), clk_i, rst_ni)
+  `GD_ASSERT(a_count_second_no_overflow, (state_q == TblCount) |-> (32'(count_new_q) < NUM_ALLOCS),
+             clk_i, rst_ni)
+  `GD_ASSERT(a_count_holds_old_entry, count_land_q && old_valid_q |-> (count_read != '0), clk_i,
+             rst_ni)
+  `GD_ASSERT(
+    a_count_holds_new_onu,
+    (state_q == TblData) && write_q && (table_q == TableSla) && sla_read.valid && (sla_read.onu == sla_new.onu) |-> (count_read != '0),
+    clk_i, rst_ni)
+  `GD_ASSERT(
+    a_old_entry_calendar_rule,
+    (state_q == TblData) && write_q && (table_q == TableSla) && sla_read.valid && (sla_read.onu == sla_new.onu) |-> ((sla_read.timing == TimingDynamic) != onu_read.entry.calendar),
+    clk_i, rst_ni)
+  `GD_ASSERT(a_count_only_in_write, count_req_o != '0 |-> write_q, clk_i, rst_ni)
 
 endmodule
