@@ -634,7 +634,19 @@ Word     Bits        Field            Meaning
 =======  ==========  ===============  ==================================================
 
 ONU rules: profile not 3; report_alloc below ``NUM_ALLOCS``; the calendar bit changes
-only while the shadow entry is invalid before the write.
+only while the shadow entry is invalid before the write and no valid shadow SLA entry of
+the port names the ONU.
+
+The timing rule of the SLA entry and the calendar rule of the ONU entry together keep
+every valid SLA entry dynamic exactly when its ONU is not a calendar ONU, whichever of
+the two entries is written last, so no commit applies a state in which a calendar ONU
+carries a dynamic alloc or a dynamic ONU a calendar alloc. The write that would break
+the rule is refused with SLVERR: an SLA entry whose timing does not match the calendar
+bit of the shadow ONU entry, whatever that entry's valid bit, or an ONU entry that
+changes the calendar bit while a valid shadow SLA entry names the ONU. To move an ONU
+between dynamic and calendar service, write every SLA entry that names it invalid (or
+give it another ONU) and the ONU entry invalid, then write the ONU entry with the new
+calendar bit, and then the SLA entries again.
 
 Calendar entry (per port):
 

@@ -88,6 +88,17 @@ region, and keeps per ONU the start movement words of its periodic entries. Reas
 fails when, for some ONU, the sum over its periodic entries less the last one in slot
 order exceeds 256, which is the same as the rule on every periodic entry.
 
+Each port counts, per ONU, the valid shadow SLA entries that name the ONU, in a RAM of
+``NUM_ONUS`` counts (``gd_cfg_count``) that its own sweep clears after reset. A ``TBL_CMD``
+write of an SLA entry reads the old entry beside the ONU entry of the new one, and
+reads the counts of both ONUs before its response. When the entry is stored, it leaves
+the count of the old entry's ONU and joins that of the new one, and when both change,
+the second count is written in the cycle after the store, before the table unit takes
+its next command. An ONU write that changes the calendar bit is refused while the count
+of its ONU is not zero. Only the table commands use the counts, one command at a time,
+so table reads, the commit check and the commit copies never meet a count that is being
+changed.
+
 A ``TBL_CMD`` write that can change the check of its port, a calendar write or a write
 to a port with a valid calendar entry, runs the check with the new entry read in place
 of the shadow entry, and its response waits for that check. The entry is stored in the
