@@ -434,9 +434,10 @@ After a renumbering the slots of older frames keep their old numbers, and the ru
 above compare them with the new ones by their difference modulo 256.
 
 The write-back of a job lands after its packing and before the next snapshot of the
-port. A record accepted after the job's snapshot can be applied before or after the
-write-back of its alloc, and step 4 of *Applying a record* gives the same ``h`` in both
-cases for every frame up to ``F - 1``. Before the write-back, a frame more than
+port. A record accepted after the job's boundary snapshot is applied as if the write-back
+had landed at that snapshot. Without a renumbering, step 4 of *Applying a record* gives
+the same ``h`` before and after the write-back of its alloc for every frame up to
+``F - 1``, so the record is applied at once. Before the write-back, a frame more than
 ``8 - N`` frames older than ``F`` is still in the history, and the condition on ``L``
 reads it as 0. After the write-back its slot holds a frame of the new cycle, and the
 history reads it as 0. Frames that are at most ``8 - N`` frames older than ``F`` read
@@ -444,6 +445,19 @@ the same slot value before and after. A record for a frame of the new cycle itse
 accepted only after that frame has started. The write-back follows the packing that the
 map of frame ``F`` waits for, and the est takes write-backs ahead of records, so the
 write-back has landed long before.
+
+After a renumbering to lower numbers this is not so. A late record of a frame before the
+renumbering can carry the number of a frame of the new cycle, whose slot the write-back
+fills with ``pk``, or of a frame whose slot the write-back keeps while ``hist_last``
+moves back, and ``h`` then differs before and after the write-back. The port therefore
+keeps ``H``, the last frame ``(F + N - 1) mod 256`` of a job. The first job of the port
+sets it, and each later job replaces it by its own last frame when that frame is newer,
+that is when ``(F + N - 1 - H) mod 256 < 128``. When a job's first frame ``F`` has
+``(H - F) mod 256 < 128``, with ``H`` as it stood before that job, the records accepted
+after the job's boundary snapshot wait until every write-back of the job has landed.
+Without a renumbering ``F`` is newer than ``H`` unless the port has run no job for 128
+frames or more, so records wait only after a renumbering or such a gap, and waiting
+changes no result. A port whose rate is off drops its records and holds none.
 
 A test of this rule runs one port at N = 4 with a traffic-monitored alloc that is
 granted in every frame, with a maximum well above its demand so that its grant follows

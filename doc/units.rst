@@ -276,7 +276,15 @@ once the job has been packed and its write-back buffer is empty, so the pulse st
 for that job and every earlier one. ``gd_est`` takes it on ``wb_done_i`` and
 ``wb_done_frame_i``. A record for one of the ``N`` frames of the newest cycle, when
 that cycle posted a job, must enter the apply pipeline after every write-back of that
-job, because before the write-back the history reads those frames as 0.
+job, because before the write-back the history reads those frames as 0. Without a
+renumbering such a record is accepted only once its frame has started, long after the
+write-back. After a renumbering to lower numbers a late record of an earlier frame can
+carry such a number. ``gd_est`` therefore keeps the last frame ``H`` of the newest job
+and holds records after a boundary as *Write-back* in *Gerygone-DBA allocation and
+packing* states, from the boundary marker of the job until ``wb_done_i`` for that job.
+The held records stay in the ingest FIFO, so ``rpt_tready_o`` can go low until the
+write-back has landed. ``a_hold_until_wb`` checks that the hold has ended by the next
+snapshot.
 ``a_record_after_wb`` checks that no write-back of the newest cycle's job enters the
 pipeline after such a record, and ``a_wb_before_done`` that none enters after the pulse
 for that job. The pulse comes one or more cycles after the last write-back is taken, so

@@ -41,6 +41,7 @@ TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
 TOP_TB_CI += report_plan_overflow
 TOP_TB_CI += axil_edges axil_unaligned
 TOP_TB_CI += reset_values
+TOP_TB_CI += frame_num_recent
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -72,6 +73,7 @@ TOP_TB_TWO += hint_rate_off_store frame_num_pending placement_end_late
 TOP_TB_TWO += wake_before_release hint_window_edge reset_first_access
 TOP_TB_TWO += axil_edges axil_unaligned
 TOP_TB_TWO += reset_values
+TOP_TB_TWO += frame_num_recent
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a

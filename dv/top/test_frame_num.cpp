@@ -170,20 +170,16 @@ struct OldRecords {
   uint64_t stale = 0;
 };
 
-}  // namespace
-
-// FRAME_NUM writes that renumber port 0 while the records and reports of the frames before are on
-// their way, so that for the 8 frames after each renumbering records meet the history slots and
-// reports are judged stale by the new numbers
-TB_TEST(test_frame_num_history, "frame_num_history", 872) {
-  static const int kJumps[] = {4, 128, -4};
+// Renumber port 0 by each jump while the records and reports of the frames before are on their
+// way, and follow the 8 frames after each renumbering. A run that needs stale reports fails when
+// no report of a frame before a renumbering was older than the stale limit by the new numbers.
+void renumber_history(Env& env, const std::vector<int>& jumps, int onus, bool need_stale) {
   constexpr uint8_t kStale = 4;
   constexpr uint64_t kAfterFrames = 8;
-  (void)args;
-  env.set_watchdog((std::size(kJumps) * (kAfterFrames + 3) + 12) * 2 * kNominalPeriod);
+  env.set_watchdog((std::size(jumps) * (kAfterFrames + 3) + 12) * 2 * kNominalPeriod);
   env.reset();
   PlanShape shape;
-  shape.onus = 8;
+  shape.onus = onus;
   shape.allocs_per_onu = 2;
   shape.cycle_code = 0;
   shape.snapshot_offset = 20000;
@@ -234,10 +230,10 @@ TB_TEST(test_frame_num_history, "frame_num_history", 872) {
   uint64_t total_records = 0;
   uint64_t total_slots = 0;
   uint64_t total_stale = 0;
-  for (size_t round = 0; round < std::size(kJumps); ++round) {
+  for (size_t round = 0; round < std::size(jumps); ++round) {
     wait_quiet(env, 0);
     const uint16_t last_old = maps.back().frame;
-    const uint16_t value = static_cast<uint16_t>(last_old + 1 + kJumps[round]);
+    const uint16_t value = static_cast<uint16_t>(last_old + 1 + jumps[round]);
     if (env.write(port_reg(0, kPortFrameNum), value) != kRespOkay) rep().error("round %zu: FRAME_NUM refused", round);
     env.model().advance(env.cycle());
     env.wait_until([&] { return !env.model().frame_load_pending(0); }, 3 * kNominalPeriod,
@@ -270,8 +266,30 @@ TB_TEST(test_frame_num_history, "frame_num_history", 872) {
              static_cast<unsigned long long>(total_stale), static_cast<unsigned long long>(s.maps),
              static_cast<unsigned long long>(s.mismatched_maps));
   if (total_slots == 0) rep().error("no record of a frame before a renumbering met a history slot");
-  if (total_stale == 0) rep().error("no report of a frame before a renumbering was older than the stale limit");
+  if (need_stale && total_stale == 0) {
+    rep().error("no report of a frame before a renumbering was older than the stale limit");
+  }
   final_checks(env, {0});
+}
+
+}  // namespace
+
+// FRAME_NUM writes that renumber port 0 while the records and reports of the frames before are on
+// their way, so that for the 8 frames after each renumbering records meet the history slots and
+// reports are judged stale by the new numbers
+TB_TEST(test_frame_num_history, "frame_num_history", 872) {
+  (void)args;
+  renumber_history(env, {4, 128, -4}, 8, true);
+}
+
+// Six renumberings of port 0 to the number of the current frame, of the frame closed by the last
+// snapshot, or one or two below the current one, under overload of 128 ONUs with records one to
+// two frames late, so that late records of the frames before each renumbering carry the numbers of the first
+// new frames. Those records must see the history after the write-back of the new cycle's job, as
+// the model applies it at the boundary snapshot.
+TB_TEST(test_frame_num_recent, "frame_num_recent", 873) {
+  (void)args;
+  renumber_history(env, {-1, -2, -3, -4, -2, -3}, 128, false);
 }
 
 // Discovery windows at N = 1 that run exactly as many words into the next frame as the anchor of

@@ -246,6 +246,7 @@ module gd_est
 
   // Select the operation of this cycle
   logic sel_rec;
+  logic rec_hold;
   logic sel_copy;
   logic sel_sweep;
   logic sel_wb;
@@ -264,7 +265,7 @@ module gd_est
             sel_wb = 1'b1;
           end else if (hist_trim_valid_i) begin
             sel_trim = 1'b1;
-          end else if (est_rec_valid_i && !est_rec_i.marker) begin
+          end else if (est_rec_valid_i && !est_rec_i.marker && !rec_hold) begin
             sel_rec = 1'b1;
           end
         end
@@ -790,12 +791,45 @@ module gd_est
                            evt.map_frame[FrameW-1:RecFrameW], evt.epoch, evt_count};
 
   // Follow the records and write-backs of the newest cycle's job, for the record checks below
-  logic cycle_job_q;
-  logic wb_landed_q;
-  logic rec_applied_q;
-  logic rec_newest;
-  logic newest_rec;
-  logic newest_wb;
+  logic       cycle_job_q;
+  logic       wb_landed_q;
+  logic       rec_applied_q;
+  logic       rec_newest;
+  logic       newest_rec;
+  logic       newest_wb;
+
+  // Hold the records behind the boundary marker of a job until its write-backs have landed when
+  // the job's first frame is not newer than the last frame of every earlier job. A renumbering
+  // to lower numbers can give a late record of an earlier frame the number of a frame that the
+  // write-back overwrites, and the record must see the history after the write-back.
+  rec_frame_t jobs_last_q;
+  logic       jobs_seen_q;
+  logic       renumber_hold_q;
+  rec_frame_t hold_last;
+  rec_frame_t hold_ahead;
+  rec_frame_t hold_newer;
+
+  assign hold_last  = cycle_first_q + RecFrameW'(cycle_frames(port_cfg_i.cycle_len)) - 1'b1;
+  assign hold_ahead = jobs_last_q - cycle_first_q;
+  assign hold_newer = hold_last - jobs_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_last_q     <= '0;
+      jobs_seen_q     <= 1'b0;
+      renumber_hold_q <= 1'b0;
+    end else if (marker_take && evt.boundary) begin
+      renumber_hold_q <= 1'b0;
+    end else if (copy_end && cycle_job_q) begin
+      renumber_hold_q <= jobs_seen_q && !hold_ahead[RecFrameW-1] && (port_cfg_i.rate != RateOff);
+      jobs_seen_q     <= 1'b1;
+      if (!jobs_seen_q || !hold_newer[RecFrameW-1]) begin
+        jobs_last_q <= hold_last;
+      end
+    end
+  end
+
+  assign rec_hold   = renumber_hold_q && !wb_landed_q;
 
   assign newest_rec = sel_rec && op_ready && rec_op.access && cycle_job_q && rec_newest;
   assign newest_wb  = sel_wb && op_ready && (hist_wb_i.first_frame == job_frame_q);
@@ -843,6 +877,7 @@ module gd_est
     clk_i, rst_ni)
   `GD_ASSERT(a_wb_range, hist_wb_valid_i |-> 32'(hist_wb_i.index) < NUM_ALLOCS, clk_i, rst_ni)
   `GD_ASSERT(a_record_after_wb, newest_wb |-> !rec_applied_q, clk_i, rst_ni)
+  `GD_ASSERT(a_hold_until_wb, frame_evt_i.snapshot |-> !rec_hold, clk_i, rst_ni)
   `GD_ASSERT(a_wb_before_done, newest_wb |-> !wb_landed_q, clk_i, rst_ni)
 
   // Sequence checks

@@ -179,7 +179,8 @@ module gd_est_apply
 
         // Decay the estimate and add the used words. A frame that the newest cycle's write-back
         // overwrites reads 0 before the write-back as well, so the result does not depend on
-        // whether the write-back has landed.
+        // whether the write-back has landed. After a renumbering to lower numbers that is not so,
+        // and the records of such a cycle wait in gd_est until the write-back has landed.
         hist_age  = entry.hist_last - rec.frame;
         cycle_age = rec.cycle_last - rec.frame;
         in_window = (hist_age < rec_frame_t'(HistSlots)) && (cycle_age < rec_frame_t'(HistSlots));
