@@ -166,15 +166,19 @@ module gd_cfg_tables
   onu_t                 old_onu_q;
   logic                 count_inc;
   logic                 count_dec;
+  logic                 sla_checked;
+  logic                 same_onu;
 
-  assign count_read = count_rdata_i[port_q];
+  assign count_read  = count_rdata_i[port_q];
+  assign sla_checked = (state_q == TblData) & write_q & (table_q == TableSla);
+  assign same_onu    = sla_read.valid & (sla_read.onu == sla_new.onu);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_new_q <= '0;
       old_valid_q <= 1'b0;
       old_onu_q   <= '0;
-    end else if (state_q == TblData && table_q == TableSla && write_q) begin
+    end else if (sla_checked) begin
       count_new_q <= count_read;
       old_valid_q <= sla_read.valid;
       old_onu_q   <= sla_read.onu;
@@ -397,7 +401,7 @@ module gd_cfg_tables
       if (table_q == TableOnu) begin
         count_addr_o = OnuAddrW'(sel_index_q);
       end
-    end else if (state_q == TblData && write_q && table_q == TableSla) begin
+    end else if (sla_checked) begin
       count_access = 1'b1;
       count_addr_o = OnuAddrW'(sla_read.onu);
     end else if (store && table_q == TableSla) begin
@@ -460,7 +464,7 @@ module gd_cfg_tables
     if (!rst_ni) begin
       count_land_q <= 1'b0;
     end else begin
-      count_land_q <= (state_q == TblData) && write_q && (table_q == TableSla);
+      count_land_q <= sla_checked;
     end
   end
 
@@ -474,13 +478,10 @@ module gd_cfg_tables
              clk_i, rst_ni)
   `GD_ASSERT(a_count_holds_old_entry, count_land_q && old_valid_q |-> (count_read != '0), clk_i,
              rst_ni)
-  `GD_ASSERT(
-    a_count_holds_new_onu,
-    (state_q == TblData) && write_q && (table_q == TableSla) && sla_read.valid && (sla_read.onu == sla_new.onu) |-> (count_read != '0),
-    clk_i, rst_ni)
+  `GD_ASSERT(a_count_holds_new_onu, sla_checked && same_onu |-> (count_read != '0), clk_i, rst_ni)
   `GD_ASSERT(
     a_old_entry_calendar_rule,
-    (state_q == TblData) && write_q && (table_q == TableSla) && sla_read.valid && (sla_read.onu == sla_new.onu) |-> ((sla_read.timing == TimingDynamic) != onu_read.entry.calendar),
+    sla_checked && same_onu |-> ((sla_read.timing == TimingDynamic) != onu_read.entry.calendar),
     clk_i, rst_ni)
   `GD_ASSERT(a_count_only_in_write, count_req_o != '0 |-> write_q, clk_i, rst_ni)
 
