@@ -256,6 +256,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a result of its previous ranging grant arriving in between is judged by the new frame bits.
 - The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot, nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
 - `a_record_after_wb` misses a job with no write-back.
+- After a `FRAME_NUM` write to the number of the current frame, the new job has the same first frame as the last one, so a write-back of the last job that landed after the next boundary marker would get the new job's epoch in `gd_est` and end the new job's record hold. No test has a write-back that late.
 - M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
 - `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables, and changes no snapshot offset, poll, stale or discovery register and sends no hints.
 - No test holds an `EQD_FIFO` read at `rready` low across the post of a ranging result.
