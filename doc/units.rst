@@ -88,6 +88,17 @@ region, and keeps per ONU the start movement words of its periodic entries. Reas
 fails when, for some ONU, the sum over its periodic entries less the last one in slot
 order exceeds 256, which is the same as the rule on every periodic entry.
 
+Each port counts, per ONU, the valid shadow SLA entries that name the ONU, in a RAM of
+``NUM_ONUS`` counts (``gd_cfg_count``) that its own sweep clears after reset. A ``TBL_CMD``
+write of an SLA entry reads the old entry beside the ONU entry of the new one, and
+reads the counts of both ONUs before its response. When the entry is stored, it leaves
+the count of the old entry's ONU and joins that of the new one, and when both change,
+the second count is written in the cycle after the store, before the table unit takes
+its next command. An ONU write that changes the calendar bit is refused while the count
+of its ONU is not zero. Only the table commands use the counts, one command at a time,
+so table reads, the commit check and the commit copies never meet a count that is being
+changed.
+
 A ``TBL_CMD`` write that can change the check of its port, a calendar write or a write
 to a port with a valid calendar entry, runs the check with the new entry read in place
 of the shadow entry, and its response waits for that check. The entry is stored in the
@@ -274,7 +285,15 @@ once the job has been packed and its write-back buffer is empty, so the pulse st
 for that job and every earlier one. ``gd_est`` takes it on ``wb_done_i`` and
 ``wb_done_frame_i``. A record for one of the ``N`` frames of the newest cycle, when
 that cycle posted a job, must enter the apply pipeline after every write-back of that
-job, because before the write-back the history reads those frames as 0.
+job, because before the write-back the history reads those frames as 0. Without a
+renumbering such a record is accepted only once its frame has started, long after the
+write-back. After a renumbering to lower numbers a late record of an earlier frame can
+carry such a number. ``gd_est`` therefore keeps the last frame ``H`` of the newest job
+and holds records after a boundary as *Write-back* in *Gerygone-DBA allocation and
+packing* states, from the boundary marker of the job until ``wb_done_i`` for that job.
+The held records stay in the ingest FIFO, so ``rpt_tready_o`` can go low until the
+write-back has landed. ``a_hold_until_wb`` checks that the hold has ended by the next
+snapshot.
 ``a_record_after_wb`` checks that no write-back of the newest cycle's job enters the
 pipeline after such a record, and ``a_wb_before_done`` that none enters after the pulse
 for that job. The pulse comes one or more cycles after the last write-back is taken, so

@@ -42,6 +42,7 @@ TOP_TB_CI += report_plan_overflow
 TOP_TB_CI += axil_edges axil_unaligned
 TOP_TB_CI += reset_values
 TOP_TB_CI += relock_commit deadline_guard_t15
+TOP_TB_CI += frame_num_recent
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -74,6 +75,7 @@ TOP_TB_TWO += wake_before_release hint_window_edge reset_first_access
 TOP_TB_TWO += axil_edges axil_unaligned
 TOP_TB_TWO += reset_values
 TOP_TB_TWO += relock_commit deadline_guard_t15
+TOP_TB_TWO += frame_num_recent
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
