@@ -204,7 +204,14 @@ int Model::check_table_write(const std::vector<PortState>& state, uint32_t sel) 
     const OnuEntry& old = port.onu_shadow[index];
     if (onu.profile == 3) return kRespSlvErr;
     if (onu.report_alloc >= num_allocs_) return kRespSlvErr;
-    if (old.valid && old.calendar != onu.calendar) return kRespSlvErr;
+    if (old.calendar == onu.calendar) return kRespOkay;
+
+    // Refuse a calendar bit change while the ONU is valid or a valid SLA entry names it, so that
+    // no committed state puts an alloc of the wrong timing on the ONU
+    if (old.valid) return kRespSlvErr;
+    for (const SlaEntry& sla : port.sla_shadow) {
+      if (sla.valid && sla.onu == index) return kRespSlvErr;
+    }
     return kRespOkay;
   }
   // Calendar rules hold for an invalid entry too

@@ -557,6 +557,74 @@ void test_register_refusals() {
   printf("test register refusals: done\n");
 }
 
+// Check that an ONU write never changes the calendar bit under a valid SLA entry of the ONU,
+// whichever of the two entries is written last
+void test_calendar_bit_rule() {
+  printf("test calendar bit rule: both write orders, then deletion first\n");
+  const std::string name = "calendar bit rule";
+  Model model(1, 64, 256);
+  uint64_t cycle = 100;
+  auto entry = [&](uint32_t table, uint32_t index, const uint32_t words[4]) {
+    cycle += 5;
+    model.reg_write(0x20, table | (index << 16), cycle);
+    for (int w = 0; w < 4; w++) {
+      cycle += 5;
+      model.reg_write(uint16_t(0x30 + 4 * w), words[w], cycle);
+    }
+    cycle += 5;
+    return model.reg_write(0x24, 2, cycle);
+  };
+  auto onu_entry = [&](uint32_t index, bool valid, bool calendar) {
+    OnuEntry onu;
+    onu.valid = valid;
+    onu.calendar = calendar;
+    uint32_t words[4];
+    onu.encode(words);
+    return entry(1, index, words);
+  };
+  auto sla_entry = [&](uint32_t index, bool valid, uint32_t onu, uint8_t timing) {
+    SlaEntry sla;
+    sla.valid = valid;
+    sla.onu = uint8_t(onu);
+    sla.timing = timing;
+    sla.elig = timing == 0 ? 1 : 0;
+    sla.weight = timing == 0 ? 1 : 0;
+    sla.assured = timing == 0 ? 100 : 0;
+    sla.maximum = 1000;
+    uint32_t words[4];
+    sla.encode(words);
+    return entry(0, index, words);
+  };
+
+  // Dynamic alloc first, then the ONU made a calendar ONU
+  if (onu_entry(4, false, false) != kRespOkay) fail(name, "invalid dynamic ONU refused");
+  if (sla_entry(30, true, 4, 0) != kRespOkay) fail(name, "dynamic SLA on an invalid dynamic ONU refused");
+  if (onu_entry(4, true, true) != kRespSlvErr) fail(name, "calendar bit set under a valid dynamic SLA");
+  if (onu_entry(4, false, true) != kRespSlvErr) fail(name, "calendar bit set on an invalid ONU under a valid SLA");
+  if (sla_entry(31, true, 4, 1) != kRespSlvErr) fail(name, "fixed-interval SLA on a dynamic ONU taken");
+  if (onu_entry(4, true, false) != kRespOkay) fail(name, "ONU made valid with its bit unchanged refused");
+
+  // Fixed-interval alloc on an invalid calendar ONU, then the ONU made valid and dynamic
+  if (onu_entry(5, false, true) != kRespOkay) fail(name, "invalid calendar ONU refused");
+  if (sla_entry(32, true, 5, 1) != kRespOkay) fail(name, "fixed-interval SLA on an invalid calendar ONU refused");
+  if (onu_entry(5, true, false) != kRespSlvErr) fail(name, "calendar bit cleared under a valid fixed-interval SLA");
+
+  // Another ONU's entries and invalid SLA entries naming the ONU do not count
+  if (sla_entry(33, false, 5, 0) != kRespOkay) fail(name, "invalid SLA refused");
+  if (sla_entry(32, true, 6, 0) != kRespOkay) fail(name, "SLA moved to invalid ONU 6 refused");
+  if (onu_entry(5, false, false) != kRespOkay) fail(name, "calendar bit cleared once no valid SLA names the ONU");
+  if (onu_entry(5, true, false) != kRespOkay) fail(name, "dynamic ONU 5 made valid refused");
+
+  // Delete, change the bit, provision again
+  if (sla_entry(30, false, 4, 0) != kRespOkay) fail(name, "SLA deletion refused");
+  if (onu_entry(4, false, false) != kRespOkay) fail(name, "ONU deletion refused");
+  if (onu_entry(4, false, true) != kRespOkay) fail(name, "calendar bit set once the ONU has no valid SLA");
+  if (onu_entry(4, true, true) != kRespOkay) fail(name, "calendar ONU made valid refused");
+  if (sla_entry(31, true, 4, 1) != kRespOkay) fail(name, "fixed-interval SLA on the new calendar ONU refused");
+  if (onu_entry(4, false, false) != kRespSlvErr) fail(name, "calendar bit cleared under the new SLA");
+  printf("test calendar bit rule: done\n");
+}
+
 // Check that the sweep drops a report once it no longer counts, so that any later report counts
 void test_stale_sweep() {
   printf("test stale sweep: stale limit 2, poll interval 3\n");
@@ -1662,6 +1730,9 @@ void test_range_refusal() {
   sla.alloc_id = 105;
   sla.maximum = 1;
   sla.timing = 2;
+  SlaEntry deleted;
+  deleted.encode(words);
+  table(0, 50, words);
   write(0x20, (5u << 16) | 1);
   OnuEntry calendar_onu;
   calendar_onu.valid = false;
@@ -2064,6 +2135,7 @@ int main(int argc, char** argv) {
   test_block();
   test_registers();
   test_register_refusals();
+  test_calendar_bit_rule();
   test_stale_sweep();
   test_writeback_timing();
   test_calendar_layout();
