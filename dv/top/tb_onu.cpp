@@ -75,7 +75,7 @@ void OnuPort::frame_start(uint64_t cycle, uint32_t period, uint32_t frame_words)
 
     // Deliver after the line position and the equalization delay
     const uint64_t offset = static_cast<uint64_t>(grant.start) * period / frame_words;
-    const uint64_t due = cycle + eqd_[alloc.onu] + offset;
+    const uint64_t due = cycle + eqd_[alloc.onu] + offset + (delay_ ? delay_(alloc) : 0);
     deliveries_.emplace(due, encode_record(alloc.record));
     ++records_;
   }

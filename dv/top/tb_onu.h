@@ -46,6 +46,7 @@ struct UpstreamAlloc {
 class OnuPort {
  public:
   using Filter = std::function<bool(UpstreamAlloc&)>;
+  using Delay = std::function<uint64_t(const UpstreamAlloc&)>;
 
   OnuPort(int port, Rng& rng);
 
@@ -56,6 +57,8 @@ class OnuPort {
   const AllocSource& source(int index) const { return sources_[index]; }
   void set_respond(bool respond) { respond_ = respond; }
   void set_filter(Filter filter) { filter_ = std::move(filter); }
+  // Cycles that each record waits beyond its equalization delay and line position
+  void set_delay(Delay delay) { delay_ = std::move(delay); }
   void set_ranging_errors(bool on) { ranging_errors_ = on; }
   // Same offset in every ranging answer, none for random answers
   void set_ranging_offset(std::optional<int32_t> offset) { ranging_offset_ = offset; }
@@ -90,6 +93,7 @@ class OnuPort {
   Rng& rng_;
   bool respond_ = true;
   Filter filter_;
+  Delay delay_;
   bool ranging_errors_ = true;
   std::optional<int32_t> ranging_offset_;
   RangingFigures ranging_;

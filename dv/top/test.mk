@@ -41,6 +41,7 @@ TOP_TB_CI += range_cmd_empty_boundary calendar_store_profile
 TOP_TB_CI += report_plan_overflow
 TOP_TB_CI += axil_edges axil_unaligned
 TOP_TB_CI += reset_values
+TOP_TB_CI += calendar_bit_order renumber_late_records
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -72,11 +73,12 @@ TOP_TB_TWO += hint_rate_off_store frame_num_pending placement_end_late
 TOP_TB_TWO += wake_before_release hint_window_edge reset_first_access
 TOP_TB_TWO += axil_edges axil_unaligned
 TOP_TB_TWO += reset_values
+TOP_TB_TWO += calendar_bit_order renumber_late_records
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
-TOP_TB_KNOWN_FAIL :=
+TOP_TB_KNOWN_FAIL := calendar_bit_order renumber_late_records
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

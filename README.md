@@ -240,14 +240,16 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - By reasoning, a job that starts after its port's next boundary takes the next cycle's regions and, with a commit there, hangs every port until reset (see *gd_alloc* in *Gerygone-DBA units*).
 - By reading, such a late job also allows a write-back with the wrong epoch, a job queue or event FIFO overflow and a sweep of the wrong frame (see *gd_alloc* in *Gerygone-DBA units*).
 - A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
+- Provisioning writes taken one by one can put a dynamic alloc on a calendar ONU, which then gets two bursts a frame (`calendar_bit_order`, `make test`).
+- A `FRAME_NUM` write of the current frame number or one or two below it fires `a_record_after_wb` on legal late records (`renumber_late_records`, `make test`).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
 
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 61 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 63 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 15 of the 88 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- Coverage counts 15 of the 90 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
@@ -255,7 +257,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from the model, so an error that the design and the model share is not caught there.
 - The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a result of its previous ranging grant arriving in between is judged by the new frame bits.
 - The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot, nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
-- `a_record_after_wb` never fired, even under three scratch faults, and misses a job with no write-back.
+- `a_record_after_wb` caught none of three scratch faults and misses a job with no write-back.
 - M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
 - `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables, and changes no snapshot offset, poll, stale or discovery register and sends no hints.
 - No test holds an `EQD_FIFO` read at `rready` low across the post of a ranging result.
