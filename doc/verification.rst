@@ -34,6 +34,16 @@ refusal reasons, and the hint store. The harness tells it every ``hint`` beat in
 cycle in which the design accepted it, and the model judges the hint in that cycle as
 *Hints* in *Gerygone-DBA interface specification* states.
 
+The model answers every register and table write by the rules of *Register access* and
+*Tables*. An ONU write that changes the calendar bit is refused while the shadow ONU entry is
+valid or any valid shadow SLA entry of the port names the ONU, and an SLA write is judged by
+the calendar bit of the shadow ONU entry whatever its valid bit. No committed state of the
+model therefore has a dynamic alloc on a calendar ONU or a calendar alloc on a dynamic ONU,
+whichever entry was written last. A record is judged by its frame bits as the numbers stand,
+also after a ``FRAME_NUM`` write, as *Applying a record* in *Gerygone-DBA allocation and
+packing* gives. The model lands a job's write-backs at its boundary snapshot and counts the
+records whose traffic update would have differed before the write-back of their entry.
+
 The model also keeps the power state of every ONU. The harness tells it every ``wake``
 beat with the cycle of its acceptance, and the model settles the states at each
 snapshot, plans the report region of each frame of a new cycle, leaves sleeping ONUs out
@@ -212,8 +222,8 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk``, which is empty in this release, and in the
-README's known issues. ``make
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` and in the README's known issues. The list
+holds ``calendar_bit_order`` and ``renumber_late_records``, which fail on release 1.0. ``make
 test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -241,6 +251,7 @@ Test                        What it covers
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later. The test prints the frames from the commit to the first poll of each alloc and holds them to no limit, because the sweep visits each entry once per poll interval, so the first poll can come up to about twice the interval later (19 frames at an interval of 16 in ``make accept``). It holds the later polls, and the first grant after the traffic starts, to the interval plus two frames.
 ``truncation_markers``      ``tready`` held low across two deadlines, and the markers cover at least the two missed maps.
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
+``calendar_bit_order``      At 10G and N = 1, a dynamic alloc on an invalid dynamic ONU and then the ONU written valid with the calendar bit set, which must be refused, and a fixed-interval alloc with its calendar entry on an invalid calendar ONU and then the ONU written valid and dynamic, also refused. Each ONU is then made valid with its own bit, and finally moved to the other kind by deleting its SLA entries, changing the bit while the ONU is invalid and provisioning again. After each commit and a report for the dynamic allocs, the test prints the calendar and dynamic grants of both ONUs and the most bursts of one ONU in a frame, and fails on an ONU with both kinds of grant or two bursts in a frame. ``make test`` runs it on the two-port harness.
 ``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
 ==========================  ==============================================================
 
@@ -348,6 +359,7 @@ Test                        What it covers
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
+``renumber_late_records``   Port 0 at 10G and N = 1 with 16 ONUs of 4 overloaded dynamic allocs, and half of the records sent one or two frames late. ``FRAME_NUM`` is written six times with the number of the current frame or one or two below it, with one frame between the boundary that takes a write and the next write. It runs five fixed seeds, each after a reset, and prints for each the records after a renumbering whose frame bits name a map before it and a map after it, and the records whose update depends on the write-back order. No assertion may fire, every map is compared with the model, and the test fails unless such a record arrived. ``make test`` runs it on the two-port harness.
 ==========================  ==============================================================
 
 Quiet window and ranging tests
@@ -444,13 +456,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 88 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 90 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 61 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 63 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 12 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 93 runs.
+``make test-top`` counts 95 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -1040,7 +1052,7 @@ them, and otherwise on the four-port harness built with the macro models and wit
 coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
 than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
 side by side) and saves one harness build.
-The list holds 15 of the 88 tests. It was chosen from the coverage files of the 27 tests
+The list holds 15 of the 90 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
 those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single
