@@ -359,7 +359,7 @@ Test                        What it covers
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
-``renumber_late_records``   Port 0 at 10G and N = 1 with 16 ONUs of 4 overloaded dynamic allocs, and half of the records sent one or two frames late. ``FRAME_NUM`` is written six times with the number of the current frame or one or two below it, with one frame between the boundary that takes a write and the next write. It runs five fixed seeds, each after a reset, and prints for each the records after a renumbering whose frame bits name a map before it and a map after it, and the records whose update depends on the write-back order. No assertion may fire, every map is compared with the model, and the test fails unless such a record arrived. ``make test`` runs it on the two-port harness.
+``renumber_late_records``   Port 0 at 10G and N = 1 with 16 ONUs of 4 overloaded dynamic allocs, and half of the records sent one or two frames late. ``FRAME_NUM`` is written six times with the number of the current frame or one or two below it, with two frames between the boundary that takes a write and the next write. It runs five fixed seeds, each after a reset, and prints for each the records after a renumbering whose frame bits name a map before it and a map after it, and the records whose update depends on the write-back order. No assertion may fire, every map is compared with the model, and the test fails unless such a record arrived. ``make test`` runs it on the two-port harness.
 ==========================  ==============================================================
 
 Quiet window and ranging tests

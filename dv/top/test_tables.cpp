@@ -270,7 +270,7 @@ TB_TEST(test_calendar_bit_order, "calendar_bit_order", 881) {
 TB_TEST(test_renumber_late_records, "renumber_late_records", 882) {
   static const uint64_t kSeeds[] = {882, 883, 884, 885, 886};
   constexpr int kWrites = 6;
-  const uint64_t after = scaled(1, args);
+  const uint64_t after = scaled(2, args);
   env.set_watchdog(std::size(kSeeds) * (kWrites * (after + 3) + 16) * 2 * kNominalPeriod);
 
   uint64_t total_repeated = 0;
