@@ -183,8 +183,8 @@ TB_TEST(test_calendar_bit_order, "calendar_bit_order", 881) {
     }
     run_frames(env, frames, what);
     const OnuCounts& counts = watch.onus[static_cast<uint32_t>(watched)];
-    rep().info("%s: %llu maps, ONU %d got %llu calendar and %llu dynamic grants, %llu maps with both, at most %u "
-               "bursts of one ONU in a frame, %llu maps differ from the model", what,
+    rep().info("%s: %llu maps, ONU %d got %llu calendar and %llu dynamic grants, %llu maps with both, largest "
+               "burst count of one ONU in a frame %u, %llu maps differ from the model", what,
                static_cast<unsigned long long>(watch.maps), watched, static_cast<unsigned long long>(counts.calendar),
                static_cast<unsigned long long>(counts.dynamic), static_cast<unsigned long long>(counts.mixed_maps),
                watch.most_bursts,
@@ -258,8 +258,8 @@ TB_TEST(test_calendar_bit_order, "calendar_bit_order", 881) {
   env.set_map_hook(nullptr);
 
   const FramerStats& s = env.framer(kPort).stats();
-  rep().info("port 0: %llu maps in the phases, at most %u bursts of one ONU in a frame, %llu maps compared, %llu "
-             "differ from the model", static_cast<unsigned long long>(total_maps), most_bursts,
+  rep().info("port 0: %llu maps in the phases, largest burst count of one ONU in a frame %u, %llu maps compared, "
+             "%llu differ from the model", static_cast<unsigned long long>(total_maps), most_bursts,
              static_cast<unsigned long long>(s.maps), static_cast<unsigned long long>(s.mismatched_maps));
   final_checks(env, {kPort});
 }
