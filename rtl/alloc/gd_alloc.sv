@@ -13,6 +13,7 @@ module gd_alloc
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  frame_evt_t   [NUM_PORTS-1:0]      frame_evt_i,
+  input  logic         [NUM_PORTS-1:0]      boundary_i,
   input  port_cfg_t    [NUM_PORTS-1:0]      port_cfg_i,
   input  dyn_starts_t  [NUM_PORTS-1:0]      dyn_start_i,
   input  logic         [NUM_PORTS-1:0]      dyn_ready_i,
@@ -27,6 +28,8 @@ module gd_alloc
   input  logic         [NUM_PORTS-1:0]      grant_rec_ready_i,
   output logic         [NUM_PORTS-1:0]      grant_job_last_o,
   output job_summary_t [NUM_PORTS-1:0]      grant_summary_o,
+  output logic         [NUM_PORTS-1:0]      job_late_o,
+  output logic         [NUM_PORTS-1:0]      job_wait_o,
   output port_evt_t    [NUM_PORTS-1:0]      port_evt_o
 );
 
@@ -62,6 +65,12 @@ module gd_alloc
   logic                                              job_valid;
   port_t                                             job_head;
   logic                                              job_pop;
+  logic         [     NUM_PORTS-1:0]                 job_queued;
+  logic         [     NUM_PORTS-1:0]                 cycle_boundary;
+  logic         [     NUM_PORTS-1:0]                 port_late;
+  logic         [     NUM_PORTS-1:0]                 head_select;
+  logic                                              head_late;
+  logic                                              held_late;
 
   // Job state
   state_e                                            state_q;
@@ -207,12 +216,14 @@ module gd_alloc
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .post_i      (post),
+    .cancel_i    (port_late),
     .pop_i       (job_pop),
     .head_valid_o(job_valid),
-    .head_port_o (job_head)
+    .head_port_o (job_head),
+    .queued_o    (job_queued)
   );
 
-  assign job_pop = (state_q == StIdle) & job_valid;
+  assign job_pop = (state_q == StIdle) & job_valid & ~head_late;
 
   // Follow each port's job from its post to the start of its gather
   logic [NUM_PORTS-1:0] job_waiting_q;
@@ -221,9 +232,27 @@ module gd_alloc
     if (!rst_ni) begin
       job_waiting_q <= '0;
     end else begin
-      job_waiting_q <= post | (job_waiting_q & ~gather_start_o);
+      job_waiting_q <= post | (job_waiting_q & ~gather_start_o & ~port_late);
     end
   end
+
+  // Skip a job whose gather has not started in a cycle before its port's next boundary cycle. Its
+  // gather would read the regions of the next cycle, and the units of the port would wait on it.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_late
+    assign cycle_boundary[p] = boundary_i[p] | frame_evt_i[p].boundary;
+  end
+
+  assign port_late  = cycle_boundary & job_waiting_q;
+  assign job_late_o = port_late;
+
+  // Select the late flags of the queue head and of the job held here
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_select
+    assign head_select[p] = job_head == port_t'(p);
+  end
+
+  assign head_late  = |(port_late & head_select);
+  assign held_late  = |(port_late & port_select);
+  assign job_wait_o = job_waiting_q;
 
   // Port settings of the job
   for (genvar r = 0; r < NumProfiles; r++) begin : g_profile
@@ -246,7 +275,7 @@ module gd_alloc
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gather_port
-    assign gather_start_o[p]      = start_q & port_select[p];
+    assign gather_start_o[p]      = start_q & port_select[p] & ~port_late[p];
     assign gather_item_ready_o[p] = {2{(state_q == StGather) & port_select[p]}};
   end
 
@@ -333,7 +362,7 @@ module gd_alloc
 
       unique case (state_q)
         StIdle: begin
-          if (job_valid) begin
+          if (job_valid && !head_late) begin
             port_q  <= job_head;
             state_q <= StWait;
           end
@@ -341,7 +370,9 @@ module gd_alloc
 
         // Start the gather once the port's commit copy is done
         StWait: begin
-          if (port_ready) begin
+          if (held_late) begin
+            state_q <= StIdle;
+          end else if (port_ready) begin
             rate_q         <= port_cfg_i[port_q].rate;
             cycle_len_q    <= port_cfg_i[port_q].cycle_len;
             profile_q      <= port_cfg_i[port_q].profile;
@@ -354,9 +385,12 @@ module gd_alloc
           end
         end
 
+        // Drop the job when its start meets its port's next boundary
         StGather: begin
           done_seen_q <= done_seen_q | gather_done_i[port_q];
-          if ((&done_seen_q) && !(|gather_busy)) begin
+          if (start_q && held_late) begin
+            state_q <= StIdle;
+          end else if ((&done_seen_q) && !(|gather_busy)) begin
             cap_start_q <= 1'b1;
             state_q     <= StCapacity;
           end
@@ -737,7 +771,15 @@ module gd_alloc
                (|gather_item_valid_i[p]) |-> (state_q == StGather) && (port_q == port_t'(p)), clk_i,
                rst_ni)
     `GD_ASSERT(a_start_when_ready, gather_start_o[p] |-> gather_ready_i[p], clk_i, rst_ni)
-    `GD_ASSERT(a_job_in_cycle, frame_evt_i[p].boundary |-> !job_waiting_q[p], clk_i, rst_ni)
+    `GD_ASSERT(a_job_in_cycle, cycle_boundary[p] |=> !job_waiting_q[p], clk_i, rst_ni)
+    `GD_ASSERT(a_start_in_cycle, gather_start_o[p] |-> job_waiting_q[p] && !cycle_boundary[p],
+               clk_i, rst_ni)
+    `GD_ASSERT(a_post_after_end, post[p] |-> !job_waiting_q[p], clk_i, rst_ni)
+    `GD_ASSERT(a_late_once,
+               port_late[p] |-> job_queued[p] != ((port_q == port_t'(p)) && ((state_q == StWait) ||
+                                            ((state_q == StGather) && start_q))),
+               clk_i, rst_ni)
+    `GD_COVER(c_job_late, port_late[p], clk_i, rst_ni)
     `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i[p].boundary, clk_i, rst_ni)
     for (genvar h = 0; h < 2; h++) begin : g_check_lane
       `GD_ASSERT_STABLE_HS(a_item_stable, gather_item_valid_i[p][h], gather_item_ready_o[p][h],

@@ -26,9 +26,10 @@ module gd_burst
   input  logic               grant_job_last_i,
   input  job_summary_t       grant_summary_i,
 
-  // Context of each boundary, and cycles that got none
+  // Context of each boundary, cycles that got none, and late jobs
   output logic job_open_o,
   output logic cycle_skipped_o,
+  input  logic job_late_i,
 
   // History and credit write-back, and the first frame of each job whose write-backs are all
   // taken
@@ -85,6 +86,7 @@ module gd_burst
     logic                                       cfg_valid;
     logic                                       received;
     logic                                       placed;
+    logic                                       late;
     logic [MaxCycleFrames-1:0][PieceCountW-1:0] count;
     logic                                       regions_taken;
     dyn_starts_t                                dyn_start;
@@ -193,11 +195,12 @@ module gd_burst
   assign job_open_o = open_cycle;
   assign cycle_skipped_o = skipped_q;
 
-  // Pass over cycles that post no job
-  assign job_skip = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate == RateOff);
+  // Pass over cycles that post no job and cycles whose job was late
+  assign job_skip    = (pending != '0) & job_ctx.cfg_valid &
+                       ((job_ctx.cfg.rate == RateOff) | job_ctx.late);
   assign job_advance = job_done | job_skip;
   assign job_open    = (pending != '0) & job_ctx.cfg_valid & (job_ctx.cfg.rate != RateOff) &
-                       job_ctx.regions_taken & ~job_ctx.received;
+                       job_ctx.regions_taken & ~job_ctx.received & ~job_ctx.late;
   assign job_drop = (pending == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,6 +248,12 @@ module gd_burst
       end
       if (job_received) begin
         ctx_q[job_idx].received <= 1'b1;
+      end
+
+      // Mark the cycle of a late job, which is always the newest before the boundary that finds
+      // it late
+      if (job_late_i) begin
+        ctx_q[newest_idx].late <= 1'b1;
       end
       if (placed) begin
         ctx_q[job_idx].placed <= 1'b1;
@@ -359,6 +368,7 @@ module gd_burst
     .head_frame_num_i   (head_ctx.frame_num),
     .head_frame_tag_i   (head_ctx.frame_tag),
     .head_placed_i      (head_ctx.placed),
+    .head_late_i        (head_ctx.late),
     .head_count_i       (head_ctx.count),
     .head_job_done_i    (job_q != head_q),
     .head_newer_i       (live > PtrW'(1)),
@@ -435,6 +445,11 @@ module gd_burst
   `GD_ASSERT(a_retire_done, retire |-> (job_q != head_q), clk_i, rst_ni)
   `GD_ASSERT(a_placed_job, (placed || job_done) |-> (pending != '0), clk_i, rst_ni)
   `GD_ASSERT(a_no_skip_busy, job_skip |-> !job_done, clk_i, rst_ni)
+  `GD_ASSERT(
+    a_late_unreceived,
+    job_late_i |-> (live != '0) && !ctx_q[newest_idx].received && !ctx_q[newest_idx].late && (pending != '0),
+    clk_i, rst_ni)
+  `GD_ASSERT(a_late_no_records, job_ctx.late && (pending != '0) |-> !job_received, clk_i, rst_ni)
   `GD_ASSERT(a_record_after_place, grant_rec_ready_o && !job_drop |-> job_ctx.regions_taken, clk_i,
              rst_ni)
   `GD_ASSERT_KNOWN(a_snapshot_known, frame_evt_i.snapshot, clk_i, rst_ni)

@@ -22,6 +22,7 @@ module gd_burst_asm
   input  frame_t      [MaxCycleFrames-1:0]                  head_frame_num_i,
   input  frame_tag_t  [MaxCycleFrames-1:0]                  head_frame_tag_i,
   input  logic                                              head_placed_i,
+  input  logic                                              head_late_i,
   input  logic        [MaxCycleFrames-1:0][PieceCountW-1:0] head_count_i,
   input  logic                                              head_job_done_i,
   input  logic                                              head_newer_i,
@@ -418,11 +419,11 @@ module gd_burst_asm
               retire_o = 1'b1;
               map_d    = '0;
             end
-          end else if (head_placed_i && snapped) begin
+          end else if ((head_placed_i || head_late_i) && snapped) begin
             map_start   = 1'b1;
             cal_count_d = '0;
             state_d     = StWait;
-          end else if (head_placed_i && head_newer_i) begin
+          end else if ((head_placed_i || head_late_i) && head_newer_i) begin
             // Drop a map whose snapshot can no longer come
             map_skip_o = 1'b1;
             map_d      = map_q + 1'b1;
@@ -445,7 +446,7 @@ module gd_burst_asm
         if (cal_grant_valid_i && cal_new) begin
           state_d = StDrop;
         end else if (cal_take && cal_grant_i.last && !cal_discard) begin
-          state_d = (awake_bad || !awake_match) ? StDrop : StScan;
+          state_d = (awake_bad || !awake_match || head_late_i) ? StDrop : StScan;
         end
       end
 

@@ -26,6 +26,7 @@ module gd_est
   output logic                        onu_copy_ready_o,
   input  logic                        copy_done_i,
   input  logic                        job_open_i,
+  input  logic                        job_late_i,
   output logic                        gather_ready_o,
   input  logic                        gather_start_i,
   output gather_item_t [         1:0] gather_item_o,
@@ -166,6 +167,31 @@ module gd_est
     .out_data_o (evt),
     .count_o    (evt_count)
   );
+
+  // Drop a late job, whether its marker has been taken or its event still waits here. Late jobs
+  // are cancelled in order, so a count of the waiting events whose jobs are cancelled serves.
+  localparam int unsigned CancelW = $clog2(EventDepth + 1);
+
+  logic               job_live_q;
+  logic [CancelW-1:0] cancel_count_q;
+  logic               cancel_live;
+  logic               cancel_queued;
+  logic               evt_cancelled;
+  logic               take_job;
+
+  assign cancel_live   = job_late_i && job_live_q;
+  assign cancel_queued = job_late_i && !job_live_q;
+  assign evt_cancelled = (cancel_count_q != '0) || cancel_queued;
+  assign take_job      = marker_take && evt.job && !evt_cancelled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_count_q <= '0;
+    end else begin
+      cancel_count_q <= cancel_count_q + CancelW'(cancel_queued) -
+                        CancelW'(marker_take && evt.job && evt_cancelled);
+    end
+  end
 
   // Take a marker once the gather of the last job has read every entry
   logic head_marker;
@@ -388,7 +414,7 @@ module gd_est
           if (marker_take) begin
             epoch_q       <= epoch_q + 1'b1;
             boundary_q    <= evt.boundary;
-            job_q         <= evt.job;
+            job_q         <= take_job;
             sweep_frame_q <= evt.map_frame[RecFrameW-1:0];
             if (evt.boundary) begin
               cycle_first_q <= evt.map_frame[RecFrameW-1:0];
@@ -399,7 +425,7 @@ module gd_est
             end
 
             // Keep the epochs of the last two jobs for their write-backs
-            if (evt.job) begin
+            if (take_job) begin
               job_epoch_q      <= epoch_q + 1'b1;
               job_frame_q      <= evt.map_frame;
               last_job_epoch_q <= job_epoch_q;
@@ -437,6 +463,25 @@ module gd_est
       if (gather_start_i) begin
         gather_ready_q <= 1'b0;
       end
+
+      // Forget a late job, so that its write-backs are never expected
+      if (cancel_live) begin
+        job_q          <= 1'b0;
+        gather_ready_q <= 1'b0;
+        job_epoch_q    <= last_job_epoch_q;
+        job_frame_q    <= last_job_frame_q;
+      end
+    end
+  end
+
+  // Follow the taken job until its gather starts, or until no gather can come
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_live_q <= 1'b0;
+    end else if (take_job) begin
+      job_live_q <= 1'b1;
+    end else if (gather_start_i || job_late_i || (sweep_end && !rate_on_q)) begin
+      job_live_q <= 1'b0;
     end
   end
 
@@ -848,6 +893,9 @@ module gd_est
   // Sequence checks
   `GD_ASSERT(a_start_ready, gather_start_i |-> gather_ready_q, clk_i, rst_ni)
   `GD_ASSERT(a_event_room, frame_evt_i.snapshot |-> evt_push_ready, clk_i, rst_ni)
+  `GD_ASSERT(a_late_job_known, job_late_i |-> job_live_q || evt_valid, clk_i, rst_ni)
+  `GD_ASSERT(a_cancel_waits, 32'(cancel_count_q) <= 32'(evt_count), clk_i, rst_ni)
+  `GD_ASSERT(a_no_late_gather, gather_start_i |-> job_live_q && !job_late_i, clk_i, rst_ni)
   `GD_ASSERT(a_marker_event, marker_take |-> evt_valid, clk_i, rst_ni)
   `GD_ASSERT(a_marker_epoch, marker_take |-> evt.epoch == epoch_q + 1'b1, clk_i, rst_ni)
   `GD_ASSERT(a_epoch_step, marker_take |=> epoch_q == $past(epoch_q) + 1'b1, clk_i, rst_ni)

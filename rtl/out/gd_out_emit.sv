@@ -15,6 +15,7 @@ module gd_out_emit
   input  logic           deadline_i,
   input  frame_t         map_frame_i,
   input  logic           cycle_skipped_i,
+  input  logic           job_wait_i,
   output period_t        map_end_o,
   output period_t        min_margin_o,
   input  logic           min_margin_clear_i,
@@ -181,7 +182,7 @@ module gd_out_emit
       marker_in.grants_sent = grants_q;
     end else begin
       marker_in.frame  = map_frame_i;
-      marker_in.no_job = cycle_skipped_i;
+      marker_in.no_job = cycle_skipped_i | job_wait_i;
     end
   end
 

@@ -94,6 +94,9 @@ module gd_top
   frame_evt_t   [NUM_PORTS-1:0]                 job_evt;
   logic         [NUM_PORTS-1:0]                 job_open;
   logic         [NUM_PORTS-1:0]                 cycle_skipped;
+  logic         [NUM_PORTS-1:0]                 cycle_boundary;
+  logic         [NUM_PORTS-1:0]                 job_late;
+  logic         [NUM_PORTS-1:0]                 job_wait;
 
   // Commit copies
   sla_copy_t    [NUM_PORTS-1:0]                 sla_copy;
@@ -309,6 +312,7 @@ module gd_top
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
     .frame_evt_i        (job_evt),
+    .boundary_i         (cycle_boundary),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
     .dyn_ready_i        (dyn_ready),
@@ -323,6 +327,8 @@ module gd_top
     .grant_rec_ready_i  (grant_rec_ready),
     .grant_job_last_o   (grant_job_last),
     .grant_summary_o    (grant_summary),
+    .job_late_o         (job_late),
+    .job_wait_o         (job_wait),
     .port_evt_o         (evt_alloc)
   );
 
@@ -372,6 +378,9 @@ module gd_top
 
     // Port state for the hint intake
     assign port_on[p] = (port_cfg[p].rate != RateOff);
+
+    // Judge every boundary for a late job, also one that opens no context
+    assign cycle_boundary[p] = frame_evt[p].snapshot & frame_evt[p].boundary;
 
     // Post a job only at a boundary for which the burst builder opened a context
     always_comb begin
@@ -439,6 +448,7 @@ module gd_top
       .map_tready_o      (map_tready[p]),
       .map_tlast_i       (map_tlast[p]),
       .cycle_skipped_i   (cycle_skipped[p]),
+      .job_wait_i        (job_wait[p]),
       .gnt_tdata_o       (gnt_tdata_o[p]),
       .gnt_tvalid_o      (gnt_tvalid_o[p]),
       .gnt_tready_i      (gnt_tready_i[p]),
@@ -489,6 +499,7 @@ module gd_top
       .onu_copy_ready_o   (onu_copy_ready[p]),
       .copy_done_i        (copy_done[p]),
       .job_open_i         (job_open[p]),
+      .job_late_i         (job_late[p]),
       .gather_ready_o     (gather_ready_est[p]),
       .gather_start_i     (gather_start[p]),
       .gather_item_o      (gather_item[p]),
@@ -582,6 +593,7 @@ module gd_top
       .grant_summary_i  (grant_summary[p]),
       .job_open_o       (job_open[p]),
       .cycle_skipped_o  (cycle_skipped[p]),
+      .job_late_i       (job_late[p]),
       .hist_wb_o        (hist_wb[p]),
       .hist_wb_valid_o  (hist_wb_valid[p]),
       .hist_wb_ready_i  (hist_wb_ready[p]),
@@ -656,8 +668,8 @@ module gd_top
 
 `ifndef SYNTHESIS
     // Check that the allocator offers the records of a job only after the window placement of its
-    // cycle has ended. Jobs are counted as the allocator posts them, and a placement end covers
-    // every job posted before it.
+    // cycle has ended. Jobs are counted as the allocator posts them, a late job leaves the count,
+    // and a placement end covers every job posted before it.
     logic       post_q;
     logic [3:0] posted_q;
     logic [3:0] placed_q;
@@ -670,10 +682,8 @@ module gd_top
         placed_q   <= '0;
         finished_q <= '0;
       end else begin
-        post_q <= job_evt[p].boundary;
-        if (post_q && port_on[p]) begin
-          posted_q <= posted_q + 1'b1;
-        end
+        post_q   <= job_evt[p].boundary;
+        posted_q <= posted_q + 4'(post_q && port_on[p]) - 4'(job_late[p]);
         if (place_done[p]) begin
           placed_q <= posted_q;
         end
