@@ -453,9 +453,11 @@ equal to the words granted in frame ``F - 6``. The model applies no boost (``h =
 and the grants of that alloc in the next cycle must match it. The same record sent just
 before the next snapshot, after the write-back, must give the same grants.
 
-A job that is skipped for want of a burst builder context (see *Cycle without a job* in
-*Gerygone-DBA interface specification*) has no gather, no fill and no write-back. Its
-epoch change, commit copy and sweep take place as at every boundary, and its active
+A job that is skipped for want of a burst builder context, or because it is late (see
+*Cycle without a job* in *Gerygone-DBA interface specification*), has no gather, no
+fill and no write-back. A late job leaves no epoch for write-backs, so the write-back of
+the job before it still takes that job's epoch. The epoch change, commit copy and
+sweep of the boundary take place as at every boundary, and the skipped job's active
 and parked bits, history, credits, ``last_grant_epoch`` and ``poll_pending`` keep their
 values.
 

@@ -221,7 +221,7 @@ Bits     Field         Meaning
 55:40    frame         Number of the newest frame whose map the marker covers.
 39:24    grants_sent   Grant beats of that map that were sent before the cut.
 23:17    reserved
-16       no_job        At least one covered map belongs to a DBA cycle whose job was skipped.
+16       no_job        At least one covered map was missed while its DBA cycle had no job running (see *Cycle without a job*).
 15:0     maps_missed   Maps that the marker covers, 1 to 65,535.
 =======  ============  ===================================================================
 
@@ -424,15 +424,33 @@ buffer, so a test checks the rules above rather than a marker count.
 Cycle without a job
 ~~~~~~~~~~~~~~~~~~~
 
-The burst builder of a port holds the packed grants of at most four DBA cycles, each
-from its boundary until every map of the cycle has been taken by the output. At a
-boundary at which it still holds four cycles, the job of the new cycle is skipped. No
-job is posted, so the allocator and the other ports' jobs are not held up, and the
-port's state changes as *Gerygone-DBA allocation and packing* states for a skipped job.
-Every frame of the cycle is missed at its deadline, counted in ``CNT_MISS`` and raised
-as above. Its marker has ``grants_sent = 0`` and ``no_job = 1``, unless it is merged
-into a marker that is still waiting. The job number ``K`` of later jobs still counts the
-skipped boundary.
+The job of a DBA cycle is skipped in two cases.
+
+* The burst builder of a port holds the packed grants of at most four DBA cycles, each
+  from its boundary until every map of the cycle has been taken by the output. At a
+  boundary at which it still holds four cycles, the job of the new cycle is skipped and
+  no job is posted.
+* A posted job is late when its gather has not started in a cycle before its port's
+  next boundary cycle (the snapshot cycle of the next boundary, whether or not that
+  boundary can post a job of its own). It is skipped in that boundary cycle. It leaves
+  the allocator's queue, or the allocator drops it while it waits for its port, and no
+  unit of the port waits for it.
+
+A skipped job gives no grant, and the allocator and the other ports' jobs are not held
+up. The port's state changes as *Gerygone-DBA allocation and packing* states for a
+skipped job, so the demand of every alloc is kept for the next job. The job number
+``K`` of later jobs still counts the skipped boundary. The boundary that finds a job
+late posts its own job as usual, so the port runs normally again from the first job
+that starts in time, with no reset.
+
+Every frame of a cycle without a job is missed at its deadline, counted in
+``CNT_MISS`` and raised as above. Its marker has ``grants_sent = 0`` and ``no_job = 1``,
+unless it is merged into a marker that is still waiting, which then has ``no_job = 1``
+as well. The deadlines of a late job's frames pass while the job still waits, so the
+port sets ``no_job`` for every map that is missed at its deadline while the port's job
+has not started its gather. This also holds for a job that starts after such a deadline
+but before the next boundary. That job runs, and only the maps of its later frames can
+be sent.
 
 The output takes or drops every beat of a map by the map's deadline, and every deadline
 of a cycle comes before the next boundary. A port whose jobs end before its next
@@ -440,8 +458,11 @@ snapshot (see *Write-back* in *Gerygone-DBA allocation and packing*) therefore h
 most one earlier cycle at a boundary, whatever the framer does, and framer backpressure
 never skips a job. A skip needs jobs that end after the next snapshot, which is outside
 the timing rules, or a burst builder run alone against a stream that is never drained.
-A reference model need not follow a skip. Tests of the top level check that no marker
-has ``no_job = 1``, and the burst builder bench checks the skip itself.
+A late job needs a job queue that is slower than the port's cycle, for example four
+ports with full tables under overload at a nominal period of 20,000 cycles. A
+reference model need not follow a skip for want of a context. The top-level tests that
+keep every job in time check that no marker has ``no_job = 1``. The burst builder bench
+checks the skip for want of a context, and the allocator bench the skip of a late job.
 
 Framer backpressure
 ~~~~~~~~~~~~~~~~~~~

@@ -251,6 +251,9 @@ struct PortBench {
   GrantRec held_rec[2];
   bool held_last = false;
   JobSummary held_summary;
+  // A posted job whose gather has not started
+  bool waiting = false;
+  int late_seen = 0;
   FrameEvt evt;
 };
 
@@ -291,6 +294,8 @@ class Bench {
     }
     top.gather_ready_i = 0;
     top.dyn_ready_i = 0;
+    // The frame events carry every boundary of the bench
+    top.boundary_i = 0;
     top.gather_item_valid_i = 0;
     top.gather_done_i = 0;
     top.grant_rec_ready_i = 0;
@@ -344,7 +349,52 @@ class Bench {
 
   Rng& rng() { return rng_; }
 
+  // Hold a job of port p past its port's next boundary and check that it is skipped, either in
+  // the wait for its own port or in the queue behind a job of another port that waits. The job
+  // of that boundary then runs with its own settings and regions.
+  bool run_late(int p, bool queued, Job first, Job second, Job blocker_job) {
+    const int errors_before = errors_;
+    const int blocker = (p + 1) % kPorts;
+    const uint64_t never = ~0ull;
+    for (int q = 0; q < kPorts; q++) ports_[q].late_seen = 0;
+    if (queued) {
+      fire(blocker, std::make_unique<Job>(std::move(blocker_job)));
+      ports_[blocker].ready_at = never;
+      for (int i = 0; i < 20; i++) step(ignore_sink());
+    }
+    fire(p, std::make_unique<Job>(std::move(first)));
+    if (!queued) ports_[p].ready_at = never;
+    for (int i = 0; i < 300; i++) step(ignore_sink());
+    if (!ports_[p].waiting) error("port " + std::to_string(p) + " job started while it was held");
+
+    // Post the next boundary while the job still waits. The skipped job raises no overcommit.
+    if (ports_[p].job->expect.summary.overcommit) ports_[p].overcommit_expected--;
+    printf("  late job of port %d %s at cycle %llu\n", p, queued ? "in the queue" : "waiting for its port",
+           (unsigned long long)cycle_);
+    for (auto it = start_queue_.begin(); it != start_queue_.end(); ++it) {
+      if (*it == p) {
+        start_queue_.erase(it);
+        break;
+      }
+    }
+    fire(p, std::make_unique<Job>(std::move(second)));
+    for (int i = 0; i < 40; i++) step(ignore_sink());
+    if (queued) ports_[blocker].ready_at = cycle_;
+
+    // Let both jobs finish
+    Timing timing = timing_;
+    const bool ran = run(timing, [](int, Job&) { return false; }, ignore_sink(), 400000);
+    if (ports_[p].late_seen != 1) {
+      error("port " + std::to_string(p) + " saw " + std::to_string(ports_[p].late_seen) + " late pulses, expected 1");
+    }
+    return ran && errors_ == errors_before;
+  }
+
  private:
+  static JobSink ignore_sink() {
+    return [](const Job&) {};
+  }
+
   void tick() {
     top_->clk_i = 1;
     top_->eval();
@@ -590,8 +640,19 @@ class Bench {
       if (evt >> kPortEvtOvercommit & 1) pb.overcommit_seen++;
       if (evt & ~(1ull << kPortEvtOvercommit)) error("port " + std::to_string(p) + " raised an event other than overcommit");
 
+      // Check the late flag against the job that the bench holds at each boundary
+      const bool late_expected = pb.evt.boundary && pb.waiting;
+      const bool late = uint32_t(top.job_late_o) >> p & 1;
+      if (late != late_expected) {
+        error("port " + std::to_string(p) + " job_late_o " + std::to_string(late) + " expected " +
+              std::to_string(late_expected));
+      }
+      if (late) pb.late_seen++;
+      if (pb.evt.boundary) pb.waiting = true;
+
       // Follow the gather start
       if (start >> p & 1) {
+        pb.waiting = false;
         if (!pb.gather_ready) {
           error("port " + std::to_string(p) + " gather_start without gather_ready");
         } else if (start_queue_.empty() || start_queue_.front() != p) {
@@ -1034,6 +1095,38 @@ int main(int argc, char** argv) {
     for (int p = 0; p < kPorts; p++) issued[p] = 0;
     ok = bench.run(queue_slow, source, sink, 4000000) && ok && bench.errors() == errors_before;
     report("queue", ok);
+  }
+
+  // Jobs held past their port's next boundary, with and without a commit there. The held job
+  // waits for its own port, or in the queue behind a job of another port that waits.
+  for (int v = 0; v < 4; v++) {
+    const bool commit = v & 1;
+    const bool queued = v & 2;
+    const std::string name = std::string("late-job-") + (queued ? "queue" : "wait") + (commit ? "-commit" : "");
+    if (queued && kPorts < 2) continue;
+    if (!want(name)) continue;
+    printf("test %s: a job held past its port's next boundary%s\n", name.c_str(),
+           commit ? ", which applies a commit" : "");
+    const int port = (v + 1) % kPorts;
+    Scenario first = scenario_random(300 + uint64_t(v), 40 + 30 * v, true, false);
+    Scenario second = first;
+    second.dyn_start[0] = uint16_t(second.dyn_start[0] + 17);
+    if (commit) {
+      second = scenario_random(400 + uint64_t(v), 60 + 20 * v, true, false);
+      second.cfg.cycle_len = uint8_t((first.cfg.cycle_len + 1) % 3);
+      second.dyn_start = {uint16_t(300 + v), 11, 0, 900};
+    }
+    Scenario blocker = scenario_random(500 + uint64_t(v), 30, true, false);
+    Job first_job, second_job, blocker_job;
+    offer(first, 0, first_job);
+    offer(second, 1, second_job);
+    offer(blocker, 0, blocker_job);
+    first_job.id = 0;
+    second_job.id = 1;
+    blocker_job.id = 0;
+    const int errors_before = bench.errors();
+    bool ok = bench.run_late(port, queued, std::move(first_job), std::move(second_job), std::move(blocker_job));
+    report(name, ok && bench.errors() == errors_before);
   }
 
   // Backpressure stalls
