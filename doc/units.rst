@@ -184,7 +184,9 @@ It owns the deadline. A map that is not complete at its deadline is cut, and bea
 map whose deadline has passed are taken and dropped. One marker register per port holds
 the marker that waits for the output buffer, and later misses merge into it. While
 ``cycle_skipped_i`` is high, the frames that reach their deadline belong to a cycle
-without a job, and their maps are missed whole without waiting for a header.
+without a job, and their maps are missed whole without waiting for a header. A miss
+while ``cycle_skipped_i`` or ``job_wait_i`` (the port's job has not started its gather)
+is high sets ``no_job`` in its marker.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 The frame timing numbers the frames. While the port is unlocked, a ``frame_load_i``
@@ -259,6 +261,14 @@ pulses once lane h has sent its last item, or once the walk of half h found none
 reason. ``gd_qwin`` holds both from its window placement until the next boundary, and
 the gather starts only after the placement. It applies ``hist_wb_i`` write-backs with the
 job's epoch.
+
+A ``job_late_i`` pulse from ``gd_alloc`` drops the port's job that has not started its
+gather. When its marker has been taken, ``gd_est`` clears ``gather_ready_o`` or the job
+flag that would raise it, and gives the write-backs the epoch and first frame of the job
+before it again. When its snapshot event still waits, a count of waiting events whose
+jobs are dropped makes that marker run without a job. No marker then waits for a late
+gather, and ``a_late_job_known``, ``a_cancel_waits`` and ``a_no_late_gather`` check the
+count and that no gather starts for a dropped job.
 
 ``gd_burst`` pulses ``wb_done_o`` with ``wb_done_frame_o``, the first frame of a job,
 once the job has been packed and its write-back buffer is empty, so the pulse stands
@@ -347,33 +357,40 @@ record carries its fill words ``P(g)`` in ``grant_rec_t.fill``.
 
 The job of a port must start its gather (``gather_start_o``) in a cycle before the
 port's next boundary cycle, since the regions ``ds(k)`` on the inputs then change to
-the next cycle. ``a_job_in_cycle`` checks this for every port. ``gd_alloc`` sees only
-the boundaries for which ``gd_burst`` opened a context, so a job that is still waiting
-at a skipped boundary is caught at the next boundary that opens one.
+the next cycle. ``gd_alloc`` judges every boundary of the port on ``boundary_i``, also
+one for which ``gd_burst`` opened no context. A job that still waits there is late and
+is skipped in that cycle, as *Cycle without a job* in *Gerygone-DBA interface
+specification* states. ``gd_alloc`` takes it out of the job queue, drops it in its wait
+for the port, or holds back its ``gather_start_o`` pulse when the start falls in the
+boundary cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``.
+``job_wait_o[p]`` is high from the post of a job until its gather starts or it is late.
 
-A job that started later would be allocated with the next cycle's regions and could be
-shortened at packing. When that next boundary also applies a commit that copies an SLA
-or ONU entry or keeps a used calendar entry, the block would hang until reset. The
-boundary marker of ``gd_est`` waits for the late gather, the gather waits for
-``dyn_ready_o`` of ``gd_qwin``, the placement waits for ``gd_pwr``, which waits for the
-copies, and ``gd_est`` takes its copies and answers the calendar's generation reads only
-after that marker. Jobs are served in order, so every port would stop.
+The job queue keeps a valid bit per port and an age matrix, so a port has at most one
+queued job, a late job leaves it without a search, and the queue cannot overflow. Jobs
+of two ports posted in one cycle are queued lower port first. ``a_job_in_cycle`` checks
+that no job waits past its port's boundary, ``a_start_in_cycle`` that no gather starts
+in that cycle or later, and ``a_post_after_end`` and ``a_late_once`` that every posted
+job is run or skipped exactly once.
 
-Three more faults need a job that is late past its port's next boundary, and were found
-by reading the RTL, not by a test. After a ``FRAME_NUM`` write, the write-back of the
-older of two jobs that share a first frame number takes the newer job's epoch, so the
-alloc is polled ``N`` frames late. An overflow of the job queue of ``gd_alloc`` (8
-entries) or of the snapshot event FIFO of ``gd_est`` (4 entries) serves the wrong port
-or puts the markers of ``gd_est`` out of step, and only ``a_no_overflow`` and
-``a_event_room`` guard against it, in simulation. A sweep whose marker is taken after the
-next snapshot judges its polls against the wrong frame.
+A job that starts in time can still write back after the next boundary marker when the
+allocator is slow against the port's cycle. After a ``FRAME_NUM`` write, the write-back
+of the older of two such jobs that share a first frame number then takes the newer
+job's epoch, so the alloc is polled ``N`` frames late. At N = 2 or 4, the marker of a
+snapshot inside the cycle waits for a gather that starts in time, and when the gather
+starts after the next snapshot, the sweep of that marker judges its polls against the
+frame after its own. A nominal period shorter than the commit copy, settling and sweep
+of one snapshot overflows the snapshot event FIFO of ``gd_est`` (4 entries), which
+``a_event_room`` flags in simulation.
 
 gd_burst
 --------
 
 ``gd_burst`` opens a cycle context at every boundary while it holds fewer than four, and
 drives ``job_open_o`` in that cycle. At a boundary with four contexts held it opens none,
-and ``cycle_skipped_o`` stays high until the next boundary that opens one. It takes the
+and ``cycle_skipped_o`` stays high until the next boundary that opens one. A
+``job_late_i`` pulse marks the newest context late. Its job is passed over as for a
+port whose rate is off, and the assembly takes the calendar list of each of its frames
+and drops the map as below, so that ``gd_out`` clears the frames that it owes. It takes the
 grant records of a job, links them per ONU, packs them into the
 frames of the cycle, writes the packed entries with their frame index into the map
 RAM, and sends the history and credit write-backs on ``hist_wb_o``. At the snapshot of
@@ -399,11 +416,11 @@ so at the top level the records of a job always come after the pulse and are not
 ``gd_top`` checks this with ``a_offer_after_place``, which counts the jobs that the
 allocator posts for the port and fails when a record or a last beat is offered for a job
 that was posted after the latest pulse. It repeats the allocator's rule for posting jobs,
-so it must change with that rule.
+and takes a late job out of the count, so it must change with those rules.
 When they come first, as a bench can drive them, they wait on ``grant_rec_ready_o``
-and none is lost. A placement that ends only after the next boundary, which the
-allocator's ``a_job_in_cycle`` flags, is taken by every context still waiting for
-one, which is the placement that the late gather reads. ``a_record_after_place``
+and none is lost. A job whose placement has not ended by the next boundary is late and
+skipped, and its context takes the placement of the next cycle with the newer context,
+which only the job of the newer context reads. ``a_record_after_place``
 checks that no record of a job is taken before its context has taken the regions, and
 ``a_regions_held`` that taken regions and window grants do not change until the
 context is opened again. A map holds the calendar grants, the planned

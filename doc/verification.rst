@@ -532,7 +532,13 @@ all-fit and overcommitted fills, uneven lanes, the design-review cases DR-9 and 
 shares of 1 to 4 words per job, best-effort fills left 2 to 13 words by non-assured
 fills that fit, both fills level-searched over every entry, low capacities that reach
 every branch of the level search, random weights, caps and demands with and without
-FEC, a queue of jobs from all ports, and stalls.
+FEC, a queue of jobs from all ports, and stalls. The ``late-job`` tests hold a job past
+its port's next boundary, waiting for its own port or in the queue behind a job of
+another port (the second only on the builds with two or more ports), with and without a
+commit that changes the cycle length, profiles and regions at that boundary. The bench
+follows every posted job and expects ``job_late_o`` exactly at a boundary that finds its
+port's job waiting, in every test, and the job of that boundary must match the model
+with its own settings.
 
 The fairness tests run 64 jobs and compare the grants with double-precision weighted
 max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share
@@ -924,11 +930,10 @@ Some invariants of units that no proof covers are checked only by the assertions
 RTL in simulation: ``a_range_judged_alone`` of ``gd_cfg`` (no ``RANGE_CMD`` write is
 judged while a queued request waits), ``a_done_owed_room`` of ``gd_cfg`` (room in the
 count of owed ``copy_done_o`` pulses), the check of ``cal_onus_valid_i`` in ``gd_qwin``
-when the ranging head is judged, ``a_no_overflow`` of the ``gd_alloc`` job queue and
-``a_event_room`` of the ``gd_est`` snapshot event FIFO. ``a_job_in_cycle`` of ``gd_alloc``
-flags a job that starts its gather after its port's next boundary, which *gd_alloc* in
-*Gerygone-DBA units* shows can hang the block. No test or legal stimulus is known to
-make a job start, or a window placement end, that late.
+when the ranging head is judged, and ``a_event_room`` of the ``gd_est`` snapshot event
+FIFO. ``a_job_in_cycle`` and ``a_start_in_cycle`` of ``gd_alloc`` check that no job
+waits or starts its gather past its port's next boundary, where a late job is skipped.
+The ``late-job`` tests of ``make test-alloc`` make jobs that late.
 
 ``a_record_after_wb`` of ``gd_est`` was never seen to fire. Three scratch faults that let
 records pass the write-backs of the newest cycle's job did not make it fire in
