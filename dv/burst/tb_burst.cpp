@@ -419,6 +419,7 @@ struct Bench::Impl {
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->dyn_start_i, 16 * unsigned(k), 16, 0);
     for (int k = 0; k < kMaxCycleFrames; k++) set_bits(top->win_plan_i, kWinW * unsigned(k), kWinW, 0);
     top->place_done_i = 0;
+    top->job_late_i = 0;
     top->grant_rec_valid_i = 0;
     top->grant_job_last_i = 0;
     top->hist_wb_ready_i = 0;

@@ -115,6 +115,7 @@ struct Bench {
     top.deadline_i = 0;
     top.map_frame_i = 0;
     top.cycle_skipped_i = 0;
+    top.job_wait_i = 0;
     top.min_margin_clear_i = 0;
     top.map_tvalid_i = 0;
     top.map_tlast_i = 0;
