@@ -218,6 +218,7 @@ module fv_burst
     .head_frame_num_i   (head_frame_num),
     .head_frame_tag_i   (head_frame_tag),
     .head_placed_i      (placed_q),
+    .head_late_i        (1'b0),
     .head_count_i       (head_count),
     .head_job_done_i    (placed_q),
     .head_newer_i       (1'b0),

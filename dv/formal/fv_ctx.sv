@@ -82,6 +82,7 @@ module fv_ctx
     .grant_summary_i  (grant_summary_i),
     .job_open_o       (job_open),
     .cycle_skipped_o  (cycle_skipped),
+    .job_late_i       (1'b0),
     .hist_wb_o        (hist_wb),
     .hist_wb_valid_o  (hist_wb_valid),
     .hist_wb_ready_i  (hist_wb_ready_i),
