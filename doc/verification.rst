@@ -596,7 +596,11 @@ The held tests (``held_output`` holds the map stream for 7 frames and ``windows_
 14) take lists and awake bits after later snapshots, so their late maps are dropped in the
 same way, 3 and 5 maps on the small build and 3 and 9 on the full build. ``held_output``
 also fills all four cycle contexts, so that a boundary skips its cycle. The reference
-model does not follow a skipped cycle, so no top-level test skips one. The bench moves
+model does not follow a skipped cycle, so no top-level test skips one. ``late_jobs``
+holds back the records of four jobs (of 1, 2 and 4 frames) past the next boundary and
+pulses ``job_late_i`` there, as the allocator does for a late job. It expects every map
+of those jobs as the marker of a dropped map, with no write-back, and every other map
+equal to the model. The bench moves
 ``onu_awake_tag_i`` when ``pwr_frame_ready_i`` rises, where ``gd_pwr`` moves it when
 ready falls, so a map that took its own list across the next snapshot would fail
 ``a_late_list`` in the bench. No test of ``make test-burst`` reaches this. The bench

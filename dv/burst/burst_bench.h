@@ -151,6 +151,8 @@ struct Timing {
   std::vector<uint64_t> awake_skew;
   std::vector<uint64_t> list_stale;
   std::vector<uint64_t> list_lost;
+  // Jobs, by id, whose records never come, so that the next boundary finds them late
+  std::vector<int> late_jobs;
 };
 
 // Reference cases of the report region that a test can require

@@ -513,6 +513,18 @@ int test_held_output(Bench& bench) {
   return bench.run("held_output", timing, source);
 }
 
+// Jobs whose records are held past the next boundary, at every cycle length, so that each is
+// skipped as late and its maps are dropped
+int test_late_jobs(Bench& bench) {
+  Rng rng(181);
+  const Population pop = make_population(rng, std::min(kOnus, 60), 3);
+  const PlanSource source = model_source(rng, pop, 12, 0.8, [](uint32_t job) { return uint8_t(job % 3); });
+  Timing timing;
+  timing.seed = 182;
+  timing.late_jobs = {1, 5, 6, 10};
+  return bench.run("late_jobs", timing, source);
+}
+
 // Burst overheads near their field limits, with FEC
 int test_big_overhead(Bench& bench) {
   Rng rng(151);
@@ -1043,6 +1055,7 @@ int run_burst_tests(burst_tb::Bench& bench, int argc, char** argv) {
       {"slow_records", test_slow_records},
       {"backpressure", test_backpressure},
       {"held_output", test_held_output},
+      {"late_jobs", test_late_jobs},
       {"big_overhead", test_big_overhead},
       {"report_slots", test_report_slots},
       {"report_trims", test_report_trims},

@@ -279,6 +279,9 @@ struct Job {
   int shortened_seen = 0;
   bool late_reported = false;
   bool closed = false;
+  // Held back for the next boundary, and then skipped as late
+  bool late = false;
+  bool skipped = false;
 };
 
 }  // namespace
@@ -323,6 +326,7 @@ struct Bench::Impl {
   uint64_t judge_serial = 0;
   unsigned awake_tag_next = 0;
   uint64_t maps_dropped = 0;
+  uint64_t jobs_skipped = 0;
   uint64_t lists_discarded = 0;
   uint64_t pwr_ready_at = 0;
   std::vector<uint8_t> asleep_next;
@@ -514,6 +518,8 @@ struct Bench::Impl {
       }
     }
     job.start_cycle = cycle + 1 + rng.range(timing.record_delay_min, timing.record_delay_max);
+    job.late = std::find(timing.late_jobs.begin(), timing.late_jobs.end(), id) != timing.late_jobs.end();
+    if (job.late) job.start_cycle = ~0ull;
     uint32_t grants = 0;
     for (int f = 0; f < job.frames; f++) grants += uint32_t(job.expect.frame_grants[f].size());
     std::printf("burst: %s: job %d K=%u F=%u N=%d rate=%u records=%zu steps=%zu grants=%u write-backs=%zu shortened=%zu\n",
@@ -927,6 +933,7 @@ struct Bench::Impl {
   void close_job(Job& job) {
     if (job.closed) return;
     job.closed = true;
+    if (job.skipped) return;
     int lost = 0;
     for (size_t i = 0; i < job.records.size(); i++) {
       const GrantRec& rec = job.records[i];
@@ -1001,7 +1008,7 @@ struct Bench::Impl {
       if (list.stale || list.serial != exp->serial) {
         error("calendar list taken for the map of frame " + std::to_string(exp->frame) + " is not its own");
       }
-      if (awake_tag != exp->tag) drop_map(*exp, "its awake bits belong to another frame");
+      if (awake_tag != exp->tag && !exp->dropped) drop_map(*exp, "its awake bits belong to another frame");
       judge_serial++;
       return;
     }
@@ -1016,7 +1023,7 @@ struct Bench::Impl {
       const unsigned step = (list_tag - exp->tag) & kFrameTagMask;
       if (step == 0 || step >= 8) return;
       if (!exp->list_lost) error("map of frame " + std::to_string(exp->frame) + " passed over for a later list");
-      drop_map(*exp, "its calendar list is lost");
+      if (!exp->dropped) drop_map(*exp, "its calendar list is lost");
       judge_serial++;
     }
   }
@@ -1041,7 +1048,7 @@ struct Bench::Impl {
     cal_pos = 0;
     next_serial = judge_serial = 0;
     awake_tag_next = 0;
-    maps_dropped = lists_discarded = 0;
+    maps_dropped = lists_discarded = jobs_skipped = 0;
     pwr_ready_at = ~0ull;
     asleep_next.clear();
     maps_pulsed = maps_done = 0;
@@ -1096,12 +1103,29 @@ struct Bench::Impl {
       const bool snapshot = issuing && count == timing.snapshot_offset;
       const bool deadline = count == period - timing.deadline_lead;
       bool boundary = false;
+      top->job_late_i = 0;
       if (snapshot) {
         CyclePlan plan;
 
+        // Skip a job whose records are still held at the next boundary. Its maps come as markers
+        // of dropped maps, and it has no records, write-backs or shortened allocs.
+        if (frames_left == 0 && !jobs.empty() && jobs.back().late && !jobs.back().skipped) {
+          Job& job = jobs.back();
+          top->job_late_i = 1;
+          job.skipped = true;
+          job.next_step = job.steps.size();
+          job.wb_due.clear();
+          job.expect.shortened.clear();
+          jobs_skipped++;
+          std::printf("burst: %s: job %d is late at the boundary of cycle %" PRIu64 "\n", test.c_str(), job.id, cycle);
+          for (ExpMap& exp : maps) {
+            if (exp.job == job.id && !exp.dropped) drop_map(exp, "its job is late");
+          }
+        }
+
         // Write-backs of a job are due before the next snapshot, except while the map stream is held
         for (Job& job : jobs) {
-          if (!job.closed && !job.late_reported && job.wb_seen.size() != job.wb_due.size() &&
+          if (!job.closed && !job.late && !job.late_reported && job.wb_seen.size() != job.wb_due.size() &&
               job.start_cycle > release_cycle) {
             job.late_reported = true;
             error("job " + std::to_string(job.id) + " has " + std::to_string(job.wb_due.size() - job.wb_seen.size()) +
@@ -1217,6 +1241,8 @@ struct Bench::Impl {
       // Maps due by this deadline
       if (deadline) {
         for (ExpMap& exp : maps) {
+          const Job* owner = job_by_id(exp.job);
+          if (owner && owner->late) continue;
           if (exp.deadline_cycle <= cycle && !exp.late_reported && exp.snapshot_cycle > release_cycle) {
             exp.late_reported = true;
             error("map of frame " + std::to_string(exp.frame) + " is not complete at its deadline");
@@ -1506,6 +1532,10 @@ struct Bench::Impl {
                 name.c_str(), maps_dropped, lists_discarded);
     const uint64_t faults = timing.awake_skew.size() + timing.list_lost.size();
     if (maps_dropped < faults) error("fewer maps dropped than the frame tag faults of the test");
+    if (!timing.late_jobs.empty()) {
+      std::printf("burst: %s: %" PRIu64 " late jobs skipped\n", name.c_str(), jobs_skipped);
+      if (jobs_skipped != timing.late_jobs.size()) error("the late jobs of the test were not all skipped");
+    }
     if (lists_discarded != timing.list_stale.size()) error("calendar lists of earlier frames not dropped as planned");
     std::printf("burst: %s: %" PRIu64 " ranging marks checked, %" PRIu64 " grants of ranged ONUs dropped\n",
                 name.c_str(), marks_checked, ranged_dropped);
