@@ -380,7 +380,11 @@ snapshot inside the cycle waits for a gather that starts in time, and when the g
 starts after the next snapshot, the sweep of that marker judges its polls against the
 frame after its own. A nominal period shorter than the commit copy, settling and sweep
 of one snapshot overflows the snapshot event FIFO of ``gd_est`` (4 entries), which
-``a_event_room`` flags in simulation.
+``a_event_room`` flags in simulation. It also cuts a window placement at the next
+boundary, which ``a_boundary_idle`` of ``gd_qwin_place`` flags, and when that boundary
+applies a commit, ``gd_est`` can still wait in the sweep of the last boundary for a
+settling that waits for the new commit copy, so the port stops. These faults were found
+by reading the RTL, not by a test.
 
 gd_burst
 --------

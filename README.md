@@ -237,7 +237,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
 - The specification gives 16 global registers no reset value, so neither the header's (all 0) nor the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
 - `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
-- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, at N = 2 or 4 a gather that starts after the next snapshot makes that snapshot's sweep judge the wrong frame, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO (see *gd_alloc* in *Gerygone-DBA units*).
+- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, at N = 2 or 4 a gather that starts after the next snapshot makes that snapshot's sweep judge the wrong frame, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO, ends a window placement at the next boundary (`a_boundary_idle`) or, with a commit at that boundary, stops the port (see *gd_alloc* in *Gerygone-DBA units*).
 - The skip of a late job is tested only in the allocator bench (`late-job` tests of `make test-alloc`), and a job that starts after a deadline of its cycle shows `no_job = 1` in that map's marker although it runs.
 - A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
