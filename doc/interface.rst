@@ -456,13 +456,14 @@ The output takes or drops every beat of a map by the map's deadline, and every d
 of a cycle comes before the next boundary. A port whose jobs end before its next
 snapshot (see *Write-back* in *Gerygone-DBA allocation and packing*) therefore holds at
 most one earlier cycle at a boundary, whatever the framer does, and framer backpressure
-never skips a job. A skip needs jobs that end after the next snapshot, which is outside
-the timing rules, or a burst builder run alone against a stream that is never drained.
+never skips a job. A skip for want of a context needs jobs that end after the next
+snapshot, which is outside the timing rules, or a burst builder run alone against a
+stream that is never drained.
 A late job needs a job queue that is slower than the port's cycle, for example four
 ports with full tables under overload at a nominal period of 20,000 cycles. A
 reference model need not follow a skip for want of a context. The top-level tests that
 keep every job in time check that no marker has ``no_job = 1``. The burst builder bench
-checks the skip for want of a context, and the allocator bench the skip of a late job.
+checks both skips, and the allocator bench checks which jobs are late.
 
 Framer backpressure
 ~~~~~~~~~~~~~~~~~~~
