@@ -221,7 +221,7 @@ Bits     Field         Meaning
 55:40    frame         Number of the newest frame whose map the marker covers.
 39:24    grants_sent   Grant beats of that map that were sent before the cut.
 23:17    reserved
-16       no_job        At least one covered map was missed while its DBA cycle had no job running (see *Cycle without a job*).
+16       no_job        A covered map was missed while its cycle had no job running.
 15:0     maps_missed   Maps that the marker covers, 1 to 65,535.
 =======  ============  ===================================================================
 
