@@ -456,11 +456,11 @@ The job of a DBA cycle is skipped in two cases.
   from its boundary until every map of the cycle has been taken by the output. At a
   boundary at which it still holds four cycles, the job of the new cycle is skipped and
   no job is posted.
-* A posted job is late when its gather has not started in a cycle before its port's
-  next boundary cycle (the snapshot cycle of the next boundary, whether or not that
-  boundary can post a job of its own). It is skipped in that boundary cycle. It leaves
-  the allocator's queue, or the allocator drops it while it waits for its port, and no
-  unit of the port waits for it.
+* A posted job is late when its gather has not started in a cycle before the deadline
+  of the first frame of its cycle. It is skipped in that deadline cycle. It leaves the
+  allocator's queue, or the allocator drops it while it waits for its port, and no unit
+  of the port waits for it. A job that still waits at the next boundary cycle is skipped
+  there, which the deadline rule leaves for a frame that ends before its deadline.
 
 A skipped job gives no grant, and the allocator and the other ports' jobs are not held
 up. The port's state changes as *Gerygone-DBA allocation and packing* states for a
@@ -472,11 +472,8 @@ that starts in time, with no reset.
 Every frame of a cycle without a job is missed at its deadline, counted in
 ``CNT_MISS`` and raised as above. Its marker has ``grants_sent = 0`` and ``no_job = 1``,
 unless it is merged into a marker that is still waiting, which then has ``no_job = 1``
-as well. The deadlines of a late job's frames pass while the job still waits, so the
-port sets ``no_job`` for every map that is missed at its deadline while the port's job
-has not started its gather. This also holds for a job that starts after such a deadline
-but before the next boundary. That job runs, and only the maps of its later frames can
-be sent.
+as well. A marker with ``no_job = 1`` therefore shows that the job of the cycle of its
+frame was skipped, and a job that runs never gives one.
 
 The output takes or drops every beat of a map by the map's deadline, and every deadline
 of a cycle comes before the next boundary. A port whose jobs end before its next
@@ -485,8 +482,9 @@ most one earlier cycle at a boundary, whatever the framer does, and framer backp
 never skips a job. A skip for want of a context needs jobs that end after the next
 snapshot, which is outside the timing rules, or a burst builder run alone against a
 stream that is never drained.
-A late job needs a job queue that is slower than the port's cycle, for example four
-ports with full tables under overload at a nominal period of 20,000 cycles. A
+A late job needs a job queue or a settling of the port that is slower than the time
+from the boundary to the first deadline, for example four ports with full tables under
+overload at a short nominal period, or a snapshot offset close to the deadline count. A
 reference model need not follow a skip for want of a context. The top-level tests that
 keep every job in time check that no marker has ``no_job = 1``. The burst builder bench
 checks both skips, and the allocator bench checks which jobs are late.

@@ -196,8 +196,8 @@ map whose deadline has passed are taken and dropped. One marker register per por
 the marker that waits for the output buffer, and later misses merge into it. While
 ``cycle_skipped_i`` is high, the frames that reach their deadline belong to a cycle
 without a job, and their maps are missed whole without waiting for a header. A miss
-while ``cycle_skipped_i`` or ``job_wait_i`` (the port's job has not started its gather)
-is high sets ``no_job`` in its marker.
+while ``cycle_skipped_i`` or ``job_wait_i`` (the port's job has not started its gather,
+or was skipped as late) is high sets ``no_job`` in its marker.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``
@@ -384,14 +384,17 @@ on ``port_evt_o[p]``. It takes the dynamic region start of each frame of the cyc
 record carries its fill words ``P(g)`` in ``grant_rec_t.fill``.
 
 The job of a port must start its gather (``gather_start_o``) in a cycle before the
-port's next boundary cycle, since the regions ``ds(k)`` on the inputs then change to
-the next cycle. ``gd_alloc`` judges every boundary of the port on ``boundary_i``, also
-one for which ``gd_burst`` opened no context. A job that still waits there is late and
-is skipped in that cycle, as *Cycle without a job* in *Gerygone-DBA interface
+deadline of the first frame of its cycle, because a later gather cannot make that map,
+and one after the next boundary would read the regions ``ds(k)`` of the next cycle.
+``gd_alloc`` judges each deadline and each boundary of the port on ``late_check_i``,
+also a boundary for which ``gd_burst`` opened no context. A job that still waits there
+is late and is skipped, as *Cycle without a job* in *Gerygone-DBA interface
 specification* states. ``gd_alloc`` takes it out of the job queue, drops it in its wait
-for the port, or holds back its ``gather_start_o`` pulse when the start falls in the
-boundary cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``.
-``job_wait_o[p]`` is high from the post of a job until its gather starts or it is late.
+for the port, or holds back its ``gather_start_o`` pulse when the start falls in that
+cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``.
+``job_wait_o[p]`` is high from the post of a job until its gather starts, and from a
+skip at a deadline until the next boundary, so that ``gd_out`` marks every frame of
+the skipped cycle.
 
 The job queue keeps a valid bit per port and an age matrix, so a port has at most one
 queued job, a late job leaves it without a search, and the queue cannot overflow. Jobs

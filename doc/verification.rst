@@ -1019,7 +1019,8 @@ judged while a queued request waits), ``a_done_owed_room`` of ``gd_cfg`` (room i
 count of owed ``copy_done_o`` pulses), the check of ``cal_onus_valid_i`` in ``gd_qwin``
 when the ranging head is judged, and ``a_event_room`` of the ``gd_est`` snapshot event
 FIFO. ``a_job_in_cycle`` and ``a_start_in_cycle`` of ``gd_alloc`` check that no job
-waits or starts its gather past its port's next boundary, where a late job is skipped.
+waits or starts its gather past the first deadline of its cycle, where a late job is
+skipped.
 The ``late-job`` tests of ``make test-alloc`` make jobs that late.
 
 ``a_record_after_wb`` of ``gd_est`` was never seen to fire. Three scratch faults that let

@@ -295,7 +295,7 @@ class Bench {
     top.gather_ready_i = 0;
     top.dyn_ready_i = 0;
     // The frame events carry every boundary of the bench
-    top.boundary_i = 0;
+    top.late_check_i = 0;
     top.gather_item_valid_i = 0;
     top.gather_done_i = 0;
     top.grant_rec_ready_i = 0;

@@ -13,7 +13,7 @@ module gd_alloc
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  frame_evt_t   [NUM_PORTS-1:0]      frame_evt_i,
-  input  logic         [NUM_PORTS-1:0]      boundary_i,
+  input  logic         [NUM_PORTS-1:0]      late_check_i,
   input  port_cfg_t    [NUM_PORTS-1:0]      port_cfg_i,
   input  dyn_starts_t  [NUM_PORTS-1:0]      dyn_start_i,
   input  logic         [NUM_PORTS-1:0]      dyn_ready_i,
@@ -66,7 +66,7 @@ module gd_alloc
   port_t                                             job_head;
   logic                                              job_pop;
   logic         [     NUM_PORTS-1:0]                 job_queued;
-  logic         [     NUM_PORTS-1:0]                 cycle_boundary;
+  logic         [     NUM_PORTS-1:0]                 late_check;
   logic         [     NUM_PORTS-1:0]                 port_late;
   logic         [     NUM_PORTS-1:0]                 head_select;
   logic                                              head_late;
@@ -236,14 +236,33 @@ module gd_alloc
     end
   end
 
-  // Skip a job whose gather has not started in a cycle before its port's next boundary cycle. Its
-  // gather would read the regions of the next cycle, and the units of the port would wait on it.
+  // Skip a job whose gather has not started before the first deadline of its cycle. A later
+  // gather could not make that frame's map, and one after the next boundary would read the
+  // regions of the next cycle while the units of the port waited on it.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_late
-    assign cycle_boundary[p] = boundary_i[p] | frame_evt_i[p].boundary;
+    assign late_check[p] = late_check_i[p] | frame_evt_i[p].boundary;
   end
 
-  assign port_late  = cycle_boundary & job_waiting_q;
+  assign port_late  = late_check & job_waiting_q;
   assign job_late_o = port_late;
+
+  // Hold the skip of a late job until the next boundary, so that every frame of its cycle is
+  // marked as one without a job
+  logic [NUM_PORTS-1:0] late_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_cycle_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_late[p] && frame_evt_i[p].deadline) begin
+          late_cycle_q[p] <= 1'b1;
+        end else if (late_check_i[p] && !frame_evt_i[p].deadline) begin
+          late_cycle_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Select the late flags of the queue head and of the job held here
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_select
@@ -252,7 +271,7 @@ module gd_alloc
 
   assign head_late  = |(port_late & head_select);
   assign held_late  = |(port_late & port_select);
-  assign job_wait_o = job_waiting_q;
+  assign job_wait_o = job_waiting_q | late_cycle_q;
 
   // Port settings of the job
   for (genvar r = 0; r < NumProfiles; r++) begin : g_profile
@@ -771,9 +790,9 @@ module gd_alloc
                (|gather_item_valid_i[p]) |-> (state_q == StGather) && (port_q == port_t'(p)), clk_i,
                rst_ni)
     `GD_ASSERT(a_start_when_ready, gather_start_o[p] |-> gather_ready_i[p], clk_i, rst_ni)
-    `GD_ASSERT(a_job_in_cycle, cycle_boundary[p] |=> !job_waiting_q[p], clk_i, rst_ni)
-    `GD_ASSERT(a_start_in_cycle, gather_start_o[p] |-> job_waiting_q[p] && !cycle_boundary[p],
-               clk_i, rst_ni)
+    `GD_ASSERT(a_job_in_cycle, late_check[p] |=> !job_waiting_q[p], clk_i, rst_ni)
+    `GD_ASSERT(a_start_in_cycle, gather_start_o[p] |-> job_waiting_q[p] && !late_check[p], clk_i,
+               rst_ni)
     `GD_ASSERT(a_post_after_end, post[p] |-> !job_waiting_q[p], clk_i, rst_ni)
     `GD_ASSERT(a_late_once,
                port_late[p] |-> job_queued[p] != ((port_q == port_t'(p)) && ((state_q == StWait) ||

@@ -445,8 +445,10 @@ module gd_burst_asm
         end
         if (cal_grant_valid_i && cal_new) begin
           state_d = StDrop;
+        end else if (cal_take && cal_grant_i.last && !cal_discard && head_late_i) begin
+          state_d = StDrop;
         end else if (cal_take && cal_grant_i.last && !cal_discard) begin
-          state_d = (awake_bad || !awake_match || head_late_i) ? StDrop : StScan;
+          state_d = (awake_bad || !awake_match) ? StDrop : StScan;
         end
       end
 

@@ -863,7 +863,7 @@ module gd_est
       jobs_last_q     <= '0;
       jobs_seen_q     <= 1'b0;
       renumber_hold_q <= 1'b0;
-    end else if (marker_take && evt.boundary) begin
+    end else if ((marker_take && evt.boundary) || cancel_live) begin
       renumber_hold_q <= 1'b0;
     end else if (copy_end && cycle_job_q) begin
       renumber_hold_q <= jobs_seen_q && !hold_ahead[RecFrameW-1] && (port_cfg_i.rate != RateOff);
@@ -885,9 +885,11 @@ module gd_est
       wb_landed_q   <= 1'b0;
       rec_applied_q <= 1'b0;
     end else if (marker_take && evt.boundary) begin
-      cycle_job_q   <= evt.job;
+      cycle_job_q   <= take_job;
       wb_landed_q   <= 1'b0;
       rec_applied_q <= 1'b0;
+    end else if (cancel_live) begin
+      cycle_job_q <= 1'b0;
     end else begin
       if (wb_done_i && (wb_done_frame_i == job_frame_q)) begin
         wb_landed_q <= 1'b1;

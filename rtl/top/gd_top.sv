@@ -94,7 +94,7 @@ module gd_top
   frame_evt_t   [NUM_PORTS-1:0]                 job_evt;
   logic         [NUM_PORTS-1:0]                 job_open;
   logic         [NUM_PORTS-1:0]                 cycle_skipped;
-  logic         [NUM_PORTS-1:0]                 cycle_boundary;
+  logic         [NUM_PORTS-1:0]                 late_check;
   logic         [NUM_PORTS-1:0]                 job_late;
   logic         [NUM_PORTS-1:0]                 job_wait;
 
@@ -312,7 +312,7 @@ module gd_top
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
     .frame_evt_i        (job_evt),
-    .boundary_i         (cycle_boundary),
+    .late_check_i       (late_check),
     .port_cfg_i         (port_cfg),
     .dyn_start_i        (dyn_start),
     .dyn_ready_i        (dyn_ready),
@@ -379,8 +379,9 @@ module gd_top
     // Port state for the hint intake
     assign port_on[p] = (port_cfg[p].rate != RateOff);
 
-    // Judge every boundary for a late job, also one that opens no context
-    assign cycle_boundary[p] = frame_evt[p].snapshot & frame_evt[p].boundary;
+    // Judge a job late at the first deadline of its cycle, and at every boundary as well, also
+    // one that opens no context
+    assign late_check[p] = (frame_evt[p].snapshot & frame_evt[p].boundary) | frame_evt[p].deadline;
 
     // Post a job only at a boundary for which the burst builder opened a context
     always_comb begin
