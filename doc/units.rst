@@ -406,10 +406,9 @@ job is run or skipped exactly once.
 A job that starts in time can still write back after the next boundary marker when the
 allocator is slow against the port's cycle. After a ``FRAME_NUM`` write, the write-back
 of the older of two such jobs that share a first frame number then takes the newer
-job's epoch, so the alloc is polled ``N`` frames late. At N = 2 or 4, the marker of a
-snapshot inside the cycle waits for a gather that starts in time, and when the gather
-starts after the next snapshot, the sweep of that marker judges its polls against the
-frame after its own. A nominal period shorter than the commit copy, settling and sweep
+job's epoch, so the alloc is polled ``N`` frames late. A gather starts before the first
+deadline of its cycle, so before the next snapshot, and the sweep of a snapshot inside
+the cycle judges its own frame. A nominal period shorter than the commit copy, settling and sweep
 of one snapshot overflows the snapshot event FIFO of ``gd_est`` (4 entries), which
 ``a_event_room`` flags in simulation. It also cuts a window placement at the next
 boundary, which ``a_boundary_idle`` of ``gd_qwin_place`` flags, and when that boundary

@@ -5,14 +5,15 @@ OLT ports, written in SystemVerilog. Each port serves 256 ONUs and 1,024 alloc e
 at 9.95328 or 2.48832 Gb/s, and the block builds every port's 125 us bandwidth map in
 hardware from allocation records, on one clock near 425 MHz (53,125 cycles per frame).
 
-This is release 1.0. On its final RTL, `.ci/run` passes, both builds synthesize with
-positive data-path setup slack before placement, and the gate-level runs pass. Of the
-20 acceptance runs, 19 pass and `fairness_b` misses its fairness bound on one alloc by
-about 0.0001 words. Each of the eleven layout units has a layout of its final RTL, and
-the ten other than `gd_burst` meet timing and routing. `gd_burst` missed setup by
-27.0 ps in its one routed layout, and its second layout, with 80 ps of setup margin asked
-of the repairs, was stopped in detailed routing with one violation left.
-*What was run on release 1.0* below says which run was made on which RTL.
+This is release 1.0 with its first set of fixes: a frame spacing and a deadline guard
+that keep every map 8,500 cycles ahead of its frame when the sync edges glitch, the skip
+of a job that is late, the calendar bit rule of the ONU table and the hold of records
+after a renumbering. On this RTL `.ci/run` passes. Synthesis, the gate-level runs, the
+acceptance runs and the layouts were made on release 1.0 and have not been repeated.
+On release 1.0, 19 of the 20 acceptance runs passed (`fairness_b` misses its fairness
+bound on one alloc by about 0.0001 words), and ten of the eleven layout units met timing
+and routing (`gd_burst` missed setup by 27.0 ps). *What was run* below says which run
+was made on which RTL.
 
 ```
  AXI4-Lite --> gd_cfg (registers, shadow tables, commit check, interrupts) ---------+
@@ -94,7 +95,14 @@ One `.ci/run` on two cores (`taskset -c 0,1`, so `nproc` gives 2), in a clean cl
 with an empty HOME and an empty compiler cache and with nothing else running, took
 3,862 s (64.4 minutes) on the final RTL, with 5,697 s of CPU time: models 736 s, lint 17 s, elab 24 s, formal 217 s, test 3,113 s, mutants 3,125 s, coverage 1 s. The checks run side by side, so their times overlap.
 
-## What was run on release 1.0
+## What was run
+
+The RTL of this version differs from release 1.0 in `gd_out` (frame spacing and deadline
+guard), `gd_alloc`, `gd_est` and `gd_burst` (skip of a late job, record hold after a
+renumbering), `gd_cfg` (calendar bit rule, with a new count RAM) and `gd_top`. On it,
+`.ci/run` (every check of CI) was run. Every other run below was made on release 1.0 or
+earlier RTL, so the synthesis and layout tables and the acceptance figures are of that
+RTL, and the units above need new layouts.
 
 The final RTL of release 1.0 is the RTL after the fixes of the fourth review of the RTL
 (see *Design review*) and the address alignment fix of `gd_cfg`, which makes a register
@@ -208,6 +216,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Targets and measured figures**
 
 - `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
+- The units changed since release 1.0 (`gd_out`, `gd_alloc`, `gd_est`, `gd_burst`, `gd_cfg` with its new 256 x 11 count RAM a port) have no layout of the new RTL, and `make synth`, `make gl`, `make gl-top` and `make accept` were not run on it.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
@@ -233,6 +242,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Design**
 
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
+- After an early re-lock the port's frames lag the sync edges by up to `P - 8,519 - T` cycles, shrinking by 8,519 a frame (up to 6 frames at the nominal period), and the maps of those frames keep their lead before the port's own frame starts, not before the edges, so at the pin their lead is smaller by the lag.
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
@@ -240,11 +250,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
 - The specification gives 16 global registers no reset value, so neither the header's (all 0) nor the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
 - `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
-- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, at N = 2 or 4 a gather that starts after the next snapshot makes that snapshot's sweep judge the wrong frame, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO, ends a window placement at the next boundary (`a_boundary_idle`) or, with a commit at that boundary, stops the port (see *gd_alloc* in *Gerygone-DBA units*).
+- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO, ends a window placement at the next boundary (`a_boundary_idle`) or, with a commit at that boundary, stops the port (see *gd_alloc* in *Gerygone-DBA units*).
 - The skip of a late job is tested only in the allocator bench (`late-job` tests of `make test-alloc`), and a job that starts after a deadline of its cycle shows `no_job = 1` in that map's marker although it runs.
 - A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
-- Provisioning writes taken one by one can put a dynamic alloc on a calendar ONU, which then gets two bursts a frame (`calendar_bit_order`, `make test`).
-- A `FRAME_NUM` write of the current frame number or one or two below it fires `a_record_after_wb` on legal late records (`renumber_late_records`, `make test`).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
 
 **Verification**
@@ -261,6 +269,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary of a commit that gives its ONU calendar entries are tested only in unit testbenches.
 - Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from the model, so an error that the design and the model share is not caught there.
 - The model sets an ONU's ranging flag at the snapshot, not at the map header as specified, so a result of its previous ranging grant arriving in between is judged by the new frame bits.
+- The model posts a ranging result to `EQD_FIFO` two cycles after its acceptance, while the design posts it behind the records accepted ahead of it on the port (*Ranging results*), so a test with records just ahead of a result and an `EQD_FIFO` read soon after it would disagree, and no top-level test was checked for that case.
 - The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot, nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
 - `a_record_after_wb` misses a job with no write-back.
 - After a `FRAME_NUM` write to the number of the current frame, the new job has the same first frame as the last one, so a write-back of the last job that landed after the next boundary marker would get the new job's epoch in `gd_est` and end the new job's record hold. No test has a write-back that late.
