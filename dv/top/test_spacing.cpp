@@ -337,7 +337,8 @@ TB_TEST(test_short_period_skip, "short_period_skip", 903) {
 }
 
 // At T = 15 a map that the design counts on time has its last beat at least 8,500 cycles before the
-// toggle at frame_sync_i that starts its frame, also when that toggle comes 15 cycles early
+// toggle at frame_sync_i that starts its frame, also when that toggle comes 15 cycles early. A job
+// whose gather starts after the deadline that the early toggle moves is skipped and marked.
 TB_TEST(test_deadline_guard_t15, "deadline_guard_t15", 904) {
   (void)args;
   constexpr uint32_t kPeriod = 20000;
@@ -349,6 +350,7 @@ TB_TEST(test_deadline_guard_t15, "deadline_guard_t15", 904) {
   env.set_watchdog((kEndsBefore + kEndsAfter + 4) * 6 * kPeriod + 8 * kNominalPeriod);
   env.reset();
   env.framer(kPort).set_allow_truncation(true);
+  env.framer(kPort).set_allow_skips(true);
   env.gnt(kPort).set_ready_prob(1.0);
 
   // Last beats of the maps sent whole
@@ -416,9 +418,27 @@ TB_TEST(test_deadline_guard_t15, "deadline_guard_t15", 904) {
       if (covered == 0) rep().error("SNAPSHOT %u: the map before the early toggle was neither sent nor marked", offset);
     }
   }
-  rep().info("port %d: %llu maps measured, smallest margin %lld at the pin, %llu aims missed and marked", kPort,
+
+  // Every frame resolved, every skip followed by the model, and the aim reached the deadline cycle
+  check_one_per_frame(env, kPort, 0, 0);
+  const FramerStats& s = env.framer(kPort).stats();
+  rep().info("port %d: %llu maps measured, smallest margin %lld at the pin, %llu aims missed and marked, smallest "
+             "slack %lld at the deadline, %llu markers with no_job, %llu skipped jobs, %llu followed by the model", kPort,
              static_cast<unsigned long long>(measured), static_cast<long long>(smallest),
-             static_cast<unsigned long long>(missed));
+             static_cast<unsigned long long>(missed),
+             s.min_slack == ~0ULL ? -1LL : static_cast<long long>(s.min_slack),
+             static_cast<unsigned long long>(s.no_job_maps),
+             static_cast<unsigned long long>(s.skipped_cycles),
+             static_cast<unsigned long long>(env.model().skipped_jobs(kPort)));
+  if (s.skipped_cycles != env.model().skipped_jobs(kPort)) {
+    rep().error("port %d: %llu skipped jobs shown by markers, the model followed %llu", kPort,
+                static_cast<unsigned long long>(s.skipped_cycles),
+                static_cast<unsigned long long>(env.model().skipped_jobs(kPort)));
+  }
+  if (s.min_slack > 1) {
+    rep().error("port %d: no map counted on time had its last beat in or right before its deadline cycle, so the "
+                "test did not reach its case", kPort);
+  }
   env.set_map_hook(nullptr);
   final_checks(env, {kPort});
 }
