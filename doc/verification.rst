@@ -249,9 +249,8 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (``short_period_skip`` and
-``deadline_guard_t15``), and in the README's known issues. ``make
-test`` runs it and reports it as a known failure without failing. It fails when such a
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (none at present), and in the README's known
+issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
 

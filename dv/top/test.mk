@@ -82,7 +82,7 @@ TOP_TB_TWO += calendar_bit_order renumber_late_records
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
-TOP_TB_KNOWN_FAIL := short_period_skip deadline_guard_t15
+TOP_TB_KNOWN_FAIL :=
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

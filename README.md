@@ -216,8 +216,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
-- `deadline_guard_t15` (`make test`, listed in `TOP_TB_KNOWN_FAIL`) fails: after each `frame_sync_i` toggle 15 cycles early, the map of the third frame after it is missed with `no_job = 1`, although its job is posted 92 or more cycles before its deadline on a port without allocs and with no other port on. The maps sent whole ended 8,502 cycles or more before the early toggle at the pin.
-- `short_period_skip` (`make test`, listed in `TOP_TB_KNOWN_FAIL`) fails with maps of port 0 that differ from the model after cycles shown by markers with `no_job = 1`. The harness takes such a cycle as skipped, but a job that starts after its deadline and before the next boundary gives the same markers and runs, and at N = 1 the ports do not show which of the two it was. The polls of the design's later maps fit a job that ran.
 - The third round of `hint_rate_off_store` on the `EPOCH_BITS = 9` build (`make accept`) drives edges every 2,000 cycles at the nominal `SYNC` period to make short frames. With the frame spacing each of these edges is a re-lock and frames start 44,606 cycles apart, so the round is expected to time out before the stored epochs wrap. It was not run.
 
 **Timing and gate level**
