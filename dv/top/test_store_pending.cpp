@@ -104,10 +104,14 @@ uint32_t residues_reached(const StoreMaps& maps, uint32_t stored_epoch, uint32_t
   return reached;
 }
 
-// Move the frame syncs of port 0 to a new period from the next edge on, after a frame start
-void set_sync_period(Env& env, uint32_t from, uint32_t to) {
+// Move the frame syncs of port 0 and its SYNC nominal period to a new period from the next edge on,
+// after a frame start
+void set_sync_period(Env& env, uint32_t from, uint32_t to, uint32_t tolerance) {
   const uint64_t frames = env.timer(0).frames();
   env.wait_until([&] { return env.timer(0).frames() > frames; }, 2 * kNominalPeriod, "a frame start");
+
+  // Write the period early in the frame, so that the next edge comes within T of it
+  env.write(port_reg(0, kPortSync), to | (tolerance << 24));
   env.sync(0).set_period(to);
   env.sync(0).jump(static_cast<double>(to) - static_cast<double>(from));
 }
@@ -238,18 +242,18 @@ TB_TEST(test_hint_rate_off_store, "hint_rate_off_store", 881) {
   run_frames(env, kStoreFrames + 2, "after the rate change");
   check_round("10G to 2.5G", stored, slower, kStoreFrames);
 
-  // Off until the stored epochs wrap, with short frames while the port is off
+  // Off until the stored epochs wrap, with short frames of a short nominal period while the port is off
   if (wrap) {
     ++round;
     stored = store_hints(1, kStoreFrames - 1);
     const uint32_t wrap_off = commit_rate(0);
-    set_sync_period(env, kNominalPeriod, kFastPeriod);
+    set_sync_period(env, kNominalPeriod, kFastPeriod, plan.sync_tolerance);
     const uint32_t fast_until = stored + epoch_span - 4;
     rep().info("wrap: hints stored at epoch M, rate off at M%+d, frames of %u cycles until M%+d", static_cast<int>(wrap_off - stored),
                kFastPeriod, static_cast<int>(fast_until - stored));
     env.wait_until([&] { return env.timer(0).epoch() >= fast_until; }, (epoch_span + 64) * kFastPeriod,
                    "the short frames");
-    set_sync_period(env, kFastPeriod, kNominalPeriod);
+    set_sync_period(env, kFastPeriod, kNominalPeriod, plan.sync_tolerance);
     const uint32_t wrap_on = commit_rate(2);
     rep().info("wrap: rate on at M%+d, %llu re-locks so far", static_cast<int>(wrap_on - stored),
                static_cast<unsigned long long>(env.sync_relocks(0)));

@@ -216,7 +216,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
-- The third round of `hint_rate_off_store` on the `EPOCH_BITS = 9` build (`make accept`) drives edges every 2,000 cycles at the nominal `SYNC` period to make short frames. With the frame spacing each of these edges is a re-lock and frames start 44,606 cycles apart, so the round is expected to time out before the stored epochs wrap. It was not run.
+- The third round of `hint_rate_off_store` (`make accept`, `EPOCH_BITS = 9` build) writes a `SYNC` nominal period of 2,000 cycles for its short frames and 53,125 after them, so that its edges start frames instead of re-locking. It has not been run since that change.
 
 **Timing and gate level**
 
