@@ -216,7 +216,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
-- The third round of `hint_rate_off_store` (`make accept`, `EPOCH_BITS = 9` build) writes a `SYNC` nominal period of 2,000 cycles for its short frames and 53,125 after them, so that its edges start frames instead of re-locking. It has not been run since that change.
+- The third round of `hint_rate_off_store` (`make accept`, `EPOCH_BITS = 9` build) writes a `SYNC` nominal period of 2,000 cycles for its short frames and 53,125 after them, so that its edges start frames instead of re-locking. Its run on the `EPOCH_BITS = 9` build (`top-tb-epoch9`, the run of `accept-top-hint_rate_off_store`) passed with no re-lock, and the other acceptance runs were not run again.
 
 **Timing and gate level**
 
