@@ -649,3 +649,57 @@ release 1.0.
      - ``status_demand_gaps`` passes in ``make test`` on the final RTL, and ``fairness_a``
        in ``make accept`` on the RTL of the fourth review. ``fairness_b`` fails there
        (see DR-9).
+
+Review of the fixes after release 1.0
+-------------------------------------
+
+A review of the fixes after release 1.0 and of the 50G-class mode read the requirements,
+the plan and the released specification and worked cases through the change. The
+50G-class mode is not built yet, so its findings have no test or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 22 18 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - DR-17
+     - Port 0 at N = 1 re-locks every 4,000 cycles behind full tables on ports 1 to 3.
+       Its write-back lands after the next snapshot, at 3,000-cycle frames the deadline
+       count is never reached, and at 200-cycle frames the snapshot event FIFO of
+       ``gd_est`` overflows. A skip of late jobs alone fixes none of these.
+     - serious
+     - No frame starts less than ``P - 8,519`` cycles after the previous start, and an
+       earlier re-lock edge starts its frame at that count (*Frame timing*). A job whose
+       gather has not started before the first deadline of its cycle is skipped as a
+       cycle without a job (*Cycle without a job*).
+     - ``early_edges``, ``relock_commit``, ``short_period_skip`` and
+       ``deadline_guard_t15`` (top), the frame timing bench of ``test-out``, the
+       ``late-job`` tests of ``test-alloc`` and ``late_jobs`` of ``test-burst``, all in
+       ``make test``
+     - Passes in ``make test``. A nominal period shorter than one boundary's copy,
+       settling and sweep is still open (README *Known issues*).
+   * - DR-18
+     - At 10G with FEC a trim for an extra report slot frees words per grant, while a
+       burst encoded as one block shrinks by fewer, so a later grant lands on a parity
+       word or the burst ends past the frame.
+     - serious
+     - The trim counts freed words per burst and places every later grant again.
+     - Not built: the one-block FEC belongs to the 50G-class mode.
+     - None
+   * - DR-19
+     - An allocation record with 18-bit used words needs 65 bits.
+     - minor
+     - A narrower field or a record of two beats.
+     - Not built: 50G-class mode.
+     - None
+   * - DR-20
+     - The plan put the format version in ``ID``, which software uses to find the block.
+     - minor
+     - ``VERSION`` steps and ``ID`` keeps its value.
+     - Not built: 50G-class mode. ``reset_values`` (top) reads both today.
+     - None

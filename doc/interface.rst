@@ -248,7 +248,8 @@ detector. The edge time is the cycle that follows the third rising clock edge at
 the new level of ``frame_sync_i`` is sampled, and a frame that starts on an edge has
 ``c = 0`` in that cycle. The port counts
 the cycles since its current frame started (the frame count ``c``) and keeps a measured
-period ``P``, which starts at the nominal period of the ``SYNC`` register. ``T`` is the
+period ``P``, which starts at the nominal period of the ``SYNC`` register. A ``SYNC`` write
+that changes the nominal period replaces ``P`` with it at once, whatever was measured. ``T`` is the
 sync tolerance of the same register.
 
 ==================================  ============================================================

@@ -225,7 +225,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
-- The third round of `hint_rate_off_store` (`make accept`, `EPOCH_BITS = 9` build) writes a `SYNC` nominal period of 2,000 cycles for its short frames and 53,125 after them, so that its edges start frames instead of re-locking. Its run on the `EPOCH_BITS = 9` build (`top-tb-epoch9`, the run of `accept-top-hint_rate_off_store`) passed with no re-lock, and the other acceptance runs were not run again.
 
 **Timing and gate level**
 
@@ -241,6 +240,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
 - After an early re-lock the port's frames lag the sync edges by up to `P - 8,519 - T` cycles, shrinking by 8,519 a frame (up to 6 frames at the nominal period), and the maps of those frames keep their lead before the port's own frame starts, not before the edges, so at the pin their lead is smaller by the lag.
+- *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response, and no test has an edge or a frame end between the two.
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
