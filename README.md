@@ -91,9 +91,12 @@ ccache (cache in `build/ccache`).
 | `make gl`, `make gl-top` | the layout-build netlist through reset in Icarus, and with `main_full` (or `GL_TOP_TEST`) in Verilator |
 | `make format` | formats every RTL file in place with Verible |
 
-One `.ci/run` on two cores (`taskset -c 0,1`, so `nproc` gives 2), in a clean clone
-with an empty HOME and an empty compiler cache and with nothing else running, took
-3,862 s (64.4 minutes) on the final RTL, with 5,697 s of CPU time: models 736 s, lint 17 s, elab 24 s, formal 217 s, test 3,113 s, mutants 3,125 s, coverage 1 s. The checks run side by side, so their times overlap.
+On the RTL of this version, `.ci/run` in a clean clone with an empty HOME and an empty
+compiler cache passed in 1,172 s on 8 cores (models 292 s, lint 21 s, elab 44 s, formal
+410 s, test 879 s, mutants 497 s, coverage 1 s, 8,699 s of CPU time in all). Its
+two-core time was not measured. On release 1.0, one `.ci/run` on two cores (`taskset
+-c 0,1`, so `nproc` gives 2), with nothing else running, took 3,862 s (64.4 minutes).
+The checks run side by side, so their times overlap.
 
 ## What was run
 
@@ -146,12 +149,13 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Report region at 2.5G with 200 of 256 ONUs asleep | inside the frame, no assured words lost | 1,575 of 9,720 words, 0 overcommitted jobs | `make test` (`r2_5_sleepers`) |
 | `PWR_STATE` read while a snapshot settles | every field of the settled state | 14 reads, 0 mismatches, answered at most 204 cycles after a snapshot without a commit (bound 267) | `make test` (`pwr_state_walk`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
-| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.3% of lines and 98.4% of branches, every unit at least 98.5% and 95.7%, 38 of 38 cover points | `make coverage` |
+| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.0% of lines and 98.3% of branches, every unit at least 97.8% and 96.1%, 41 of 41 cover points | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 44 rows: 36 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
-The coverage and mutant rows are from `.ci/run` on the final RTL, and the proof row is from `make formal` with `FORMAL_JOBS=3` once `burst-lead` was added. On the netlist
-of the layout build, `make gl` found all 11 control outputs known in each of 1,508
+The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version. The
+other figures were measured on release 1.0, and the tests of `make test` check their
+targets on this RTL. On the netlist of the layout build of release 1.0, `make gl` found all 11 control outputs known in each of 1,508
 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
