@@ -63,8 +63,11 @@ uint64_t read_value(const ProbeValue& value) {
 
 void Probes::sample() {
   ++cycles_;
+  uint64_t previous = 0;
   for (ProbeValue& value : values_) {
-    const uint64_t raw = read_value(value);
+    const uint64_t read = read_value(value);
+    const uint64_t raw = value.kind == ProbeKind::kWithPrevious ? (read != 0 && previous != 0) : read;
+    previous = read;
     value.total += value.kind == ProbeKind::kActiveCycles ? (raw != 0) : __builtin_popcountll(raw);
     if (raw == 0) continue;
     if (value.first_active == 0) value.first_active = cycles_;

@@ -10,10 +10,13 @@ class VerilatedContext;
 namespace tb {
 
 // The activity tests hold every kActiveCycles probe to the enable target, so a probe of a level
-// that is not an enable, such as the placement ready, counts its bits instead
+// that is not an enable, such as the placement ready, counts its bits instead. A kWithPrevious
+// probe counts the cycles in which both it and the entry just above it in the table are nonzero,
+// such as a RAM's write select in the cycles of its request.
 enum class ProbeKind {
   kActiveCycles,
   kBitCount,
+  kWithPrevious,
 };
 
 // One probed signal. The build marks module.signal public from this table, so keep one entry a
@@ -35,8 +38,8 @@ struct ProbeSpec {
 #define GD_TB_PROBES 1
 #endif
 
-// Probe table: allocator enable, burst builder enables, est table reads, the parked entries and
-// list reads of each port, and the events, EQD_FIFO pops and placement ends of each window unit
+// Probe table: allocator enable, burst builder enables, est table reads, requests and writes, the
+// parked entries, list reads and gather ready of each port, and the events, EQD_FIFO pops and placement ends of each window unit
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
@@ -54,6 +57,22 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram", 2},
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram", 3},
     {"est_read", ProbeKind::kBitCount, "gd_ram_1rw", "read_en", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram", 3},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[0].u_est.g_half[0].u_ram", 0},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[0].u_est.g_half[0].u_ram", 0},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[0].u_est.g_half[1].u_ram", 0},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[0].u_est.g_half[1].u_ram", 0},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[1].u_est.g_half[0].u_ram", 1},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[1].u_est.g_half[0].u_ram", 1},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[1].u_est.g_half[1].u_ram", 1},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[1].u_est.g_half[1].u_ram", 1},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[2].u_est.g_half[0].u_ram", 2},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[2].u_est.g_half[0].u_ram", 2},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram", 2},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[2].u_est.g_half[1].u_ram", 2},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram", 3},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[3].u_est.g_half[0].u_ram", 3},
+    {"est_request", ProbeKind::kBitCount, "gd_ram_1rw", "req_i", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram", 3},
+    {"est_write", ProbeKind::kWithPrevious, "gd_ram_1rw", "write_i", "TOP.gd_top.g_port[3].u_est.g_half[1].u_ram", 3},
     {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[0].u_est", 0},
     {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[1].u_est", 1},
     {"park_push", ProbeKind::kBitCount, "gd_est", "park_push", "TOP.gd_top.g_port[2].u_est", 2},
@@ -70,6 +89,10 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[2].u_est.u_park.g_half[1].u_link", 2},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[0].u_link", 3},
     {"list_read", ProbeKind::kBitCount, "gd_ram_1r1w", "read_en", "TOP.gd_top.g_port[3].u_est.u_park.g_half[1].u_link", 3},
+    {"gather_ready", ProbeKind::kBitCount, "gd_est", "gather_ready_o", "TOP.gd_top.g_port[0].u_est", 0},
+    {"gather_ready", ProbeKind::kBitCount, "gd_est", "gather_ready_o", "TOP.gd_top.g_port[1].u_est", 1},
+    {"gather_ready", ProbeKind::kBitCount, "gd_est", "gather_ready_o", "TOP.gd_top.g_port[2].u_est", 2},
+    {"gather_ready", ProbeKind::kBitCount, "gd_est", "gather_ready_o", "TOP.gd_top.g_port[3].u_est", 3},
     {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[0].u_qwin", 0},
     {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[1].u_qwin", 1},
     {"qwin_event", ProbeKind::kBitCount, "gd_qwin", "port_evt_o", "TOP.gd_top.g_port[2].u_qwin", 2},
