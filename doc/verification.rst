@@ -249,7 +249,7 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (none at present), and in the README's known
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests), and in the README's known
 issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -453,6 +453,37 @@ request is skipped, so that test ranges ONUs on the other ports only. The reads 
 ``eqd_read_at_post`` have ``rready`` high, and no test holds a read at ``rready`` low
 across a post.
 
+Table access tests
+~~~~~~~~~~~~~~~~~~
+
+These tests count the est table reads and writes of port 0 in every frame from the
+probes, divide them by the active allocs (32 of 1,024 at N = 1, each with fixed words and
+traffic, as in ``activity``), print the figures frame by frame and hold each frame to the
+target of at most 4 reads per active alloc. The probes count the read enable, the
+request and the write select in the cycles of its request of each est RAM half, and every
+frame must have as many reads and writes as requests. The gather of the first boundary at
+or after a snapshot whose map frame does not follow on is the one exception, and the
+tests print its figure apart. The commit copy of that boundary sets every active bit, as
+*Active-alloc bitmap* in *Gerygone-DBA allocation and packing* states, and the design
+does so at that boundary whether a commit applies there or not. Each test fails when its
+case is not reached.
+
+==============================  ==============================================================
+Test                            What it covers
+==============================  ==============================================================
+``renumber_reads``              ``FRAME_NUM`` renumbers the locked port 40 frames up and then 40 frames down, each followed by a commit, after a commit without a renumbering. No idle alloc holds a report. The gather of each boundary that takes a write reads every entry (1,096 and 1,097 reads, 34.25 and 34.28 per active alloc), and the commit copies after it do not. The other frames read 3.26 per active alloc on average and 3.31 at worst. The test fails unless it sees both renumberings and both gathers after them.
+``reset_frame_reads``           Two resets of the port with 32 valid allocs, all active, one with the first map frame 1 and one with ``FRAME_NUM`` loaded to 100 before lock, each with a commit after lock. The first snapshot after reset has none before it, and the first commit copy sets the active bits of the 32 valid entries, so every frame is held to the target. The first gather after each reset reads 1,096 entries (34.25 per active alloc), and the test fails on it. It fails as well when the loaded first map frame is 1.
+``report_ahead_reads``          The 992 idle allocs get an empty-queue report, and the port is then renumbered 24 frames down, so that their reports are ahead of the map frame. The gather of that boundary reads every entry (34.22 per active alloc), and the entries with a report ahead stay active until the reports count again or the sweep clears them. The test prints the entries ahead in each frame from the model and fails unless some were ahead. 1,008 to 864 entries were ahead over 19 frames, read at 34.06 to 29.62 per active alloc, and the frame in which the reports counted again read 29.41 before the reads fell to 3.25, so the test fails on 20 frames.
+``sweep_writes``                The poll sweep at the reset poll interval of 128 frames, which visits 8 entries at every snapshot. A sweep's reads are counted from the snapshot to the gather ready of ``gd_est`` and its writes up to the first read of the gather, because its last 4 writes land after the ready and the write-backs of the job come after its packing. A sweep beside a record is not counted, as records accepted after the snapshot wait for it. Each counted sweep must read its 8 entries and write at most 8. All 12 read and wrote 8, 0.25 writes per active alloc per frame, and the frames read 3.25 per active alloc on average and 3.31 at worst. The test fails unless half the sweeps were counted and one wrote an entry.
+``sweep_writes_poll8``          The same at the shortest poll interval of 8 frames, where the sweep visits 128 entries at every snapshot. Each of the 10 counted sweeps read and wrote 128 entries, 4.00 per active alloc per frame. The frames read 6.97 to 7.03 per active alloc before the first polls and 14.72 to 26.72 once the idle allocs are polled, so the test fails on every frame.
+==============================  ==============================================================
+
+``make test`` runs the five tests on the two-port harness, and ``reset_frame_reads``,
+``report_ahead_reads`` and ``sweep_writes_poll8`` are known failures. The idle allocs of
+``report_ahead_reads`` report once through records that the test sends, since in a short
+run the sweep polls none of them. No test renumbers the port by more than 40 frames, so
+the longest stay of a report ahead, 128 frames, is not measured.
+
 Reprovisioning tests
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -487,13 +518,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 95 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 100 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 66 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 71 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 14 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 100 runs.
+``make test-top`` counts 105 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -1142,7 +1173,7 @@ them, and otherwise on the four-port harness built with the macro models and wit
 coverage (``build/top-tb-macros``), which runs a test in about 12% more processor time
 than the same harness with flip-flop arrays (``main_small`` 51.4 s against 45.8 s, run
 side by side) and saves one harness build.
-The list holds 15 of the 95 tests. It was chosen from the coverage files of the 27 tests
+The list holds 15 of the 100 tests. It was chosen from the coverage files of the 27 tests
 of an earlier list. The smallest set of them whose merged coverage, with the files of the
 unit benches, hits every point that the 27 hit, instance by instance, has 17 tests. Two of
 those, ``backpressure_hold`` and ``dr11_commit_refused``, add only 13 points of single

@@ -79,7 +79,7 @@ ccache (cache in `build/ccache`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | the unit testbenches, the model's self-test, the register header check and the 100 top-level runs |
+| `make test` | the unit testbenches, the model's self-test, the register header check and the 105 top-level runs |
 | `make mutants` | the 44 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
 | `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
@@ -103,9 +103,12 @@ The checks run side by side, so their times overlap.
 The RTL of this version differs from release 1.0 in `gd_out` (frame spacing and deadline
 guard), `gd_alloc`, `gd_est` and `gd_burst` (skip of a late job, record hold after a
 renumbering), `gd_cfg` (calendar bit rule, with a new count RAM) and `gd_top`. On it,
-`.ci/run` (every check of CI) was run. Every other run below was made on release 1.0 or
-earlier RTL, so the synthesis and layout tables and the acceptance figures are of that
-RTL, and the units above need new layouts.
+`.ci/run` (every check of CI) was run. The five table access tests of `make test`
+(`renumber_reads`, `reset_frame_reads`, `report_ahead_reads`, `sweep_writes` and
+`sweep_writes_poll8`) came after that run and were run each on its own on the two-port
+harness. Every other run below was made on release 1.0 or earlier RTL, so the synthesis
+and layout tables and the acceptance figures are of that RTL, and the units above need new
+layouts.
 
 The final RTL of release 1.0 is the RTL after the fixes of the fourth review of the RTL
 (see *Design review*) and the address alignment fix of `gd_cfg`, which makes a register
@@ -223,10 +226,11 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The units changed since release 1.0 (`gd_out`, `gd_alloc`, `gd_est`, `gd_burst`, `gd_cfg` with its new 256 x 11 count RAM a port) have no layout of the new RTL, and `make synth`, `make gl`, `make gl-top` and `make accept` were not run on it.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
-- After a `FRAME_NUM` renumbering, or a reset whose first map frame is not 1, the gather reads every entry of the port, missing the target of 4 reads per active alloc, and no test measures it.
-- An entry whose live report is ahead of the map frame is read at every gather for up to 128 frames, until the report counts or the sweep clears it, and these reads were not measured.
+- After a `FRAME_NUM` renumbering, the gather of the boundary that takes the write reads every entry of the port, 34.25 and 34.28 table reads per active alloc against 4 (`renumber_reads`, `make test`), as that boundary sets every active bit. The design sets them there also when no commit applies at that boundary.
+- The first gather after every reset reads all 1,024 entries of the port, 34.25 table reads per active alloc against 4 with 32 valid allocs, whether the first map frame is 1 or not (`reset_frame_reads`, `make test`, a known failure). The specification gives no such read.
+- An entry whose live report is ahead of the map frame is read at every gather until the report counts or the sweep clears it, for up to 128 frames. With 992 idle allocs holding a report and a renumbering 24 frames down, 20 frames read 29.41 to 34.06 table reads per active alloc against 4 (`report_ahead_reads`, `make test`, a known failure).
 - The first poll after an alloc is provisioned can take about twice the poll interval (19 frames at 16 in `dr3_idle_poll`, `make accept`), because the sweep visits each entry once an interval.
-- The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
+- The poll sweep reads and writes back every entry it visits. At the reset poll interval of 128 frames that is 8 entries a snapshot, 0.25 writes per active alloc per frame (`sweep_writes`, `make test`). At the shortest interval of 8 frames it is 128 entries, 4.00 reads and 4.00 writes per active alloc with 32 active allocs, and the frames read 6.97 to 26.72 per active alloc against 4 (`sweep_writes_poll8`, `make test`, a known failure).
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
 - DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
 
@@ -260,9 +264,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 66 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 71 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 15 of the 95 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- Coverage counts 15 of the 100 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
