@@ -48,8 +48,8 @@ void start_probes(Env& env) {
   env.enable_probes(true);
 }
 
-// One port at N = 1 with every 32nd alloc active, holding fixed words and traffic, and the other
-// allocs idle and status-reported
+// One port at N = 1 whose active allocs hold fixed words and traffic, every 32nd alloc with four
+// allocs an ONU and every alloc with one, and whose other allocs are idle and status-reported
 PortPlan read_plan(Env& env, int onus, int allocs_per_onu) {
   PortPlan plan;
   plan.setup.rate = 2;
@@ -63,19 +63,18 @@ PortPlan read_plan(Env& env, int onus, int allocs_per_onu) {
     plan.setup.profile[i].preamble = static_cast<uint8_t>(10 + 3 * i);
     plan.setup.profile[i].fec = false;
   }
-  const int stride = kAllocsPerOnu;
   for (int i = 0; i < onus; ++i) {
     OnuSpec onu;
     onu.onu = i;
     onu.profile = static_cast<uint8_t>(i % 3);
-    onu.report_alloc = static_cast<uint16_t>(i * stride);
+    onu.report_alloc = static_cast<uint16_t>(i * kAllocsPerOnu);
     onu.eqd = kNominalPeriod + env.rng().below(kNominalPeriod);
     plan.onus.push_back(onu);
   }
   for (int i = 0; i < onus; ++i) {
     for (int k = 0; k < allocs_per_onu; ++k) {
       AllocSpec a;
-      a.index = i * stride + k;
+      a.index = i * kAllocsPerOnu + k;
       a.onu = i;
       a.alloc_id = static_cast<uint16_t>(a.index);
       a.elig = static_cast<uint8_t>(1 + (a.index & 1));
@@ -118,12 +117,10 @@ struct FrameSample {
 };
 
 // Probe totals at every snapshot of the port. The first boundary at or after a snapshot whose map
-// frame is not one more, modulo 256, than that of the snapshot before it sets every active bit in
-// its commit copy step, with or without a commit, so its gather reads every entry. The first
-// snapshot after reset has none before it, so it follows on.
-//
-// Note that the set comes at that boundary whether or not a commit applies there, which is how
-// the design behaves and what keeps a stale report that counts again in the allocation.
+// frame is not one more, modulo 256, than that of the snapshot before it sets every active bit, so
+// its gather reads every entry. The design sets them there whether or not a commit applies at that
+// boundary, which keeps a stale report that counts again in the allocation. The first snapshot
+// after reset has none before it, so it follows on.
 class FrameBook {
  public:
   FrameBook(Env& env, const PortPlan& plan) : env_(env), plan_(plan) {
@@ -278,6 +275,7 @@ TB_TEST(test_renumber_reads, "renumber_reads", 911) {
   }
   env.enable_probes(false);
 
+  // Check every frame, and that both renumberings and their gathers were seen
   const ReadSummary summary = check_frames(book, first, active, "renumber_reads");
   if (summary.jumps != jumps.size()) {
     rep().error("%llu renumberings seen of %zu, so the case is not reached",
@@ -316,6 +314,7 @@ TB_TEST(test_reset_frame_reads, "reset_frame_reads", 912) {
     run_frames(env, 2, "after the commit");
     env.enable_probes(false);
 
+    // Check the first map frame and every frame from the first snapshot on
     const char* what = loaded ? "loaded first frame" : "first map frame 1";
     if (book.size() == 0) rep().fatal("%s: no snapshot of port %d", what, kReadPort);
     const uint16_t first_map = book.samples()[0].frame;
@@ -370,6 +369,7 @@ TB_TEST(test_report_ahead_reads, "report_ahead_reads", 913) {
   run_frames(env, after, "reports ahead");
   env.enable_probes(false);
 
+  // Check every frame, and that the reports were ahead after the renumbering
   const ReadSummary summary = check_frames(book, first, active, "report_ahead_reads");
   uint64_t cleared = 0;
   const std::vector<FrameSample>& samples = book.samples();
