@@ -159,9 +159,19 @@ Findings
      - minor
      - In a spill frame the report region follows the window.
      - ``dr13_window_wakes`` (top, ``make test``), a 1.5-frame window at N = 2 with
-       sleeping ONUs woken at random times across both frames. The wakes are not aimed at
-       the frame that the window runs into, which *Known issues* in the README lists.
-     - Passes in ``make test`` on the final RTL.
+       sleeping ONUs woken at random times across both frames. ``spill_wakes`` (top,
+       ``make test``) runs discovery and ranging windows at 10G and N = 1, 2 and 4 that run
+       into the next frame, and aims wakes just after the snapshot of the window's frame
+       and just before and after the snapshot of the frame it runs into, with four woken
+       ONUs competing there. ``spill_wakes_full`` (top, ``make test``) runs windows at 2.5G
+       that fill the frame they run into.
+     - ``dr13_window_wakes`` passes in ``make test`` on the final RTL. On the RTL of this
+       version ``spill_wakes`` passes, with all 130 aimed wakes granted in the frame they
+       woke in and at most 2 frames after acceptance. ``spill_wakes_full`` fails there,
+       because a window that fills the next frame leaves no room for report slots, so
+       wakes accepted just after the snapshot of the window's frame are first granted 3
+       frames later, in the design as in the model. It is in ``TOP_TB_KNOWN_FAIL`` and the
+       README's *Known issues*.
    * - DR-14
      - A spilling window was placed before a commit that adds a due slot in that frame.
      - minor

@@ -249,8 +249,8 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (none at present), and in the README's known
-issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (``spill_wakes_full`` at present), and in the
+README's known issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
 
@@ -402,6 +402,8 @@ Test                            What it covers
 ``window_model_check``          The model's own maps over 24 random settings of rate, cycle length, profiles, calendars, demand, wakes, windows, ranging and commits, held to the layout and window checkers without the design.
 ``uc5_windows``                 Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
 ``dr13_window_wakes``           A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
+``spill_wakes``                 Ports 0 and 1 at 10G run three phases of 8 frames with discovery and ranging windows of 40,000 to 62,000 words that run into the next frame, at N = 1 into the next cycle and at N = 2 and 4 inside the cycle and into the next one. At each such window, long sleepers are woken two just after the snapshot of the window's frame and two just before the snapshot of the frame it runs into, so that four ONUs compete for report slots there, and one just after that snapshot. Each wake must be accepted within 4 cycles of its snapshot on the side it was aimed at, its ONU must get a grant in the frame it woke in unless the model refused a report slot of that frame, and its first grant must come at most 2 frames after the frame of its acceptance. Every report slot of the frame that a window runs into must start after the window, which is taken from the design's window grant. A phase and port fails without such a window, without a wake on each aim granted in its frame, or without a frame that carries the first grants of two woken ONUs. ``make test`` runs it on the two-port harness.
+``spill_wakes_full``            The same with one phase at 2.5G, windows of 19,430 words (two frames less 10 words) at N = 1 and N = 2. Such a window is placed only in a frame without planned report slots, and it leaves 10 words of the next frame, less than the report slot of any of its ONUs. A port fails unless a woken ONU met a refused report slot there. The test is listed in ``TOP_TB_KNOWN_FAIL``, because those wakes miss the wake-to-grant bound (see below). ``make test`` runs it on the two-port harness.
 ``dr14_commit_window``          A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
 ``r2_2_window_skip``            Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
 ``window_rules``                At 2.5G and N = 1, discovery windows of 30,000 words every frame and a ranging window run more than a frame into the next cycle, so each is skipped and counted, and the ranging request stays at the head of its queue. Windows of 2,000 words are then committed with a discovery period of 5 frames, then of 2 frames while the countdown is above 1, and then of 0 with two ranging requests, which both get their windows.
@@ -446,8 +448,18 @@ boundary without a commit and 989 cycles after one with a commit, and
 commits of other ports at the same boundary were not tried, and it does not show the
 longest hold.
 
-``dr13_window_wakes`` sends its wakes at random times, not aimed at the frame that a
-window runs into, so it does not show how many wakes of such a frame are served there.
+On the two-port harness ``spill_wakes`` passed in 50.9 s (2,313,661 cycles). Its six
+cases placed 2 to 7 windows each that ran into the next frame, 26 in all, and every one of
+the 130 wakes aimed at them met its aim, was granted in the frame it woke in and was first
+granted at most 2 frames after the frame of its acceptance, with no map mismatch.
+``spill_wakes_full`` ran in 26.6 s and fails. Its windows fill the next frame, the design
+and the model agree on every map, and both refuse the report slots of that frame as
+*Report region* in *Gerygone-DBA interface specification* gives. A wake accepted just
+after the snapshot of the window's frame is then first granted 3 frames after the frame
+of its acceptance (8 of its 20 wakes), against the bound of 2 frames. The placement rules
+of *Quiet windows* allow such a window at 2.5G, where ``DISCOVERY`` [31:16] can be longer
+than two frames, so a window that leaves the next frame no room for its report slots
+breaks the bound.
 On port 0 of ``uc5_windows`` (a discovery window in every frame, N = 1) every ranging
 request is skipped, so that test ranges ONUs on the other ports only. The reads of
 ``eqd_read_at_post`` have ``rready`` high, and no test holds a read at ``rready`` low
@@ -487,13 +499,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 95 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 97 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 66 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 68 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 14 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 100 runs.
+``make test-top`` counts 102 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the

@@ -79,7 +79,7 @@ ccache (cache in `build/ccache`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | the unit testbenches, the model's self-test, the register header check and the 100 top-level runs |
+| `make test` | the unit testbenches, the model's self-test, the register header check and the 102 top-level runs |
 | `make mutants` | the 44 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
 | `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
@@ -144,6 +144,8 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Maps under random reprovisioning, 4 ports, 500 frames | every map of one committed version | 509 maps a port, 0 mismatches, 865 versions applied | `make accept` (`uc6_reprovision`) |
 | Wake-to-grant distance, random wakes under overload, 200 frames | at most 2 frames | 2 frames over 2,385 wakes | `make accept` (`wake_latency_long`) |
 | Wake-to-grant distance, every ONU of a port woken in one frame | at most 2 frames | 2 frames over 512 wakes | `make test` (`dr4_wake_all`) |
+| Wake-to-grant distance, wakes aimed at the frames that windows run into, 10G | at most 2 frames | 2 frames over 130 wakes at 26 such frames, each granted in the frame it woke in | `make test` (`spill_wakes`) |
+| The same with windows that fill the frame they run into, 2.5G | at most 2 frames | 3 frames for 8 of 20 wakes | `make test` (`spill_wakes_full`) |
 | The same with all 1,024 entries parked, other ports overloaded | at most 2 frames, margin at least 8,500 cycles | 2 frames over 768 wakes, margins of 21,180 cycles and more | `make test` (`wake_all_parked`) |
 | Grants inside a quiet window, low-latency grants lost | none | 0 inside a window, 0 of 4,771 lost | `make accept` (`uc5_windows_long`) |
 | Report region at 2.5G with 200 of 256 ONUs asleep | inside the frame, no assured words lost | 1,575 of 9,720 words, 0 overcommitted jobs | `make test` (`r2_5_sleepers`) |
@@ -153,8 +155,8 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 44 rows: 36 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
-The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version. The
-other figures were measured on release 1.0, and the tests of `make test` check their
+The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
+`spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures were measured on release 1.0, and the tests of `make test` check their
 targets on this RTL. On the netlist of the layout build of release 1.0, `make gl` found all 11 control outputs known in each of 1,508
 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
@@ -228,7 +230,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The first poll after an alloc is provisioned can take about twice the poll interval (19 frames at 16 in `dr3_idle_poll`, `make accept`), because the sweep visits each entry once an interval.
 - The poll sweep writes back almost every entry it visits, and its cost in writes was not measured.
 - The return walk is timed only from its first to its last return (1,279 cycles against the bound of 1,286 in `wake_all_parked`, `make test`), and the cycles around them come from the RTL.
-- DR-13 is not measured, as `dr13_window_wakes` does not aim wakes at a frame a window runs into.
 
 **Timing and gate level**
 
@@ -245,6 +246,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
 - After an early re-lock the port's frames lag the sync edges by up to `P - 8,519 - T` cycles, shrinking by 8,519 a frame (up to 6 frames at the nominal period), and the maps of those frames keep their lead before the port's own frame starts, not before the edges, so at the pin their lead is smaller by the lag.
 - *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response, and no test has an edge or a frame end between the two.
+- *Quiet windows* lets a window fill the frame it runs into, which a window longer than two frames less a report slot does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
@@ -260,9 +262,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 66 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 68 top-level tests and the six top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 15 of the 95 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- Coverage counts 15 of the 97 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
