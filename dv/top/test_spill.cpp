@@ -24,21 +24,29 @@ constexpr uint16_t kLongSleep = 300;
 constexpr uint64_t kAimSpan = 4;
 constexpr uint16_t kWakeBound = 2;
 
-// Window settings of one port in one phase, a discovery period of 0 giving ranging windows only
+// Window settings of one port and phase, period 0 for ranging windows only
 struct SpillCase {
   uint8_t rate;
   uint8_t cycle_code;
   uint16_t period;
   uint16_t length;
+  bool next_cycle;
 };
 
-using SpillPhases = std::vector<std::array<SpillCase, kSpillPorts>>;
+struct SpillPhase {
+  uint64_t frames;
+  std::array<SpillCase, kSpillPorts> ports;
+};
 
-// Windows at 10G that leave room in the frame they run into
+using SpillPhases = std::vector<SpillPhase>;
+
+// Windows at 10G that leave room in the frame they run into. At N = 4 a discovery period of 3
+// moves the due frames back by one each cycle, so any three cycles in a row place a window in the
+// last frame, which runs into the next cycle.
 const SpillPhases kRoomPhases = {
-    {{{2, 0, 2, 45000}, {2, 2, 3, 50000}}},
-    {{{2, 1, 2, 58000}, {2, 2, 0, 62000}}},
-    {{{2, 0, 0, 62000}, {2, 1, 0, 40000}}},
+    {12, {{{2, 0, 2, 45000, true}, {2, 2, 3, 50000, true}}}},
+    {6, {{{2, 1, 2, 58000, false}, {2, 2, 0, 62000, false}}}},
+    {6, {{{2, 0, 0, 62000, true}, {2, 1, 0, 40000, false}}}},
 };
 
 // Windows at 2.5G of two frames less 10 words. Such a window is placed only in a frame without
@@ -46,7 +54,7 @@ const SpillPhases kRoomPhases = {
 // slot of the plans (16 words).
 constexpr uint16_t kFullLength = 2 * kFrameWords2G5 - 10;
 const SpillPhases kFullPhases = {
-    {{{1, 0, 2, kFullLength}, {1, 1, 2, kFullLength}}},
+    {12, {{{1, 0, 2, kFullLength, true}, {1, 1, 2, kFullLength, false}}}},
 };
 
 const uint16_t kSnapshotOffsets[kSpillPorts] = {20000, 3000};
@@ -94,7 +102,7 @@ uint32_t discovery_word(const SpillCase& c) { return c.period | (static_cast<uin
 
 uint32_t ctrl_word(const SpillCase& c) { return c.rate | (static_cast<uint32_t>(c.cycle_code) << 4); }
 
-// Aims wakes at the frames that windows run into and follows each to its first grant
+// Wake aimer and first-grant tracker
 class SpillWakes {
  public:
   SpillWakes(Env& env, const SpillPhases& phases, const std::array<std::vector<int>, kSpillPorts>& sleepers)
@@ -123,10 +131,15 @@ class SpillWakes {
   }
 
   void aim(bool on) { aiming_ = on; }
+  size_t offered() const { return wakes_.size(); }
+  size_t granted() const {
+    return static_cast<size_t>(
+        std::count_if(wakes_.begin(), wakes_.end(), [](const AimedWake& wake) { return wake.granted; }));
+  }
   bool busy(int port, int onu) const { return busy_[port].count(onu) != 0; }
   const CaseFigures& figures(int phase, int port) const { return figures_[phase][port]; }
 
-  // Flag every wake that was offered and never granted
+  // Flag wakes never granted
   void check_granted() const {
     for (const AimedWake& wake : wakes_) {
       if (wake.granted) continue;
@@ -137,11 +150,11 @@ class SpillWakes {
   }
 
  private:
-  // Case of a port's active settings, -1 when none matches
+  // Case of the active settings
   int case_of(int port) const {
     const gd::PortCfg& cfg = env_.model().active_cfg(port);
     for (size_t phase = 0; phase < phases_.size(); ++phase) {
-      const SpillCase& c = phases_[phase][port];
+      const SpillCase& c = phases_[phase].ports[port];
       if (cfg.rate == c.rate && cfg.frames() == cycle_frames_of(c.cycle_code) && cfg.discovery_period == c.period &&
           cfg.discovery_words == c.length) {
         return static_cast<int>(phase);
@@ -180,7 +193,7 @@ class SpillWakes {
     if (port >= kSpillPorts) return;
     snapshots_[port][event.map_frame] = event.cycle;
 
-    // Settle the frame from which each wake accepted before the snapshot cycle wakes its ONU
+    // Settle woken frames. A wake of the snapshot cycle itself belongs to the next snapshot.
     for (const auto& entry : busy_[port]) {
       AimedWake& wake = wakes_[entry.second];
       if (!wake.accepted || wake.woken_known || wake.accepted_cycle >= event.cycle) continue;
@@ -190,7 +203,7 @@ class SpillWakes {
     }
     if (!aiming_ || !info.map) return;
 
-    // Aim wakes at a window of this frame that runs into the next frame
+    // Aim wakes at a spilling window
     const gd::WindowPlace& window = env_.model().window(port, info.frame_index);
     const int case_index = case_of(port);
     if (!window.valid || window.spill == 0 || case_index < 0) return;
@@ -222,7 +235,7 @@ class SpillWakes {
     }
   }
 
-  // The wake must land in the frame that its aim names, within a few cycles of the snapshot
+  // Judge a wake against its aim
   void judge_aim(const AimedWake& wake) {
     const uint16_t spill = static_cast<uint16_t>(wake.window_frame + 1);
     const uint16_t target = wake.aim == kAfterSpill ? static_cast<uint16_t>(spill + 1) : spill;
@@ -250,7 +263,7 @@ class SpillWakes {
     const gd::PortCfg& cfg = env_.model().active_cfg(port);
     const gd::MapInfo info = env_.model().map_info(port, frame);
 
-    // Take the words that this map's window runs into the next frame, from its window grant
+    // Take the spill from the window grant
     const uint32_t frame_words = cfg.frame_words();
     const uint32_t length = std::max<uint32_t>(cfg.discovery_words, cfg.overhead(0) +
                                                    wire_words(cfg.window_grant_words, cfg.profile[0].fec));
@@ -275,7 +288,7 @@ class SpillWakes {
         if ((g.tag & kWindowRangingBit) == 0) continue;
       }
 
-      // Report slots of a spill frame start after the window and the calendar region
+      // Check report slots after the spill
       const int64_t slot = static_cast<int64_t>(g.start) - cfg.overhead(static_cast<int>(g.profile & 3));
       if (g.kind == 2 && spill >= 0) {
         const int64_t region = std::max<int64_t>(spill, info.cal_region);
@@ -320,7 +333,7 @@ class SpillWakes {
     }
   }
 
-  // Take the first grant of an ONU whose wake is outstanding
+  // Take a woken ONU's first grant
   void take_grant(int port, uint16_t frame, const GrantDesc& g, uint64_t& woken_granted) {
     auto it = busy_[port].find(static_cast<int>(g.onu));
     if (it == busy_[port].end()) return;
@@ -360,7 +373,7 @@ class SpillWakes {
   std::vector<std::array<CaseFigures, kSpillPorts>> figures_;
 };
 
-// Send the sleepers that were woken and granted back to sleep
+// Send granted sleepers back to sleep
 void resleep(Env& env, const SpillWakes& wakes, int port, const std::vector<int>& sleepers) {
   fast_axil(env);
   for (int onu : sleepers) {
@@ -371,7 +384,7 @@ void resleep(Env& env, const SpillWakes& wakes, int port, const std::vector<int>
   normal_axil(env);
 }
 
-// Keep a few awake ONUs queued for ranging
+// Keep the ranging queue filled
 void queue_ranging(Env& env, int port, const std::vector<int>& awake) {
   if (env.model().range_queue(port) >= 3) return;
   wait_quiet(env, port);
@@ -384,7 +397,7 @@ void queue_ranging(Env& env, int port, const std::vector<int>& awake) {
 }
 
 void print_case(const SpillPhases& phases, int phase, int port, const CaseFigures& fig) {
-  const SpillCase& c = phases[phase][port];
+  const SpillCase& c = phases[phase].ports[port];
   rep().info("phase %d port %d (%s, N %d, %s windows of %u words): %llu spills (%llu into the next cycle), "
              "%llu spill frames, report grants there %llu planned and %llu extra, %llu frames with the first "
              "grants of 2 or more woken ONUs, %llu extra slots refused, %llu woken ONUs without a grant in their "
@@ -402,9 +415,10 @@ void print_case(const SpillPhases& phases, int phase, int port, const CaseFigure
   }
 }
 
-// Fail a case that did not reach a spill, a wake on each aim, or competing first grants. Where the
-// window leaves no room, a wake aimed at the spill frame must find its report slot refused there.
-void check_case(int phase, int port, const CaseFigures& fig, bool room) {
+// Fail a case that did not reach a spill, a wake on each aim, competing first grants or a spill into
+// the next cycle that it names. Where the window leaves no room, a wake aimed at the spill frame
+// must find its report slot refused there.
+void check_case(int phase, int port, const CaseFigures& fig, bool room, bool next_cycle) {
   const char* what = nullptr;
   if (fig.spills == 0) {
     what = "no window ran into the next frame";
@@ -418,24 +432,27 @@ void check_case(int phase, int port, const CaseFigures& fig, bool room) {
     what = "no wake just after the snapshot of a spill frame was granted in the frame after it";
   } else if (room && fig.competing_frames == 0) {
     what = "no spill frame carried the first grants of two woken ONUs";
+  } else if (next_cycle && fig.into_next_cycle == 0) {
+    what = "no window ran into the next cycle";
   }
   if (what) rep().error("phase %d port %d: %s", phase, port, what);
 }
 
-// Run the phases on ports 0 and 1, each phase committing its window settings and running frames of
-// wakes aimed at every window that runs into the next frame
-void spill_wakes(Env& env, const SpillPhases& phases, uint64_t frames, bool room) {
+// Phases on ports 0 and 1
+void spill_wakes(Env& env, const SpillPhases& phases, const TestArgs& args, bool room) {
   const uint64_t phase_count = phases.size();
-  env.set_watchdog((phase_count * (frames + 10) + 20) * 2 * kNominalPeriod);
+  uint64_t all_frames = 0;
+  for (const SpillPhase& phase : phases) all_frames += scaled(phase.frames, args) + 10;
+  env.set_watchdog((all_frames + 20) * 2 * kNominalPeriod);
   env.reset();
 
-  // Blinkers alternate aware and sleep phases, sleepers sleep long, and the rest stay awake
+  // Provision blinkers, awake ONUs and long sleepers
   const int blinker_count = room ? kBlinkers : 0;
   std::array<std::vector<int>, kSpillPorts> sleepers;
   std::array<std::vector<int>, kSpillPorts> blinkers;
   std::array<std::vector<int>, kSpillPorts> awake;
   for (int p = 0; p < kSpillPorts; ++p) {
-    const SpillCase& c = phases[0][p];
+    const SpillCase& c = phases[0].ports[p];
     PowerShape shape;
     shape.rate = c.rate;
     shape.cycle_code = c.cycle_code;
@@ -472,26 +489,33 @@ void spill_wakes(Env& env, const SpillPhases& phases, uint64_t frames, bool room
     for (int onu : sleepers[p]) power_command(env, p, onu, 2);
   }
   normal_axil(env);
-  run_frames(env, 4, "ONUs asleep");
+  run_frames(env, 1, "sleep commands");
 
-  // Run each phase, then commit the next one's settings
+  // Commit and run each phase
   SpillWakes wakes(env, phases, sleepers);
   wakes.aim(true);
   for (size_t phase = 0; phase < phase_count; ++phase) {
     if (phase > 0) {
       for (int p = 0; p < kSpillPorts; ++p) {
-        const SpillCase& c = phases[phase][p];
+        const SpillCase& c = phases[phase].ports[p];
+        if (c.period == 0) queue_ranging(env, p, awake[p]);
         env.write(port_reg(p, kPortDiscovery), discovery_word(c));
         env.write(port_reg(p, kPortCtrl), ctrl_word(c));
         env.commit(p);
       }
       for (int p = 0; p < kSpillPorts; ++p) settle_commit(env, p);
     }
-    for (uint64_t f = 0; f < frames; ++f) {
-      run_frames(env, 1, "wakes aimed at spill frames");
+    const uint64_t frames = scaled(phases[phase].frames, args);
+    for (uint64_t f = 1; f <= frames; ++f) {
+      env.run(kNominalPeriod);
+      rep().info("phase %zu: frame %llu of %llu, %zu wakes aimed, %zu granted, %llu and %llu windows into the next "
+                 "frame", phase, static_cast<unsigned long long>(f), static_cast<unsigned long long>(frames),
+                 wakes.offered(), wakes.granted(),
+                 static_cast<unsigned long long>(env.framer(0).stats().spilled_windows),
+                 static_cast<unsigned long long>(env.framer(1).stats().spilled_windows));
       for (int p = 0; p < kSpillPorts; ++p) {
         resleep(env, wakes, p, sleepers[p]);
-        if (phases[phase][p].period == 0) queue_ranging(env, p, awake[p]);
+        if (phases[phase].ports[p].period == 0) queue_ranging(env, p, awake[p]);
       }
     }
   }
@@ -499,11 +523,12 @@ void spill_wakes(Env& env, const SpillPhases& phases, uint64_t frames, bool room
   run_frames(env, 3, "last grants");
   wakes.check_granted();
 
-  // Print each case and fail the ones that were not reached
+  // Print and check each case
   for (size_t phase = 0; phase < phase_count; ++phase) {
     for (int p = 0; p < kSpillPorts; ++p) {
       print_case(phases, static_cast<int>(phase), p, wakes.figures(static_cast<int>(phase), p));
-      check_case(static_cast<int>(phase), p, wakes.figures(static_cast<int>(phase), p), room);
+      check_case(static_cast<int>(phase), p, wakes.figures(static_cast<int>(phase), p), room,
+                 phases[phase].ports[p].next_cycle);
     }
   }
   for (int p = 0; p < kSpillPorts; ++p) {
@@ -522,9 +547,9 @@ void spill_wakes(Env& env, const SpillPhases& phases, uint64_t frames, bool room
 
 // Windows that run into the next frame at N = 1, 2 and 4, with sleeping ONUs woken so that their
 // first grant falls in the frame that the window runs into
-TB_TEST(test_spill_wakes, "spill_wakes", 831) { spill_wakes(env, kRoomPhases, scaled(8, args), true); }
+TB_TEST(test_spill_wakes, "spill_wakes", 831) { spill_wakes(env, kRoomPhases, args, true); }
 
 // Windows at 2.5G that fill the frame they run into, so that a wake aimed at it finds no report slot
-TB_TEST(test_spill_wakes_full, "spill_wakes_full", 832) { spill_wakes(env, kFullPhases, scaled(12, args), false); }
+TB_TEST(test_spill_wakes_full, "spill_wakes_full", 832) { spill_wakes(env, kFullPhases, args, false); }
 
 }  // namespace tb
