@@ -166,7 +166,7 @@ Findings
        ONUs competing there. ``spill_wakes_full`` (top, ``make test``) runs windows at 2.5G
        that fill the frame they run into.
      - ``dr13_window_wakes`` passes in ``make test`` on the final RTL. On the RTL of this
-       version ``spill_wakes`` passes, with all 135 aimed wakes granted in the frame they
+       version ``spill_wakes`` passes, with all 130 aimed wakes granted in the frame they
        woke in and at most 2 frames after acceptance. ``spill_wakes_full`` fails there,
        because a window that fills the next frame leaves no room for report slots, so
        wakes accepted just after the snapshot of the window's frame are first granted 3

@@ -402,7 +402,7 @@ Test                            What it covers
 ``window_model_check``          The model's own maps over 24 random settings of rate, cycle length, profiles, calendars, demand, wakes, windows, ranging and commits, held to the layout and window checkers without the design.
 ``uc5_windows``                 Four ports at 10G under overload, discovery every 1, 2, 3 and 5 frames with windows of 3,000 to 58,000 words, calendar ONUs with fixed-interval and low-latency allocs, hints and ranging requests. It prints the windows opened, moved and skipped. ``make test`` runs 12 frames and ``make accept`` 200 (``uc5_windows_long``).
 ``dr13_window_wakes``           A window of 1.5 frames at N = 2 runs into the second frame of each cycle while sleeping ONUs are woken across both frames.
-``spill_wakes``                 Ports 0 and 1 at 10G run three phases of 12, 6 and 6 frames with discovery and ranging windows of 40,000 to 62,000 words that run into the next frame, at N = 1 into the next cycle and at N = 2 and 4 inside the cycle. At N = 4 a discovery period of 3 places a window in the last frame of one cycle in three, which runs into the next cycle. At each such window, long sleepers are woken two just after the snapshot of the window's frame and two just before the snapshot of the frame it runs into, so that four ONUs compete for report slots there, and one just after that snapshot. Each wake must be accepted within 4 cycles of its snapshot on the side it was aimed at, its ONU must get a grant in the frame it woke in unless the model refused a report slot of that frame, and its first grant must come at most 2 frames after the frame of its acceptance. Every report slot of the frame that a window runs into must start after the window, which is taken from the design's window grant. A phase and port fails without such a window, without a wake on each aim granted in its frame, without a frame that carries the first grants of two woken ONUs, or at N = 1 and in the N = 4 discovery phase without a window into the next cycle. ``make test`` runs it on the two-port harness.
+``spill_wakes``                 Ports 0 and 1 at 10G run three phases of 12, 6 and 6 frames with discovery and ranging windows of 37,880 to 62,000 words that run into the next frame, at N = 1 into the next cycle and at N = 2 and 4 inside the cycle. At N = 4 a discovery period of 3 places a window in the last frame of one cycle in three, which runs into the next cycle. Port 0 has a calendar ONU whose slot of 1,950 payload words is due in even frames, so its windows run into odd frames over that slot, and its ranging windows of 37,880 words end inside the slot's words, so that the report region there starts at the end of the calendar region. At each such window, long sleepers are woken two just after the snapshot of the window's frame and two just before the snapshot of the frame it runs into, so that four ONUs compete for report slots there, and one just after that snapshot. Each wake must be accepted within 4 cycles of its snapshot on the side it was aimed at, its ONU must get a grant in the frame it woke in unless the model refused a report slot of that frame, and its first grant must come at most 2 frames after the frame of its acceptance. Every report slot of the frame that a window runs into must start after the window, which is taken from the design's window grant. A phase and port fails without such a window, without a wake on each aim granted in its frame, without a frame that carries the first grants of two woken ONUs, at N = 1 and in the N = 4 discovery phase without a window into the next cycle, or with the windows of 37,880 words without one that ends inside the calendar region. ``make test`` runs it on the two-port harness.
 ``spill_wakes_full``            The same with one phase of 12 frames at 2.5G, windows of 19,430 words (two frames less 10 words) at N = 1 and N = 2. Such a window is placed only in a frame without planned report slots, and it leaves 10 words of the next frame, less than the report slot of any of its ONUs. A port fails unless a woken ONU met a refused report slot there. The test is listed in ``TOP_TB_KNOWN_FAIL``, because those wakes miss the wake-to-grant bound (see below). ``make test`` runs it on the two-port harness.
 ``dr14_commit_window``          A commit that adds a calendar entry, requested while a window runs into the next cycle, is held with reason 3 at that boundary and applied at the next.
 ``r2_2_window_skip``            Windows of 1.5 frames every frame at N = 4 next to a fixed-interval slot are moved or skipped and counted, never shortened, with interrupt event 7.
@@ -448,18 +448,19 @@ boundary without a commit and 989 cycles after one with a commit, and
 commits of other ports at the same boundary were not tried, and it does not show the
 longest hold.
 
-On the two-port harness ``spill_wakes`` passed in 45.4 s (1,994,851 cycles). Its six cases
-placed 2 to 6 windows each that ran into the next frame, 27 in all, 11 of them into the
-next cycle (one at N = 4), and every one of the 135 wakes aimed at them met its aim, was
-granted in the frame it woke in and was first granted at most 2 frames after the frame of
-its acceptance, with no map mismatch. ``spill_wakes_full`` ran in 25.2 s (1,015,623
-cycles) and fails. Its windows fill the next frame, the design and the model agree on
-every map, and both refuse the report slots of that frame as *Report region* in
-*Gerygone-DBA interface specification* gives. A wake accepted just after the snapshot of
-the window's frame is then first granted 3 frames after the frame of its acceptance (10 of
-its 25 wakes), against the bound of 2 frames. The placement rules of *Quiet windows* allow
-such a window at 2.5G, where ``DISCOVERY`` [31:16] can be longer than two frames, so a
-window that leaves the next frame no room for its report slots breaks the bound.
+On the two-port harness ``spill_wakes`` passed in 44.3 s (2,011,641 cycles). Its six cases
+placed 2 to 6 windows each that ran into the next frame, 26 in all, 11 of them into the
+next cycle (one at N = 4) and 4 ending inside the calendar region, and every one of the
+130 wakes aimed at them met its aim, was granted in the frame it woke in and was first
+granted at most 2 frames after the frame of its acceptance, with no map mismatch.
+``spill_wakes_full`` ran in 25.2 s (1,015,623 cycles) and fails. Its windows fill the next
+frame, the design and the model agree on every map, and both refuse the report slots of
+that frame as *Report region* in *Gerygone-DBA interface specification* gives. A wake
+accepted just after the snapshot of the window's frame is then first granted 3 frames
+after the frame of its acceptance (10 of its 25 wakes), against the bound of 2 frames. The
+placement rules of *Quiet windows* allow such a window at 2.5G, where ``DISCOVERY``
+[31:16] can be longer than two frames, so a window that leaves the next frame no room for
+its report slots breaks the bound.
 
 On port 0 of ``uc5_windows`` (a discovery window in every frame, N = 1) every ranging
 request is skipped, so that test ranges ONUs on the other ports only. The reads of

@@ -31,6 +31,7 @@ struct SpillCase {
   uint16_t period;
   uint16_t length;
   bool next_cycle;
+  bool short_spill;
 };
 
 struct SpillPhase {
@@ -42,19 +43,22 @@ using SpillPhases = std::vector<SpillPhase>;
 
 // Windows at 10G that leave room in the frame they run into. At N = 4 a discovery period of 3
 // moves the due frames back by one each cycle, so any three cycles in a row place a window in the
-// last frame, which runs into the next cycle.
+// last frame, which runs into the next cycle. Port 0 has a calendar slot due every other frame,
+// and its last windows end inside that slot's words of the next frame.
 const SpillPhases kRoomPhases = {
-    {12, {{{2, 0, 2, 45000, true}, {2, 2, 3, 50000, true}}}},
-    {6, {{{2, 1, 2, 58000, false}, {2, 2, 0, 62000, false}}}},
-    {6, {{{2, 0, 0, 62000, true}, {2, 1, 0, 40000, false}}}},
+    {12, {{{2, 0, 1, 45000, true, false}, {2, 2, 3, 50000, true, false}}}},
+    {6, {{{2, 1, 2, 58000, false, false}, {2, 2, 0, 62000, false, false}}}},
+    {6, {{{2, 0, 0, 37880, true, true}, {2, 1, 0, 40000, false, false}}}},
 };
+constexpr int kCalendarPort = 0;
+constexpr uint16_t kCalendarWords = 1950;
 
 // Windows at 2.5G of two frames less 10 words. Such a window is placed only in a frame without
 // planned report slots, and it then leaves 10 words of the next frame, less than the smallest report
 // slot of the plans (16 words).
 constexpr uint16_t kFullLength = 2 * kFrameWords2G5 - 10;
 const SpillPhases kFullPhases = {
-    {12, {{{1, 0, 2, kFullLength, true}, {1, 1, 2, kFullLength, false}}}},
+    {12, {{{1, 0, 2, kFullLength, true, false}, {1, 1, 2, kFullLength, false, false}}}},
 };
 
 const uint16_t kSnapshotOffsets[kSpillPorts] = {20000, 3000};
@@ -78,6 +82,7 @@ struct CaseFigures {
   uint64_t competing_frames = 0;
   uint64_t refused_reports = 0;
   uint64_t missed = 0;
+  uint64_t inside_calendar = 0;
   uint64_t largest_distance = 0;
 };
 
@@ -311,6 +316,7 @@ class SpillWakes {
     if (case_index >= 0) {
       CaseFigures& fig = figures_[case_index][port];
       ++fig.spill_frames;
+      fig.inside_calendar += spill >= 0 && spill < static_cast<int64_t>(info.cal_region);
       fig.competing_frames += woken_granted >= 2;
       fig.refused_reports += info.refused_reports;
     }
@@ -384,6 +390,36 @@ void resleep(Env& env, const SpillWakes& wakes, int port, const std::vector<int>
   normal_axil(env);
 }
 
+// Provision one calendar ONU whose fixed-interval entry is due in frames of even number
+void provision_calendar(Env& env, int port, const PortPlan& plan) {
+  std::vector<int> onus;
+  std::vector<int> allocs;
+  free_plan_indices(plan, onus, allocs);
+  OnuSpec onu;
+  onu.onu = onus.front();
+  onu.calendar = true;
+  onu.report_alloc = static_cast<uint16_t>(allocs.front());
+  AllocSpec alloc;
+  alloc.index = allocs.front();
+  alloc.onu = onu.onu;
+  alloc.alloc_id = kAllocIdBase;
+  alloc.maximum = 1;
+  alloc.timing = 1;
+  gd::CalEntry entry;
+  entry.valid = true;
+  entry.alloc = static_cast<uint16_t>(alloc.index);
+  entry.interval = 1;
+  entry.phase = 0;
+  entry.fixed_size = kCalendarWords;
+  fast_axil(env);
+  env.provision_onu(port, onu);
+  env.provision_alloc(port, alloc);
+  if (env.calendar_write(port, 0, entry) != kRespOkay) rep().error("port %d: calendar entry refused", port);
+  normal_axil(env);
+  rep().info("port %d: calendar ONU %d with a slot of %u payload words due in even frames", port, onu.onu,
+             kCalendarWords);
+}
+
 // Keep the ranging queue filled
 void queue_ranging(Env& env, int port, const std::vector<int>& awake) {
   if (env.model().range_queue(port) >= 3) return;
@@ -399,12 +435,13 @@ void queue_ranging(Env& env, int port, const std::vector<int>& awake) {
 void print_case(const SpillPhases& phases, int phase, int port, const CaseFigures& fig) {
   const SpillCase& c = phases[phase].ports[port];
   rep().info("phase %d port %d (%s, N %d, %s windows of %u words): %llu spills (%llu into the next cycle), "
-             "%llu spill frames, report grants there %llu planned and %llu extra, %llu frames with the first "
-             "grants of 2 or more woken ONUs, %llu extra slots refused, %llu woken ONUs without a grant in their "
+             "%llu spill frames (%llu whose spill ends inside the calendar region), report grants there %llu "
+             "planned and %llu extra, %llu frames with the first grants of 2 or more woken ONUs, %llu extra slots refused, %llu woken ONUs without a grant in their "
              "frame, largest wake-to-grant distance %llu frames", phase, port, c.rate == 2 ? "10G" : "2.5G",
              cycle_frames_of(c.cycle_code), c.period ? "discovery" : "ranging", c.length,
              static_cast<unsigned long long>(fig.spills), static_cast<unsigned long long>(fig.into_next_cycle),
-             static_cast<unsigned long long>(fig.spill_frames), static_cast<unsigned long long>(fig.planned_reports),
+             static_cast<unsigned long long>(fig.spill_frames), static_cast<unsigned long long>(fig.inside_calendar),
+             static_cast<unsigned long long>(fig.planned_reports),
              static_cast<unsigned long long>(fig.extra_reports), static_cast<unsigned long long>(fig.competing_frames),
              static_cast<unsigned long long>(fig.refused_reports), static_cast<unsigned long long>(fig.missed),
              static_cast<unsigned long long>(fig.largest_distance));
@@ -418,7 +455,7 @@ void print_case(const SpillPhases& phases, int phase, int port, const CaseFigure
 // Fail a case that did not reach a spill, a wake on each aim, competing first grants or a spill into
 // the next cycle that it names. Where the window leaves no room, a wake aimed at the spill frame
 // must find its report slot refused there.
-void check_case(int phase, int port, const CaseFigures& fig, bool room, bool next_cycle) {
+void check_case(int phase, int port, const CaseFigures& fig, bool room, const SpillCase& c) {
   const char* what = nullptr;
   if (fig.spills == 0) {
     what = "no window ran into the next frame";
@@ -432,8 +469,10 @@ void check_case(int phase, int port, const CaseFigures& fig, bool room, bool nex
     what = "no wake just after the snapshot of a spill frame was granted in the frame after it";
   } else if (room && fig.competing_frames == 0) {
     what = "no spill frame carried the first grants of two woken ONUs";
-  } else if (next_cycle && fig.into_next_cycle == 0) {
+  } else if (c.next_cycle && fig.into_next_cycle == 0) {
     what = "no window ran into the next cycle";
+  } else if (c.short_spill && fig.inside_calendar == 0) {
+    what = "no window ended inside the calendar region of the next frame";
   }
   if (what) rep().error("phase %d port %d: %s", phase, port, what);
 }
@@ -473,6 +512,7 @@ void spill_wakes(Env& env, const SpillPhases& phases, const TestArgs& args, bool
         sleepers[p].push_back(onu.onu);
       }
     }
+    if (room && p == kCalendarPort) provision_calendar(env, p, plan);
     env.write(port_reg(p, kPortDiscovery), discovery_word(c));
     apply_plan(env, p, plan);
     rep().info("port %d: %zu ONUs (%zu blinking, %zu awake, %zu asleep), %zu allocs, snapshot offset %u", p,
@@ -528,7 +568,7 @@ void spill_wakes(Env& env, const SpillPhases& phases, const TestArgs& args, bool
     for (int p = 0; p < kSpillPorts; ++p) {
       print_case(phases, static_cast<int>(phase), p, wakes.figures(static_cast<int>(phase), p));
       check_case(static_cast<int>(phase), p, wakes.figures(static_cast<int>(phase), p), room,
-                 phases[phase].ports[p].next_cycle);
+                 phases[phase].ports[p]);
     }
   }
   for (int p = 0; p < kSpillPorts; ++p) {

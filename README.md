@@ -144,7 +144,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Maps under random reprovisioning, 4 ports, 500 frames | every map of one committed version | 509 maps a port, 0 mismatches, 865 versions applied | `make accept` (`uc6_reprovision`) |
 | Wake-to-grant distance, random wakes under overload, 200 frames | at most 2 frames | 2 frames over 2,385 wakes | `make accept` (`wake_latency_long`) |
 | Wake-to-grant distance, every ONU of a port woken in one frame | at most 2 frames | 2 frames over 512 wakes | `make test` (`dr4_wake_all`) |
-| Wake-to-grant distance, wakes aimed at the frames that windows run into, 10G | at most 2 frames | 2 frames over 135 wakes at 27 such frames, each granted in the frame it woke in | `make test` (`spill_wakes`) |
+| Wake-to-grant distance, wakes aimed at the frames that windows run into, 10G | at most 2 frames | 2 frames over 130 wakes at 26 such frames, each granted in the frame it woke in | `make test` (`spill_wakes`) |
 | The same with windows that fill the frame they run into, 2.5G | at most 2 frames | 3 frames for 10 of 25 wakes | `make test` (`spill_wakes_full`) |
 | The same with all 1,024 entries parked, other ports overloaded | at most 2 frames, margin at least 8,500 cycles | 2 frames over 768 wakes, margins of 21,180 cycles and more | `make test` (`wake_all_parked`) |
 | Grants inside a quiet window, low-latency grants lost | none | 0 inside a window, 0 of 4,771 lost | `make accept` (`uc5_windows_long`) |
