@@ -452,11 +452,12 @@ On the two-port harness ``spill_wakes`` passed in 44.3 s (2,011,641 cycles). Its
 placed 2 to 6 windows each that ran into the next frame, 26 in all, 11 of them into the
 next cycle (one at N = 4) and 4 ending inside the calendar region, and every one of the
 130 wakes aimed at them met its aim, was granted in the frame it woke in and was first
-granted at most 2 frames after the frame of its acceptance, with no map mismatch.
-``spill_wakes_full`` ran in 25.2 s (1,015,623 cycles) and fails. Its windows fill the next
-frame, the design and the model agree on every map, and both refuse the report slots of
-that frame as *Report region* in *Gerygone-DBA interface specification* gives. A wake
-accepted just after the snapshot of the window's frame is then first granted 3 frames
+granted at most 2 frames after the frame of its acceptance, with no map mismatch. No extra
+report slot was refused in those frames, so a refusal for want of fill words was not
+reached. ``spill_wakes_full`` ran in 25.2 s (1,015,623 cycles) and fails. Its windows fill
+the next frame, the design and the model agree on every map, and both refuse the report
+slots of that frame as *Report region* in *Gerygone-DBA interface specification* gives. A
+wake accepted just after the snapshot of the window's frame is then first granted 3 frames
 after the frame of its acceptance (10 of its 25 wakes), against the bound of 2 frames. The
 placement rules of *Quiet windows* allow such a window at 2.5G, where ``DISCOVERY``
 [31:16] can be longer than two frames, so a window that leaves the next frame no room for

@@ -156,8 +156,9 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 44 rows: 36 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
 The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
-`spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures were measured on release 1.0, and the tests of `make test` check their
-targets on this RTL. On the netlist of the layout build of release 1.0, `make gl` found all 11 control outputs known in each of 1,508
+`spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures
+were measured on release 1.0, and the tests of `make test` check their targets on this
+RTL. On the netlist of the layout build of release 1.0, `make gl` found all 11 control outputs known in each of 1,508
 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
@@ -246,7 +247,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
 - After an early re-lock the port's frames lag the sync edges by up to `P - 8,519 - T` cycles, shrinking by 8,519 a frame (up to 6 frames at the nominal period), and the maps of those frames keep their lead before the port's own frame starts, not before the edges, so at the pin their lead is smaller by the lag.
 - *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response, and no test has an edge or a frame end between the two.
-- *Quiet windows* lets a window fill the frame it runs into, which a window longer than two frames less a report slot does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
+- *Quiet windows* lets a window fill the frame that it runs into, which a window of almost two frames does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after the frame of its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
@@ -281,3 +282,4 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables, and changes no snapshot offset, poll, stale or discovery register and sends no hints.
 - No test holds an `EQD_FIFO` read at `rready` low across the post of a ranging result.
 - The demand checker (`status_demand_gaps`, fairness) counts only dynamic grants and met no woken ONU.
+- In `spill_wakes` no extra report slot of a frame that a window runs into was refused, so a refusal there for want of fill words is not reached, only the refusal in a frame without room (`spill_wakes_full`).
