@@ -41,6 +41,7 @@ SKIP = re.compile(r"^(//|`|\)|\}|#\(|(module|endmodule|input|output|inout|logic|
                   r"typedef|import|package|endpackage|function|endfunction|task|endtask|genvar|struct|enum|"
                   r"always_ff|always_comb|always|generate|endgenerate)\b)")
 BLOCK = re.compile(r"^(begin|end|endcase|else)\b")
+CHECKER = re.compile(r"^`ifndef\s+(GD_NO_ASSERT|SYNTHESIS)\b")
 CHECK = re.compile(r"\|->|\|=>|##|\$past|\$stable|\$rose|\$fell|\bassert\b|\bassume\b|\bcover\b|\bproperty\b|\$error|\$fatal|\$display")
 CONTROL = re.compile(r"\bif\b|\?|==|!=|&&|\|\||(?<![<>=!-])(>=|<(?![<=])|>(?![>=]))|valid|ready|state|last|done|start|busy|pend|evt|snapshot|boundary|"
                      r"enable|_en\b|_we\b|\bwe\b|req|ack|full|empty|sel|phase|mode|stall|first|flag|\bfire|hold")
@@ -172,6 +173,10 @@ OPERATORS = [("eq-swap", op_eq), ("rel-swap", op_rel), ("and-or", op_logic), ("a
              ("invert-cond", op_invert), ("reset-bit", None), ("const-step", op_const)]
 
 
+def cache_lines(path):
+    return path.read_text().splitlines() if path.is_file() else []
+
+
 def in_reset_branch(lines, index):
     indent = len(lines[index]) - len(lines[index].lstrip())
     for i in range(index - 1, max(index - 40, -1), -1):
@@ -195,14 +200,43 @@ def classify(text):
     return "control" if CONTROL.search(text.partition("//")[0]) else "data"
 
 
-def candidates(unit):
+def candidates(unit, changed=None):
     for path in sorted(unit_dir(unit).glob("*.sv")):
+        name = str(path.relative_to(ROOT))
+        checker = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
+            # Leave out the logic that only the assertions read, which is no part of the design
+            if CHECKER.match(stripped):
+                checker = True
+            elif checker and stripped.startswith("`endif"):
+                checker = False
+            if checker or (changed is not None and number not in changed.get(name, ())):
+                continue
             if not stripped or SKIP.match(stripped) or CHECK.search(stripped) or "\t" in text:
                 continue
             if not BLOCK.match(stripped) or re.search(r"\bif\b", stripped):
-                yield "%s\t%s\t%d" % (unit, path.relative_to(ROOT), number)
+                yield "%s\t%s\t%d" % (unit, name, number)
+
+
+# Lines of the RTL that git diff REV gives as added or changed, by file
+def changed_lines(rev):
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "--no-color", "--no-ext-diff", "-U0", rev, "--", "rtl"],
+                          text=True, capture_output=True)
+    if diff.returncode != 0:
+        return None
+    lines = {}
+    name = None
+    number = 0
+    for text in diff.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = text[len("+++ b/"):] if text.startswith("+++ b/") else None
+        elif text.startswith("@@"):
+            number = int(re.match(r"@@ -\S+ \+(\d+)", text).group(1))
+        elif text.startswith("+") and name:
+            lines.setdefault(name, set()).add(number)
+            number += 1
+    return lines
 
 
 # Deterministic random bytes for shuf
@@ -223,21 +257,43 @@ def draw(args):
     if absent:
         print("mutants: error: %s is not a file of the tree" % " ".join(absent))
         return 1
+    if args.count is not None and args.count < 1:
+        print("mutants: error: --count takes a positive number of rows")
+        return 1
+    changed = None
+    if args.since:
+        changed = changed_lines(args.since)
+        if changed is None:
+            print("mutants: error: git diff %s does not run in the tree" % args.since)
+            return 1
     drawn = [u for u in units if not args.units or u in args.units]
-    print("mutants: drawing for %s from the lines of %s" % (" ".join(drawn), " ".join(units)))
+    print("mutants: drawing for %s from the lines of %s%s" % (" ".join(drawn), " ".join(units),
+                                                              " changed since %s" % args.since if args.since else ""))
     make_random_source()
-    pool = "\n".join(c for u in units for c in candidates(u)) + "\n"
+    pool = "\n".join(c for u in units for c in candidates(u, changed)) + "\n"
     shuffled = subprocess.run(["shuf", "--random-source=%s" % RANDOM_SOURCE], input=pool, text=True,
                               capture_output=True, check=True).stdout.splitlines()
     pruned = read_pruned()
+    # A row holds the line that its old text is found at now, as well as its own line number
     used = {(r["file"], r["line"]) for r in rows}
+    here = {}
+    for r in rows:
+        path = ROOT / r["file"]
+        source = cache_lines(path)
+        index = locate(source, r) if source else None
+        here[r["id"]] = index + 1 if index is not None else None
+        if index is not None:
+            used.add((r["file"], str(index + 1)))
     gone = {(r["file"], r["old"]) for r in pruned}
+    per_unit = args.count or PER_UNIT
     need = {}
     for position, unit in enumerate(UNITS):
-        control = 2 if position % 2 == 0 else 1
-        have = [r for r in rows if r["unit"] == unit]
+        control = (per_unit + 1) // 2 if position % 2 == 0 else per_unit // 2
+        # With --since only the rows on changed lines count
+        have = [r for r in rows if r["unit"] == unit and
+                (changed is None or here[r["id"]] in changed.get(r["file"], ()))]
         need[unit] = {"control": control - sum(r["class"] == "control" for r in have),
-                      "data": PER_UNIT - control - sum(r["class"] == "data" for r in have)}
+                      "data": per_unit - control - sum(r["class"] == "data" for r in have)}
     next_id = 1 + max([int(r["id"][1:]) for r in rows + pruned] or [0])
     cache = {}
     added = 0
@@ -263,6 +319,10 @@ def draw(args):
         added += 1
         print("mutants: drew %s %s:%s %s %s" % (row["id"], file, line, kind, fault[0]))
     write_table(rows)
+    for unit in drawn:
+        for kind in ("control", "data"):
+            if need[unit][kind] > 0:
+                print("mutants: %s is %d %s rows short, for want of lines" % (unit, need[unit][kind], kind))
     print("mutants: %d rows added, %d in the table" % (added, len(rows)))
 
 
@@ -689,9 +749,12 @@ def prune(args):
 def main():
     parser = argparse.ArgumentParser(description="Draw mutants into the table, or run them against their tests")
     sub = parser.add_subparsers(dest="mode", required=True)
-    drawer = sub.add_parser("draw", help="append rows for units that have fewer than three")
+    drawer = sub.add_parser("draw", help="append rows for units that have fewer than three, or than --count")
     drawer.add_argument("--units", nargs="*", help="units that get rows, all with RTL when absent")
     drawer.add_argument("--files", nargs="*", help="files that new rows may take lines from, all of the units when absent")
+    drawer.add_argument("--since", metavar="REV", help="take lines only from those that git diff REV gives as added or changed")
+    drawer.add_argument("--count", type=int, metavar="N",
+                        help="rows per unit, %d when absent; with --since only rows on changed lines count" % PER_UNIT)
     runner = sub.add_parser("run", help="apply each row to a copy of the RTL and run its test")
     runner.add_argument("--ids", nargs="*", help="rows to run, all when absent")
     runner.add_argument("--units", nargs="*", help="units whose rows run, all when absent")
