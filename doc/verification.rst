@@ -249,7 +249,7 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (none at present), and in the README's known
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (``snapshot_at_deadline`` at present), and in the README's known
 issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -386,6 +386,8 @@ Test                        What it covers
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge is a re-lock and frames start at the frame spacing until the lag is gone. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
+``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
+``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. It is listed in ``TOP_TB_KNOWN_FAIL``, because the RTL stops it with ``a_job_in_cycle`` of ``gd_alloc`` at the first boundary at the deadline count.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
@@ -1400,7 +1402,14 @@ line and two data lines, so that 15 of the 30 rows are control. ``make mutants-d
 draws for every built unit that is short of rows, and
 ``MUTANT_DRAW_ARGS="--units gd_hint"`` limits the new rows to the units named.
 ``--files`` limits them further to the lines of the files named, in the same shuffled
-order. The table is committed before any run, and it only grows. A row can also be
+order. ``--since REV`` takes only the lines that ``git diff REV`` gives as added or
+changed, and ``--count N`` gives each unit N rows in place of three, with the larger half
+control for the units that get two control lines of three. With ``--since`` only the rows
+whose old text sits on a changed line count against a unit, so the same draw run again
+adds nothing. A row holds both its line number and the line where its old text is found,
+and lines inside the assertion blocks (``ifndef GD_NO_ASSERT`` or ``SYNTHESIS``) are never
+drawn, because a fault in checker logic tests the checker and not the design. The table is
+committed before any run, and it only grows. A row can also be
 written by hand for logic that no draw reached. It uses the operators of the draw, or
 ``drop-term`` for a term left out of a condition, and it is committed before it runs, as
 a drawn row is. A row leaves it only when its fault does not build or its line is gone,
@@ -1995,3 +2004,65 @@ of ``gd_qwin_place.sv``, and for M031 (see above).
 1 in *Frame tags* of *Gerygone-DBA units*), so no test checks where the tag range is
 split between a list of an earlier frame and one of a later frame. By reasoning, a fault
 that moves that split by a few frames would survive ``test-burst``, and no row tries one.
+
+Rows for the changes since release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL changed after release 1.0 for the frame spacing and the deadline guard, the skip of
+a late job, the calendar bit rule with its count RAM and the record hold after a
+renumbering. No row was on the new lines, so M053 to M061 were drawn with the command
+below and committed before they ran.
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --units gd_out gd_alloc gd_est gd_burst gd_cfg --since 4049733 --count 2
+
+``gd_cfg`` got one new row, because M031 already sits on a changed line (the SLA access of
+the table unit now also reads the old entry on a write). The table now has 53 rows, 25 of
+them control. ``gd_burst`` has nine, ``gd_out`` eight, ``gd_alloc`` seven, ``gd_est`` six,
+``gd_cfg`` and ``gd_cal`` five, ``gd_qwin`` four, and ``gd_rpt``, ``gd_hint`` and
+``gd_pwr`` three each.
+
+Each row was run alone with ``scripts/mutants.py run --ids ID --jobs 1 --build-jobs 2
+--target T``, first against the narrowest bench that should catch it, at nice 10 on the
+shared 8-core machine while layouts ran. The time is the row's wall-clock time as the
+runner printed it. It includes the build of the faulty copy and, because each row ran on
+its own, the build and run of the unchanged RTL, which ccache mostly served.
+
+====  =================  ====  =======  ==============  =======================================  ========  =================================================================================================================================================
+Row   File               Line  Class    Operator        Target                                   Time (s)  What caught it
+====  =================  ====  =======  ==============  =======================================  ========  =================================================================================================================================================
+M053  ``gd_cfg_tables``  188   control  ``eq-swap``     ``test-cal-cfg``                         22        The assertion ``a_count_holds_old_entry`` of ``gd_cfg_tables`` after round 1.
+M054  ``gd_out_timing``  166   data     ``const-step``  ``test-out``                             11        The assertion ``a_defer_at_relock`` of ``gd_out_timing``. ``test-cal-top`` also kills it (83 s).
+M055  ``gd_alloc_jobq``  63    control  ``rel-swap``    ``test-alloc-two``                       28        The assertion ``a_head_when_valid`` of ``gd_alloc_jobq`` in ``all-fit``.
+M056  ``gd_burst``       200   control  ``eq-swap``     ``test-burst-small``                     79        The assertion ``a_job_expected`` of ``gd_burst_link`` in ``single_onu``.
+M057  ``gd_alloc_jobq``  65    data     ``const-step``  ``test-alloc-full``                      42        The assertion ``a_one_head`` of ``gd_alloc_jobq`` in ``queue``.
+M058  ``gd_est``         191   data     ``add-sub``     ``test-top-two:snapshot_near_deadline``  84        Survived, see below.
+M059  ``gd_est``         182   control  ``and-or``      ``test-cal-top``                         28        A beat of type 14 on ``gnt`` at cycle 99,609.
+M060  ``gd_out_timing``  147   control  ``rel-swap``    ``test-out``                             12        A frame start and a snapshot missing against the reference after a late edge T + 2 after an own start, then the assertion ``a_deferred_in_time``.
+M061  ``gd_burst``       256   data     ``const-step``  ``test-burst-small``                     99        In ``late_jobs`` a write-back that differs from the model after the late job 1.
+====  =================  ====  =======  ==============  =======================================  ========  =================================================================================================================================================
+
+M057 survived ``test-alloc-two`` (11 s), whose two ports never hold two jobs that were
+queued in different cycles, so it runs on the four-port bench of ``test-alloc-full``.
+
+M058 survived ``test-top-two:deadline_guard_t15`` (86 s). It changes the count of the
+waiting snapshot events whose jobs are late, which changes only when a job is judged late
+while its snapshot event still waits in ``gd_est``. ``snapshot_near_deadline`` was written
+for it. It makes every job late at three offsets, with and without a commit at the
+boundary, but M058 survived it as well, because in every late job the marker had been
+taken before the deadline. The marker waits only behind records, the commit copy and sweep
+of ``gd_est`` or a gather that still runs. By reasoning, each of those ends within the
+frame before, so the marker of a boundary is taken before the deadline that follows it,
+unless the snapshot offset is at or above the deadline count, where
+``snapshot_at_deadline`` fails on its own. No eqy script was written
+for the row, because its fault reaches the outputs only through ``gd_alloc``, ``gd_est``
+and ``gd_burst`` together. *Known issues* in the README lists it as surviving, and it is
+not waived.
+
+``snapshot_at_deadline`` commits a ``SNAPSHOT`` offset at the deadline count. *Frame
+timing* then moves the deadline to the cycle after the snapshot, which is the cycle in
+which ``gd_alloc`` posts the boundary's job, so the job is not judged late there, and the
+assertion ``a_job_in_cycle`` of ``gd_alloc`` stops the test at the first boundary at that
+offset. The test stays in ``TOP_TB_KNOWN_FAIL``. The whole table of 53 rows was not run on
+this RTL.
