@@ -386,7 +386,7 @@ Test                        What it covers
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge is a re-lock and frames start at the frame spacing until the lag is gone. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
-``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
+``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. It is listed in ``TOP_TB_KNOWN_FAIL``, because the RTL stops it with ``a_job_in_cycle`` of ``gd_alloc`` at the first boundary at the deadline count.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
@@ -2037,7 +2037,7 @@ M054  ``gd_out_timing``  166   data     ``const-step``  ``test-out``            
 M055  ``gd_alloc_jobq``  63    control  ``rel-swap``    ``test-alloc-two``                       28        The assertion ``a_head_when_valid`` of ``gd_alloc_jobq`` in ``all-fit``.
 M056  ``gd_burst``       200   control  ``eq-swap``     ``test-burst-small``                     79        The assertion ``a_job_expected`` of ``gd_burst_link`` in ``single_onu``.
 M057  ``gd_alloc_jobq``  65    data     ``const-step``  ``test-alloc-full``                      42        The assertion ``a_one_head`` of ``gd_alloc_jobq`` in ``queue``.
-M058  ``gd_est``         191   data     ``add-sub``     ``test-top-two:snapshot_near_deadline``  84        Survived, see below.
+M058  ``gd_est``         191   data     ``add-sub``     ``test-top-two:snapshot_near_deadline``  59        The assertion ``a_cancel_waits`` of ``gd_est`` at cycle 173,503, see below.
 M059  ``gd_est``         182   control  ``and-or``      ``test-cal-top``                         28        A beat of type 14 on ``gnt`` at cycle 99,609.
 M060  ``gd_out_timing``  147   control  ``rel-swap``    ``test-out``                             12        A frame start and a snapshot missing against the reference after a late edge T + 2 after an own start, then the assertion ``a_deferred_in_time``.
 M061  ``gd_burst``       256   data     ``const-step``  ``test-burst-small``                     99        In ``late_jobs`` a write-back that differs from the model after the late job 1.
@@ -2049,16 +2049,12 @@ queued in different cycles, so it runs on the four-port bench of ``test-alloc-fu
 M058 survived ``test-top-two:deadline_guard_t15`` (86 s). It changes the count of the
 waiting snapshot events whose jobs are late, which changes only when a job is judged late
 while its snapshot event still waits in ``gd_est``. ``snapshot_near_deadline`` was written
-for it. It makes every job late at three offsets, with and without a commit at the
-boundary, but M058 survived it as well, because in every late job the marker had been
-taken before the deadline. The marker waits only behind records, the commit copy and sweep
-of ``gd_est`` or a gather that still runs. By reasoning, each of those ends within the
-frame before, so the marker of a boundary is taken before the deadline that follows it,
-unless the snapshot offset is at or above the deadline count, where
-``snapshot_at_deadline`` fails on its own. No eqy script was written
-for the row, because its fault reaches the outputs only through ``gd_alloc``, ``gd_est``
-and ``gd_burst`` together. *Known issues* in the README lists it as surviving, and it is
-not waived.
+for it. Late offsets alone, with and without a commit at the boundary, made every job late
+but let M058 survive (84 s), so the marker had been taken before each deadline. The test
+now also sends 16 records for one alloc just before each snapshot at a late offset. They
+wait for each other in ``gd_est``, the marker waits behind them, and the assertion
+``a_cancel_waits`` of ``gd_est`` kills M058 at cycle 173,503, at the first boundary at
+2 cycles below the deadline count.
 
 ``snapshot_at_deadline`` commits a ``SNAPSHOT`` offset at the deadline count. *Frame
 timing* then moves the deadline to the cycle after the snapshot, which is the cycle in

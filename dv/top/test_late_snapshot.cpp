@@ -21,6 +21,8 @@ constexpr int kLatePort = 0;
 constexpr uint32_t kLatePeriod = 20000;
 constexpr uint32_t kLateDeadline = kLatePeriod - kDeadlineLead;
 constexpr uint16_t kNormalOffset = 1000;
+constexpr uint32_t kBurstRecords = 16;
+constexpr uint32_t kBurstLead = 4;
 
 // Run port 0 at 10G, N 1 and a SYNC period of 20,000 with dynamic allocs under load, and commit
 // each late offset in turn with the normal offset between them. A late offset of every_late
@@ -64,6 +66,8 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
   rep().info("port %d: 10G, N 1, SYNC period %u, deadline count %u, %zu dynamic allocs, %llu maps whole", kLatePort,
              kLatePeriod, kLateDeadline, plan.allocs.size(), static_cast<unsigned long long>(count.whole));
   if (count.whole == 0) rep().fatal("port %d: no map was sent whole at SNAPSHOT %u", kLatePort, kNormalOffset);
+  const uint32_t burst_alloc = plan.allocs.front().index;
+  uint64_t bursts = 0;
 
   for (uint16_t offset : offsets) {
     // Commit the late offset and let the commit apply
@@ -72,9 +76,21 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
     env.run(2 * kLatePeriod);
     const LateCount late_before = count;
 
-    // Commit every third frame, so that some late jobs also come with a commit copy
+    // Commit every third frame, so that some late jobs also come with a commit copy, and send
+    // a burst of records for one alloc just before each snapshot. The records wait for each
+    // other in gd_est, so the snapshot event behind them still waits when the job is late.
     for (uint64_t frame = 0; frame < frames; ++frame) {
       if (frame % 3 == 0) env.commit(kLatePort);
+      const uint64_t snapshot = env.timer(kLatePort).next_snapshot_estimate();
+      if (snapshot > env.cycle() + kBurstRecords + kBurstLead) {
+        RecordDesc record;
+        record.tag = static_cast<uint32_t>(env.model().est(kLatePort, burst_alloc).gen) << 10 | burst_alloc;
+        record.frame = static_cast<uint16_t>(env.timer(kLatePort).frame() - 20) & 0xFF;
+        for (uint32_t i = 0; i < kBurstRecords; ++i) {
+          env.onus(kLatePort).schedule(snapshot - kBurstLead - kBurstRecords + i, encode_record(record));
+        }
+        ++bursts;
+      }
       env.run(kLatePeriod);
     }
     const uint64_t whole = count.whole - late_before.whole;
@@ -108,8 +124,9 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
 
   // Every skip followed by the model
   const FramerStats& s = env.framer(kLatePort).stats();
-  rep().info("port %d: %llu skipped jobs shown by markers, %llu followed by the model, %llu mismatched maps",
-             kLatePort, static_cast<unsigned long long>(s.skipped_cycles),
+  rep().info("port %d: %llu record bursts for alloc %u, %llu skipped jobs shown by markers, %llu followed by the "
+             "model, %llu mismatched maps", kLatePort, static_cast<unsigned long long>(bursts), burst_alloc,
+             static_cast<unsigned long long>(s.skipped_cycles),
              static_cast<unsigned long long>(env.model().skipped_jobs(kLatePort)),
              static_cast<unsigned long long>(s.mismatched_maps));
   if (s.skipped_cycles != env.model().skipped_jobs(kLatePort)) {

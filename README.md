@@ -268,7 +268,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
 - No proof covers a dynamic grant in a map with calendar, report or window grants, the trims and shifts that extra report slots cause, a later map of a cycle of 2 or 4 frames, or the part of a window in the next frame, because proofs of the lists, windows, FEC and pieces together did not finish cycle 21 within 5 minutes, and the first dynamic grant leaves in cycle 30.
-- Mutant row M058 (the count of waiting snapshot events of late jobs in `gd_est`) survives `snapshot_near_deadline`, because no test has a job judged late while its snapshot event still waits, and by reasoning only a snapshot offset at or above the deadline count gives one (see *Mutants* in *Gerygone-DBA verification*).
 - Maps dropped on frame tags are tested only in `test-burst` and `test-out`, and `frame_tags` puts lists one frame behind or ahead only, so a fault moving the tag range split a few frames survives.
 - A skipped DBA cycle, an owed `copy_done_o` pulse and a `RANGE_CMD` write answered in the boundary of a commit that gives its ONU calendar entries are tested only in unit testbenches.
 - Some top-level checks take low-latency sizes, used entries, slot order and commit refusals from the model, so an error that the design and the model share is not caught there.
