@@ -489,13 +489,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 95 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 97 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 66 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 68 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 14 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 100 runs.
+``make test-top`` counts 102 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -1178,7 +1178,7 @@ builds are not cycle-identical (``weight_sweep`` ran 662,491 cycles on two ports
 quiet, and the shared units arbitrate between two ports only. The harness refuses a port
 outside its build when a test uses that port's agents or register addresses, but it sends
 hint and wake descriptors for such a port without a check, so ``power_states``, which
-sends a wake to port 2, stays on four ports. The six mutant rows that need the top level
+sends a wake to port 2, stays on four ports. The seven mutant rows that need the top level
 run tests of the two-port harness, so no mutant row checks ports 2 and 3.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
@@ -2049,10 +2049,10 @@ queued in different cycles, so it runs on the four-port bench of ``test-alloc-fu
 M058 survived ``test-top-two:deadline_guard_t15`` (86 s). It changes the count of the
 waiting snapshot events whose jobs are late, which changes only when a job is judged late
 while its snapshot event still waits in ``gd_est``. ``snapshot_near_deadline`` was written
-for it. Late offsets alone, with and without a commit at the boundary, made every job late
-but let M058 survive (84 s), so the marker had been taken before each deadline. The test
-now also sends 16 records for one alloc just before each snapshot at a late offset. They
-wait for each other in ``gd_est``, the marker waits behind them, and the assertion
+for it. Late offsets alone make every job late but leave ``gd_est`` the time to take the
+marker before the deadline, so the test also sends 16 records for one alloc just before
+each snapshot at a late offset. They wait for each other in ``gd_est``, the marker waits
+behind them, and the assertion
 ``a_cancel_waits`` of ``gd_est`` kills M058 at cycle 173,503, at the first boundary at
 2 cycles below the deadline count.
 
@@ -2060,5 +2060,12 @@ wait for each other in ``gd_est``, the marker waits behind them, and the asserti
 timing* then moves the deadline to the cycle after the snapshot, which is the cycle in
 which ``gd_alloc`` posts the boundary's job, so the job is not judged late there, and the
 assertion ``a_job_in_cycle`` of ``gd_alloc`` stops the test at the first boundary at that
-offset. The test stays in ``TOP_TB_KNOWN_FAIL``. The whole table of 53 rows was not run on
-this RTL.
+offset. The test stays in ``TOP_TB_KNOWN_FAIL``.
+
+The nine rows then ran together with their own targets in ``scripts/mutants.py run --ids
+M053 M054 M055 M056 M057 M058 M059 M060 M061 --jobs 1 --build-jobs 2``, which built and ran
+each baseline once. It took 263 s of wall-clock time and 263 s of CPU time, baselines
+included, and ended with ``mutants: 9 passed, 0 failed`` (9 killed). The rows took 2 to
+61 s each and 116 s of CPU time together, so they add about two minutes of CPU time to
+``make mutants``, and the two new top-level tests about 30 s to ``make test``. The whole
+table of 53 rows was not run on this RTL.
