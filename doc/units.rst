@@ -391,7 +391,10 @@ also a boundary for which ``gd_burst`` opened no context. A job that still waits
 is late and is skipped, as *Cycle without a job* in *Gerygone-DBA interface
 specification* states. ``gd_alloc`` takes it out of the job queue, drops it in its wait
 for the port, or holds back its ``gather_start_o`` pulse when the start falls in that
-cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``.
+cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``. A deadline in the
+cycle of the post also makes the job late. With a ``SNAPSHOT`` offset at or above one less
+than the deadline count, the first deadline of a cycle fires in the cycle after the
+boundary snapshot, which is that cycle, and the job is then never queued.
 ``job_wait_o[p]`` is high from the post of a job until its gather starts, and from a
 skip at a deadline until the next boundary, so that ``gd_out`` marks every frame of
 the skipped cycle.

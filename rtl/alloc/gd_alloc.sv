@@ -62,6 +62,7 @@ module gd_alloc
   // Job queue
   logic         [     NUM_PORTS-1:0]                 boundary_q;
   logic         [     NUM_PORTS-1:0]                 post;
+  logic         [     NUM_PORTS-1:0]                 post_queued;
   logic                                              job_valid;
   port_t                                             job_head;
   logic                                              job_pop;
@@ -215,7 +216,7 @@ module gd_alloc
   ) u_jobq (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .post_i      (post),
+    .post_i      (post_queued),
     .cancel_i    (port_late),
     .pop_i       (job_pop),
     .head_valid_o(job_valid),
@@ -232,7 +233,7 @@ module gd_alloc
     if (!rst_ni) begin
       job_waiting_q <= '0;
     end else begin
-      job_waiting_q <= post | (job_waiting_q & ~gather_start_o & ~port_late);
+      job_waiting_q <= (post | (job_waiting_q & ~gather_start_o)) & ~port_late;
     end
   end
 
@@ -243,8 +244,11 @@ module gd_alloc
     assign late_check[p] = late_check_i[p] | frame_evt_i[p].boundary;
   end
 
-  assign port_late  = late_check & job_waiting_q;
-  assign job_late_o = port_late;
+  // A deadline in the cycle of the post, the cycle after a boundary snapshot with an offset at
+  // the deadline count, finds the job late before it is queued
+  assign port_late   = late_check & (job_waiting_q | post);
+  assign post_queued = post & ~late_check;
+  assign job_late_o  = port_late;
 
   // Hold the skip of a late job until the next boundary, so that every frame of its cycle is
   // marked as one without a job
@@ -795,8 +799,9 @@ module gd_alloc
                rst_ni)
     `GD_ASSERT(a_post_after_end, post[p] |-> !job_waiting_q[p], clk_i, rst_ni)
     `GD_ASSERT(a_late_once,
-               port_late[p] |-> job_queued[p] != ((port_q == port_t'(p)) && ((state_q == StWait) ||
-                                            ((state_q == StGather) && start_q))),
+               port_late[p] |-> $onehot(
+                   {post[p], job_queued[p], (port_q == port_t'(p)) && ((state_q == StWait) ||
+                                            ((state_q == StGather) && start_q))}),
                clk_i, rst_ni)
     `GD_COVER(c_job_late, port_late[p], clk_i, rst_ni)
     `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i[p].boundary, clk_i, rst_ni)
