@@ -249,7 +249,7 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (none at present), and in the README's known
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (``snapshot_at_deadline`` at present), and in the README's known
 issues. ``make test`` runs it and reports it as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -386,6 +386,7 @@ Test                        What it covers
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge is a re-lock and frames start at the frame spacing until the lag is gone. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
+``snapshot_at_deadline``    One port at 10G, N = 1, ``SYNC`` period 20,000, no allocs. After 4 frames at ``SNAPSHOT`` 1,000, ``SNAPSHOT`` is set to the deadline count, so that the first deadline of every cycle comes in the cycle after its boundary. Every job is then late at that deadline, and the test fails unless no map is sent whole and every marker after the change has ``no_job = 1``. ``make test`` runs it on the two-port harness as a known failure.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
@@ -581,7 +582,11 @@ another port (the second only on the builds with two or more ports), with and wi
 commit that changes the cycle length, profiles and regions at that boundary. The bench
 follows every posted job and expects ``job_late_o`` exactly at a boundary that finds its
 port's job waiting, in every test, and the job of that boundary must match the model
-with its own settings.
+with its own settings. The ``late-deadline`` tests hold a job and judge it at a deadline
+2 or 3 cycles after its boundary, where its gather cannot have started, and expect
+``job_late_o`` there. ``late-deadline-1`` does the same with the deadline in the cycle
+after the boundary, as a ``SNAPSHOT`` offset at or above the deadline count gives. It fails
+on the design, so it runs only in ``make test-alloc-known`` on the two-port build.
 
 The fairness tests run 64 jobs and compare the grants with double-precision weighted
 max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share

@@ -390,6 +390,41 @@ class Bench {
     return ran && errors_ == errors_before;
   }
 
+  // Hold a job of port p and judge it at a deadline a given number of cycles after its boundary.
+  // Its gather cannot have started before that deadline, so the job is late there. The job of
+  // the next boundary then runs.
+  bool run_deadline_late(int p, int after, Job first, Job second) {
+    const int errors_before = errors_;
+    const uint64_t never = ~0ull;
+    for (int q = 0; q < kPorts; q++) ports_[q].late_seen = 0;
+    fire(p, std::make_unique<Job>(std::move(first)));
+    ports_[p].ready_at = never;
+    for (int i = 0; i < after; i++) step(ignore_sink());
+
+    printf("  deadline of port %d %d cycles after its boundary, at cycle %llu\n", p, after,
+           (unsigned long long)cycle_);
+    if (ports_[p].job->expect.summary.overcommit) ports_[p].overcommit_expected--;
+    late_check_ = 1u << p;
+    step(ignore_sink());
+    late_check_ = 0;
+    if (ports_[p].late_seen != 1) error("port " + std::to_string(p) + " job not skipped at the deadline");
+    for (auto it = start_queue_.begin(); it != start_queue_.end(); ++it) {
+      if (*it == p) {
+        start_queue_.erase(it);
+        break;
+      }
+    }
+
+    // Post the next boundary and let its job finish
+    for (int i = 0; i < 300; i++) step(ignore_sink());
+    fire(p, std::make_unique<Job>(std::move(second)));
+    const bool ran = run(timing_, [](int, Job&) { return false; }, ignore_sink(), 400000);
+    if (ports_[p].late_seen != 1) {
+      error("port " + std::to_string(p) + " saw " + std::to_string(ports_[p].late_seen) + " late pulses, expected 1");
+    }
+    return ran && errors_ == errors_before;
+  }
+
  private:
   static JobSink ignore_sink() {
     return [](const Job&) {};
@@ -490,6 +525,7 @@ class Bench {
     }
     top.gather_ready_i = ready;
     top.dyn_ready_i = dyn_ready;
+    top.late_check_i = late_check_;
     top.gather_item_valid_i = item_valid;
     top.gather_done_i = done;
     top.grant_rec_ready_i = grant_ready;
@@ -640,14 +676,16 @@ class Bench {
       if (evt >> kPortEvtOvercommit & 1) pb.overcommit_seen++;
       if (evt & ~(1ull << kPortEvtOvercommit)) error("port " + std::to_string(p) + " raised an event other than overcommit");
 
-      // Check the late flag against the job that the bench holds at each boundary
-      const bool late_expected = pb.evt.boundary && pb.waiting;
+      // Check the late flag against the job that the bench holds at each boundary and deadline
+      const bool checked = pb.evt.boundary || (late_check_ >> p & 1);
+      const bool late_expected = checked && pb.waiting;
       const bool late = uint32_t(top.job_late_o) >> p & 1;
       if (late != late_expected) {
         error("port " + std::to_string(p) + " job_late_o " + std::to_string(late) + " expected " +
               std::to_string(late_expected));
       }
       if (late) pb.late_seen++;
+      if (late_expected && !pb.evt.boundary) pb.waiting = false;
       if (pb.evt.boundary) pb.waiting = true;
 
       // Follow the gather start
@@ -738,6 +776,7 @@ class Bench {
   PortBench ports_[kPorts];
   std::deque<int> start_queue_;
   uint64_t cycle_ = 0;
+  uint32_t late_check_ = 0;
   uint64_t longest_job_ = 0;
   uint64_t fills_checked_ = 0;
   int errors_ = 0;
@@ -1127,6 +1166,40 @@ int main(int argc, char** argv) {
     const int errors_before = bench.errors();
     bool ok = bench.run_late(port, queued, std::move(first_job), std::move(second_job), std::move(blocker_job));
     report(name, ok && bench.errors() == errors_before);
+  }
+
+  // A deadline two or more cycles after the boundary finds the job of that boundary late
+  for (int after : {2, 3}) {
+    const std::string name = "late-deadline-" + std::to_string(after);
+    if (!want(name)) continue;
+    printf("test %s: the first deadline of a cycle %d cycles after its boundary\n", name.c_str(), after);
+    Scenario first = scenario_random(600 + uint64_t(after), 50, true, false);
+    Scenario second = scenario_random(700 + uint64_t(after), 40, true, false);
+    Job first_job, second_job;
+    offer(first, 0, first_job);
+    offer(second, 1, second_job);
+    first_job.id = 0;
+    second_job.id = 1;
+    const int errors_before = bench.errors();
+    bool ok = bench.run_deadline_late(0, after, std::move(first_job), std::move(second_job));
+    report(name, ok && bench.errors() == errors_before);
+  }
+
+  // A deadline in the cycle after the boundary, which a snapshot offset at or above the deadline
+  // count gives. The design does not judge it, so this case is a known failure and runs only
+  // when named (make test-alloc-known).
+  if (!listing && only == "late-deadline-1") {
+    printf("test late-deadline-1: the first deadline of a cycle in the cycle after its boundary\n");
+    Scenario first = scenario_random(601, 50, true, false);
+    Scenario second = scenario_random(701, 40, true, false);
+    Job first_job, second_job;
+    offer(first, 0, first_job);
+    offer(second, 1, second_job);
+    first_job.id = 0;
+    second_job.id = 1;
+    const int errors_before = bench.errors();
+    bool ok = bench.run_deadline_late(0, 1, std::move(first_job), std::move(second_job));
+    report("late-deadline-1", ok && bench.errors() == errors_before);
   }
 
   // Backpressure stalls

@@ -81,3 +81,21 @@ alloc-run: $(ALLOC_RUN_RESULTS)
 
 test-alloc: $(addprefix test-alloc-,$(ALLOC_TB_BUILDS))
 	@echo "alloc: every bench passed"
+
+# Known failures of the bench, which run only when named and are not part of test-alloc
+ALLOC_TB_KNOWN_FAIL := late-deadline-1
+
+.PHONY: test-alloc-known
+
+test-alloc-known: $(ALLOC_TB_DIR)/two/Vgd_alloc
+	@failed=""; \
+	for t in $(ALLOC_TB_KNOWN_FAIL); do \
+	  echo "alloc two: running the known failure $$t"; \
+	  if $(ALLOC_TB_DIR)/two/Vgd_alloc +verilator+rand+reset+2 +verilator+seed+7 +test=$$t > $(ALLOC_TB_DIR)/two/$$t.log 2>&1 \
+	      && grep -q "^PASS $$t$$" $(ALLOC_TB_DIR)/two/$$t.log; then \
+	    echo "alloc two: $$t passed"; \
+	  else \
+	    tail -n 12 $(ALLOC_TB_DIR)/two/$$t.log | sed "s/^/alloc two: $$t: /"; failed="$$failed $$t"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "alloc two: known failures still failing:$$failed"; exit 1; fi

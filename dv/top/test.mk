@@ -44,6 +44,7 @@ TOP_TB_CI += reset_values
 TOP_TB_CI += relock_commit deadline_guard_t15
 TOP_TB_CI += frame_num_recent
 TOP_TB_CI += calendar_bit_order renumber_late_records
+TOP_TB_CI += snapshot_at_deadline
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -78,11 +79,12 @@ TOP_TB_TWO += reset_values
 TOP_TB_TWO += relock_commit deadline_guard_t15
 TOP_TB_TWO += frame_num_recent
 TOP_TB_TWO += calendar_bit_order renumber_late_records
+TOP_TB_TWO += snapshot_at_deadline
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
-TOP_TB_KNOWN_FAIL :=
+TOP_TB_KNOWN_FAIL := snapshot_at_deadline
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

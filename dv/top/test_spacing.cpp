@@ -443,4 +443,59 @@ TB_TEST(test_deadline_guard_t15, "deadline_guard_t15", 904) {
   final_checks(env, {kPort});
 }
 
+// A SNAPSHOT offset at the deadline count puts the first deadline of every cycle in the cycle after
+// its boundary, before the job's gather can start, so every job is late at that deadline and
+// skipped, and every map is missed with no_job = 1
+TB_TEST(test_snapshot_at_deadline, "snapshot_at_deadline", 907) {
+  constexpr uint32_t kPeriod = 20000;
+  constexpr uint32_t kTolerance = 8;
+  constexpr int kPort = 0;
+  const uint64_t frames = scaled(6, args);
+  env.set_watchdog((frames + 12) * 2 * kPeriod + 8 * kNominalPeriod);
+  env.reset();
+  MapCounter counter(env);
+  env.framer(kPort).set_allow_truncation(true);
+  env.framer(kPort).set_allow_skips(true);
+  env.gnt(kPort).set_ready_prob(1.0);
+
+  // One port at 10G without allocs, N 1, maps sent whole at a low offset first
+  PortSetup setup;
+  setup.snapshot_offset = 1000;
+  env.setup_port(kPort, setup);
+  set_sync(env, kPort, kPeriod, kTolerance);
+  env.commit(kPort);
+  env.start_sync(kPort, 500, kPeriod);
+  env.run(4 * kPeriod);
+  rep().info("port %d: %llu maps whole at SNAPSHOT 1000", kPort, static_cast<unsigned long long>(counter[kPort].whole));
+
+  // Move the snapshot to the deadline count
+  const uint32_t deadline = kPeriod - kDeadlineLead;
+  env.write(port_reg(kPort, kPortSnapshot), deadline);
+  env.commit(kPort);
+  env.run(2 * kPeriod);
+  const MapCount before = counter[kPort];
+  const uint64_t skipped_before = env.framer(kPort).stats().skipped_cycles;
+  rep().info("port %d: SNAPSHOT %u, the deadline count, from cycle %llu", kPort, deadline,
+             static_cast<unsigned long long>(env.cycle()));
+  run_cycles(env, frames * kPeriod, "snapshot at the deadline count", {kPort});
+
+  // Every frame missed and marked as one without a job
+  const MapCount& after = counter[kPort];
+  const uint64_t markers = after.markers - before.markers;
+  const uint64_t no_job = after.no_job - before.no_job;
+  const uint64_t skipped = env.framer(kPort).stats().skipped_cycles - skipped_before;
+  rep().info("port %d: %llu maps whole, %llu markers, %llu with no_job, %llu skipped jobs", kPort,
+             static_cast<unsigned long long>(after.whole - before.whole), static_cast<unsigned long long>(markers),
+             static_cast<unsigned long long>(no_job), static_cast<unsigned long long>(skipped));
+  if (after.whole != before.whole) rep().error("port %d: a map sent whole with its deadline after its snapshot", kPort);
+  if (markers + 1 < frames) rep().error("port %d: %llu markers in %llu frames", kPort,
+                                        static_cast<unsigned long long>(markers),
+                                        static_cast<unsigned long long>(frames));
+  if (no_job != markers) {
+    rep().error("port %d: %llu of %llu markers with no_job = 1, every job is late at its first deadline", kPort,
+                static_cast<unsigned long long>(no_job), static_cast<unsigned long long>(markers));
+  }
+  final_checks(env, {kPort});
+}
+
 }  // namespace tb
