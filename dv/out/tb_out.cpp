@@ -698,6 +698,38 @@ int test_guard(bool hold_before_deadline) {
   return bench.finish();
 }
 
+// The largest nominal period with a source one cycle slower, so that each edge comes one cycle
+// after the own-timed start and realigns it. The period measured from edge to edge is one more
+// than the nominal period.
+int test_period_at_field_top() {
+  Bench bench("nominal period 131,071 with a source one cycle slower");
+  const int64_t nominal = (1 << 17) - 1;
+  const int64_t source = nominal + 1;
+  bench.reset();
+  bench.configure(uint32_t(nominal), 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, source, 4);
+  uint32_t shown = uint32_t(nominal);
+  bench.on_cycle = [&](Bench& b) {
+    const uint32_t period = b.top->sync_period_o;
+    if (period == shown) return;
+    std::printf("out-timing: %s: PERIOD %u from cycle %" PRId64 ", reference P %" PRId64 "\n", b.name.c_str(), period,
+                b.cycle, b.ref.period);
+    shown = period;
+  };
+  bench.run(first + 4 * source + 1000);
+
+  std::vector<int64_t> expected;
+  const int64_t edge0 = first + kPinToEdge;
+  expected.push_back(edge0);
+  expected.push_back(edge0 + nominal);
+  for (int i = 2; i <= 4; i++) expected.push_back(edge0 + i * source);
+  bench.expect_starts(expected, "own start, realign, then starts on the edges");
+  std::printf("out-timing: %s: %zu frame starts, PERIOD %u\n", bench.name.c_str(), bench.design_starts.size(),
+              unsigned(bench.top->sync_period_o));
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -708,6 +740,14 @@ int main(int argc, char** argv) {
     run++;
     if (errors) failed++;
   };
+
+  // Run the known failures alone when asked (make test-out-known)
+  for (int i = 1; i < argc; i++) {
+    if (std::string(argv[i]) != "+known") continue;
+    count(test_period_at_field_top());
+    std::printf("out-timing: known failures %s, %d of %d cases failed\n", failed ? "FAIL" : "PASS", failed, run);
+    return failed ? 1 : 0;
+  }
   count(test_late_edge());
   for (int64_t at : {3, 10, 5000, 11479, 11480, 11481, 15000}) count(test_early_edge(at, at <= 8));
   count(test_edges_in_deferral());

@@ -39,3 +39,10 @@ test-out: $(OUT_TB_DIR)/Vgd_out_emit $(OUT_TIMING_TB_DIR)/Vgd_out
 	$(OUT_TB_DIR)/Vgd_out_emit 2>&1 | tee $(OUT_TB_DIR)/run.log
 	@echo "out: running the gd_out frame timing bench"
 	$(OUT_TIMING_TB_DIR)/Vgd_out 2>&1 | tee $(OUT_TIMING_TB_DIR)/run.log
+
+# Known failures of the frame timing bench, which are not part of test-out
+.PHONY: test-out-known
+
+test-out-known: $(OUT_TIMING_TB_DIR)/Vgd_out
+	@echo "out: running the known failures of the gd_out frame timing bench"
+	$(OUT_TIMING_TB_DIR)/Vgd_out +known 2>&1 | tee $(OUT_TIMING_TB_DIR)/known.log

@@ -254,6 +254,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
 - By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO, ends a window placement at the next boundary (`a_boundary_idle`) or, with a commit at that boundary, stops the port (see *gd_alloc* in *Gerygone-DBA units*).
 - With a `SNAPSHOT` offset at or above one less than the deadline count, the first deadline of a cycle comes in the cycle after its boundary, before `gd_alloc` counts the job as waiting. The job is not judged late there and runs, its missed maps have `no_job = 0`, and `a_job_in_cycle` fires, so `snapshot_at_deadline` (top, in `TOP_TB_KNOWN_FAIL`) and `late-deadline-1` (`make test-alloc-known`) fail.
+- A measured period does not fit `PERIOD` [16:0] above 131,071 cycles and wraps. With a nominal period of 131,071 and edges one cycle slower, the late edge that realigns the own-timed frame sets `P` to 0, `a_start_spacing` fires and frames would start every cycle, so the frame timing case of `make test-out-known` fails. The wrap predates release 1.0.
 - A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
 
