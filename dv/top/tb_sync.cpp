@@ -38,6 +38,7 @@ void FrameTimer::reset() {
   snap_delayed_ = false;
   deadline_after_snap_ = false;
   snap_fired_ = false;
+  snap_late_ = false;
   deadline_fired_ = false;
   frame_ = 0;
   map_frame_ = 0;
@@ -172,6 +173,7 @@ void FrameTimer::tick(uint64_t cycle) {
     snap_delayed_ = true;
   } else if (!snap_fired_ && snap_now) {
     snap_fired_ = true;
+    snap_late_ = offset >= deadline_count();
     event.snapshot = true;
     event.boundary = frames_left_ == 0;
     map_frame_ = static_cast<uint16_t>(frame_ + 1);
@@ -194,8 +196,9 @@ void FrameTimer::tick(uint64_t cycle) {
     event.deadline = true;
     event.deadline_frame = frame_;
   }
-  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot
-  const bool late_offset = offset >= deadline_count();
+  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot.
+  // Judge the offset that the frame's snapshot used, as a commit at that boundary can change it.
+  const bool late_offset = snap_fired_ ? snap_late_ : offset >= deadline_count();
   const bool deadline_now = late_offset ? deadline_after_snap_ : count_ == deadline_count();
   deadline_after_snap_ = late_offset && event.snapshot;
   if (!deadline_fired_ && deadline_now && !event.deadline) {

@@ -159,6 +159,7 @@ class FrameTimer {
   bool snap_delayed_ = false;
   bool deadline_after_snap_ = false;
   bool snap_fired_ = false;
+  bool snap_late_ = false;
   bool deadline_fired_ = false;
   uint16_t frame_ = 0;
   uint16_t map_frame_ = 0;

@@ -466,7 +466,10 @@ TB_TEST(test_snapshot_at_deadline, "snapshot_at_deadline", 907) {
   env.commit(kPort);
   env.start_sync(kPort, 500, kPeriod);
   env.run(4 * kPeriod);
-  rep().info("port %d: %llu maps whole at SNAPSHOT 1000", kPort, static_cast<unsigned long long>(counter[kPort].whole));
+  rep().info("port %d: %llu maps whole at SNAPSHOT 1000, MIN_MARGIN %u, harness slack %llu", kPort,
+             static_cast<unsigned long long>(counter[kPort].whole),
+             env.read(port_reg(kPort, kPortMinMargin)) & 0x1FFFF,
+             static_cast<unsigned long long>(env.framer(kPort).window_slack()));
 
   // Move the snapshot to the deadline count
   const uint32_t deadline = kPeriod - kDeadlineLead;
