@@ -228,6 +228,8 @@ struct Bench {
   int64_t map_delay = 130;
   int map_grants = 2;
   bool ready = true;
+  // First frame start from which check_common holds the frames to the spacing of the last period
+  int64_t spacing_from = 0;
 
   // Hooks of a test, called in every cycle and at every reference frame start and snapshot
   std::function<void(Bench&)> on_cycle;
@@ -394,6 +396,7 @@ struct Bench {
     if (design_relocks != ref.relocks) error("re-locks " + std::to_string(design_relocks) + ", expected " + std::to_string(ref.relocks));
     if (design_missings != ref.missings) error("missing edges " + std::to_string(design_missings) + ", expected " + std::to_string(ref.missings));
     for (size_t i = 1; i < ref.starts.size(); i++) {
+      if (ref.starts[i - 1] < spacing_from) continue;
       if (ref.starts[i] - ref.starts[i - 1] < ref.spacing() && ref.period == ref.nominal) {
         error("reference frames " + std::to_string(ref.starts[i] - ref.starts[i - 1]) + " cycles apart");
       }
@@ -698,6 +701,30 @@ int test_guard(bool hold_before_deadline) {
   return bench.finish();
 }
 
+// A SYNC write that raises the period while a deferred start is pending moves the start to the
+// spacing of the new period
+int test_period_write_in_deferral(int64_t new_period) {
+  Bench bench("period write to " + std::to_string(new_period) + " in a deferral");
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 500);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t write = frame_edge + 7000;
+  bench.toggle_at(frame_edge + 3000 - kPinToEdge);
+  bench.on_cycle = [&](Bench& b) {
+    if (b.cycle == write) b.write_period(uint32_t(new_period));
+  };
+  bench.run(write + 3 * new_period);
+
+  // Expect the deferred start at the spacing of the new period
+  const int64_t smin = new_period - kDeadlineCount + 1;
+  bench.expect_starts({frame_edge, frame_edge + smin}, "deferred start at the new spacing");
+  bench.spacing_from = write;
+  return bench.finish();
+}
+
 // The largest nominal period with a source one cycle slower, so that each edge comes one cycle
 // after the own-timed start and realigns it. The period measured from edge to edge is one more
 // than the nominal period.
@@ -757,6 +784,7 @@ int main(int argc, char** argv) {
   count(test_period_write(true));
   count(test_period_write(false));
   count(test_snapshot_after_spacing());
+  count(test_period_write_in_deferral(30000));
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }
