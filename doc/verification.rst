@@ -584,8 +584,11 @@ follows every posted job and expects ``job_late_o`` exactly at a boundary that f
 port's job waiting, in every test, and the job of that boundary must match the model
 with its own settings. The ``late-deadline`` tests hold a job and judge it at a deadline
 2 or 3 cycles after its boundary, where its gather cannot have started, and expect
-``job_late_o`` there. ``late-deadline-1`` does the same with the deadline in the cycle
-after the boundary, as a ``SNAPSHOT`` offset at or above the deadline count gives. It fails
+``job_late_o`` there. ``late-deadline-two`` (four-port build) queues jobs of ports 1, 0
+and 3 behind a held job of port 2, judges ports 0 and 1 late in one cycle and posts them
+again together, and the bench holds every gather start to the order of the posts.
+``late-deadline-1`` judges a held job at a deadline in the cycle after its boundary, as a
+``SNAPSHOT`` offset at or above the deadline count gives. It fails
 on the design, so it runs only in ``make test-alloc-known`` on the two-port build.
 
 The fairness tests run 64 jobs and compare the grants with double-precision weighted

@@ -425,6 +425,57 @@ class Bench {
     return ran && errors_ == errors_before;
   }
 
+  // Queue jobs of ports 1, 0 and 3 behind a held job of port 2, judge ports 0 and 1 late at one
+  // deadline cycle, then post new jobs of ports 0 and 1 in one cycle. The jobs must start in
+  // the order of their posts, with the same-cycle posts lower port first.
+  bool run_two_late(std::vector<Job> jobs) {
+    const int errors_before = errors_;
+    const uint64_t never = ~0ull;
+    for (int q = 0; q < kPorts; q++) ports_[q].late_seen = 0;
+    fire(2, std::make_unique<Job>(std::move(jobs[0])));
+    ports_[2].ready_at = never;
+    for (int i = 0; i < 20; i++) step(ignore_sink());
+    const int order[] = {1, 0, 3};
+    for (int i = 0; i < 3; i++) {
+      fire(order[i], std::make_unique<Job>(std::move(jobs[1 + i])));
+      for (int c = 0; c < 5; c++) step(ignore_sink());
+    }
+    for (int i = 0; i < 100; i++) step(ignore_sink());
+
+    printf("  deadline of ports 0 and 1 in one cycle, at cycle %llu\n", (unsigned long long)cycle_);
+    for (int p : {0, 1}) {
+      if (ports_[p].job->expect.summary.overcommit) ports_[p].overcommit_expected--;
+    }
+    late_check_ = 3;
+    step(ignore_sink());
+    late_check_ = 0;
+    for (int p : {0, 1}) {
+      if (ports_[p].late_seen != 1) error("port " + std::to_string(p) + " job not skipped at the deadline");
+      for (auto it = start_queue_.begin(); it != start_queue_.end(); ++it) {
+        if (*it == p) {
+          start_queue_.erase(it);
+          break;
+        }
+      }
+    }
+
+    // Post ports 0 and 1 again in one cycle, then release port 2
+    for (int i = 0; i < 20; i++) step(ignore_sink());
+    fire(0, std::make_unique<Job>(std::move(jobs[4])));
+    fire(1, std::make_unique<Job>(std::move(jobs[5])));
+    for (int i = 0; i < 20; i++) step(ignore_sink());
+    ports_[2].ready_at = cycle_;
+    const bool ran = run(timing_, [](int, Job&) { return false; }, ignore_sink(), 400000);
+    for (int p = 0; p < kPorts; p++) {
+      const int expected = p < 2 ? 1 : 0;
+      if (ports_[p].late_seen != expected) {
+        error("port " + std::to_string(p) + " saw " + std::to_string(ports_[p].late_seen) + " late pulses, expected " +
+              std::to_string(expected));
+      }
+    }
+    return ran && errors_ == errors_before;
+  }
+
  private:
   static JobSink ignore_sink() {
     return [](const Job&) {};
@@ -1183,6 +1234,20 @@ int main(int argc, char** argv) {
     const int errors_before = bench.errors();
     bool ok = bench.run_deadline_late(0, after, std::move(first_job), std::move(second_job));
     report(name, ok && bench.errors() == errors_before);
+  }
+
+  // Two ports late in one cycle among four queued jobs
+  if (kPorts >= 4 && want("late-deadline-two")) {
+    printf("test late-deadline-two: two queued jobs late at one deadline cycle, then posted together\n");
+    std::vector<Job> jobs(6);
+    for (int i = 0; i < 6; i++) {
+      Scenario scen = scenario_random(800 + uint64_t(i), 30 + 10 * i, true, false);
+      offer(scen, uint32_t(i), jobs[i]);
+      jobs[i].id = i;
+    }
+    const int errors_before = bench.errors();
+    bool ok = bench.run_two_late(std::move(jobs));
+    report("late-deadline-two", ok && bench.errors() == errors_before);
   }
 
   // A deadline in the cycle after the boundary, which a snapshot offset at or above the deadline
