@@ -687,7 +687,8 @@ start, with the map sent whole when its last beat had entered and missed when it
 A snapshot offset of 12,000, above the spacing, must give a frame that a re-lock ends at
 the spacing no snapshot, so the map of the frame after it has neither beats nor a marker.
 A ``SYNC`` write that raises the period from 20,000 to 30,000 while a deferred start is
-pending must move that start to the spacing of the new period.
+pending must move that start to the spacing of the new period, and at a period of 8,000,
+where the spacing is 1, an early edge must start its frame at once.
 ``make test-out-known`` runs the known failure of this bench, a nominal period of 131,071
 with edges one cycle slower, whose late edge must realign the own-timed frame and measure
 a period of 131,072.

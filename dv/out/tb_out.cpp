@@ -725,6 +725,25 @@ int test_period_write_in_deferral(int64_t new_period) {
   return bench.finish();
 }
 
+// At a period of 8,520 or less the spacing is 1, so an early edge starts its frame at once
+int test_short_period_relock() {
+  Bench bench("early edge at a period of 8,000");
+  const int64_t period = 8000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + 3000 - kPinToEdge;
+  for (int i = 0; i < 3; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 4 * period);
+
+  const int64_t edge = early + kPinToEdge;
+  bench.expect_starts({frame_edge, edge, edge + period, edge + 2 * period}, "re-lock start at the edge");
+  if (bench.design_relocks != 1) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected 1");
+  return bench.finish();
+}
+
 // The largest nominal period with a source one cycle slower, so that each edge comes one cycle
 // after the own-timed start and realigns it. The period measured from edge to edge is one more
 // than the nominal period.
@@ -785,6 +804,7 @@ int main(int argc, char** argv) {
   count(test_period_write(false));
   count(test_snapshot_after_spacing());
   count(test_period_write_in_deferral(30000));
+  count(test_short_period_relock());
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }
