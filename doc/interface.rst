@@ -258,7 +258,7 @@ Edge or count                       What happens
 First edge while unlocked           The port locks, and frame 0 (or the loaded number) starts.
 Edge with ``P - T <= c <= P``       A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started or realigned the previous frame.
 ``c`` reaches ``P`` with no edge    A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
-Edge within ``T`` after such start  The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge when that edge started or realigned the frame before.
+Edge within ``T`` after such start  The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge, at most 131,071, when that edge started or realigned the frame before.
 No edge within ``T`` after it       The edge is missing. ``STATUS.sync_missing`` is set and counted.
 Edge with ``T <= c < P - T``        The port re-locks. ``STATUS.sync_relock`` is set and counted in the cycle of the edge, and ``P`` is not changed. A new frame starts at the edge when ``c >= Smin``, and otherwise in the cycle in which ``c`` reaches ``Smin``.
 Edge before such a deferred start   The port re-locks again. Nothing else changes.

@@ -249,8 +249,8 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests,
-``spill_wakes_full`` and ``snapshot_at_deadline``), and in the README's known issues. ``make test`` runs it and reports it
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests
+and ``spill_wakes_full``), and in the README's known issues. ``make test`` runs it and reports it
 as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -388,7 +388,7 @@ Test                        What it covers
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
-``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. It is listed in ``TOP_TB_KNOWN_FAIL``, because the RTL stops it with ``a_job_in_cycle`` of ``gd_alloc`` at the first boundary at the deadline count.
+``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.
@@ -630,7 +630,12 @@ another port (the second only on the builds with two or more ports), with and wi
 commit that changes the cycle length, profiles and regions at that boundary. The bench
 follows every posted job and expects ``job_late_o`` exactly at a boundary that finds its
 port's job waiting, in every test, and the job of that boundary must match the model
-with its own settings.
+with its own settings. The ``late-deadline`` tests hold a job and judge it at a deadline
+1, 2 or 3 cycles after its boundary, where its gather cannot have started, and expect
+``job_late_o`` there. One cycle after the boundary is the cycle of the post, which a
+``SNAPSHOT`` offset at or above the deadline count gives. ``late-deadline-two`` (four-port build) queues jobs of ports 1, 0
+and 3 behind a held job of port 2, judges ports 0 and 1 late in one cycle and posts them
+again together, and the bench holds every gather start to the order of the posts.
 
 The fairness tests run 64 jobs and compare the grants with double-precision weighted
 max-min water-filling of the same capacity and wants. In the DR-9, DR-10, small-share
@@ -727,6 +732,11 @@ early. A ``SYNC`` write below the count must fire the open deadline with the nex
 start, with the map sent whole when its last beat had entered and missed when it had not.
 A snapshot offset of 12,000, above the spacing, must give a frame that a re-lock ends at
 the spacing no snapshot, so the map of the frame after it has neither beats nor a marker.
+A ``SYNC`` write that raises the period from 20,000 to 30,000 while a deferred start is
+pending must move that start to the spacing of the new period, and at a period of 8,000,
+where the spacing is 1, an early edge must start its frame at once. A nominal period of
+131,071 with edges one cycle slower must start every frame on the port's own timing, one
+cycle before its edge, which realigns it, while ``P`` stays at 131,071.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every

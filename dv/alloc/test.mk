@@ -81,3 +81,4 @@ alloc-run: $(ALLOC_RUN_RESULTS)
 
 test-alloc: $(addprefix test-alloc-,$(ALLOC_TB_BUILDS))
 	@echo "alloc: every bench passed"
+

@@ -25,6 +25,7 @@ constexpr uint64_t kDescTruncated = 0xE;
 constexpr int64_t kDeadlineCount = 8520;
 constexpr int64_t kRequiredLead = 8500;
 constexpr int64_t kPinToEdge = 3;
+constexpr int64_t kMaxPeriod = (1 << 17) - 1;
 constexpr uint32_t kNominal = 53125;
 
 // Bit positions of the package structs
@@ -124,7 +125,7 @@ struct RefTimer {
       const int64_t ontime = std::max<int64_t>(period - tolerance, 0);
       if (edge && waiting && at <= tolerance) {
         // Realign the own-timed frame on its late edge
-        if (before_edge) period = cycle - last_edge;
+        if (before_edge) period = std::min<int64_t>(cycle - last_edge, kMaxPeriod);
         waiting = false;
         edge_frame = true;
         last_edge = cycle;
@@ -228,6 +229,8 @@ struct Bench {
   int64_t map_delay = 130;
   int map_grants = 2;
   bool ready = true;
+  // First frame start from which check_common holds the frames to the spacing of the last period
+  int64_t spacing_from = 0;
 
   // Hooks of a test, called in every cycle and at every reference frame start and snapshot
   std::function<void(Bench&)> on_cycle;
@@ -394,6 +397,7 @@ struct Bench {
     if (design_relocks != ref.relocks) error("re-locks " + std::to_string(design_relocks) + ", expected " + std::to_string(ref.relocks));
     if (design_missings != ref.missings) error("missing edges " + std::to_string(design_missings) + ", expected " + std::to_string(ref.missings));
     for (size_t i = 1; i < ref.starts.size(); i++) {
+      if (ref.starts[i - 1] < spacing_from) continue;
       if (ref.starts[i] - ref.starts[i - 1] < ref.spacing() && ref.period == ref.nominal) {
         error("reference frames " + std::to_string(ref.starts[i] - ref.starts[i - 1]) + " cycles apart");
       }
@@ -698,6 +702,82 @@ int test_guard(bool hold_before_deadline) {
   return bench.finish();
 }
 
+// A SYNC write that raises the period while a deferred start is pending moves the start to the
+// spacing of the new period
+int test_period_write_in_deferral(int64_t new_period) {
+  Bench bench("period write to " + std::to_string(new_period) + " in a deferral");
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 500);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t write = frame_edge + 7000;
+  bench.toggle_at(frame_edge + 3000 - kPinToEdge);
+  bench.on_cycle = [&](Bench& b) {
+    if (b.cycle == write) b.write_period(uint32_t(new_period));
+  };
+  bench.run(write + 3 * new_period);
+
+  // Expect the deferred start at the spacing of the new period
+  const int64_t smin = new_period - kDeadlineCount + 1;
+  bench.expect_starts({frame_edge, frame_edge + smin}, "deferred start at the new spacing");
+  bench.spacing_from = write;
+  return bench.finish();
+}
+
+// At a period of 8,520 or less the spacing is 1, so an early edge starts its frame at once
+int test_short_period_relock() {
+  Bench bench("early edge at a period of 8,000");
+  const int64_t period = 8000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + 3000 - kPinToEdge;
+  for (int i = 0; i < 3; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 4 * period);
+
+  const int64_t edge = early + kPinToEdge;
+  bench.expect_starts({frame_edge, edge, edge + period, edge + 2 * period}, "re-lock start at the edge");
+  if (bench.design_relocks != 1) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected 1");
+  return bench.finish();
+}
+
+// The largest nominal period with a source one cycle slower, so that each edge comes one cycle
+// after the own-timed start and realigns it. The period measured from edge to edge is one more
+// than PERIOD can hold, so P stays at the top and every frame starts on the port's own timing.
+int test_period_at_field_top() {
+  Bench bench("nominal period 131,071 with a source one cycle slower");
+  const int64_t nominal = (1 << 17) - 1;
+  const int64_t source = nominal + 1;
+  bench.reset();
+  bench.configure(uint32_t(nominal), 8, 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, source, 4);
+  uint32_t shown = uint32_t(nominal);
+  bench.on_cycle = [&](Bench& b) {
+    const uint32_t period = b.top->sync_period_o;
+    if (period == shown) return;
+    std::printf("out-timing: %s: PERIOD %u from cycle %" PRId64 ", reference P %" PRId64 "\n", b.name.c_str(), period,
+                b.cycle, b.ref.period);
+    shown = period;
+  };
+  bench.run(first + 4 * source + 1000);
+
+  std::vector<int64_t> expected;
+  const int64_t edge0 = first + kPinToEdge;
+  expected.push_back(edge0);
+  expected.push_back(edge0 + nominal);
+  for (int i = 1; i <= 3; i++) expected.push_back(edge0 + i * source + nominal);
+  bench.expect_starts(expected, "own starts, each realigned by its edge");
+  if (bench.top->sync_period_o != uint32_t(nominal)) bench.error("PERIOD " + std::to_string(bench.top->sync_period_o) + ", expected " + std::to_string(nominal));
+  std::printf("out-timing: %s: %zu frame starts, PERIOD %u\n", bench.name.c_str(), bench.design_starts.size(),
+              unsigned(bench.top->sync_period_o));
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -708,6 +788,7 @@ int main(int argc, char** argv) {
     run++;
     if (errors) failed++;
   };
+
   count(test_late_edge());
   for (int64_t at : {3, 10, 5000, 11479, 11480, 11481, 15000}) count(test_early_edge(at, at <= 8));
   count(test_edges_in_deferral());
@@ -717,6 +798,9 @@ int main(int argc, char** argv) {
   count(test_period_write(true));
   count(test_period_write(false));
   count(test_snapshot_after_spacing());
+  count(test_period_write_in_deferral(30000));
+  count(test_short_period_relock());
+  count(test_period_at_field_top());
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }

@@ -39,3 +39,4 @@ test-out: $(OUT_TB_DIR)/Vgd_out_emit $(OUT_TIMING_TB_DIR)/Vgd_out
 	$(OUT_TB_DIR)/Vgd_out_emit 2>&1 | tee $(OUT_TB_DIR)/run.log
 	@echo "out: running the gd_out frame timing bench"
 	$(OUT_TIMING_TB_DIR)/Vgd_out 2>&1 | tee $(OUT_TIMING_TB_DIR)/run.log
+

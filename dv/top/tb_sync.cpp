@@ -2,9 +2,18 @@
 
 #include "tb_sync.h"
 
+#include <algorithm>
+
 #include "tb_report.h"
 
 namespace tb {
+
+namespace {
+
+// Largest measured period, the top of PERIOD [16:0]
+constexpr uint64_t kMaxPeriod = (uint64_t{1} << 17) - 1;
+
+}  // namespace
 
 void SyncDriver::drive(Vgd_top& dut, uint64_t cycle) {
   if (running_ && cycle >= next_drive()) {
@@ -38,6 +47,7 @@ void FrameTimer::reset() {
   snap_delayed_ = false;
   deadline_after_snap_ = false;
   snap_fired_ = false;
+  snap_late_ = false;
   deadline_fired_ = false;
   frame_ = 0;
   map_frame_ = 0;
@@ -124,7 +134,7 @@ void FrameTimer::tick(uint64_t cycle) {
     } else if (edge_now) {
       deferred_ = false;
       if (own_wait_) {
-        if (previous_by_edge_) period_ = static_cast<uint32_t>(cycle - last_edge_);
+        if (previous_by_edge_) period_ = static_cast<uint32_t>(std::min<uint64_t>(cycle - last_edge_, kMaxPeriod));
         count_ = 0;
         own_wait_ = false;
         started_by_edge_ = true;
@@ -172,6 +182,7 @@ void FrameTimer::tick(uint64_t cycle) {
     snap_delayed_ = true;
   } else if (!snap_fired_ && snap_now) {
     snap_fired_ = true;
+    snap_late_ = offset >= deadline_count();
     event.snapshot = true;
     event.boundary = frames_left_ == 0;
     map_frame_ = static_cast<uint16_t>(frame_ + 1);
@@ -194,8 +205,9 @@ void FrameTimer::tick(uint64_t cycle) {
     event.deadline = true;
     event.deadline_frame = frame_;
   }
-  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot
-  const bool late_offset = offset >= deadline_count();
+  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot.
+  // Judge the offset that the frame's snapshot used, as a commit at that boundary can change it.
+  const bool late_offset = snap_fired_ ? snap_late_ : offset >= deadline_count();
   const bool deadline_now = late_offset ? deadline_after_snap_ : count_ == deadline_count();
   deadline_after_snap_ = late_offset && event.snapshot;
   if (!deadline_fired_ && deadline_now && !event.deadline) {

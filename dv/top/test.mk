@@ -47,6 +47,7 @@ TOP_TB_CI += calendar_bit_order renumber_late_records
 TOP_TB_CI += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 reset_frame_reads
 TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
+TOP_TB_CI += snapshot_at_deadline_idle
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -84,11 +85,12 @@ TOP_TB_TWO += calendar_bit_order renumber_late_records
 TOP_TB_TWO += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 reset_frame_reads
 TOP_TB_TWO += spill_wakes spill_wakes_full
 TOP_TB_TWO += snapshot_at_deadline snapshot_near_deadline
+TOP_TB_TWO += snapshot_at_deadline_idle
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
-TOP_TB_KNOWN_FAIL := reset_frame_reads report_ahead_reads sweep_writes_poll8 spill_wakes_full snapshot_at_deadline
+TOP_TB_KNOWN_FAIL := reset_frame_reads report_ahead_reads sweep_writes_poll8 spill_wakes_full
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

@@ -44,6 +44,8 @@ module gd_out_timing
   period_t      count_next;
   period_t      period_q;
   period_t      period_d;
+  period_t      period_sum;
+  logic         period_carry;
   period_t      nominal_q;
   period_t      ontime_q;
   period_t      ontime_d;
@@ -220,8 +222,10 @@ module gd_out_timing
     end else if (measure) begin
       period_d = count_next;
     end else if (measure_late) begin
-      // A late edge measures the own-timed frame plus its overrun, so a slow source is followed
-      period_d = period_q + count_next;
+      // A late edge measures the own-timed frame plus its overrun, so a slow source is followed.
+      // Saturate at the largest period, which PERIOD can show
+      {period_carry, period_sum} = {1'b0, period_q} + {1'b0, count_next};
+      period_d = period_carry ? '1 : period_sum;
     end
   end
 
