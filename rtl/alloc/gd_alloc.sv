@@ -800,8 +800,13 @@ module gd_alloc
     `GD_ASSERT(a_post_after_end, post[p] |-> !job_waiting_q[p], clk_i, rst_ni)
     `GD_ASSERT(a_late_once,
                port_late[p] |-> $onehot(
-                   {post[p], job_queued[p], (port_q == port_t'(p)) && ((state_q == StWait) ||
-                                            ((state_q == StGather) && start_q))}),
+                 {
+                   post[p],
+                   job_queued[p],
+                   (port_q == port_t'(p)) && ((state_q == StWait) ||
+                                            ((state_q == StGather) && start_q))
+                 }
+               ),
                clk_i, rst_ni)
     `GD_COVER(c_job_late, port_late[p], clk_i, rst_ni)
     `GD_ASSERT_KNOWN(a_boundary_known, frame_evt_i[p].boundary, clk_i, rst_ni)

@@ -215,6 +215,8 @@ module gd_out_timing
   end
 
   // Follow the nominal period until lock and after every change of it
+  assign {period_carry, period_sum} = {1'b0, period_q} + {1'b0, count_next};
+
   always_comb begin
     period_d = period_q;
     if (!locked_q || (nominal_period_i != nominal_q)) begin
@@ -224,7 +226,6 @@ module gd_out_timing
     end else if (measure_late) begin
       // A late edge measures the own-timed frame plus its overrun, so a slow source is followed.
       // Saturate at the largest period, which PERIOD can show
-      {period_carry, period_sum} = {1'b0, period_q} + {1'b0, count_next};
       period_d = period_carry ? '1 : period_sum;
     end
   end
