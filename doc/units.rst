@@ -395,8 +395,9 @@ cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``. A deadli
 cycle of the post also makes the job late. With a ``SNAPSHOT`` offset at or above one less
 than the deadline count, the first deadline of a cycle fires in the cycle after the
 boundary snapshot, which is that cycle, and the job is then never queued.
-``job_wait_o[p]`` is high from the post of a job until its gather starts, and from a
-skip at a deadline until the next boundary, so that ``gd_out`` marks every frame of
+``job_wait_o[p]`` is high from the cycle after the post of a job until its gather starts,
+in the cycle of a post that is late at once, and from a skip at a deadline until the next
+boundary, so that ``gd_out`` marks every frame of
 the skipped cycle.
 
 The job queue keeps a valid bit per port and an age matrix, so a port has at most one

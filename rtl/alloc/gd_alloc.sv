@@ -275,7 +275,7 @@ module gd_alloc
 
   assign head_late  = |(port_late & head_select);
   assign held_late  = |(port_late & port_select);
-  assign job_wait_o = job_waiting_q | late_cycle_q;
+  assign job_wait_o = job_waiting_q | late_cycle_q | (post & late_check);
 
   // Port settings of the job
   for (genvar r = 0; r < NumProfiles; r++) begin : g_profile
