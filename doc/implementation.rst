@@ -116,9 +116,9 @@ The slacks are with ideal clocks and no wire load. The ``asynchronous`` group ho
 recovery checks of the reset, which is one unbuffered net until the layout flow buffers
 it, so it fails by far before placement. Read the data paths from the ``clk_i`` group.
 
-On an 8-core machine with 23 GB, ``make synth`` took 35.6 minutes (33.5 of them in
-synthesis) and at most 4.1 GB. ``make synth-pnr`` took at most 1.0 GB, and 6.2 and
-11.1 minutes in two runs on the final RTL.
+On an 8-core machine with 23 GB and unit layouts running beside it, ``make synth`` took
+37.7 minutes and at most 5.3 GB with ``NUM_CORES=2``, and ``make synth-pnr`` 5.8 minutes
+and at most 1.4 GB with ``NUM_CORES=1``.
 
 Layout
 ------
@@ -126,9 +126,9 @@ Layout
 ``make pnr UNIT=<unit>`` lays out one unit of the layout build, through the flow's
 ``finish`` step. The unit is one of ``gd_cfg``, ``gd_alloc`` (the default), ``gd_hint``,
 ``gd_est``, ``gd_cal``, ``gd_pwr``, ``gd_qwin``, ``gd_burst``, ``gd_rpt``, ``gd_out`` and
-``gd_pwr_wake``. The layout build has 240,267 cells after ``make synth-pnr``, far more
+``gd_pwr_wake``. The layout build has 240,038 cells after ``make synth-pnr``, far more
 than one run of the stock flow holds in the 23 GB of an 8-core machine. The routers of
-``gd_alloc`` and ``gd_est`` alone, 62,610 and 60,782 cells after layout, peaked at
+``gd_alloc`` and ``gd_est`` alone, about 62,000 cells each after layout, peaked at
 20.2 GB and 21.9 GB. The block is therefore laid out unit by unit.
 
 Each unit is laid out with the parameters it has in the layout build, and a per-port unit

@@ -8,12 +8,14 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 This is release 1.0 with its first set of fixes: a frame spacing and a deadline guard
 that keep every map 8,500 cycles ahead of its frame when the sync edges glitch, the skip
 of a job that is late, the calendar bit rule of the ONU table and the hold of records
-after a renumbering. On this RTL `.ci/run` passes. Synthesis, the gate-level runs, the
-acceptance runs and the layouts were made on release 1.0 and have not been repeated.
-On release 1.0, 19 of the 20 acceptance runs passed (`fairness_b` misses its fairness
-bound on one alloc by about 0.0001 words), and ten of the eleven layout units met timing
-and routing (`gd_burst` missed setup by 27.0 ps). *What was run* below says which run
-was made on which RTL.
+after a renumbering. On this RTL `.ci/run` passes, and the new layouts of `gd_cfg`,
+`gd_est` and `gd_out` meet timing and routing. `gd_alloc` and `gd_burst` have no layout
+of this RTL (a new `gd_alloc` layout stopped in global routing with congestion), so the
+layout table keeps their release 1.0 rows, where `gd_burst` misses setup by 27.0 ps.
+Synthesis and the gate-level runs were repeated on the RTL before its last two fixes, and
+the acceptance runs were not repeated. On release 1.0, 19 of the 20 acceptance runs passed
+(`fairness_b` misses its fairness bound on one alloc by about 0.0001 words). *What was
+run* below says which run was made on which RTL.
 
 ```
  AXI4-Lite --> gd_cfg (registers, shadow tables, commit check, interrupts) ---------+
@@ -100,32 +102,32 @@ The checks run side by side, so their times overlap.
 
 ## What was run
 
-The RTL of this version differs from release 1.0 in `gd_out` (frame spacing and deadline
-guard), `gd_alloc`, `gd_est` and `gd_burst` (skip of a late job, record hold after a
-renumbering), `gd_cfg` (calendar bit rule, with a new count RAM) and `gd_top`. On it,
-`.ci/run` (every check of CI) was run. The five table access tests of `make test`
-(`renumber_reads`, `reset_frame_reads`, `report_ahead_reads`, `sweep_writes` and
-`sweep_writes_poll8`) came after that run and were run each on its own on the two-port
-harness. Every other run below was made on release 1.0 or earlier RTL, so the synthesis
-and layout tables and the acceptance figures are of that RTL, and the units above need new
-layouts.
+The RTL of this version differs from release 1.0 in `gd_out` (frame spacing, deadline
+guard and the saturation of a measured period), `gd_alloc`, `gd_est` and `gd_burst` (skip
+of a late job, record hold after a renumbering), `gd_cfg` (calendar bit rule, with a new
+count RAM) and `gd_top`. Its last two fixes judge a job late at a deadline in the cycle of
+its post (`gd_alloc`) and saturate the measured period at 131,071 cycles (`gd_out`).
 
-The final RTL of release 1.0 is the RTL after the fixes of the fourth review of the RTL
-(see *Design review*) and the address alignment fix of `gd_cfg`, which makes a register
-address whose bits 1:0 are not 0 unmapped.
-
-- On the final RTL: `.ci/run` (every check of CI), `make synth`, `make synth-pnr`,
-  `make gl`, `make gl-top` with `main_full` and `main_small`, the four `accept-ci` runs
-  of `make accept`, and the layouts of `gd_cfg`, `gd_est`, `gd_cal` and `gd_burst`.
-- On RTL that differs from the final RTL only in that fix: the 16 other runs of
-  `make accept`. `make formal` proves (`aligned-full`, `aligned-pnr`) that the fix leaves
-  every word-aligned access unchanged, and the acceptance tests use word addresses only.
-- On earlier RTL that the later fixes did not change in the unit laid out: the layouts of
-  `gd_alloc`, `gd_hint`, `gd_out`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake.
-  Each layout row is the `make pnr-report` output of that unit's own layout, and no
+- On the RTL of this version: `.ci/run` (every check of CI) and the layouts of `gd_cfg`,
+  `gd_est` and `gd_out`.
+- On the RTL before its last two fixes, which is the same in every other unit: `make
+  synth`, `make synth-pnr`, `make gl`, `make gl-top` with `main_full` and `main_small`,
+  and a layout of `gd_alloc` that stopped in global routing (see *Known issues*).
+- On release 1.0 or earlier RTL: the 20 runs of `make accept`, and the layouts of
+  `gd_alloc` and `gd_burst` in the layout table, both units changed since. The layouts of
+  `gd_cal`, `gd_hint`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were made on
+  release 1.0 or earlier RTL that is the same in those units as this RTL.
+- Each layout row is the `make pnr-report` output of that unit's own layout, and no
   `make pnr-report` over all eleven units in one go was run.
 - Not run: a layout of the whole block, and timing of the paths between units after
   placement.
+
+The final RTL of release 1.0, on which the acceptance runs were made, is the RTL after the
+fixes of the fourth review of the RTL (see *Design review*) and the address alignment fix
+of `gd_cfg`, which makes a register address whose bits 1:0 are not 0 unmapped. Four of the
+20 acceptance runs (`accept-ci`) ran on it, and the 16 others on RTL that differs from it
+only in that fix. `make formal` proves (`aligned-full`, `aligned-pnr`) that the fix leaves
+every word-aligned access unchanged, and the acceptance tests use word addresses only.
 
 ## Measured results
 
@@ -134,7 +136,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 100 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 110 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded, 200 frames | at least 8,500 cycles | 24,059 cycles smallest over 800 maps | `make accept` (`overload_long`) |
 | Enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | allocator 1.02%, burst builders 0.34% to 0.35% | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
@@ -156,13 +158,13 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
 | Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.0% of lines and 98.3% of branches, every unit at least 97.8% and 96.1%, 41 of 41 cover points | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 44 rows: 36 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
+| Mutants of the ten units | each killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
 The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
 `spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures
 were measured on release 1.0, and the tests of `make test` check their targets on this
-RTL. On the netlist of the layout build of release 1.0, `make gl` found all 11 control outputs known in each of 1,508
-cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
+RTL. On the netlist of the layout build of the RTL before its last two fixes, `make gl`
+found all 11 control outputs known in each of 1,508 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
 
@@ -170,32 +172,31 @@ cycles from the second cycle of reset and read `ID` and `STATUS` as specified, a
 
 Both builds are synthesized for ASAP7 with the register-file and RAM macros, at a
 2,353 ps clock, with each unit kept as a module of its own. The figures are before
-placement, on the final RTL, with each port's units summed in the full-size build.
+placement, on the RTL before its last two fixes (see *What was run*), with each port's
+units summed in the full-size build.
 
 | Unit | Full-size cells | Flip-flops | Macros | Layout build cells | Flip-flops | Macros |
 |---|---|---|---|---|---|---|
-| `gd_cfg` | 108,548 | 16,203 | 32 | 24,286 | 3,775 | 7 |
-| `gd_alloc` | 56,751 | 9,124 | 23 | 51,905 | 8,841 | 11 |
-| `gd_hint` | 13,472 | 273 | 0 | 9,456 | 270 | 0 |
-| wake intake | 377 | 43 | 0 | 208 | 40 | 0 |
-| `gd_est` | 339,171 | 39,804 | 104 | 52,673 | 7,875 | 22 |
-| `gd_cal` | 117,388 | 18,644 | 44 | 29,576 | 4,661 | 11 |
-| `gd_pwr` | 173,912 | 26,136 | 16 | 14,603 | 2,090 | 2 |
-| `gd_qwin` | 51,098 | 5,160 | 8 | 12,088 | 1,267 | 1 |
-| `gd_burst` | 189,025 | 32,512 | 84 | 40,003 | 7,216 | 16 |
-| `gd_rpt` | 4,581 | 640 | 4 | 1,142 | 160 | 1 |
-| `gd_out` | 16,714 | 2,400 | 0 | 4,251 | 600 | 0 |
-| top-level glue | 290 | 2 | 0 | 76 | 2 | 0 |
-| total | 1,071,327 | 150,941 | 315 | 240,267 | 36,797 | 71 |
+| `gd_cfg` | 109,510 | 16,307 | 36 | 24,530 | 3,810 | 8 |
+| `gd_alloc` | 56,542 | 9,102 | 23 | 51,742 | 8,842 | 11 |
+| `gd_hint` | 13,488 | 273 | 0 | 9,456 | 270 | 0 |
+| wake intake | 386 | 43 | 0 | 208 | 40 | 0 |
+| `gd_est` | 335,798 | 39,868 | 104 | 52,645 | 7,891 | 22 |
+| `gd_cal` | 117,309 | 18,644 | 44 | 29,176 | 4,661 | 11 |
+| `gd_pwr` | 173,546 | 26,136 | 16 | 14,531 | 2,090 | 2 |
+| `gd_qwin` | 50,709 | 5,160 | 8 | 11,899 | 1,267 | 1 |
+| `gd_burst` | 190,226 | 32,528 | 84 | 40,352 | 7,220 | 16 |
+| `gd_rpt` | 4,553 | 640 | 4 | 1,142 | 160 | 1 |
+| `gd_out` | 17,214 | 2,404 | 0 | 4,279 | 601 | 0 |
+| top-level glue | 298 | 2 | 0 | 78 | 2 | 0 |
+| total | 1,069,579 | 151,107 | 319 | 240,038 | 36,854 | 72 |
 
 The worst data-path setup slack at the slow (WC) corner, with ideal clocks and no wire
-load, is +653.0 ps in the full-size build (`make synth`) and +735.2 ps in the layout
+load, is +605.6 ps in the full-size build (`make synth`) and +743.9 ps in the layout
 build (`make synth-pnr`). Both paths start at the read pointer of the power unit's
-report list. In the full-size build the path ends at the write enable of the report slot
-file of the burst assembly, and in the layout build at the extra report words of its
-report unit. The reset recovery checks are reported apart, because the reset is one
-unbuffered net until layout (see *Known issues*). The largest single unit is port 1's
-`gd_est`, at 85,427 cells.
+report list and end at the extra report words of the report unit of the burst assembly. The reset recovery checks are reported apart, because the reset is one
+unbuffered net until layout (see *Known issues*). The largest single unit is port 3's
+`gd_est`, at 84,767 cells.
 
 ## Layout
 
@@ -238,7 +239,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 **Timing and gate level**
 
-- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset is one unbuffered net whose recovery checks fail by up to 605,894.1 ps in `make synth`.
+- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset is one unbuffered net whose recovery checks fail by up to 606,734.2 ps in `make synth`.
 - Paths between units, such as the hint intake's compare of `hint_tdata_i` with the port's 64 calendar entries, are not timed after placement, as unit layouts take fixed port delays.
 - The unit layouts' port delays carry no clock latency of the driving unit, so hold repair pads every input that reaches a register, long paths included, and adding it means a new layout of each.
 - Each macro has one timing library (TT, 25 C), used at both corners, so its pins lack corner data.
