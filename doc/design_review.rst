@@ -713,3 +713,53 @@ the plan and the released specification and worked cases through the change. The
      - ``VERSION`` steps and ``ID`` keeps its value.
      - Not built: 50G-class mode. ``reset_values`` (top) reads both today.
      - None
+
+Review of the fixed RTL
+-----------------------
+
+A review read the RTL and the documents changed by the fixes after release 1.0 (the
+frame spacing, the skip of a late job, the calendar bit rule with its count RAM and the
+record hold after a renumbering) and pressed their corner cases with unit bench and
+top-level cases. Each fixed fault has a test that fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 22 18 16
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Fix
+     - Test or run
+     - Result
+   * - RV-29
+     - With a ``SNAPSHOT`` offset at or above one less than the deadline count, the
+       first deadline of a cycle fires in the cycle after the boundary snapshot, the
+       cycle in which ``gd_alloc`` posts the job. The job was not yet counted as waiting,
+       so it was not judged late, it ran with its maps missed and ``no_job = 0``, and
+       ``a_job_in_cycle`` fired.
+     - fixed
+     - A deadline in the cycle of the post makes the job late at once. It is never
+       queued, ``job_late_o`` pulses, and ``job_wait_o`` is high in that cycle, so the
+       markers of the cycle have ``no_job = 1``.
+     - ``late-deadline-1`` of ``test-alloc``, ``snapshot_at_deadline`` and
+       ``snapshot_at_deadline_idle`` (top), in ``make test``
+     - Passes in ``make test``.
+   * - RV-30
+     - A late edge that realigns an own-timed frame measures ``P`` plus the overrun. With
+       a nominal period of 131,071 and a source one cycle slower, the sum wrapped to 0 in
+       the 17-bit period, so a frame would start in every cycle and ``a_start_spacing``
+       fired. The fault predates release 1.0.
+     - fixed
+     - The sum saturates at 131,071, the largest ``PERIOD``, and *Frame timing* says so.
+       Every frame then starts on the port's own timing, one cycle before its edge.
+     - The frame timing bench of ``test-out`` (``make test``)
+     - Passes in ``make test``.
+   * - RV-31
+     - The harness timer took the deadline rule of a frame from the ``SNAPSHOT`` offset in
+       use in each cycle, so a commit that moved the offset across the deadline count left
+       the boundary's own frame without a deadline, and ``MIN_MARGIN`` disagreed.
+     - fixed (harness)
+     - The timer keeps the rule of the snapshot that the frame used.
+     - ``snapshot_at_deadline_idle`` (top, ``make test``)
+     - Passes in ``make test``.

@@ -2,6 +2,7 @@
 
 #include <vector>
 
+#include "tb_maps.h"
 #include "tb_plan.h"
 #include "tb_report.h"
 #include "tb_test.h"
@@ -9,13 +10,6 @@
 namespace tb {
 
 namespace {
-
-// Maps of one port sent whole and covered by markers, and the no_job markers among them
-struct LateCount {
-  uint64_t whole = 0;
-  uint64_t markers = 0;
-  uint64_t no_job = 0;
-};
 
 constexpr int kLatePort = 0;
 constexpr uint32_t kLatePeriod = 20000;
@@ -38,17 +32,8 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
   env.gnt(kLatePort).set_ready_prob(1.0);
 
   // Count the maps and markers of the port
-  LateCount count;
-  env.set_map_hook([&](int port, const std::vector<uint64_t>& beats) {
-    if (port != kLatePort) return;
-    const uint64_t tail = beats.back();
-    if (bits(tail, 63, 60) == kDescTrunc) {
-      ++count.markers;
-      if (bits(tail, 16, 16)) ++count.no_job;
-    } else {
-      ++count.whole;
-    }
-  });
+  MapCounter counter(env);
+  const MapCount& count = counter[kLatePort];
 
   // Provision the port and lock it at the normal offset
   PlanShape shape;
@@ -74,7 +59,7 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
     env.write(port_reg(kLatePort, kPortSnapshot), offset);
     env.commit(kLatePort);
     env.run(2 * kLatePeriod);
-    const LateCount late_before = count;
+    const MapCount late_before = count;
 
     // Commit every third frame, so that some late jobs also come with a commit copy, and send
     // a burst of records for one alloc just before each snapshot. The records wait for each
@@ -109,7 +94,7 @@ void run_late_offsets(Env& env, const TestArgs& args, const std::vector<uint16_t
     env.write(port_reg(kLatePort, kPortSnapshot), kNormalOffset);
     env.commit(kLatePort);
     env.run(3 * kLatePeriod);
-    const LateCount normal_before = count;
+    const MapCount normal_before = count;
     env.run(frames * kLatePeriod);
     const uint64_t markers = count.markers - normal_before.markers;
     rep().info("SNAPSHOT %u again: %llu maps whole, %llu markers in %llu frames", kNormalOffset,
