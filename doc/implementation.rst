@@ -214,8 +214,10 @@ Memory and cores
 ~~~~~~~~~~~~~~~~
 
 A layout uses every core of the machine unless you set ``NUM_CORES``. The table gives
-what the layouts of release 1.0 used on an 8-core machine with 23 GB. Their wall times
-were taken with other work on the machine and are only a guide. The router of
+what the layouts of the layout table used on an 8-core machine with 23 GB, those of
+``gd_cfg``, ``gd_est`` and ``gd_out`` on the RTL of this version and the others on
+release 1.0. Their wall times were taken with other work on the machine and are only a
+guide. The router of
 ``gd_alloc``, ``gd_est``, ``gd_cal`` or ``gd_burst`` needs 19 GB or more, so run no other
 layout beside one of them.
 
@@ -229,10 +231,10 @@ layout beside one of them.
      - Detailed routing (s)
      - Router peak (GB)
    * - ``gd_cfg``
-     - 4, 6 from detailed routing
-     - 2,604
-     - 1,781
-     - 12.1
+     - 2, 7 from detailed routing
+     - 2,565
+     - 1,506
+     - 12.9
    * - ``gd_alloc``
      - 6
      - 9,962
@@ -244,10 +246,10 @@ layout beside one of them.
      -
      - 3.6
    * - ``gd_est``
-     - 6
-     - 3,922
-     - 2,198
-     - 21.9
+     - 5, 6 from detailed routing
+     - 5,608
+     - 3,225
+     - 21.1
    * - ``gd_cal``
      - 6
      - 3,408
@@ -279,19 +281,21 @@ layout beside one of them.
      -
      - 1.2
    * - ``gd_out``
-     - 2
-     - 4,329
-     -
-     - 2.2
+     - 1
+     - 1,139
+     - 797
+     - 2.0
    * - ``gd_pwr_wake``
      - 4
      -
      -
      -
 
-Blank cells were not recorded. The ``gd_est`` layout took the placement of a run without
-the setup margin and ran again from clock tree synthesis, and its flow time is that of the
-second part. The first ``gd_burst`` row is its first layout, without the setup margin, and
+Blank cells were not recorded. The ``gd_est`` layout ran to global routing beside the
+``gd_cfg`` and ``gd_out`` layouts, and its flow time leaves out the 22 minutes that it then
+waited for the machine. A ``gd_cfg`` layout with ``NUM_CORES=2`` was stopped in the
+second pass of detailed routing after 35 minutes, with its router at 10.2 GB, and laid out
+again from global routing. The first ``gd_burst`` row is its first layout, without the setup margin, and
 the second its layout with the margin, which was stopped in detailed routing. Its
 router took the count of violations from 13,805 after the first pass to 1 after the
 20th, then spent 33 more passes on the last one without clearing it, and single passes grew to 26 minutes.

@@ -206,18 +206,22 @@ slacks are at the 2,353 ps clock with extracted parasitics. A unit has met when 
 or hold slack is negative at either corner, the router reports no violation and every
 net is routed.
 
+The rows of `gd_cfg`, `gd_est` and `gd_out` are layouts of the RTL of this version. The
+rows of `gd_alloc` and `gd_burst` are layouts of release 1.0, and both units have changed
+since. The other six units are the same in this RTL as in the RTL of their layouts.
+
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `gd_cfg` | 29,246 | 7 | 20,578.2 | 32.0% | +36.7 | 0.0 | +8.0 | +533.0 | +72.0 | 0 | 0 | yes |
+| `gd_cfg` | 31,378 | 8 | 21,061.2 | 33.0% | +39.6 | 0.0 | +0.3 | +531.1 | +51.4 | 0 | 0 | yes |
 | `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
 | `gd_hint` | 11,488 | 0 | 3,072.6 | 36.0% | +635.5 | 0.0 | +23.5 | +868.6 | +22.9 | 0 | 0 | yes |
-| `gd_est` | 60,782 | 22 | 43,819.5 | 32.0% | +25.8 | 0.0 | +9.8 | +547.8 | +33.2 | 0 | 0 | yes |
+| `gd_est` | 62,543 | 22 | 43,921.3 | 33.0% | +9.0 | 0.0 | +5.1 | +544.9 | +43.9 | 0 | 0 | yes |
 | `gd_cal` | 40,676 | 11 | 34,226.5 | 23.0% | +168.6 | 0.0 | +33.3 | +590.9 | +79.2 | 0 | 0 | yes |
 | `gd_pwr` | 19,678 | 2 | 8,006.3 | 35.0% | +437.1 | 0.0 | +9.0 | +742.8 | +76.8 | 0 | 0 | yes |
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
 | `gd_burst` | 61,351 | 16 | 40,472.2 | 34.0% | -27.0 | -679.6 | +7.0 | +504.4 | +39.6 | 0 | 0 | no |
 | `gd_rpt` | 1,665 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.0 | +804.2 | +4.5 | 0 | 0 | yes |
-| `gd_out` | 4,999 | 0 | 1,799.2 | 34.0% | +381.3 | 0.0 | +19.9 | +694.3 | +10.0 | 0 | 0 | yes |
+| `gd_out` | 5,091 | 0 | 1,870.9 | 34.0% | +418.5 | 0.0 | +19.4 | +714.4 | +15.5 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 
 ## Known issues
@@ -226,8 +230,8 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 **Targets and measured figures**
 
-- `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
-- The units changed since release 1.0 (`gd_out`, `gd_alloc`, `gd_est`, `gd_burst`, `gd_cfg` with its new 256 x 11 count RAM a port) have no layout of the new RTL, and `make synth`, `make gl`, `make gl-top` and `make accept` were not run on it.
+- On release 1.0, `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
+- `gd_alloc` and `gd_burst` have no layout of this RTL, so their layout rows are of release 1.0. A layout of `gd_alloc` on the RTL before its last fix stopped in global routing (GRT-0116, 1,098 overflows, 12.3% of the routing resources used) at the settings of its release 1.0 layout (core utilization 30%, placement density 0.60), and no second attempt was made. `make accept` was not run on this RTL, and `make synth`, `make gl` and `make gl-top` ran on the RTL before its last two fixes.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, the gather of the boundary that takes the write reads every entry of the port, 34.25 and 34.28 table reads per active alloc against 4 (`renumber_reads`, `make test`), as that boundary sets every active bit. The design sets them there also when no commit applies at that boundary.
