@@ -536,13 +536,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 104 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 105 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 75 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 76 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 14 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 109 runs.
+``make test-top`` counts 110 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -2115,9 +2115,9 @@ behind them, and the assertion
 
 ``snapshot_at_deadline`` commits a ``SNAPSHOT`` offset at the deadline count. *Frame
 timing* then moves the deadline to the cycle after the snapshot, which is the cycle in
-which ``gd_alloc`` posts the boundary's job, so the job is not judged late there, and the
-assertion ``a_job_in_cycle`` of ``gd_alloc`` stops the test at the first boundary at that
-offset. The test stays in ``TOP_TB_KNOWN_FAIL``.
+which ``gd_alloc`` posts the boundary's job. On the RTL before the fix of RV-29 (*Design
+review*) the job was not judged late there, and the assertion ``a_job_in_cycle`` of
+``gd_alloc`` stopped the test at the first boundary at that offset.
 
 The nine rows then ran together with their own targets in ``scripts/mutants.py run --ids
 M053 M054 M055 M056 M057 M058 M059 M060 M061 --jobs 1 --build-jobs 2``, which built and ran
@@ -2125,4 +2125,5 @@ each baseline once. It took 263 s of wall-clock time and 263 s of CPU time, base
 included, and ended with ``mutants: 9 passed, 0 failed`` (9 killed). The rows took 2 to
 61 s each and 116 s of CPU time together, so they add about two minutes of CPU time to
 ``make mutants``, and the two new top-level tests about 30 s to ``make test``. The whole
-table of 53 rows was not run on this RTL.
+table of 53 rows runs in ``make mutants``, whose result *Measured results* in the README
+gives.
