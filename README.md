@@ -232,7 +232,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Targets and measured figures**
 
 - On release 1.0, `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
-- `gd_alloc` and `gd_burst` have no layout of this RTL, so their layout rows are of release 1.0. A layout of `gd_alloc` on the RTL before its last fix stopped in global routing (GRT-0116, 1,098 overflows, 12.3% of the routing resources used) at the settings of its release 1.0 layout (core utilization 30%, placement density 0.60), and no second attempt was made. `make accept` was not run on this RTL, and `make synth`, `make gl` and `make gl-top` ran on the RTL before its last two fixes.
+- `gd_alloc` and `gd_burst` have no layout of this RTL, so their layout rows are of release 1.0. A layout of `gd_alloc` on the RTL before its last fix stopped in global routing (GRT-0116, 1,098 overflows, 12.3% of the routing resources used) at the settings of its release 1.0 layout (core utilization 30%, placement density 0.60). A second attempt at 25% and 0.50 was stopped before global routing to free the machine, so no setting is known to route it. `make accept` was not run on this RTL, and `make synth`, `make gl` and `make gl-top` ran on the RTL before its last two fixes.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, the gather of the boundary that takes the write reads every entry of the port, 34.25 and 34.28 table reads per active alloc against 4 (`renumber_reads`, `make test`), as that boundary sets every active bit. The design sets them there also when no commit applies at that boundary.
