@@ -259,22 +259,40 @@ First edge while unlocked           The port locks, and frame 0 (or the loaded n
 Edge with ``P - T <= c <= P``       A new frame starts at the edge. ``P`` becomes the cycles since the previous edge when that edge started or realigned the previous frame.
 ``c`` reaches ``P`` with no edge    A new frame starts on the port's own timing, and the port waits ``T`` cycles for the edge.
 Edge within ``T`` after such start  The frame count restarts at 0 at the edge. No new frame, number or event. ``P`` becomes the cycles since the previous edge, at most 131,071, when that edge started or realigned the frame before.
-No edge within ``T`` after it       The edge is missing. ``STATUS.sync_missing`` is set and counted.
-Edge with ``T <= c < P - T``        The port re-locks. ``STATUS.sync_relock`` is set and counted in the cycle of the edge, and ``P`` is not changed. A new frame starts at the edge when ``c >= Smin``, and otherwise in the cycle in which ``c`` reaches ``Smin``.
-Edge before such a deferred start   The port re-locks again. Nothing else changes.
+No edge within ``T`` after it       The edge is missing. ``STATUS.sync_missing`` is set and counted in the cycle in which ``c`` is ``T + 1``.
+Edge with ``T <= c < P - T``        The port re-locks. ``STATUS.sync_relock`` is set and counted in the cycle of the edge, and ``P`` is not changed. A new frame starts at the edge.
 ==================================  ============================================================
 
 An edge inside the first ``T`` cycles of a frame that started or was realigned on an
-edge is also a re-lock edge. The frame spacing ``Smin`` is one more than the deadline
-count below, ``P - 8,519`` (1 when ``P`` is 8,520 or less), so no frame starts less than
-``Smin`` cycles after the previous frame start. A deferred start has ``c = 0`` in its
-cycle, and its frame is timed like a frame on the port's own timing, except that the port
-waits for no edge after it and the next edge measures no period from it. After an early
-edge the frame starts lag the edges. The lag shrinks by ``P - Smin`` (8,519 cycles) a
-frame, each of those frames counts one re-lock, and the port is back on the edges after at
-most ``ceil(lag / 8,519)`` frames. The period follows a source that is slower or faster than
-``P`` by up to ``T`` cycles a frame, so the reset tolerance of 8 cycles covers a source
-100 ppm off the nominal period (5.3 cycles). Each event below fires in the cycle in which ``c`` equals its time. Every frame start increments the frame number by one, modulo 2^16, except at a frame that takes a written number.
+edge is also a re-lock edge. An edge ``T + 1`` cycles after a start on the port's own
+timing is both: the edge is missing and the port re-locks, so both bits are set and both
+counters count in the cycle of that edge.
+
+A frame ends only after its snapshot. When a frame is due to start, by an edge, by ``c``
+reaching ``P`` or by a re-lock, and the snapshot of the current frame (below) has not
+fired, the frame count restarts at 0 all the same, the snapshot fires in that cycle or as
+soon as the snapshot spacing allows, and the new frame starts in the cycle after the
+snapshot, with the count running on from the edge or from ``P``. Its deadline fires with
+that start, so its map is missed and marked. An edge while
+such a start waits is taken by the table, counted from the restarted count: it can realign
+the count or re-lock the port again, which restarts the count, but it starts no further
+frame. The first frame after lock has no snapshot before it and starts at once.
+
+No snapshot fires less than 4,096 cycles (``SnapshotSpacing`` of ``gd_pkg``) after the
+previous snapshot of the port. A snapshot due earlier fires in the first cycle that the
+spacing allows. The spacing exceeds the longest commit copy, settling and sweep of one
+snapshot, so every snapshot of a port finds the work of the one before it done, whatever
+the edges and the nominal period do.
+
+A re-lock therefore keeps the port's frames on the edges. When the source jumps, only the
+frame that the jump cuts short and the map of the frame that its edge starts are affected:
+that map is missed and marked unless its last beat had entered the output buffer before
+the edge. The maps of the frames after it are timed from their own edges. The period
+follows a source that is slower or faster than ``P`` by up to ``T`` cycles a frame, so the
+reset tolerance of 8 cycles covers a source 100 ppm off the nominal period (5.3 cycles).
+Each event below fires in the cycle in which ``c`` equals its time, unless the snapshot
+spacing or a waiting start moves it as above. Every frame start increments the frame
+number by one, modulo 2^16, except at a frame that takes a written number.
 Firmware sets the frame number through ``FRAME_NUM``. A write only renumbers frames.
 It changes no timing, and it never moves a cycle boundary, because the frames-left count
 places the boundaries.
@@ -298,14 +316,18 @@ the toggle that starts its frame on time, when the framer takes every beat that 
 from the deadline on (``make test-out`` measures this lead at ``T = 15``). A snapshot
 offset at or above the deadline count moves the deadline to the cycle after the snapshot.
 
-Because of the frame spacing, a re-lock never ends a frame before its deadline count, so
-every deadline fires inside its own frame while the snapshot offset is below the deadline
-count. A ``SYNC`` write that lowers the nominal period below the count can still end a
-frame early. A deadline that is still open then fires in the cycle of the next frame
-start, so the map is missed unless its last beat had already entered the output buffer,
-and a snapshot due at count 0 comes one cycle later. A frame that ends before its snapshot
-offset is reached (a ``SNAPSHOT`` offset of ``Smin`` or more, or a ``SYNC`` write) has no
-snapshot, so the map of the frame after it is neither built nor marked.
+A frame that ends before its deadline count, after a re-lock or a ``SYNC`` write that
+lowers the nominal period below the count, fires a deadline that is still open in the cycle
+of the next frame start, so the map is missed unless its last beat had already entered the
+output buffer, and a snapshot due at count 0 comes one cycle later. Since a frame ends only
+after its snapshot, every frame has exactly one snapshot and one deadline, in that
+order, whatever the ``SNAPSHOT`` offset. An offset at or above ``P``
+fires the snapshot at the frame end as above, so every map is then missed.
+
+Any nominal period is accepted. The requirements fix 53,125 cycles a
+frame. With a nominal period below 8,521 the deadline count is 0 and every map is missed.
+With one below 4,096 the snapshot spacing holds every frame start, so each frame lasts
+about 4,096 cycles and every edge re-locks the port. Neither stops the port.
 
 The frames-left count is 0 after reset, so the first snapshot after lock is a cycle
 boundary. At other snapshots it counts down by one. N is the DBA cycle length of the
@@ -583,7 +605,7 @@ Offset   Name                   Access  Reset    Fields
 0x04     ``COMMIT``             RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused (set by a refusal, cleared when a later commit applies), [7:4] last refusal reason, [31:16] commits applied
 0x08     ``FRAME_NUM``          live    0        [15:0] number of the current frame. A write to a locked port numbers the frame after its next cycle boundary (see *Loading the frame number*).
 0x0C     ``SNAPSHOT``           shadow  0        [15:0] snapshot offset in cycles
-0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
+0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125, any value, see *Frame timing*), [27:24] tolerance T (reset 8)
 0x14     ``PROFILE0``           shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
 0x18     ``PROFILE1``           shadow  0        same
 0x1C     ``PROFILE2``           shadow  0        same

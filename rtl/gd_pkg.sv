@@ -41,6 +41,9 @@ package gd_pkg;
   // The guard covers an edge 15 cycles early, the three cycles from the sync pin to the edge
   // and a last beat that waits in the second entry of the output buffer
   localparam int unsigned DeadlineGuard = 20;
+  // Fewest cycles from one snapshot of a port to the next, longer than the commit copy,
+  // settling and sweep of one snapshot
+  localparam int unsigned SnapshotSpacing = 4096;
 
   // FEC codeword: 8 parity words per 54 data words
   localparam int unsigned FecData = 54;
