@@ -26,6 +26,7 @@ constexpr int64_t kDeadlineCount = 8520;
 constexpr int64_t kRequiredLead = 8500;
 constexpr int64_t kPinToEdge = 3;
 constexpr int64_t kMaxPeriod = (1 << 17) - 1;
+constexpr int64_t kSnapshotSpacing = 4096;
 constexpr uint32_t kNominal = 53125;
 
 // Bit positions of the package structs
@@ -77,10 +78,12 @@ struct RefTimer {
   bool edge_frame = false;
   bool before_edge = false;
   bool waiting = false;
-  bool deferred = false;
+  bool held = false;
   int64_t last_edge = 0;
   bool snap_done = false;
   bool deadline_done = false;
+  bool any_snapshot = false;
+  int64_t last_snapshot = 0;
   uint16_t frame = 0;
 
   // Events of the current cycle
@@ -93,19 +96,38 @@ struct RefTimer {
 
   int relocks = 0;
   int missings = 0;
+  int held_starts = 0;
   std::vector<int64_t> starts;
+  std::vector<int64_t> snapshots;
   std::vector<int64_t> deadlines;
 
   int64_t deadline_count() const { return period >= kDeadlineCount ? period - kDeadlineCount : 0; }
-  int64_t spacing() const { return deadline_count() + 1; }
 
+  // Start a frame with the count as it stands, firing a deadline that is still open
   void begin_frame(int64_t cycle) {
     start = true;
-    count = 0;
     if (locked && snap_done && !deadline_done) deadline = true;
     snap_done = false;
     deadline_done = false;
     starts.push_back(cycle);
+  }
+
+  // Restart the count for a due start, and hold the start when the snapshot has not fired
+  void due(int64_t cycle) {
+    count = 0;
+    if (held) return;
+    if (snap_done) {
+      frame++;
+      begin_frame(cycle);
+    } else {
+      held = true;
+    }
+  }
+
+  void take_edge(int64_t cycle) {
+    waiting = false;
+    edge_frame = true;
+    last_edge = cycle;
   }
 
   // Step one cycle, with an edge when the synchronized toggle reaches the port
@@ -116,54 +138,38 @@ struct RefTimer {
     if (nominal_delay > 0 && --nominal_delay == 0) period = nominal;
     if (!locked) {
       if (!edge) return;
+      count = 0;
       begin_frame(cycle);
       locked = true;
-      edge_frame = true;
-      last_edge = cycle;
+      take_edge(cycle);
     } else {
       const int64_t at = count + 1;
       const int64_t ontime = std::max<int64_t>(period - tolerance, 0);
+      const bool held_before = held;
       if (edge && waiting && at <= tolerance) {
         // Realign the own-timed frame on its late edge
         if (before_edge) period = std::min<int64_t>(cycle - last_edge, kMaxPeriod);
-        waiting = false;
-        edge_frame = true;
-        last_edge = cycle;
+        take_edge(cycle);
         count = 0;
       } else if (edge && at >= ontime) {
-        if (edge_frame) period = cycle - last_edge;
-        frame++;
-        begin_frame(cycle);
-        waiting = false;
-        deferred = false;
-        edge_frame = true;
-        last_edge = cycle;
+        if (edge_frame) period = std::min<int64_t>(cycle - last_edge, kMaxPeriod);
+        take_edge(cycle);
+        due(cycle);
       } else if (edge) {
+        // An edge T + 1 after an own-timed start is missing and re-locks
         relock = true;
         relocks++;
-        waiting = false;
-        if (at >= spacing()) {
-          frame++;
-          begin_frame(cycle);
-          deferred = false;
-          edge_frame = true;
-          last_edge = cycle;
-        } else {
-          deferred = true;
-          count = at;
+        if (waiting) {
+          missing = true;
+          missings++;
         }
+        take_edge(cycle);
+        due(cycle);
       } else if (at >= period) {
-        frame++;
-        begin_frame(cycle);
         before_edge = edge_frame;
         edge_frame = false;
+        due(cycle);
         waiting = true;
-        deferred = false;
-      } else if (deferred && at >= spacing()) {
-        frame++;
-        begin_frame(cycle);
-        edge_frame = false;
-        deferred = false;
       } else {
         count = at;
         if (waiting && at > tolerance) {
@@ -172,14 +178,26 @@ struct RefTimer {
           missings++;
         }
       }
+
+      // Start a held frame in the cycle after its snapshot, the count running on
+      if (held_before && snap_done) {
+        held = false;
+        frame++;
+        held_starts++;
+        begin_frame(cycle);
+      }
     }
 
-    // Fire the snapshot at its offset and the deadline after it
-    if (!snap_done && !deadline && count >= snapshot_offset) {
+    // Fire the snapshot at its offset, or at once for a held start, and the deadline after it
+    const bool spaced = !any_snapshot || cycle - last_snapshot >= kSnapshotSpacing;
+    if (!snap_done && !deadline && spaced && (held || count >= snapshot_offset)) {
       snapshot = true;
       snap_done = true;
+      any_snapshot = true;
+      last_snapshot = cycle;
       map_frame = uint16_t(frame + 1);
-    } else if (snap_done && !deadline_done && !start && count >= deadline_count()) {
+      snapshots.push_back(cycle);
+    } else if (snap_done && !deadline_done && !start && !held && count >= deadline_count()) {
       deadline = true;
     }
     if (deadline) {
@@ -223,14 +241,18 @@ struct Bench {
   std::vector<MapResult> results;
   std::set<uint16_t> marker_frames;
   std::vector<int64_t> design_starts;
+  std::vector<int64_t> design_snapshots;
   std::vector<int64_t> design_deadlines;
+  std::vector<int64_t> design_relock_cycles;
+  std::vector<int64_t> design_missing_cycles;
+  // Frame events in firing order, with the deadline of a start cycle ahead of the start
+  std::string event_order;
+  int64_t order_error_cycle = -1;
   bool in_map = false;
   uint16_t out_frame = 0;
   int64_t map_delay = 130;
   int map_grants = 2;
   bool ready = true;
-  // First frame start from which check_common holds the frames to the spacing of the last period
-  int64_t spacing_from = 0;
 
   // Hooks of a test, called in every cycle and at every reference frame start and snapshot
   std::function<void(Bench&)> on_cycle;
@@ -346,9 +368,19 @@ struct Bench {
     if (missing != ref.missing) error(std::string("missing-edge pulse ") + (missing ? "seen" : "missing") + " against the reference");
     if (snapshot && ref.snapshot && map_frame != ref.map_frame) error("snapshot of map frame " + std::to_string(map_frame) + ", reference " + std::to_string(ref.map_frame));
     if (start) design_starts.push_back(cycle);
+    if (snapshot) design_snapshots.push_back(cycle);
     if (deadline) design_deadlines.push_back(cycle);
-    if (relock) design_relocks++;
-    if (missing) design_missings++;
+    if (relock) {
+      design_relocks++;
+      design_relock_cycles.push_back(cycle);
+    }
+    if (missing) {
+      design_missings++;
+      design_missing_cycles.push_back(cycle);
+    }
+    if (deadline) note_event('D');
+    if (start) note_event('F');
+    if (snapshot) note_event('S');
     if (bits(top->port_evt_o, kPortEvtMiss, 1)) design_misses++;
 
     // Plan the map of each snapshot
@@ -387,6 +419,13 @@ struct Bench {
     cycle++;
   }
 
+  // Hold the events to start, snapshot, deadline, start, and so on
+  void note_event(char event) {
+    const char expected = event_order.empty() ? 'F' : event_order.back() == 'F' ? 'S' : event_order.back() == 'S' ? 'D' : 'F';
+    if (event != expected && order_error_cycle < 0) order_error_cycle = cycle;
+    event_order += event;
+  }
+
   void run(int64_t cycles) {
     const int64_t end = cycle + cycles;
     while (cycle < end) tick();
@@ -396,12 +435,11 @@ struct Bench {
   void check_common() {
     if (design_relocks != ref.relocks) error("re-locks " + std::to_string(design_relocks) + ", expected " + std::to_string(ref.relocks));
     if (design_missings != ref.missings) error("missing edges " + std::to_string(design_missings) + ", expected " + std::to_string(ref.missings));
-    for (size_t i = 1; i < ref.starts.size(); i++) {
-      if (ref.starts[i - 1] < spacing_from) continue;
-      if (ref.starts[i] - ref.starts[i - 1] < ref.spacing() && ref.period == ref.nominal) {
-        error("reference frames " + std::to_string(ref.starts[i] - ref.starts[i - 1]) + " cycles apart");
-      }
+    for (size_t i = 1; i < design_snapshots.size(); i++) {
+      const int64_t apart = design_snapshots[i] - design_snapshots[i - 1];
+      if (apart < kSnapshotSpacing) error("snapshots at " + std::to_string(design_snapshots[i - 1]) + " and " + std::to_string(design_snapshots[i]) + ", " + std::to_string(apart) + " cycles apart");
     }
+    if (order_error_cycle >= 0) error("frame events out of order from cycle " + std::to_string(order_error_cycle) + ", each frame must have one snapshot, then one deadline");
   }
 
   void expect_starts(const std::vector<int64_t>& expected, const std::string& what) {
@@ -420,15 +458,39 @@ struct Bench {
     }
   }
 
-  void expect_every_map_whole() {
+  void expect_every_map_whole() { expect_maps({}); }
+
+  // Expect the maps whose deadlines fire in the given cycles missed and marked, and the others whole
+  void expect_maps(const std::set<int64_t>& missed_at) {
     int whole = 0;
+    int missed = 0;
     for (const MapResult& result : results) {
       if (result.deadline < 0) continue;
+      if (missed_at.count(result.deadline)) {
+        if (result.whole && !result.marker) error("map of frame " + std::to_string(result.frame) + " sent whole, expected missed at its deadline in cycle " + std::to_string(result.deadline));
+        if (!result.marker) error("map of frame " + std::to_string(result.frame) + " missed without a marker");
+        missed++;
+        continue;
+      }
       if (!result.whole || result.marker) error("map of frame " + std::to_string(result.frame) + " not sent whole");
       whole++;
     }
-    if (design_misses != 0) error(std::to_string(design_misses) + " maps missed, expected none");
+    if (missed != int(missed_at.size())) error(std::to_string(missed) + " maps owed at the deadlines expected missed, expected " + std::to_string(missed_at.size()));
+    if (design_misses != int(missed_at.size())) error(std::to_string(design_misses) + " maps missed, expected " + std::to_string(missed_at.size()));
     std::printf("out-timing: %s: %d maps sent whole, %d missed\n", name.c_str(), whole, design_misses);
+  }
+
+  // Expect a pulse in exactly the given cycles
+  void expect_pulses(const std::vector<int64_t>& seen, const std::vector<int64_t>& expected, const std::string& what) {
+    if (seen == expected) {
+      std::printf("out-timing: %s: %s as expected\n", name.c_str(), what.c_str());
+      return;
+    }
+    std::string text = what + " in cycles";
+    for (int64_t s : seen) text += " " + std::to_string(s);
+    text += ", expected";
+    for (int64_t s : expected) text += " " + std::to_string(s);
+    error(text);
   }
 
   int finish() {
@@ -457,18 +519,16 @@ int test_late_edge() {
   for (int i = 0; i < 6; i++) bench.toggle_at(late + i * period);
   bench.run(late + 6 * period);
 
-  // Start on own timing at c = P, then defer the re-lock to the spacing
-  const int64_t smin = period - kDeadlineCount + 1;
+  // Start on own timing at c = P, then start again at the re-lock edge, which fires the open deadline
   const int64_t b1 = first + 4 * period + kPinToEdge;
   const int64_t edge1 = late + kPinToEdge;
   const int64_t edge2 = edge1 + period;
   const int64_t edge3 = edge2 + period;
-  const int64_t s1 = b1 + smin;
-  const int64_t s2 = (edge2 - s1 >= smin) ? edge2 : s1 + smin;
-  const int64_t s3 = (edge3 - s2 >= smin) ? edge3 : s2 + smin;
-  bench.expect_starts({b1, s1, s2, s3, edge3 + period}, "own start, two deferred starts, back on the edges");
-  if (bench.ref.relocks != 3 || bench.ref.missings != 1) bench.error("reference counts re-locks " + std::to_string(bench.ref.relocks) + " and missing " + std::to_string(bench.ref.missings) + ", the input gives 3 and 1");
-  bench.expect_every_map_whole();
+  bench.expect_starts({b1, edge1, edge2, edge3, edge3 + period}, "own start, then a start at each edge");
+  if (bench.ref.relocks != 1 || bench.ref.missings != 1) bench.error("reference counts re-locks " + std::to_string(bench.ref.relocks) + " and missing " + std::to_string(bench.ref.missings) + ", the input gives 1 and 1");
+  bench.expect_pulses(bench.design_missing_cycles, {b1 + tol + 1}, "missing edge at c = T + 1");
+  bench.expect_pulses(bench.design_relock_cycles, {edge1}, "re-lock at the late edge");
+  bench.expect_maps({edge1});
   return bench.finish();
 }
 
@@ -486,24 +546,23 @@ int test_early_edge(int64_t at, bool first_of_edge_frame) {
   for (int i = 0; i < 5; i++) bench.toggle_at(early + i * period);
   bench.run(early + 6 * period);
 
-  const int64_t smin = period - kDeadlineCount + 1;
+  // Hold the start for the snapshot when the edge comes before the snapshot offset
   const int64_t edge = early + kPinToEdge;
-  const int64_t start = at >= smin ? edge : frame_edge + smin;
+  const bool held = at < 1000;
+  const int64_t start = held ? edge + 1 : edge;
   std::vector<int64_t> expected = {frame_edge, start};
-  int64_t lag = start - edge;
-  int64_t prev = start;
-  for (int i = 1; i < 4; i++) {
-    const int64_t next_edge = edge + i * period;
-    const int64_t next = (next_edge - prev >= smin) ? next_edge : prev + smin;
-    expected.push_back(next);
-    prev = next;
+  for (int i = 1; i < 4; i++) expected.push_back(edge + i * period);
+  bench.expect_starts(expected, std::string(first_of_edge_frame ? "re-lock inside the first T cycles" : "re-lock") + (held ? ", start held for the snapshot" : ", start at the edge"));
+  bench.expect_pulses(bench.design_relock_cycles, {edge}, "one re-lock at the edge");
+  if (held) {
+    bench.expect_maps({start});
+  } else {
+    bench.expect_every_map_whole();
   }
-  bench.expect_starts(expected, std::string(first_of_edge_frame ? "re-lock inside the first T cycles" : "re-lock") + ", lag " + std::to_string(lag));
-  bench.expect_every_map_whole();
   return bench.finish();
 }
 
-// Two more edges before a deferred start count as re-locks and change nothing else
+// Three early edges 3,000 cycles apart, each a re-lock that starts its frame at the edge
 int test_edges_in_deferral() {
   Bench bench("three edges before one deferred start");
   const int64_t period = 20000;
@@ -512,23 +571,21 @@ int test_edges_in_deferral() {
   const int64_t first = 100;
   lock_steady(bench, first, period, 2);
   const int64_t frame_edge = first + 2 * period + kPinToEdge;
-  const int64_t smin = period - kDeadlineCount + 1;
   bench.toggle_at(frame_edge + 3000 - kPinToEdge);
   bench.toggle_at(frame_edge + 6000 - kPinToEdge);
   const int64_t last = frame_edge + 9000 - kPinToEdge;
   for (int i = 0; i < 4; i++) bench.toggle_at(last + i * period);
   bench.run(last + 5 * period);
 
+  // Expect a start at each of the three edges, each after the snapshot that the spacing holds
   const int64_t edge = last + kPinToEdge;
-  const int64_t start = frame_edge + smin;
-  const int64_t s2 = (edge + period - start >= smin) ? edge + period : start + smin;
-  bench.expect_starts({frame_edge, start, s2}, "one deferred start at the spacing");
-  if (bench.design_relocks < 3) bench.error("fewer than three re-locks counted");
+  bench.expect_starts({frame_edge, frame_edge + 3000, frame_edge + 6000, edge, edge + period, edge + 2 * period}, "a start at each edge");
+  bench.expect_pulses(bench.design_relock_cycles, {frame_edge + 3000, frame_edge + 6000, edge}, "three re-locks");
   bench.expect_every_map_whole();
   return bench.finish();
 }
 
-// An early edge at the nominal period leaves a lag that shrinks by P - Smin a frame
+// An early edge at the nominal period puts the frames on the new edges at once
 int test_lag_shrinks() {
   Bench bench("lag shrinking back to the edges");
   const int64_t period = kNominal;
@@ -541,24 +598,14 @@ int test_lag_shrinks() {
   for (int i = 0; i < 10; i++) bench.toggle_at(early + i * period);
   bench.run(early + 11 * period);
 
-  const int64_t smin = period - kDeadlineCount + 1;
-  const int64_t step = period - smin;
-  int64_t lag = smin - 1000;
-  const int64_t frames = (lag + step - 1) / step;
+  // Expect no lag, and each deadline no later than the next frame start
   std::vector<int64_t> expected = {frame_edge};
-  int64_t start = frame_edge + smin;
-  expected.push_back(start);
   const int64_t edge = early + kPinToEdge;
-  for (int64_t i = 1; i <= frames; i++) {
-    lag -= step;
-    start = lag > 0 ? edge + i * period + lag : edge + i * period;
-    expected.push_back(start);
-  }
-  expected.push_back(edge + (frames + 1) * period);
-  bench.expect_starts(expected, "back on the edges after " + std::to_string(frames) + " frames");
-  if (bench.design_relocks != frames + 1) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected " + std::to_string(frames + 1));
+  for (int64_t i = 0; i < 10; i++) expected.push_back(edge + i * period);
+  bench.expect_starts(expected, "back on the edges at once");
+  if (bench.design_relocks != 1) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected 1");
   for (size_t i = 1; i < bench.design_deadlines.size() && i < bench.design_starts.size(); i++) {
-    if (bench.design_deadlines[i - 1] >= bench.design_starts[i]) bench.error("deadline at " + std::to_string(bench.design_deadlines[i - 1]) + " not before the frame start at " + std::to_string(bench.design_starts[i]));
+    if (bench.design_deadlines[i - 1] > bench.design_starts[i]) bench.error("deadline at " + std::to_string(bench.design_deadlines[i - 1]) + " after the frame start at " + std::to_string(bench.design_starts[i]));
   }
   bench.expect_every_map_whole();
   return bench.finish();
@@ -603,7 +650,7 @@ int test_period_write(bool map_in_buffer) {
   return bench.finish();
 }
 
-// A snapshot offset above the spacing gives a deferred frame no snapshot, so no map and no marker
+// A snapshot offset above the deadline count with a re-lock before it holds the start for the snapshot
 int test_snapshot_after_spacing() {
   Bench bench("snapshot offset above the spacing");
   const int64_t period = 20000;
@@ -617,19 +664,14 @@ int test_snapshot_after_spacing() {
   for (int i = 0; i < 4; i++) bench.toggle_at(early + i * period);
   bench.run(early + 4 * period);
 
-  const int64_t smin = period - kDeadlineCount + 1;
-  const int64_t start = frame_edge + smin;
-  bench.expect_starts({frame_edge, start}, "deferred start before the snapshot offset");
-  for (int64_t s : bench.design_deadlines) {
-    if (s > frame_edge && s < start) bench.error("deadline in the frame without a snapshot");
+  const int64_t edge = early + kPinToEdge;
+  bench.expect_starts({frame_edge, edge + 1, edge + period, edge + 2 * period}, "start held for the snapshot at the edge");
+  if (std::count(bench.design_snapshots.begin(), bench.design_snapshots.end(), edge) != 1) bench.error("no snapshot in the cycle of the re-lock edge");
+  for (size_t i = 1; i < bench.results.size(); i++) {
+    if (bench.results[i].frame != uint16_t(bench.results[i - 1].frame + 1)) bench.error("map frame " + std::to_string(bench.results[i].frame) + " closed after map frame " + std::to_string(bench.results[i - 1].frame));
   }
-  std::set<uint16_t> frames;
-  for (const MapResult& result : bench.results) frames.insert(result.frame);
-  const uint16_t skipped = uint16_t(bench.results.empty() ? 0 : bench.results.front().frame + 2);
-  if (frames.count(skipped)) bench.error("map frame " + std::to_string(skipped) + " closed by a snapshot");
-  if (bench.marker_frames.count(skipped)) bench.error("marker for map frame " + std::to_string(skipped));
 
-  // Expect every other map missed, because its deadline comes in the cycle after its snapshot
+  // Expect every map missed, because its deadline comes in the cycle after its snapshot
   int owed = 0;
   for (const MapResult& result : bench.results) {
     if (result.deadline < 0) continue;
@@ -637,7 +679,7 @@ int test_snapshot_after_spacing() {
     if (result.deadline != 0 && !result.marker) bench.error("map of frame " + std::to_string(result.frame) + " not marked");
   }
   if (bench.design_misses != owed) bench.error("misses " + std::to_string(bench.design_misses) + ", expected " + std::to_string(owed));
-  std::printf("out-timing: %s: no snapshot, map or marker of frame %u, %d other maps missed\n", bench.name.c_str(), skipped, owed);
+  std::printf("out-timing: %s: a snapshot in every frame, %d maps missed\n", bench.name.c_str(), owed);
   return bench.finish();
 }
 
@@ -702,8 +744,7 @@ int test_guard(bool hold_before_deadline) {
   return bench.finish();
 }
 
-// A SYNC write that raises the period while a deferred start is pending moves the start to the
-// spacing of the new period
+// A SYNC write that raises the period after a re-lock start times the next own start by the new period
 int test_period_write_in_deferral(int64_t new_period) {
   Bench bench("period write to " + std::to_string(new_period) + " in a deferral");
   const int64_t period = 20000;
@@ -719,14 +760,13 @@ int test_period_write_in_deferral(int64_t new_period) {
   };
   bench.run(write + 3 * new_period);
 
-  // Expect the deferred start at the spacing of the new period
-  const int64_t smin = new_period - kDeadlineCount + 1;
-  bench.expect_starts({frame_edge, frame_edge + smin}, "deferred start at the new spacing");
-  bench.spacing_from = write;
+  // Expect the start at the edge and own starts at the new period after it
+  const int64_t edge = frame_edge + 3000;
+  bench.expect_starts({frame_edge, edge, edge + new_period, edge + 2 * new_period}, "start at the edge, own starts at the new period");
   return bench.finish();
 }
 
-// At a period of 8,520 or less the spacing is 1, so an early edge starts its frame at once
+// At a period of 8,000 the deadline count is 0, and an early edge after the deadline starts its frame at once
 int test_short_period_relock() {
   Bench bench("early edge at a period of 8,000");
   const int64_t period = 8000;
