@@ -818,6 +818,220 @@ int test_period_at_field_top() {
   return bench.finish();
 }
 
+// Measure, for every map sent whole after a cycle, its deadline to the edge and its last beat to
+// the toggle that starts its frame
+void check_leads(Bench& bench, int64_t after, int least_maps) {
+  int checked = 0;
+  int64_t least_deadline = -1;
+  int64_t least_beat = -1;
+  for (const MapResult& result : bench.results) {
+    if (result.deadline <= after || !result.whole) continue;
+    int64_t toggle = -1;
+    for (int64_t t : bench.toggle_log) {
+      if (t > result.deadline) {
+        toggle = t;
+        break;
+      }
+    }
+    if (toggle < 0) continue;
+    const int64_t to_edge = toggle + kPinToEdge - result.deadline;
+    const int64_t lead = toggle - result.last_taken;
+    if (to_edge < kDeadlineCount) bench.error("deadline of map frame " + std::to_string(result.frame) + " " + std::to_string(to_edge) + " cycles ahead of its edge, at least 8,520 required");
+    if (lead <= kRequiredLead) bench.error("map of frame " + std::to_string(result.frame) + " has its last beat " + std::to_string(lead) + " cycles ahead of the toggle, at least 8,501 required");
+    if (least_deadline < 0 || to_edge < least_deadline) least_deadline = to_edge;
+    if (least_beat < 0 || lead < least_beat) least_beat = lead;
+    checked++;
+  }
+  std::printf("out-timing: %s: %d maps after the jump, least deadline lead %" PRId64 " cycles to the edge, least last-beat lead %" PRId64 " cycles to the toggle\n",
+              bench.name.c_str(), checked, least_deadline, least_beat);
+  if (checked < least_maps) bench.error("fewer than " + std::to_string(least_maps) + " maps after the jump to measure");
+}
+
+// An early re-lock edge before or after the snapshot, then the source keeps its period from it
+int test_relock_jump(int64_t at) {
+  const int64_t period = 20000;
+  const int64_t offset = 9980;
+  const bool before = at < offset;
+  Bench bench("early edge " + std::to_string(at) + " after an on-time edge, " + (before ? "before" : "after") + " the snapshot");
+  bench.reset();
+  bench.configure(uint32_t(period), 8, uint32_t(offset));
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+  const int64_t early = frame_edge + at - kPinToEdge;
+  for (int i = 0; i < 6; i++) bench.toggle_at(early + i * period);
+  bench.run(early + 6 * period);
+
+  // Expect the start at the edge, or after the snapshot that the edge fires
+  const int64_t edge = early + kPinToEdge;
+  const int64_t start = before ? edge + 1 : edge;
+  std::vector<int64_t> expected = {frame_edge, start};
+  for (int i = 1; i < 6; i++) expected.push_back(edge + i * period);
+  bench.expect_starts(expected, before ? "start held for the snapshot at the edge" : "start at the edge");
+  bench.expect_pulses(bench.design_relock_cycles, {edge}, "one re-lock at the edge");
+  const bool snapshot_at_edge = std::count(bench.design_snapshots.begin(), bench.design_snapshots.end(), edge) == 1;
+  if (before && !snapshot_at_edge) bench.error("no snapshot in the cycle of the edge");
+  if (std::count(bench.design_deadlines.begin(), bench.design_deadlines.end(), start) != 1) bench.error("no deadline with the frame start at " + std::to_string(start));
+
+  // Expect the held map missed, and full leads on the edges after the jump
+  if (before) {
+    bench.expect_maps({start});
+  } else {
+    bench.expect_every_map_whole();
+  }
+  check_leads(bench, start, 4);
+  return bench.finish();
+}
+
+// A late edge T + k after an own start with snapshot offset 0: the next snapshot waits for the spacing
+int test_late_edge_spacing(int64_t late_by) {
+  Bench bench("late edge T + " + std::to_string(late_by) + " after an own start, snapshot held by the spacing");
+  const int64_t period = 20000;
+  const int64_t tol = 8;
+  bench.reset();
+  bench.configure(uint32_t(period), uint32_t(tol), 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 3);
+  const int64_t own = first + 4 * period + kPinToEdge;
+  const int64_t late = own + tol + late_by - kPinToEdge;
+  for (int i = 0; i < 4; i++) bench.toggle_at(late + i * period);
+  bench.run(late + 4 * period);
+
+  const int64_t edge = late + kPinToEdge;
+  bench.expect_starts({own, edge, edge + period, edge + 2 * period}, "own start, then a start at each edge");
+  bench.expect_pulses(bench.design_missing_cycles, {own + tol + 1}, "missing edge at c = T + 1");
+  bench.expect_pulses(bench.design_relock_cycles, {edge}, "re-lock at the late edge");
+  std::vector<int64_t> snapshots;
+  for (int64_t s : bench.design_snapshots) {
+    if (s >= own && snapshots.size() < 3) snapshots.push_back(s);
+  }
+  bench.expect_pulses(snapshots, {own, own + kSnapshotSpacing, edge + period}, "snapshots at the own start, 4,096 later and at the next edge");
+  bench.expect_maps({edge});
+  return bench.finish();
+}
+
+// An edge exactly T + 1 after an own start is missing and re-locks in the same cycle
+int test_edge_at_missing(int64_t tol) {
+  Bench bench("edge T + 1 after an own start at T = " + std::to_string(tol));
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), uint32_t(tol), 0);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t own = first + 3 * period + kPinToEdge;
+  const int64_t late = own + tol + 1 - kPinToEdge;
+  for (int i = 0; i < 3; i++) bench.toggle_at(late + i * period);
+  bench.run(late + 3 * period);
+
+  const int64_t edge = late + kPinToEdge;
+  bench.expect_starts({own, edge, edge + period}, "own start, then a start at the edge");
+  bench.expect_pulses(bench.design_missing_cycles, {edge}, "missing edge in the cycle of the edge");
+  bench.expect_pulses(bench.design_relock_cycles, {edge}, "re-lock in the cycle of the edge");
+  bench.expect_maps({edge});
+  return bench.finish();
+}
+
+// Bursts of re-lock edges 1 to 50 cycles apart, each followed by edges on the period
+int test_rapid_relocks() {
+  Bench bench("re-lock edges 1 to 50 cycles apart");
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 1000);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, 2);
+  const int64_t frame_edge = first + 2 * period + kPinToEdge;
+
+  // Start one burst after the snapshot and one before it, each 10 edges long
+  const std::vector<std::vector<int64_t>> bursts = {{1, 2, 3, 7, 13, 50, 29, 1, 40}, {2, 1, 1, 5, 50, 17, 3, 40, 9}};
+  std::vector<int64_t> lasts;
+  int64_t edge = frame_edge + 5000;
+  for (const std::vector<int64_t>& gaps : bursts) {
+    bench.toggle_at(edge - kPinToEdge);
+    for (int64_t gap : gaps) {
+      edge += gap;
+      bench.toggle_at(edge - kPinToEdge);
+    }
+    lasts.push_back(edge);
+    for (int i = 1; i <= 3; i++) bench.toggle_at(edge + i * period - kPinToEdge);
+    edge += 3 * period + 300;
+  }
+  bench.run(lasts.back() + 4 * period);
+
+  for (int64_t last : lasts) bench.expect_starts({last + period, last + 2 * period, last + 3 * period}, "on the edges after the burst ending at " + std::to_string(last));
+  if (bench.design_relocks != 20) bench.error("re-locks " + std::to_string(bench.design_relocks) + ", expected 20");
+  std::printf("out-timing: %s: %d re-locks, %zu frame starts, %zu snapshots, %d maps missed\n", bench.name.c_str(), bench.design_relocks,
+              bench.design_starts.size(), bench.design_snapshots.size(), bench.design_misses);
+  return bench.finish();
+}
+
+// A nominal period below the snapshot spacing, with edges on it: the spacing holds every start
+int test_short_nominal(int64_t period, int frames) {
+  Bench bench("nominal period " + std::to_string(period) + " for " + std::to_string(frames) + " frames");
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 0);
+  const int64_t first = 100;
+  const int64_t length = int64_t(frames + 1) * kSnapshotSpacing + period;
+  lock_steady(bench, first, period, int(length / period) + 1);
+  bench.run(first + length);
+
+  // Expect every map missed, since the deadline count is 0
+  int owed = 0;
+  for (const MapResult& result : bench.results) {
+    if (result.deadline < 0) continue;
+    owed++;
+    if (!result.marker) bench.error("map of frame " + std::to_string(result.frame) + " not marked");
+  }
+  if (bench.design_misses != owed) bench.error("misses " + std::to_string(bench.design_misses) + ", expected " + std::to_string(owed));
+  if (int(bench.design_starts.size()) < frames) bench.error(std::to_string(bench.design_starts.size()) + " frame starts, expected at least " + std::to_string(frames));
+  int64_t least = -1;
+  for (size_t i = 1; i < bench.design_snapshots.size(); i++) {
+    const int64_t apart = bench.design_snapshots[i] - bench.design_snapshots[i - 1];
+    if (least < 0 || apart < least) least = apart;
+  }
+  std::printf("out-timing: %s: %zu frame starts, %d re-locks, %d maps missed, snapshots at least %" PRId64 " cycles apart\n", bench.name.c_str(),
+              bench.design_starts.size(), bench.design_relocks, bench.design_misses, least);
+  return bench.finish();
+}
+
+// A snapshot offset at or above P fires the snapshot at the frame end, and the start follows
+int test_snapshot_at_period(int64_t offset, bool edges) {
+  Bench bench("snapshot offset " + std::to_string(offset) + " at P = 20000, " + (edges ? "edges on the period" : "no edge after the first"));
+  const int64_t period = 20000;
+  const int64_t tol = 8;
+  bench.reset();
+  bench.configure(uint32_t(period), uint32_t(tol), uint32_t(offset));
+  const int64_t first = 100;
+  if (edges) {
+    lock_steady(bench, first, period, 5);
+  } else {
+    bench.toggle_at(first);
+  }
+  bench.run(first + 5 * period + 100);
+
+  const int64_t lock = first + kPinToEdge;
+  std::vector<int64_t> ends;
+  for (int i = 1; i <= 4; i++) ends.push_back(lock + i * period);
+  std::vector<int64_t> starts = {lock};
+  for (int64_t end : ends) starts.push_back(end + 1);
+  bench.expect_starts(starts, "start one cycle after each frame end");
+  std::vector<int64_t> snapshots;
+  for (int64_t s : bench.design_snapshots) {
+    if (snapshots.size() < ends.size()) snapshots.push_back(s);
+  }
+  bench.expect_pulses(snapshots, ends, "snapshots at the frame ends");
+  if (!edges) {
+    std::vector<int64_t> missing;
+    for (int64_t end : ends) missing.push_back(end + tol + 1);
+    bench.expect_pulses(bench.design_missing_cycles, missing, "missing edge at c = T + 1 after each end");
+  }
+  std::set<int64_t> missed;
+  for (int64_t s : starts) {
+    if (s != lock) missed.insert(s);
+  }
+  bench.expect_maps(missed);
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -841,6 +1055,14 @@ int main(int argc, char** argv) {
   count(test_period_write_in_deferral(30000));
   count(test_short_period_relock());
   count(test_period_at_field_top());
+  for (int64_t at : {7448, 10500}) count(test_relock_jump(at));
+  for (int64_t late_by : {2, 3, 4, 5}) count(test_late_edge_spacing(late_by));
+  for (int64_t tol : {2, 5}) count(test_edge_at_missing(tol));
+  count(test_rapid_relocks());
+  count(test_short_nominal(200, 30));
+  count(test_short_nominal(2000, 30));
+  for (int64_t offset : {20000, 40000}) count(test_snapshot_at_period(offset, true));
+  count(test_snapshot_at_period(20000, false));
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }
