@@ -201,13 +201,14 @@ or was skipped as late) is high sets ``no_job`` in its marker.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``
-(``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``), and it keeps the frame spacing of
-*Frame timing* in *Gerygone-DBA interface specification*. A re-lock edge that comes while
-the count is at or below the deadline count sets a deferral flag, the count runs on, and the
-frame starts in the cycle after the deadline count. That frame is no edge frame and waits
-for no edge, and later edges only add re-locks until the start clears the flag. Assertions
-check the spacing from one frame start to the next and that every deadline fires before
-the next frame start while the period is unchanged.
+(``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``). It starts a frame at every edge
+that is on time or re-locks the port, and on its own timing, as *Frame timing* in
+*Gerygone-DBA interface specification* states. A start that comes before the snapshot of
+the current frame sets a hold flag: the count restarts, the snapshot is forced as soon as
+the snapshot spacing allows, and the start follows in the next cycle with the count
+running on. A down counter from ``SnapshotSpacing - 1`` keeps the snapshots apart.
+Assertions check the spacing, that every start follows its frame's snapshot and deadline,
+and that a held start comes in the cycle after its snapshot.
 
 The frame timing numbers the frames. While the port is unlocked, a ``frame_load_i``
 pulse loads ``frame_load_value_i`` into the frame number at once. Once the port is

@@ -27,9 +27,11 @@ module gd_out_timing
 
   localparam int unsigned DeadlineOffset = DeadlineLead + DeadlineGuard;
   localparam int unsigned DiffW = PeriodW + 1;
+  localparam int unsigned SpaceW = $clog2(SnapshotSpacing);
 
   typedef logic [DiffW-1:0] diff_t;
   typedef logic [1:0] frames_left_t;
+  typedef logic [SpaceW-1:0] space_t;
 
   // Edge detection
   logic         sync_level;
@@ -61,10 +63,9 @@ module gd_out_timing
   logic         own_due;
   logic         on_time;
   logic         late_window;
-  logic         spaced;
-  logic         defer_q;
-  logic         defer_d;
-  logic         defer_due;
+  logic         start_due;
+  logic         hold_q;
+  logic         hold_d;
   logic         start_d;
   logic         realign;
   logic         measure;
@@ -100,6 +101,10 @@ module gd_out_timing
   logic         dl_done_d;
   logic         overdue;
   logic         snap_open;
+  logic         snap_due;
+  space_t       space_left_q;
+  space_t       space_left_d;
+  logic         space_ok;
   logic         snapshot_d;
   logic         boundary_d;
   logic         deadline_d;
@@ -144,75 +149,61 @@ module gd_out_timing
   assign on_time       = (count_next >= ontime_q);
   assign late_window   = wait_q & (count_next <= tolerance);
 
-  // Start a re-lock frame no earlier than one past the deadline count. The compare takes the
-  // count of this cycle, which saves the adder of the next count.
-  assign spaced        = (count_q >= deadline_at_q);
-  assign defer_due     = defer_q & spaced;
-
   always_comb begin
     locked_d     = locked_q;
     count_d      = count_next;
     edge_frame_d = edge_frame_q;
     wait_d       = wait_q;
-    start_d      = 1'b0;
+    start_due    = 1'b0;
     realign      = 1'b0;
     measure      = 1'b0;
     measure_late = 1'b0;
     prev_edge_d  = prev_edge_q;
     missing_d    = 1'b0;
     relock_d     = 1'b0;
-    defer_d      = defer_q;
 
     if (!locked_q) begin
       count_d = '0;
-      defer_d = 1'b0;
       if (edge_seen) begin
         locked_d     = 1'b1;
-        start_d      = 1'b1;
+        start_due    = 1'b1;
         edge_frame_d = 1'b1;
       end
     end else if (edge_seen) begin
-      wait_d = 1'b0;
+      // An edge T + 1 cycles after an own start is both missing and a re-lock
+      wait_d    = 1'b0;
+      missing_d = wait_q & ~late_window;
+      count_d   = '0;
       if (late_window) begin
-        count_d      = '0;
         realign      = 1'b1;
         edge_frame_d = 1'b1;
         measure_late = prev_edge_q;
       end else if (on_time) begin
-        count_d      = '0;
-        start_d      = 1'b1;
+        start_due    = 1'b1;
         edge_frame_d = 1'b1;
-        defer_d      = 1'b0;
         measure      = edge_frame_q;
       end else begin
-        relock_d = 1'b1;
-        if (spaced) begin
-          count_d      = '0;
-          start_d      = 1'b1;
-          edge_frame_d = 1'b1;
-          defer_d      = 1'b0;
-        end else begin
-          defer_d = 1'b1;
-        end
+        relock_d     = 1'b1;
+        start_due    = 1'b1;
+        edge_frame_d = 1'b1;
       end
     end else if (own_due) begin
       count_d      = '0;
-      start_d      = 1'b1;
+      start_due    = 1'b1;
       edge_frame_d = 1'b0;
       prev_edge_d  = edge_frame_q;
       wait_d       = 1'b1;
-      defer_d      = 1'b0;
-    end else if (defer_due) begin
-      // Time a deferred start like an own start, but wait for no edge after it
-      count_d      = '0;
-      start_d      = 1'b1;
-      edge_frame_d = 1'b0;
-      defer_d      = 1'b0;
     end else if (wait_q && !late_window) begin
       wait_d    = 1'b0;
       missing_d = 1'b1;
     end
   end
+
+  // End a frame only after its snapshot. A start that comes first waits for the snapshot,
+  // which it forces, and follows it one cycle later, with the count running on from the
+  // point at which it was due.
+  assign start_d = ~locked_q ? start_due : ((start_due | hold_q) & snap_done_q);
+  assign hold_d  = locked_q & (start_due | hold_q) & ~snap_done_q;
 
   // Follow the nominal period until lock and after every change of it
   assign {period_carry, period_sum} = {1'b0, period_q} + {1'b0, count_next};
@@ -241,7 +232,7 @@ module gd_out_timing
       edge_frame_q  <= 1'b0;
       prev_edge_q   <= 1'b0;
       wait_q        <= 1'b0;
-      defer_q       <= 1'b0;
+      hold_q        <= 1'b0;
       missing_q     <= 1'b0;
       relock_q      <= 1'b0;
     end else begin
@@ -254,7 +245,7 @@ module gd_out_timing
       edge_frame_q  <= edge_frame_d;
       prev_edge_q   <= prev_edge_d;
       wait_q        <= wait_d;
-      defer_q       <= defer_d;
+      hold_q        <= hold_d;
       missing_q     <= missing_d;
       relock_q      <= relock_d;
     end
@@ -308,8 +299,14 @@ module gd_out_timing
   // own deadline before the next snapshot.
   assign overdue    = start_d & locked_q & snap_done_q & ~dl_done_q;
   assign snap_open  = start_d | ~snap_done_q;
-  assign snapshot_d = locked_d & snap_open & ~overdue &
-                      (count_d >= period_t'(snapshot_offset_i));
+  assign snap_due   = hold_d | (count_d >= period_t'(snapshot_offset_i));
+  assign snapshot_d = locked_d & snap_open & ~overdue & space_ok & snap_due;
+
+  // Keep snapshots apart by the spacing, so that each finds the copies, settling and sweep
+  // of the last one done
+  assign space_ok     = (space_left_q == '0);
+  assign space_left_d = snapshot_d ? space_t'(SnapshotSpacing - 1) :
+                        (space_ok ? space_left_q : space_left_q - 1'b1);
   assign deadline_d = overdue |
                       (~start_d & snap_done_q & ~dl_done_q & (count_d >= deadline_at_q));
   assign boundary_d = snapshot_d & (frames_left_q == '0);
@@ -347,6 +344,7 @@ module gd_out_timing
     if (!rst_ni) begin
       snap_done_q    <= 1'b0;
       dl_done_q      <= 1'b0;
+      space_left_q   <= '0;
       reload_q       <= 1'b0;
       any_boundary_q <= 1'b0;
       frames_left_q  <= '0;
@@ -354,6 +352,7 @@ module gd_out_timing
     end else begin
       snap_done_q    <= snap_done_d;
       dl_done_q      <= dl_done_d;
+      space_left_q   <= space_left_d;
       reload_q       <= evt_q.boundary;
       any_boundary_q <= any_boundary_q | boundary_d;
       frames_left_q  <= frames_left_d;
@@ -397,84 +396,59 @@ module gd_out_timing
     end
   end
 
-  // Track the cycles since the last frame start, and whether a period write or a snapshot at
-  // or after the deadline count leaves the frame short of its deadline
-  logic  check_started_q;
-  logic  check_written_q;
-  logic  check_snap_late_q;
-  diff_t check_gap_q;
-  diff_t check_gap_next;
-  logic  check_period_write;
-  diff_t check_spacing;
-
-  assign check_gap_next     = (check_gap_q == '1) ? check_gap_q : check_gap_q + 1'b1;
-  assign check_period_write = locked_q & (nominal_period_i != nominal_q);
-  assign check_spacing      = diff_t'(deadline_at_q) + 1'b1;
+  // Track the cycles since the last snapshot and whether the last start was held
+  logic   check_snapped_q;
+  logic   check_held_q;
+  space_t check_space_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_started_q   <= 1'b0;
-      check_written_q   <= 1'b0;
-      check_snap_late_q <= 1'b0;
-      check_gap_q       <= '0;
+      check_snapped_q <= 1'b0;
+      check_held_q    <= 1'b0;
+      check_space_q   <= '0;
     end else begin
-      if (start_d) begin
-        check_started_q <= 1'b1;
-        check_gap_q     <= '0;
-      end else begin
-        check_gap_q <= check_gap_next;
-      end
-      if (check_period_write) begin
-        check_written_q <= 1'b1;
-      end else if (start_d) begin
-        check_written_q <= 1'b0;
-      end
       if (snapshot_d) begin
-        check_snap_late_q <= (count_d >= deadline_at_q);
-      end else if (start_d) begin
-        check_snap_late_q <= 1'b0;
+        check_snapped_q <= 1'b1;
+        check_space_q   <= '0;
+      end else if (check_space_q != '1) begin
+        check_space_q <= check_space_q + 1'b1;
       end
+      check_held_q <= start_d & hold_q;
     end
   end
 `endif
 
   // Frame start checks
-  `GD_ASSERT(a_start_at_zero, evt_q.frame_start |-> (count_q == '0), clk_i, rst_ni)
+  `GD_ASSERT(a_start_at_zero, (evt_q.frame_start && !check_held_q) |-> (count_q == '0), clk_i,
+             rst_ni)
   `GD_ASSERT(a_start_locked, evt_q.frame_start |-> locked_q, clk_i, rst_ni)
   `GD_ASSERT(a_late_edge_no_frame,
              (locked_q && wait_q && edge_seen && (count_q < tolerance)) |=> !evt_q.frame_start,
              clk_i, rst_ni)
-  `GD_ASSERT(a_one_start_per_edge, !(start_d && realign), clk_i, rst_ni)
+  `GD_ASSERT(a_one_start_per_edge, !(start_due && realign), clk_i, rst_ni)
   `GD_ASSERT(a_own_start_at_period,
-             (start_d && !edge_seen && !defer_q) |-> (locked_q && (count_next >= period_q)), clk_i,
+             (start_d && !edge_seen && !hold_q) |-> (locked_q && (count_next >= period_q)), clk_i,
              rst_ni)
   `GD_ASSERT(a_no_event_unlocked,
              !locked_q |-> !(evt_q.snapshot || evt_q.deadline || evt_q.frame_start), clk_i, rst_ni)
-  `GD_ASSERT(a_sync_pulses_apart, !(missing_q && relock_q), clk_i, rst_ni)
+  `GD_ASSERT(a_sync_pulses_together,
+             (missing_d && relock_d) |-> (edge_seen && wait_q && (count_next == tolerance + 1'b1)),
+             clk_i, rst_ni)
+  `GD_COVER(c_missing_and_relock, missing_d && relock_d, clk_i, rst_ni)
 
-  // Frame spacing checks
-  `GD_ASSERT(a_start_spacing,
-             (start_d && check_started_q && !check_written_q) |-> (check_gap_next >= check_spacing),
-             clk_i, rst_ni)
-  `GD_ASSERT(
-    a_deadline_in_frame,
-    (start_d && locked_q && snap_done_q && !check_written_q && !check_snap_late_q) |-> dl_done_q,
-    clk_i, rst_ni)
-  `GD_ASSERT(a_relock_start_spaced, (start_d && relock_d) |-> spaced, clk_i, rst_ni)
-  `GD_ASSERT(a_defer_at_relock, (defer_d && !defer_q) |-> (relock_d && !start_d), clk_i, rst_ni)
-  `GD_ASSERT(a_defer_ends_at_start, (defer_q && !defer_d) |-> start_d, clk_i, rst_ni)
-  `GD_ASSERT(a_deferred_start_due, defer_due |-> start_d, clk_i, rst_ni)
-  `GD_ASSERT(a_deferred_start_spaced, (start_d && defer_q && !edge_seen && !own_due) |-> spaced,
-             clk_i, rst_ni)
-  `GD_ASSERT(a_deferred_in_time, (defer_q && $stable(deadline_at_q)
-                                 ) |-> (diff_t'(count_q) < check_spacing), clk_i, rst_ni)
-  `GD_ASSERT(a_deferred_edge_kept,
-             (defer_q && edge_seen && !start_d) |-> (relock_d && (count_d == count_next)), clk_i,
+  // Held start and snapshot spacing checks
+  `GD_ASSERT(a_start_after_snapshot, (start_d && locked_q) |-> snap_done_q, clk_i, rst_ni)
+  `GD_ASSERT(a_deadline_in_frame, (start_d && locked_q) |-> (dl_done_q || deadline_d), clk_i,
              rst_ni)
-  `GD_ASSERT(a_deferred_no_wait,
-             (defer_due && !edge_seen && !own_due) |=> !(wait_q || edge_frame_q), clk_i, rst_ni)
-  `GD_COVER(c_relock_deferred, relock_d && !start_d && !defer_q, clk_i, rst_ni)
-  `GD_COVER(c_deferred_start, defer_due && start_d, clk_i, rst_ni)
+  `GD_ASSERT(a_held_start_follows, (hold_q && snap_done_q) |-> start_d, clk_i, rst_ni)
+  `GD_ASSERT(a_hold_forces_snapshot, (hold_d && space_ok) |-> snapshot_d, clk_i, rst_ni)
+  `GD_ASSERT(a_snapshot_spacing,
+             (snapshot_d && check_snapped_q) |-> (check_space_q == space_t'(SnapshotSpacing - 1)),
+             clk_i, rst_ni)
+  `GD_COVER(c_start_held, hold_d && !hold_q, clk_i, rst_ni)
+  `GD_COVER(c_snapshot_spaced, locked_q && snap_open && !overdue && snap_due && !space_ok, clk_i,
+            rst_ni)
+  `GD_COVER(c_relock_held, relock_d && hold_q, clk_i, rst_ni)
 
   // Frame number checks
   `GD_ASSERT(a_map_frame_next,
