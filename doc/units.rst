@@ -413,13 +413,13 @@ allocator is slow against the port's cycle. After a ``FRAME_NUM`` write, the wri
 of the older of two such jobs that share a first frame number then takes the newer
 job's epoch, so the alloc is polled ``N`` frames late. A gather starts before the first
 deadline of its cycle, so before the next snapshot, and the sweep of a snapshot inside
-the cycle judges its own frame. A nominal period shorter than the commit copy, settling and sweep
-of one snapshot overflows the snapshot event FIFO of ``gd_est`` (4 entries), which
-``a_event_room`` flags in simulation. It also cuts a window placement at the next
-boundary, which ``a_boundary_idle`` of ``gd_qwin_place`` flags, and when that boundary
-applies a commit, ``gd_est`` can still wait in the sweep of the last boundary for a
-settling that waits for the new commit copy, so the port stops. These faults were found
-by reading the RTL, not by a test.
+the cycle judges its own frame. ``gd_out`` keeps the snapshots of a port at least
+``SnapshotSpacing`` (4,096) cycles apart, whatever the nominal period and the edges do.
+Without that spacing, snapshots closer than the commit copy, settling and sweep of one
+snapshot would overflow the snapshot event FIFO of ``gd_est`` (4 entries, checked by
+``a_event_room``), cut a window placement at the next boundary (``a_boundary_idle`` of
+``gd_qwin_place``), and, with a commit at that boundary, leave ``gd_est`` waiting in the
+sweep of the last boundary for a settling that waits for the new commit copy.
 
 gd_burst
 --------

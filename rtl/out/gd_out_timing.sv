@@ -423,7 +423,8 @@ module gd_out_timing
              rst_ni)
   `GD_ASSERT(a_start_locked, evt_q.frame_start |-> locked_q, clk_i, rst_ni)
   `GD_ASSERT(a_late_edge_no_frame,
-             (locked_q && wait_q && edge_seen && (count_q < tolerance)) |=> !evt_q.frame_start,
+             (locked_q && wait_q && edge_seen && (count_q < tolerance) && !hold_q) |=>
+             !evt_q.frame_start,
              clk_i, rst_ni)
   `GD_ASSERT(a_one_start_per_edge, !(start_due && realign), clk_i, rst_ni)
   `GD_ASSERT(a_own_start_at_period,
