@@ -203,7 +203,7 @@ module gd_out_timing
   // which it forces, and follows it one cycle later, with the count running on from the
   // point at which it was due.
   assign start_d = ~locked_q ? start_due : ((start_due | hold_q) & snap_done_q);
-  assign hold_d  = locked_q & (start_due | hold_q) & ~snap_done_q;
+  assign hold_d = locked_q & (start_due | hold_q) & ~snap_done_q;
 
   // Follow the nominal period until lock and after every change of it
   assign {period_carry, period_sum} = {1'b0, period_q} + {1'b0, count_next};
@@ -297,22 +297,21 @@ module gd_out_timing
   // A deadline still open when its frame ends fires with the next frame start, and a
   // snapshot at count 0 then waits one cycle, so that every snapshot is followed by its
   // own deadline before the next snapshot.
-  assign overdue    = start_d & locked_q & snap_done_q & ~dl_done_q;
-  assign snap_open  = start_d | ~snap_done_q;
-  assign snap_due   = hold_d | (count_d >= period_t'(snapshot_offset_i));
+  assign overdue = start_d & locked_q & snap_done_q & ~dl_done_q;
+  assign snap_open = start_d | ~snap_done_q;
+  assign snap_due = hold_d | (count_d >= period_t'(snapshot_offset_i));
   assign snapshot_d = locked_d & snap_open & ~overdue & space_ok & snap_due;
 
   // Keep snapshots apart by the spacing, so that each finds the copies, settling and sweep
   // of the last one done
-  assign space_ok     = (space_left_q == '0);
+  assign space_ok = (space_left_q == '0);
   assign space_left_d = snapshot_d ? space_t'(SnapshotSpacing - 1) :
                         (space_ok ? space_left_q : space_left_q - 1'b1);
-  assign deadline_d = overdue |
-                      (~start_d & snap_done_q & ~dl_done_q & (count_d >= deadline_at_q));
+  assign deadline_d = overdue | (~start_d & snap_done_q & ~dl_done_q & (count_d >= deadline_at_q));
   assign boundary_d = snapshot_d & (frames_left_q == '0);
 
   assign snap_done_d = start_d ? snapshot_d : (snap_done_q | snapshot_d);
-  assign dl_done_d   = start_d ? 1'b0 : (dl_done_q | deadline_d);
+  assign dl_done_d = start_d ? 1'b0 : (dl_done_q | deadline_d);
 
   // Count down the frames of the DBA cycle, reloading after the boundary
   always_comb begin
@@ -422,10 +421,10 @@ module gd_out_timing
   `GD_ASSERT(a_start_at_zero, (evt_q.frame_start && !check_held_q) |-> (count_q == '0), clk_i,
              rst_ni)
   `GD_ASSERT(a_start_locked, evt_q.frame_start |-> locked_q, clk_i, rst_ni)
-  `GD_ASSERT(a_late_edge_no_frame,
-             (locked_q && wait_q && edge_seen && (count_q < tolerance) && !hold_q) |=>
-             !evt_q.frame_start,
-             clk_i, rst_ni)
+  `GD_ASSERT(
+    a_late_edge_no_frame,
+    (locked_q && wait_q && edge_seen && (count_q < tolerance) && !hold_q) |=> !evt_q.frame_start,
+    clk_i, rst_ni)
   `GD_ASSERT(a_one_start_per_edge, !(start_due && realign), clk_i, rst_ni)
   `GD_ASSERT(a_own_start_at_period,
              (start_d && !edge_seen && !hold_q) |-> (locked_q && (count_next >= period_q)), clk_i,
