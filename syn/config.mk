@@ -87,6 +87,16 @@ GD_PLACE_DENSITY := 0.60
 GD_CORE_UTILIZATION_gd_cal := 20
 GD_PLACE_DENSITY_gd_cal := 0.45
 
+# Spread the allocator, whose global router at the defaults found 1,098 overflows around
+# its macros with 12.3% of the routing resources used
+GD_CORE_UTILIZATION_gd_alloc := 25
+GD_PLACE_DENSITY_gd_alloc := 0.45
+
+# Spread the burst builder, whose detailed router with the setup margin below left one
+# violation that 33 passes did not clear
+GD_CORE_UTILIZATION_gd_burst := 27
+GD_PLACE_DENSITY_gd_burst := 0.50
+
 # Let detailed placement move a cell as far as it must (the limits are in microns, beyond
 # any die here), because in gd_burst three flip-flops that global placement left in the
 # narrow channel between two macros found no free site within the default 500 sites and
@@ -99,9 +109,9 @@ export DETAIL_PLACEMENT_ARGS ?= -max_displacement {$(GD_MAX_DISPLACEMENT)}
 # in gd_est, whose first layout met setup after global routing and lost 35.5 ps in
 # detailed routing, on paths from its ports that carry hold buffers
 GD_SETUP_MARGIN_gd_est := 80
-# The same margin for gd_burst, whose first layout missed setup at the slow corner by 27.0 ps
-# on paths from its input ports that carry hold buffers
-GD_SETUP_MARGIN_gd_burst := 80
+# A smaller margin for gd_burst, whose first layout missed setup at the slow corner by 27.0 ps
+# on paths from its input ports that carry hold buffers, and whose router stalled at 80 ps
+GD_SETUP_MARGIN_gd_burst := 40
 ifneq ($(GD_SETUP_MARGIN_$(GD_UNIT)),)
 export SETUP_SLACK_MARGIN ?= $(GD_SETUP_MARGIN_$(GD_UNIT))
 endif
