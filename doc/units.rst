@@ -201,13 +201,14 @@ or was skipped as late) is high sets ``no_job`` in its marker.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``
-(``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``), and it keeps the frame spacing of
-*Frame timing* in *Gerygone-DBA interface specification*. A re-lock edge that comes while
-the count is at or below the deadline count sets a deferral flag, the count runs on, and the
-frame starts in the cycle after the deadline count. That frame is no edge frame and waits
-for no edge, and later edges only add re-locks until the start clears the flag. Assertions
-check the spacing from one frame start to the next and that every deadline fires before
-the next frame start while the period is unchanged.
+(``DeadlineLead`` and ``DeadlineGuard`` of ``gd_pkg``). It starts a frame at every edge
+that is on time or re-locks the port, and on its own timing, as *Frame timing* in
+*Gerygone-DBA interface specification* states. A start that comes before the snapshot of
+the current frame sets a hold flag: the count restarts, the snapshot is forced as soon as
+the snapshot spacing allows, and the start follows in the next cycle with the count
+running on. A down counter from ``SnapshotSpacing - 1`` keeps the snapshots apart.
+Assertions check the spacing, that every start follows its frame's snapshot and deadline,
+and that a held start comes in the cycle after its snapshot.
 
 The frame timing numbers the frames. While the port is unlocked, a ``frame_load_i``
 pulse loads ``frame_load_value_i`` into the frame number at once. Once the port is
@@ -412,13 +413,13 @@ allocator is slow against the port's cycle. After a ``FRAME_NUM`` write, the wri
 of the older of two such jobs that share a first frame number then takes the newer
 job's epoch, so the alloc is polled ``N`` frames late. A gather starts before the first
 deadline of its cycle, so before the next snapshot, and the sweep of a snapshot inside
-the cycle judges its own frame. A nominal period shorter than the commit copy, settling and sweep
-of one snapshot overflows the snapshot event FIFO of ``gd_est`` (4 entries), which
-``a_event_room`` flags in simulation. It also cuts a window placement at the next
-boundary, which ``a_boundary_idle`` of ``gd_qwin_place`` flags, and when that boundary
-applies a commit, ``gd_est`` can still wait in the sweep of the last boundary for a
-settling that waits for the new commit copy, so the port stops. These faults were found
-by reading the RTL, not by a test.
+the cycle judges its own frame. ``gd_out`` keeps the snapshots of a port at least
+``SnapshotSpacing`` (4,096) cycles apart, whatever the nominal period and the edges do.
+Without that spacing, snapshots closer than the commit copy, settling and sweep of one
+snapshot would overflow the snapshot event FIFO of ``gd_est`` (4 entries, checked by
+``a_event_room``), cut a window placement at the next boundary (``a_boundary_idle`` of
+``gd_qwin_place``), and, with a commit at that boundary, leave ``gd_est`` waiting in the
+sweep of the last boundary for a settling that waits for the new commit copy.
 
 gd_burst
 --------
