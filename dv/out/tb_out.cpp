@@ -1010,7 +1010,7 @@ int test_snapshot_at_period(int64_t offset, bool edges) {
 
   const int64_t lock = first + kPinToEdge;
   std::vector<int64_t> ends;
-  for (int i = 1; i <= 4; i++) ends.push_back(lock + i * period);
+  for (int64_t end = lock + period; end + tol + 1 < bench.cycle; end += period) ends.push_back(end);
   std::vector<int64_t> starts = {lock};
   for (int64_t end : ends) starts.push_back(end + 1);
   bench.expect_starts(starts, "start one cycle after each frame end");
@@ -1029,6 +1029,42 @@ int test_snapshot_at_period(int64_t offset, bool edges) {
     if (s != lock) missed.insert(s);
   }
   bench.expect_maps(missed);
+  return bench.finish();
+}
+
+// An edge in the cycle of a held start: a late edge realigns it, and an early one re-locks again.
+// With the late edges the measured period rises above the snapshot offset, so only the first
+// start is held.
+int test_edge_at_held_start(bool late) {
+  Bench bench(std::string("edge in the cycle of a held start, ") + (late ? "late edge realigns" : "second re-lock"));
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, late ? uint32_t(period) : 1000);
+  const int64_t first = 100;
+  if (late) {
+    lock_steady(bench, first, period + 1, 4);
+  } else {
+    lock_steady(bench, first, period, 2);
+    const int64_t frame_edge = first + 2 * period + kPinToEdge;
+    bench.toggle_at(frame_edge + 300 - kPinToEdge);
+    for (int i = 0; i < 3; i++) bench.toggle_at(frame_edge + 301 + i * period - kPinToEdge);
+  }
+  bench.run(first + 5 * period);
+
+  // Expect the held start in the cycle of the edge, with the count restarted there
+  if (late) {
+    const int64_t lock = first + kPinToEdge;
+    const int64_t edge = lock + period + 1;
+    bench.expect_starts({lock, edge, edge + period + 1, edge + 2 * (period + 1)}, "held start at the late edge, then on the edges");
+    bench.expect_pulses(bench.design_missing_cycles, {}, "no missing edge");
+    bench.expect_pulses(bench.design_relock_cycles, {}, "no re-lock");
+    if (bench.top->sync_period_o != uint32_t(period + 1)) bench.error("PERIOD " + std::to_string(bench.top->sync_period_o) + ", expected " + std::to_string(period + 1));
+  } else {
+    const int64_t edge = first + 2 * period + kPinToEdge + 300;
+    bench.expect_starts({edge - 300, edge + 1, edge + 1 + period, edge + 1 + 2 * period}, "held start at the second edge, then on the edges");
+    bench.expect_pulses(bench.design_relock_cycles, {edge, edge + 1}, "re-locks at both edges");
+    bench.expect_maps({edge + 1});
+  }
   return bench.finish();
 }
 
@@ -1063,6 +1099,7 @@ int main(int argc, char** argv) {
   count(test_short_nominal(2000, 30));
   for (int64_t offset : {20000, 40000}) count(test_snapshot_at_period(offset, true));
   count(test_snapshot_at_period(20000, false));
+  for (bool late : {true, false}) count(test_edge_at_held_start(late));
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }
