@@ -327,7 +327,7 @@ fires the snapshot at the frame end as above, so every map is then missed.
 Any nominal period is accepted. The requirements fix 53,125 cycles a
 frame. With a nominal period below 8,521 the deadline count is 0 and every map is missed.
 With one below 4,096 the snapshot spacing holds every frame start, so each frame lasts
-about 4,096 cycles and every edge re-locks the port. Neither stops the port.
+about 4,096 cycles. Neither stops the port.
 
 The frames-left count is 0 after reset, so the first snapshot after lock is a cycle
 boundary. At other snapshots it counts down by one. N is the DBA cycle length of the
