@@ -683,10 +683,10 @@ the plan and the released specification and worked cases through the change. The
        count is never reached, and at 200-cycle frames the snapshot event FIFO of
        ``gd_est`` overflows. A skip of late jobs alone fixes none of these.
      - serious
-     - No frame starts less than ``P - 8,519`` cycles after the previous start, and an
-       earlier re-lock edge starts its frame at that count (*Frame timing*). A job whose
-       gather has not started before the first deadline of its cycle is skipped as a
-       cycle without a job (*Cycle without a job*).
+     - A frame ends only after its snapshot, and no snapshot of a port fires less than
+       4,096 cycles after the one before (*Frame timing*). A job whose gather has not
+       started before the first deadline of its cycle is skipped as a cycle without a job
+       (*Cycle without a job*).
      - ``early_edges``, ``relock_commit``, ``short_period_skip`` and
        ``deadline_guard_t15`` (top), the frame timing bench of ``test-out``, the
        ``late-job`` tests of ``test-alloc`` and ``late_jobs`` of ``test-burst``, all in
