@@ -39,7 +39,8 @@ struct ProbeSpec {
 #endif
 
 // Probe table: allocator enable, burst builder enables, est table reads, requests and writes, the
-// parked entries, list reads and gather ready of each port, and the events, EQD_FIFO pops and placement ends of each window unit
+// parked entries, list reads and gather ready of each port, the events, EQD_FIFO pops and placement ends of each window unit,
+// and the frame events and the ends of each unit's work after a snapshot
 // PROBE-TABLE-BEGIN
 inline const std::vector<ProbeSpec>& probe_table() {
   static const std::vector<ProbeSpec> table = {
@@ -105,6 +106,40 @@ inline const std::vector<ProbeSpec>& probe_table() {
     {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[1].u_qwin", 1},
     {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[2].u_qwin", 2},
     {"place_ready", ProbeKind::kBitCount, "gd_qwin", "dyn_ready_o", "TOP.gd_top.g_port[3].u_qwin", 3},
+    {"frame_event", ProbeKind::kBitCount, "gd_out", "frame_evt_o", "TOP.gd_top.g_port[0].u_out", 0},
+    {"frame_event", ProbeKind::kBitCount, "gd_out", "frame_evt_o", "TOP.gd_top.g_port[1].u_out", 1},
+    {"frame_event", ProbeKind::kBitCount, "gd_out", "frame_evt_o", "TOP.gd_top.g_port[2].u_out", 2},
+    {"frame_event", ProbeKind::kBitCount, "gd_out", "frame_evt_o", "TOP.gd_top.g_port[3].u_out", 3},
+    {"pwr_ready", ProbeKind::kBitCount, "gd_pwr", "pwr_frame_ready_o", "TOP.gd_top.g_port[0].u_pwr", 0},
+    {"pwr_ready", ProbeKind::kBitCount, "gd_pwr", "pwr_frame_ready_o", "TOP.gd_top.g_port[1].u_pwr", 1},
+    {"pwr_ready", ProbeKind::kBitCount, "gd_pwr", "pwr_frame_ready_o", "TOP.gd_top.g_port[2].u_pwr", 2},
+    {"pwr_ready", ProbeKind::kBitCount, "gd_pwr", "pwr_frame_ready_o", "TOP.gd_top.g_port[3].u_pwr", 3},
+    {"cal_ready", ProbeKind::kBitCount, "gd_cal", "dyn_ready_o", "TOP.gd_top.g_port[0].u_cal", 0},
+    {"cal_ready", ProbeKind::kBitCount, "gd_cal", "dyn_ready_o", "TOP.gd_top.g_port[1].u_cal", 1},
+    {"cal_ready", ProbeKind::kBitCount, "gd_cal", "dyn_ready_o", "TOP.gd_top.g_port[2].u_cal", 2},
+    {"cal_ready", ProbeKind::kBitCount, "gd_cal", "dyn_ready_o", "TOP.gd_top.g_port[3].u_cal", 3},
+    {"place_done", ProbeKind::kBitCount, "gd_qwin", "place_done_o", "TOP.gd_top.g_port[0].u_qwin", 0},
+    {"place_done", ProbeKind::kBitCount, "gd_qwin", "place_done_o", "TOP.gd_top.g_port[1].u_qwin", 1},
+    {"place_done", ProbeKind::kBitCount, "gd_qwin", "place_done_o", "TOP.gd_top.g_port[2].u_qwin", 2},
+    {"place_done", ProbeKind::kBitCount, "gd_qwin", "place_done_o", "TOP.gd_top.g_port[3].u_qwin", 3},
+    {"job_open", ProbeKind::kBitCount, "gd_burst", "job_open_o", "TOP.gd_top.g_port[0].u_burst", 0},
+    {"job_open", ProbeKind::kBitCount, "gd_burst", "job_open_o", "TOP.gd_top.g_port[1].u_burst", 1},
+    {"job_open", ProbeKind::kBitCount, "gd_burst", "job_open_o", "TOP.gd_top.g_port[2].u_burst", 2},
+    {"job_open", ProbeKind::kBitCount, "gd_burst", "job_open_o", "TOP.gd_top.g_port[3].u_burst", 3},
+    {"est_record", ProbeKind::kBitCount, "gd_est", "est_rec_i", "TOP.gd_top.g_port[0].u_est", 0},
+    {"est_record", ProbeKind::kBitCount, "gd_est", "est_rec_i", "TOP.gd_top.g_port[1].u_est", 1},
+    {"est_record", ProbeKind::kBitCount, "gd_est", "est_rec_i", "TOP.gd_top.g_port[2].u_est", 2},
+    {"est_record", ProbeKind::kBitCount, "gd_est", "est_rec_i", "TOP.gd_top.g_port[3].u_est", 3},
+    {"est_record_valid", ProbeKind::kBitCount, "gd_est", "est_rec_valid_i", "TOP.gd_top.g_port[0].u_est", 0},
+    {"est_record_valid", ProbeKind::kBitCount, "gd_est", "est_rec_valid_i", "TOP.gd_top.g_port[1].u_est", 1},
+    {"est_record_valid", ProbeKind::kBitCount, "gd_est", "est_rec_valid_i", "TOP.gd_top.g_port[2].u_est", 2},
+    {"est_record_valid", ProbeKind::kBitCount, "gd_est", "est_rec_valid_i", "TOP.gd_top.g_port[3].u_est", 3},
+    {"est_record_ready", ProbeKind::kBitCount, "gd_est", "est_rec_ready_o", "TOP.gd_top.g_port[0].u_est", 0},
+    {"est_record_ready", ProbeKind::kBitCount, "gd_est", "est_rec_ready_o", "TOP.gd_top.g_port[1].u_est", 1},
+    {"est_record_ready", ProbeKind::kBitCount, "gd_est", "est_rec_ready_o", "TOP.gd_top.g_port[2].u_est", 2},
+    {"est_record_ready", ProbeKind::kBitCount, "gd_est", "est_rec_ready_o", "TOP.gd_top.g_port[3].u_est", 3},
+    {"copy_done", ProbeKind::kBitCount, "gd_cfg", "copy_done_o", "TOP.gd_top.u_cfg", -1},
+    {"job_late", ProbeKind::kBitCount, "gd_alloc", "job_late_o", "TOP.gd_top.u_alloc", -1},
 #endif
   };
   return table;

@@ -45,6 +45,7 @@ TOP_TB_CI += relock_commit deadline_guard_t15
 TOP_TB_CI += frame_num_recent
 TOP_TB_CI += calendar_bit_order renumber_late_records
 TOP_TB_CI += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 reset_frame_reads
+TOP_TB_CI += snapshot_work
 TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
@@ -86,6 +87,7 @@ TOP_TB_TWO += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 
 TOP_TB_TWO += spill_wakes spill_wakes_full
 TOP_TB_TWO += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_TWO += snapshot_at_deadline_idle
+TOP_TB_TWO += snapshot_work
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
