@@ -98,8 +98,8 @@ random backpressure. ONU models hold per-alloc queues fed by traffic sources and
 every grant with one allocation record after an equalization delay of one to two frames.
 The framer model checks the map format, compares every map with the model, measures each
 map's release margin against the start of the next frame as the reference frame timer
-gives it (the edge that starts a frame or realigns an own-timed start, or a deferred start),
-and checks that bursts never
+gives it (the edge that starts a frame or realigns an own-timed start, or a start that waited
+for its snapshot), and checks that bursts never
 overlap (guard included), never cross the frame end, stay one per ONU per frame, and that
 no alloc gets less than its fixed, assured and poll words for the model's demand or more
 than its maximum. A second allocation job, written apart from the model, is fed the same
@@ -115,15 +115,20 @@ other runs sent 244,483 write and 7,890 read addresses, all of them aligned. Sin
 with entries in ``EQD_FIFO`` was added, ``axil_unaligned`` sends 1 unaligned address of its
 148 writes and 10 of its 58 reads (its own run on the two-port harness).
 
-The reference frame timer of the harness follows *Frame timing* with the frame spacing
-of the deadline count. An edge that re-locks the port is counted at the edge, and when it
-comes before the count ``P - 8,519`` the timer starts the frame in the cycle in which the
-count reaches that value, as an own-timed frame without the wait for an edge. An edge in
-the cycle of that deferred start starts the frame as an edge frame. The timer fires a
-deadline that is still open at a frame start in that cycle, and a snapshot due at count 0
-one cycle later. A snapshot offset at or above the deadline count moves the deadline to
-the cycle after the snapshot. A ``SYNC`` write replaces the measured period at once, which is how the
-design behaves. The deadline of the harness is ``P - 8,520`` (``kDeadlineLead``).
+The reference frame timer of the harness follows *Frame timing*. A re-lock edge starts its
+frame at the edge. When a start is due before the snapshot of the current frame has fired,
+the timer restarts the count, fires the snapshot as soon as the spacing allows and starts
+the frame in the next cycle with the count running on. An edge while such a start waits
+only restarts the count, as the table of *Frame timing* gives. No snapshot fires less than
+4,096 cycles (``kSnapshotSpacing``) after the one before, and a snapshot due earlier waits
+for the spacing. The deadline fires at its count, or in the cycle after the snapshot when
+the snapshot came at or after that count, and a deadline still open at a frame start fires
+in that cycle, with a snapshot due then one cycle later. An edge exactly T + 1 cycles after
+an own-timed start counts both a missing edge and a re-lock. A ``SYNC`` write replaces the
+measured period at once, which is how the design behaves. The deadline of the harness is
+``P - 8,520`` (``kDeadlineLead``), and the measured period saturates at 131,071. The framer
+model does not measure the release margin of a map that was done before a re-lock edge,
+because that map belongs to the frame that the edge starts.
 
 The framer model rejects every marker with ``no_job = 1`` unless the test allows skipped
 jobs. A test that allows them takes a DBA cycle whose every frame is covered by markers
@@ -266,7 +271,7 @@ Test                        What it covers
 ``axil_unaligned``          Reads of 0x0001, 0x0006, 0x0103 and 0x018E (``EQD_FIFO`` of port 0, empty) and a write of 0x0016 with full strobes get SLVERR, read data 0 and leave ``IRQ_ENABLE`` unchanged. Once two ranging results have been posted to ``EQD_FIFO`` of ports 0 and 1, reads of its three unaligned addresses on each port (0x018D to 0x018F and 0x028D to 0x028F) get SLVERR and read data 0, and the aligned reads that follow return both entries in order, as the model gives them, and then find the FIFO empty.
 ``main_small``              All four ports with small tables, bit-exact maps.
 ``main_full``               Full tables on all four ports.
-``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load. The phase jump of 20,000 cycles gives four re-locks, three of them with a deferred frame start.
+``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load. The phase jump of 20,000 cycles comes after an own-timed start and gives one re-lock before the snapshot offset of port 2, so the snapshot fires at the edge and the next frame starts in the cycle after it. Port 2 must count 2 missing edges and 1 re-lock.
 ``dr1_snapshot_rule``       Records accepted at S-2, S-1, S and S+1 with the ingest FIFO full.
 ``late_demand``             A record after the snapshot reports new demand for an alloc whose snapshot demand was zero.
 ``status_demand_gaps``      Ports 0 and 1 at N = 4, one without FEC and a snapshot offset of 12,000 cycles and one with FEC and 27,000, each with 16 ONUs of one status-reported non-assured and one status-reported best-effort alloc. Every alloc has fixed words, so it is granted and reports in every cycle, and its traffic keeps the port overloaded. The equalization delays are one to one and a half frames, and the stale limit is the one that *Report age* in *Gerygone-DBA allocation and packing* gives. The demand checker below prints every alloc's demand and ONU queue at each boundary. The test fails unless a counted report reached the age of 8 frames. ``make test`` runs it on the two-port harness.
@@ -383,8 +388,8 @@ Test                        What it covers
 ``hint_backpressure``       Heavy hint traffic with random gaps while every boundary copies a calendar.
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with a ``SYNC`` nominal period of 2,000 cycles and frame syncs at that period until 4 frames before the stored epochs wrap, then writes the nominal period of 53,125 cycles back, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it. No wrap was run with frames of the nominal period.
-``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge re-locks with a deferred start and the commit applies there. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
-``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge is a re-lock and frames start at the frame spacing until the lag is gone. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
+``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
+``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.

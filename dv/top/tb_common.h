@@ -44,6 +44,7 @@ constexpr int kMaxPorts = 4;
 constexpr int kCalEntries = 64;
 constexpr uint32_t kNominalPeriod = 53125;
 constexpr uint32_t kDeadlineLead = 8520;
+constexpr uint32_t kSnapshotSpacing = 4096;
 constexpr uint32_t kReleaseMargin = 8500;
 constexpr uint64_t kRangingSettle = 2000;
 constexpr uint32_t kInitSweep = 1024;

@@ -375,8 +375,9 @@ void Env::on_record(int port, uint64_t beat, uint64_t cycle) {
 void Env::on_frame_event(const FrameEvent& event) {
   const int p = event.port;
 
-  // Measure the release margins to the frame start, or to the edge that realigns an own-timed start
-  if (event.frame_start || event.restart) framer_[p]->real_edge(event.cycle);
+  // Measure the release margins to the frame start, or to the edge that realigns an own-timed start.
+  // A map done before a re-lock edge belongs to the frame that the edge starts, which has no margin.
+  if (event.frame_start || event.restart || event.relock) framer_[p]->real_edge(event.cycle, !event.relock);
   if (event.frame_start) {
     const gd::PortCfg& cfg = model_->active_cfg(p);
     const uint32_t words = cfg.frame_words() ? cfg.frame_words() : kFrameWords10G;

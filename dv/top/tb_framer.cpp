@@ -71,10 +71,11 @@ void Framer::deadline(uint16_t frame, uint64_t cycle) {
   }
 }
 
-void Framer::real_edge(uint64_t cycle) {
+void Framer::real_edge(uint64_t cycle, bool measure) {
   while (!pending_margin_.empty() && pending_margin_.front() <= cycle) {
     const uint64_t margin = cycle - pending_margin_.front();
     pending_margin_.pop_front();
+    if (!measure) continue;
     ++stats_.margins;
     stats_.min_margin = std::min(stats_.min_margin, margin);
     if (margin < kReleaseMargin) {

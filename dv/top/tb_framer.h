@@ -95,7 +95,7 @@ class Framer {
   void expect(const ExpectedMap& map);
   void start_cycle(const CycleCheck& check);
   void deadline(uint16_t frame, uint64_t cycle);
-  void real_edge(uint64_t cycle);
+  void real_edge(uint64_t cycle, bool measure = true);
   void beat(uint64_t data, bool last, uint64_t cycle);
 
   // Check the layout of a map that did not come from the design

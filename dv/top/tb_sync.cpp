@@ -42,13 +42,13 @@ void FrameTimer::reset() {
   started_by_edge_ = false;
   previous_by_edge_ = false;
   own_wait_ = false;
-  deferred_ = false;
+  held_ = false;
   late_deadline_ = false;
-  snap_delayed_ = false;
-  deadline_after_snap_ = false;
+  snap_due_ = false;
   snap_fired_ = false;
   snap_late_ = false;
   deadline_fired_ = false;
+  any_snapshot_ = false;
   frame_ = 0;
   map_frame_ = 0;
   renumber_ = false;
@@ -57,9 +57,12 @@ void FrameTimer::reset() {
   last_boundary_ = 0;
   epoch_ = 0;
   frames_left_ = 0;
+  frame_start_cycle_ = 0;
+  count_origin_ = 0;
+  last_snapshot_ = 0;
   missing_ = 0;
   relocks_ = 0;
-  deferred_starts_ = 0;
+  held_starts_ = 0;
   frames_ = 0;
 }
 
@@ -72,30 +75,71 @@ uint32_t FrameTimer::snapshot_offset() const {
 
 uint64_t FrameTimer::next_snapshot_estimate() const {
   const uint64_t offset = snapshot_offset();
-  const uint64_t in_frame = frame_start_cycle_ + offset;
-  return snap_fired_ ? frame_start_cycle_ + period_ + offset : in_frame;
+  uint64_t due = snap_fired_ ? count_origin_ + period_ + offset : count_origin_ + offset;
+  if (any_snapshot_) due = std::max<uint64_t>(due, last_snapshot_ + kSnapshotSpacing);
+  return due;
 }
 
 uint64_t FrameTimer::next_deadline_estimate() const {
-  const uint64_t in_frame = frame_start_cycle_ + deadline_count();
+  const uint64_t in_frame = count_origin_ + deadline_count();
   return deadline_fired_ ? in_frame + period_ : in_frame;
 }
 
-void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge) {
+void FrameTimer::restart_count(uint64_t cycle, bool by_edge) {
+  count_ = 0;
+  count_origin_ = cycle;
+  started_by_edge_ = by_edge;
+  if (by_edge) last_edge_ = cycle;
+}
+
+void FrameTimer::start_frame(FrameEvent& event, uint64_t cycle, bool by_edge, bool keep_count) {
   event.frame_start = true;
 
   // Fire a deadline still open in the frame that ends here
   late_deadline_ = !event.lock && !deadline_fired_;
   if (!event.lock) frame_ = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);
   renumber_ = false;
-  count_ = 0;
+  if (!keep_count) restart_count(cycle, by_edge);
   event.on_edge = by_edge;
-  started_by_edge_ = by_edge;
-  if (by_edge) last_edge_ = cycle;
+  snap_due_ = false;
   snap_fired_ = false;
   deadline_fired_ = false;
   frame_start_cycle_ = cycle;
   ++frames_;
+}
+
+// A start is due. It waits, with the count restarted, until the snapshot of the current frame
+// has fired, and an edge while it waits only restarts the count again.
+void FrameTimer::due_start(FrameEvent& event, uint64_t cycle, bool by_edge) {
+  if (!held_ && snap_fired_) {
+    start_frame(event, cycle, by_edge, false);
+    return;
+  }
+  held_ = true;
+  restart_count(cycle, by_edge);
+}
+
+void FrameTimer::fire_snapshot(FrameEvent& event, uint64_t cycle) {
+  snap_due_ = false;
+  snap_fired_ = true;
+  snap_late_ = count_ >= deadline_count();
+  event.snapshot = true;
+  event.boundary = frames_left_ == 0;
+  map_frame_ = static_cast<uint16_t>(frame_ + 1);
+
+  // Number the frame after a boundary that takes a FRAME_NUM write
+  uint16_t value = 0;
+  if (event.boundary) {
+    last_boundary_ = cycle;
+    if (load_query_ && load_query_(port_, cycle, lock_cycle_, value)) {
+      map_frame_ = value;
+      next_number_ = value;
+      renumber_ = true;
+    }
+  }
+  ++epoch_;
+  any_snapshot_ = true;
+  last_snapshot_ = cycle;
 }
 
 void FrameTimer::tick(uint64_t cycle) {
@@ -118,99 +162,69 @@ void FrameTimer::tick(uint64_t cycle) {
     event.lock = true;
     period_ = nominal_;
     own_wait_ = false;
-    start_frame(event, cycle, true);
+    held_ = false;
+    start_frame(event, cycle, true, false);
   } else {
     const uint32_t c = count_ + 1;
+    count_ = c;
+
+    // Start a held frame in the cycle after its snapshot, the count running on
+    if (held_ && snap_fired_) {
+      held_ = false;
+      ++held_starts_;
+      event.held = true;
+      start_frame(event, cycle, false, true);
+    }
+
+    // An edge exactly T + 1 after an own-timed start is missing and re-locks as well
     if (own_wait_ && c > tolerance_) {
       own_wait_ = false;
       event.missing = true;
       ++missing_;
     }
-    if (edge_now && deferred_ && c < min_spacing()) {
-      // Count an edge before the deferred start as a re-lock, and change nothing else
-      event.relock = true;
-      ++relocks_;
-      count_ = c;
-    } else if (edge_now) {
-      deferred_ = false;
+    if (edge_now) {
       if (own_wait_) {
         if (previous_by_edge_) period_ = static_cast<uint32_t>(std::min<uint64_t>(cycle - last_edge_, kMaxPeriod));
-        count_ = 0;
         own_wait_ = false;
-        started_by_edge_ = true;
-        last_edge_ = cycle;
-        frame_start_cycle_ = cycle;
+        restart_count(cycle, true);
+        if (!held_) frame_start_cycle_ = cycle;
         event.restart = true;
       } else if (c + tolerance_ >= period_) {
         if (started_by_edge_) period_ = c;
-        start_frame(event, cycle, true);
+        due_start(event, cycle, true);
       } else {
         event.relock = true;
         ++relocks_;
-        if (c >= min_spacing()) {
-          start_frame(event, cycle, true);
-        } else {
-          deferred_ = true;
-          count_ = c;
-        }
+        due_start(event, cycle, true);
       }
-    } else if (deferred_ && c >= min_spacing()) {
-      // Start the frame of an early re-lock edge once the frame spacing allows it
-      deferred_ = false;
-      own_wait_ = false;
-      ++deferred_starts_;
-      event.deferred = true;
-      start_frame(event, cycle, false);
     } else if (c >= period_) {
       previous_by_edge_ = started_by_edge_;
-      start_frame(event, cycle, false);
+      due_start(event, cycle, false);
       own_wait_ = true;
-    } else {
-      count_ = c;
     }
   }
   event.period = period_;
 
-  // Fire the frame events of this count
+  // Fire a deadline left open by the frame that ended here
   uint32_t offset = 0;
   int cycle_frames = 1;
   if (cfg_query_) cfg_query_(port_, offset, cycle_frames);
-  // A snapshot due at count 0 comes one cycle after a deadline fired at the frame start
-  const bool snap_now = snap_delayed_ ? count_ == 1 : count_ == offset;
-  snap_delayed_ = false;
-  if (event.frame_start && late_deadline_ && offset == 0) {
-    snap_delayed_ = true;
-  } else if (!snap_fired_ && snap_now) {
-    snap_fired_ = true;
-    snap_late_ = offset >= deadline_count();
-    event.snapshot = true;
-    event.boundary = frames_left_ == 0;
-    map_frame_ = static_cast<uint16_t>(frame_ + 1);
-
-    // Number the frame after a boundary that takes a FRAME_NUM write
-    uint16_t value = 0;
-    if (event.boundary) {
-      last_boundary_ = cycle;
-      if (load_query_ && load_query_(port_, cycle, lock_cycle_, value)) {
-        map_frame_ = value;
-        next_number_ = value;
-        renumber_ = true;
-      }
-    }
-    ++epoch_;
-    last_snapshot_ = cycle;
-  }
-  if (event.frame_start && late_deadline_) {
+  const bool late_deadline = event.frame_start && late_deadline_;
+  if (late_deadline) {
     late_deadline_ = false;
     event.deadline = true;
     event.deadline_frame = frame_;
   }
-  // A snapshot offset at or above the deadline count moves the deadline to the cycle after the snapshot.
-  // Judge the offset that the frame's snapshot used, as a commit at that boundary can change it.
-  const bool late_offset = snap_fired_ ? snap_late_ : offset >= deadline_count();
-  const bool deadline_now = late_offset ? deadline_after_snap_ : count_ == deadline_count();
-  deadline_after_snap_ = late_offset && event.snapshot;
-  if (!deadline_fired_ && deadline_now && !event.deadline) {
+
+  // Fire a due snapshot once the spacing allows it, at once while a start waits for it. A snapshot
+  // due in the cycle of a deadline fired at a frame start comes one cycle later.
+  if (!snap_fired_ && (held_ || count_ == offset)) snap_due_ = true;
+  const bool spaced = !any_snapshot_ || cycle - last_snapshot_ >= kSnapshotSpacing;
+  if (snap_due_ && spaced && !late_deadline) fire_snapshot(event, cycle);
+
+  // Fire the deadline at its count, or in the cycle after a snapshot at or past that count
+  if (!deadline_fired_ && snap_fired_ && !event.snapshot && !late_deadline &&
+      (snap_late_ || count_ == deadline_count())) {
     deadline_fired_ = true;
     event.deadline = true;
     event.deadline_frame = renumber_ ? next_number_ : static_cast<uint16_t>(frame_ + 1);

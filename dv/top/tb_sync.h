@@ -71,14 +71,14 @@ struct FrameEvent {
   bool boundary = false;
   bool deadline = false;
   bool restart = false;
-  bool deferred = false;
+  bool held = false;
   bool on_edge = false;
   uint16_t frame = 0;
   uint16_t map_frame = 0;
   uint16_t deadline_frame = 0;
   uint32_t epoch = 0;
   uint32_t period = 0;
-  bool any() const { return frame_start || snapshot || deadline || missing || restart; }
+  bool any() const { return frame_start || snapshot || deadline || missing || relock || restart; }
 };
 
 // Reference frame timing of one port, from the edge times it is given
@@ -123,10 +123,11 @@ class FrameTimer {
   uint16_t frame() const { return frame_; }
   uint32_t epoch() const { return epoch_; }
   uint64_t frame_start_cycle() const { return frame_start_cycle_; }
+  bool count_from_edge() const { return started_by_edge_; }
   uint64_t missing() const { return missing_; }
   uint64_t relocks() const { return relocks_; }
-  uint64_t deferred_starts() const { return deferred_starts_; }
-  bool start_deferred() const { return deferred_; }
+  uint64_t held_starts() const { return held_starts_; }
+  bool start_held() const { return held_; }
   uint64_t frames() const { return frames_; }
   uint64_t last_snapshot() const { return last_snapshot_; }
   uint64_t next_deadline_estimate() const;
@@ -134,9 +135,11 @@ class FrameTimer {
   uint32_t snapshot_offset() const;
 
  private:
-  void start_frame(FrameEvent& event, uint64_t cycle, bool by_edge);
+  void start_frame(FrameEvent& event, uint64_t cycle, bool by_edge, bool keep_count);
+  void due_start(FrameEvent& event, uint64_t cycle, bool by_edge);
+  void restart_count(uint64_t cycle, bool by_edge);
+  void fire_snapshot(FrameEvent& event, uint64_t cycle);
   uint32_t deadline_count() const { return period_ > kDeadlineLead ? period_ - kDeadlineLead : 0; }
-  uint32_t min_spacing() const { return deadline_count() + 1; }
 
   int port_;
   Listener listener_;
@@ -154,13 +157,13 @@ class FrameTimer {
   bool previous_by_edge_ = false;
   uint64_t last_edge_ = 0;
   bool own_wait_ = false;
-  bool deferred_ = false;
+  bool held_ = false;
   bool late_deadline_ = false;
-  bool snap_delayed_ = false;
-  bool deadline_after_snap_ = false;
+  bool snap_due_ = false;
   bool snap_fired_ = false;
   bool snap_late_ = false;
   bool deadline_fired_ = false;
+  bool any_snapshot_ = false;
   uint16_t frame_ = 0;
   uint16_t map_frame_ = 0;
   bool renumber_ = false;
@@ -170,10 +173,11 @@ class FrameTimer {
   uint32_t epoch_ = 0;
   int frames_left_ = 0;
   uint64_t frame_start_cycle_ = 0;
+  uint64_t count_origin_ = 0;
   uint64_t last_snapshot_ = 0;
   uint64_t missing_ = 0;
   uint64_t relocks_ = 0;
-  uint64_t deferred_starts_ = 0;
+  uint64_t held_starts_ = 0;
   uint64_t frames_ = 0;
 };
 

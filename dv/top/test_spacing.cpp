@@ -1,4 +1,4 @@
-// Frame spacing, late jobs and the deadline guard
+// Re-locks, late jobs and the deadline guard
 
 #include <algorithm>
 
@@ -76,7 +76,8 @@ void set_sync(Env& env, int port, uint32_t period, uint32_t tolerance) {
 }  // namespace
 
 // A sync edge P + 10 after the one before, while a commit's response comes two cycles after the
-// own-timed frame start, so that the commit applies at the boundary of the late edge
+// own-timed frame start. The late edge re-locks and starts its frame at once, and the commit applies at
+// the boundary of that frame, whose snapshot the spacing holds to 4,096 cycles after the one before.
 TB_TEST(test_relock_commit, "relock_commit", 901) {
   constexpr uint32_t kPeriod = 20000;
   constexpr uint32_t kTolerance = 8;
@@ -128,16 +129,34 @@ TB_TEST(test_relock_commit, "relock_commit", 901) {
                 static_cast<unsigned long long>(own_start));
   }
 
-  // Follow the deferred starts until the port is back on its edges
-  run_cycles(env, after * kPeriod, "after the late edge", {0, 1});
-  rep().info("port %d: %llu re-locks, %llu deferred frame starts, %llu missing edges, P %u", kPort,
-             static_cast<unsigned long long>(env.sync_relocks(kPort) - relocks_before),
-             static_cast<unsigned long long>(env.timer(kPort).deferred_starts()),
-             static_cast<unsigned long long>(env.sync_missing(kPort)), env.timer(kPort).period());
-  if (env.timer(kPort).deferred_starts() == 0) {
-    rep().error("port %d: the late edge gave no deferred frame start, so the test did not reach its case", kPort);
+  // Expect the frame of the late edge at the edge, and its snapshot at the spacing
+  const uint64_t own_snapshot = env.timer(kPort).last_snapshot();
+  env.wait_until([&] { return env.timer(kPort).frames() > frames + 2; }, 2 * kPeriod, "the frame of the late edge");
+  const uint64_t relock_start = env.timer(kPort).frame_start_cycle();
+  env.wait_until([&] { return env.timer(kPort).last_snapshot() != own_snapshot; }, 2 * kPeriod,
+                 "the snapshot after the late edge");
+  rep().info("port %d: own-timed snapshot in cycle %llu, frame of the late edge from cycle %llu, its snapshot in "
+             "cycle %llu", kPort, static_cast<unsigned long long>(own_snapshot),
+             static_cast<unsigned long long>(relock_start),
+             static_cast<unsigned long long>(env.timer(kPort).last_snapshot()));
+  if (own_snapshot != own_start || relock_start != own_start + 10 ||
+      env.timer(kPort).last_snapshot() != own_start + kSnapshotSpacing) {
+    rep().error("port %d: the reference timer did not start the frame at the late edge %llu with its snapshot held to "
+                "cycle %llu, so the test did not reach its case", kPort,
+                static_cast<unsigned long long>(own_start + 10),
+                static_cast<unsigned long long>(own_start + kSnapshotSpacing));
   }
-  if (env.timer(kPort).start_deferred()) rep().error("port %d: still behind its edges at the end", kPort);
+
+  // Run on after the late edge, one missing edge and one re-lock
+  run_cycles(env, after * kPeriod, "after the late edge", {0, 1});
+  rep().info("port %d: %llu re-locks, %llu held frame starts, %llu missing edges, P %u", kPort,
+             static_cast<unsigned long long>(env.sync_relocks(kPort) - relocks_before),
+             static_cast<unsigned long long>(env.timer(kPort).held_starts()),
+             static_cast<unsigned long long>(env.sync_missing(kPort)), env.timer(kPort).period());
+  if (env.sync_relocks(kPort) - relocks_before != 1 || env.sync_missing(kPort) != 1) {
+    rep().error("port %d: the late edge T + 2 after the own-timed start is one missing edge and one re-lock", kPort);
+  }
+  if (env.timer(kPort).start_held()) rep().error("port %d: a frame start still waits for its snapshot at the end", kPort);
   check_one_per_frame(env, kPort, 0, 0);
   check_one_per_frame(env, 1, 0, 0);
   for (int p = 0; p < 2; ++p) {
@@ -195,34 +214,46 @@ TB_TEST(test_early_edges, "early_edges", 902) {
                static_cast<unsigned long long>(env.sync_relocks(0) - relocks_before), env.timer(0).frame());
   }
 
-  // Back to the nominal period until the lag is gone
+  // Back to the nominal period, the first edge of which starts its frame in time
   env.sync(0).set_period(kNominalPeriod);
   env.sync(0).jump(static_cast<double>(kNominalPeriod) - 4000.0);
-  rep().info("port 0: edges every %u cycles again from cycle %llu", kNominalPeriod,
-             static_cast<unsigned long long>(env.cycle()));
+  const uint64_t first_edge = env.sync(0).next_edge();
+  rep().info("port 0: edges every %u cycles again from cycle %llu, the first in cycle %llu", kNominalPeriod,
+             static_cast<unsigned long long>(env.cycle()), static_cast<unsigned long long>(first_edge));
   bool on_edges = false;
+  uint64_t back = 0;
   env.set_frame_hook([&](const FrameEvent& event) {
-    if (event.port == 0 && event.frame_start && event.on_edge && !event.relock) on_edges = true;
+    if (event.port == 0 && event.frame_start && event.on_edge && !event.relock && !on_edges) {
+      on_edges = true;
+      back = event.cycle;
+    }
   });
   env.wait_until([&] { return on_edges; }, 16 * kNominalPeriod, "a frame start on an edge in time");
   env.set_frame_hook(nullptr);
-  const uint64_t back = env.cycle();
   const uint64_t mismatched = env.framer(0).stats().mismatched_maps;
   const uint64_t markers = counter[0].markers;
-  rep().info("port 0: back on its edges in cycle %llu, %llu re-locks, %llu deferred frame starts",
+  rep().info("port 0: back on its edges in cycle %llu, %llu re-locks, %llu frame starts held for their snapshot",
              static_cast<unsigned long long>(back),
              static_cast<unsigned long long>(env.sync_relocks(0) - relocks_before),
-             static_cast<unsigned long long>(env.timer(0).deferred_starts()));
-  run_frames(env, after, "after the lag");
+             static_cast<unsigned long long>(env.timer(0).held_starts()));
+  if (back != first_edge) {
+    rep().error("port 0: the reference timer was back on the edges in cycle %llu, not at the first edge of the nominal "
+                "period in cycle %llu", static_cast<unsigned long long>(back),
+                static_cast<unsigned long long>(first_edge));
+  }
+  if (env.timer(0).held_starts() == 0) {
+    rep().error("port 0: no frame start waited for its snapshot, so the test did not reach its case");
+  }
+  run_frames(env, after, "after the early edges");
 
-  // Every frame of port 0 resolved, and no marker or mismatch once the lag was gone
+  // Every frame of port 0 resolved, and no marker or mismatch once back on the edges
   for (int p = 0; p < kPorts; ++p) check_one_per_frame(env, p, 0, 0);
-  rep().info("port 0: %llu maps whole, %llu markers (%llu after the lag), %llu mismatched (%llu after the lag)",
+  rep().info("port 0: %llu maps whole, %llu markers (%llu after the early edges), %llu mismatched (%llu after them)",
              static_cast<unsigned long long>(counter[0].whole), static_cast<unsigned long long>(counter[0].markers),
              static_cast<unsigned long long>(counter[0].markers - markers),
              static_cast<unsigned long long>(env.framer(0).stats().mismatched_maps),
              static_cast<unsigned long long>(env.framer(0).stats().mismatched_maps - mismatched));
-  if (counter[0].markers != markers) rep().error("port 0: markers after its edges were back and the lag gone");
+  if (counter[0].markers != markers) rep().error("port 0: markers after its edges were back");
   final_checks(env, ports);
 }
 

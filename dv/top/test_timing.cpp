@@ -125,11 +125,11 @@ TB_TEST(test_frame_timing, "frame_timing", 201) {
   if (env.sync_missing(3) || env.sync_relocks(3)) {
     rep().error("a late edge inside the tolerance was counted as missing or re-lock");
   }
-  // The jump of 20,000 cycles comes after an own-timed start, so its edge re-locks 20,000 cycles into
-  // the frame. Frames then start 44,606 cycles apart, each a re-lock, until the lag of 24,606 cycles is
-  // gone after three of them, and the fourth edge starts its frame at once.
-  if (env.sync_missing(2) != 2 || env.sync_relocks(2) != 4) {
-    rep().error("port 2 reference counted %llu missing and %llu re-locks, the stimulus makes 2 and 4",
+  // The jump of 20,000 cycles comes after an own-timed start, which counts the second missing edge, and
+  // its edge re-locks 20,000 cycles into the frame. The edge comes before the snapshot offset of 30,000,
+  // so the snapshot fires at the edge and the next frame starts in the cycle after it.
+  if (env.sync_missing(2) != 2 || env.sync_relocks(2) != 1) {
+    rep().error("port 2 reference counted %llu missing and %llu re-locks, the stimulus makes 2 and 1",
                 static_cast<unsigned long long>(env.sync_missing(2)),
                 static_cast<unsigned long long>(env.sync_relocks(2)));
   }
