@@ -391,6 +391,10 @@ Test                        What it covers
 ``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
+``relock_early_lead``       Port 0 at 10G, N = 1, ``SNAPSHOT`` 9,980, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under traffic and a framer that takes every beat at once. One toggle of ``frame_sync_i`` comes 7,448 cycles after the one before, ahead of the snapshot offset, and the source then keeps its period. Every frame whose toggle comes one period, within T, after the one before must have its map sent whole with its last beat at least 8,500 cycles before that toggle at the pin. The map of the frame that the early edge starts may be missed and marked. ``CNT_RELOCK`` must read 1 and ``CNT_SYNC_MISS`` 0. ``make test`` runs it on the two-port harness.
+``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.
+``relock_late_commit``      Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. In four rounds a toggle of port 0 comes P + T + 2 to P + T + 5 cycles after the one before, so its edge comes after an own-timed start, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` whose response comes 1 to 4 cycles before that start make the commit apply at its boundary. Both ports must keep sending maps, every frame must have its map or a marker, and every frame whose toggle comes one period after the one before must have its map whole at least 8,500 cycles ahead of that toggle. Each round counts one missing edge and one re-lock. ``make test`` runs it on the two-port harness.
+``sync_missing_t_plus_1``   Ports 0 and 1 without allocs, ``SYNC`` period 20,000 and T = 2 and T = 5. A toggle is placed so that its edge comes exactly T + 1 cycles after the own-timed start that the reference timer gives. ``STATUS`` [0] and [1] must then read 1, and ``CNT_SYNC_MISS`` and ``CNT_RELOCK`` 1 each. ``make test`` runs it on the two-port harness.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.

@@ -48,6 +48,7 @@ TOP_TB_CI += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 r
 TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
+TOP_TB_CI += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -86,6 +87,7 @@ TOP_TB_TWO += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 
 TOP_TB_TWO += spill_wakes spill_wakes_full
 TOP_TB_TWO += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_TWO += snapshot_at_deadline_idle
+TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
