@@ -14,9 +14,6 @@ namespace tb {
 
 namespace {
 
-// SnapshotSpacing of gd_pkg
-constexpr uint64_t kSnapshotSpacing = 4096;
-
 // Bits of frame_evt_t and est_rec_t
 constexpr int kSnapshotBit = 50;
 constexpr int kBoundaryBit = 49;
