@@ -399,6 +399,14 @@ Test                        What it covers
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
 ``snapshot_work``           Ports at 10G with 256 ONUs, 1,024 allocs, 64 calendar entries, discovery windows, ``SNAPSHOT`` 0 and a poll interval of 8 frames, at N = 1, 4, 2 and 1 on ports 0 to 3, with records at 1.6 times the frame. Three times every dynamic ONU is sent to cyclic sleep, every SLA and ONU entry of every port is written again, every dynamic ONU gets a wake, and every port commits at one shared boundary. Probes time each snapshot's commit copy (``copy_done_o``), settling (``pwr_frame_ready_o``), calendar (``dyn_ready_o`` of ``gd_cal``), window placement (``place_done_o``) and sweep (``gather_ready_o`` of ``gd_est`` at a boundary, the first record held behind the marker at other snapshots). The test fails when any of them takes 4,096 cycles (``SnapshotSpacing``) or more after its snapshot, or when a snapshot finds the work of the one before it not done. On the two-port harness the longest was 2,795 cycles, from the boundary of the commit to ``gather_ready_o`` of port 1, with the copy done after 1,554 cycles. ``make test`` runs it on the two-port harness.
+``short_lock_2000_n1``      Port 0 at 10G, N = 1, ``SNAPSHOT`` 0, 16 dynamic allocs, with a ``SYNC`` period of 2,000 cycles written before the lock and edges every 2,000 cycles. After the first commit a report enters the record stream every 64 cycles, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` must apply at a boundary. The port must not hang or fire an assertion, its snapshots must come in the cycles of the reference timer and at least 4,096 cycles apart, every snapshot must get its map or a marker, and no map may be sent whole, since the deadline count is 0. The snapshots came exactly 4,096 cycles apart and no edge re-locked the port, in the design and in the reference timer, although *Frame timing* in *Gerygone-DBA interface specification* says that every edge re-locks a port whose nominal period is below 4,096. ``make test`` runs it on the two-port harness.
+``short_lock_2000_n4``      As ``short_lock_2000_n1`` at N = 4.
+``short_lock_200_n1``       As ``short_lock_2000_n1`` with a ``SYNC`` period and edges of 200 cycles.
+``short_lock_200_n4``       As ``short_lock_200_n1`` at N = 4.
+``short_period_2000_n1``    As ``short_lock_2000_n1``, but the port locks at the nominal period with traffic and then takes a ``SYNC`` write of 2,000 cycles, which lowers the period below the frame count, and edges every 2,000 cycles. The design starts the frame and fires its snapshot two cycles after the cycle in which the write response is first valid, and the reference timer in that cycle, so every later snapshot is two cycles off the reference timer and the boundary of the commit fails the check of ``hint_tready_o``. *Frame timing* in *Gerygone-DBA interface specification* does not give the cycle. The test is listed for ``make test-top-hazard``.
+``short_period_2000_n4``    As ``short_period_2000_n1`` at N = 4.
+``short_period_200_n1``     As ``short_period_2000_n1`` with a ``SYNC`` period and edges of 200 cycles.
+``short_period_200_n4``     As ``short_period_200_n1`` at N = 4.
 ``backpressure_hold``       One framer holds ``gnt_tready_i`` low for eight frames under overload on all four ports. The markers cover every missed map once and add up to ``CNT_MISS``, at most two buffered beats come before the first marker, and every map sent whole matches the model.
 ``record_history_window``   Records for frame ``F - 6`` at N = 4, right after the boundary snapshot of a long job and just before the next snapshot. ``make accept`` runs it at half scale on the two-port harness as ``accept-ci-record_history_window``, and ``make test`` does not.
 ``frame_num_history``       At N = 1, with a stale limit of 4 and equalization delays of one to two frames, ``FRAME_NUM`` renumbers port 0 by +4, +128 and -4 frames, and each renumbering is followed for 8 frames while the records and reports of the frames before it arrive. The test counts those records, the ones inside the history window of the newest cycle and the reports older than the stale limit by the new numbers, and every map is compared with the model. After the renumbering by -4 the reports of the frames before it are ahead of the first new frame and count again one frame later, so it checks that their entries stay active. ``make test`` runs it on the two-port harness. No test measures the table reads of the gather after a renumbering, or renumbers back by less than the age of a stale report that the sweep has not cleared.

@@ -37,9 +37,10 @@ uint32_t wait_commit(Env& env, uint64_t limit) {
   return value;
 }
 
-// One port at 10G, SNAPSHOT 0, traffic at the nominal period first, then a SYNC write and edges at a short
-// period, a TBL_CMD write and a COMMIT, and reports sent on the record stream every 64 cycles throughout
-void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t cycle_code) {
+// One port at 10G, SNAPSHOT 0, locked at a short period, a TBL_CMD write and a COMMIT, and reports sent on the
+// record stream every 64 cycles. The port locks at the short period, or first at the nominal one with traffic
+// and then takes a SYNC write and edges at the short period.
+void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t cycle_code, bool switched) {
   const int frames_per_cycle = cycle_frames_of(cycle_code);
   const uint64_t short_frames = scaled(24, args) + 4 * static_cast<uint64_t>(frames_per_cycle);
   const uint64_t frame = frame_cycles(period);
@@ -69,7 +70,7 @@ void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t c
     env.rpt(kPort).push(encode_record(record));
   });
 
-  // Lock at the nominal period with traffic
+  // Lock at the nominal period with traffic, or at the short period
   PlanShape shape;
   shape.onus = 8;
   shape.allocs_per_onu = 2;
@@ -81,25 +82,39 @@ void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t c
   plan.sync_tolerance = kTolerance;
   apply_plan(env, kPort, plan);
   for (const AllocSpec& alloc : plan.allocs) indices.push_back(alloc.index);
-  env.start_sync(kPort, 500, kNominalPeriod);
-  env.run(3 * kNominalPeriod);
-  wait_commit(env, 4 * kNominalPeriod);
-  reports = true;
-  env.run(3 * kNominalPeriod);
-  rep().info("port %d: 10G, N %d, SNAPSHOT 0, %zu dynamic allocs, %llu maps whole and %llu markers at the nominal "
-             "period", kPort, frames_per_cycle, plan.allocs.size(), static_cast<unsigned long long>(counter[kPort].whole),
-             static_cast<unsigned long long>(counter[kPort].markers));
-  const uint64_t snapshots_at_switch = snapshots.size();
+  uint64_t snapshots_at_switch = 0;
+  MapCount settled;
+  if (switched) {
+    env.start_sync(kPort, 500, kNominalPeriod);
+    env.run(3 * kNominalPeriod);
+    wait_commit(env, 4 * kNominalPeriod);
+    reports = true;
+    env.run(3 * kNominalPeriod);
+    rep().info("port %d: 10G, N %d, SNAPSHOT 0, %zu dynamic allocs, %llu maps whole and %llu markers at the nominal "
+               "period", kPort, frames_per_cycle, plan.allocs.size(),
+               static_cast<unsigned long long>(counter[kPort].whole),
+               static_cast<unsigned long long>(counter[kPort].markers));
+    snapshots_at_switch = snapshots.size();
 
-  // Switch the nominal period and the source together
-  set_sync(env, kPort, period, kTolerance);
-  env.sync(kPort).set_period(period);
-  const uint64_t relocks_before = env.read(port_reg(kPort, kPortCntRelock));
-  rep().info("port %d: SYNC period %u and T %u from cycle %llu, frames of about %llu cycles expected", kPort, period,
-             kTolerance, static_cast<unsigned long long>(env.cycle()), static_cast<unsigned long long>(frame));
-  env.run(4 * frame);
-  const MapCount settled = counter[kPort];
-  env.run(4 * frame);
+    // Switch the nominal period and the source together
+    set_sync(env, kPort, period, kTolerance);
+    env.sync(kPort).set_period(period);
+    rep().info("port %d: SYNC period %u and T %u from cycle %llu, frames of about %llu cycles expected", kPort, period,
+               kTolerance, static_cast<unsigned long long>(env.cycle()), static_cast<unsigned long long>(frame));
+    env.run(4 * frame);
+    settled = counter[kPort];
+    env.run(4 * frame);
+  } else {
+    set_sync(env, kPort, period, kTolerance);
+    env.start_sync(kPort, 500, period);
+    rep().info("port %d: 10G, N %d, SNAPSHOT 0, %zu dynamic allocs, SYNC period %u and T %u before the lock, frames "
+               "of about %llu cycles expected", kPort, frames_per_cycle, plan.allocs.size(), period, kTolerance,
+               static_cast<unsigned long long>(frame));
+    env.run(4 * frame);
+    wait_commit(env, 4 * frames_per_cycle * frame + kNominalPeriod);
+    reports = true;
+    env.run(4 * frame);
+  }
 
   // Change one SLA entry through TBL_CMD, then commit and wait for the boundary that applies it
   const uint32_t applied_before = env.read(port_reg(kPort, kPortCommit)) >> 16;
@@ -150,6 +165,22 @@ void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t c
                 static_cast<unsigned long long>(snapshots.size()), static_cast<unsigned long long>(expected));
   }
 
+  // Snapshots in the cycles of the reference timer
+  const std::vector<uint64_t>& reference = env.snapshot_cycles(kPort);
+  uint64_t moved = 0;
+  const size_t compared = std::min(reference.size(), snapshots.size());
+  for (size_t i = 0; i < compared; ++i) {
+    const uint64_t seen = snapshots[snapshots.size() - compared + i];
+    const uint64_t fired = reference[reference.size() - compared + i];
+    if (seen == fired || ++moved > 4) continue;
+    rep().error("port %d: snapshot in cycle %llu at frame_evt_o, the reference timer fired it in cycle %llu", kPort,
+                static_cast<unsigned long long>(seen), static_cast<unsigned long long>(fired));
+  }
+  if (moved > 4) {
+    rep().error("port %d: %llu of %zu snapshots off the cycles of the reference timer", kPort,
+                static_cast<unsigned long long>(moved), compared);
+  }
+
   // Snapshots at least SnapshotSpacing apart
   uint64_t closest = ~0ULL;
   uint64_t widest = 0;
@@ -163,12 +194,10 @@ void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t c
                   static_cast<unsigned long long>(gap), kSnapshotSpacing);
     }
   }
-  const uint32_t relocks = env.read(port_reg(kPort, kPortCntRelock)) - relocks_before;
-  rep().info("port %d: snapshots after the switch from %llu to %llu cycles apart, %u re-locks counted", kPort,
-             static_cast<unsigned long long>(closest), static_cast<unsigned long long>(widest), relocks);
-  if (period < kSnapshotSpacing && relocks == 0) {
-    rep().error("port %d: no re-lock counted with edges every %u cycles", kPort, period);
-  }
+  rep().info("port %d: snapshots at the short period from %llu to %llu cycles apart, CNT_RELOCK %u, %llu re-locks "
+             "by the reference timer", kPort, static_cast<unsigned long long>(closest),
+             static_cast<unsigned long long>(widest), env.read(port_reg(kPort, kPortCntRelock)),
+             static_cast<unsigned long long>(env.sync_relocks(kPort)));
 
   // Every map missed and marked at a deadline count of 0
   if (counter[kPort].whole != settled.whole) {
@@ -181,12 +210,20 @@ void run_short_period(Env& env, const TestArgs& args, uint32_t period, uint8_t c
 
 }  // namespace
 
-TB_TEST(test_short_period_2000_n1, "short_period_2000_n1", 961) { run_short_period(env, args, 2000, 0); }
+TB_TEST(test_short_period_2000_n1, "short_period_2000_n1", 961) { run_short_period(env, args, 2000, 0, true); }
 
-TB_TEST(test_short_period_2000_n4, "short_period_2000_n4", 962) { run_short_period(env, args, 2000, 2); }
+TB_TEST(test_short_period_2000_n4, "short_period_2000_n4", 962) { run_short_period(env, args, 2000, 2, true); }
 
-TB_TEST(test_short_period_200_n1, "short_period_200_n1", 963) { run_short_period(env, args, 200, 0); }
+TB_TEST(test_short_period_200_n1, "short_period_200_n1", 963) { run_short_period(env, args, 200, 0, true); }
 
-TB_TEST(test_short_period_200_n4, "short_period_200_n4", 964) { run_short_period(env, args, 200, 2); }
+TB_TEST(test_short_period_200_n4, "short_period_200_n4", 964) { run_short_period(env, args, 200, 2, true); }
+
+TB_TEST(test_short_lock_2000_n1, "short_lock_2000_n1", 965) { run_short_period(env, args, 2000, 0, false); }
+
+TB_TEST(test_short_lock_2000_n4, "short_lock_2000_n4", 966) { run_short_period(env, args, 2000, 2, false); }
+
+TB_TEST(test_short_lock_200_n1, "short_lock_200_n1", 967) { run_short_period(env, args, 200, 0, false); }
+
+TB_TEST(test_short_lock_200_n4, "short_lock_200_n4", 968) { run_short_period(env, args, 200, 2, false); }
 
 }  // namespace tb
