@@ -398,12 +398,13 @@ Test                        What it covers
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
-``snapshot_work``           Ports at 10G with 256 ONUs, 1,024 allocs, 64 calendar entries, discovery windows, ``SNAPSHOT`` 0 and a poll interval of 8 frames, at N = 1, 4, 2 and 1 on ports 0 to 3, with records at 1.6 times the frame. Three times every dynamic ONU is sent to cyclic sleep, every SLA and ONU entry of every port is written again, every dynamic ONU gets a wake, and every port commits at one shared boundary. Probes time each snapshot's commit copy (``copy_done_o``), settling (``pwr_frame_ready_o``), calendar (``dyn_ready_o`` of ``gd_cal``), window placement (``place_done_o``) and sweep (``gather_ready_o`` of ``gd_est`` at a boundary, the first record held behind the marker at other snapshots). The test fails when any of them takes 4,096 cycles (``SnapshotSpacing``) or more after its snapshot, or when a snapshot finds the work of the one before it not done. On the two-port harness the longest was 2,795 cycles, from the boundary of the commit to ``gather_ready_o`` of port 1, with the copy done after 1,554 cycles. ``make test`` runs it on the two-port harness.
+``snapshot_work``           Ports at 10G with 256 ONUs, 1,024 allocs, 64 calendar entries, discovery windows, ``SNAPSHOT`` 0 and a poll interval of 8 frames, at N = 1, 4, 2 and 1 on ports 0 to 3, with records at 1.6 times the frame. Three times every dynamic ONU is sent to cyclic sleep, every SLA and ONU entry of every port is written again, every dynamic ONU gets a wake, and every port commits at one shared boundary. Probes time each snapshot's commit copy (``copy_done_o``), settling (``pwr_frame_ready_o``), calendar (``dyn_ready_o`` of ``gd_cal``), window placement (``place_done_o``) and sweep (``gather_ready_o`` of ``gd_est`` at a boundary, the first record held behind the marker at other snapshots). The test fails when any of them takes 4,096 cycles (``SnapshotSpacing``) or more after its snapshot, or when a snapshot finds the work of the one before it not done. On the four-port harness without coverage the longest was 3,063 cycles, from the boundary of the commit to ``gather_ready_o`` of port 3. The copies of ports 0 to 3 ended 1,420, 1,554, 1,688 and 1,822 cycles after that boundary, and the two-port harness gave the figures of ports 0 and 1. ``make test`` runs it on the two-port harness, where it takes about 75 s.
+``snapshot_work_spaced``    As ``snapshot_work`` with a ``SYNC`` period and edges of 2,000 cycles from the lock, so that the snapshots of every port come exactly 4,096 cycles apart and every map is missed. A report enters the record stream of every port every 64 cycles. The jobs are late at their first deadline, so the sweep of a boundary is not timed. On the four-port harness without coverage no snapshot found the work of the one before it not done, the longest was 2,897 cycles, to ``place_done_o`` of port 3, and the sweep of a snapshot that is not a boundary let the first held record in at most 407 cycles after it. ``make test`` runs it on the two-port harness, where it takes about 60 s.
 ``short_lock_2000_n1``      Port 0 at 10G, N = 1, ``SNAPSHOT`` 0, 16 dynamic allocs, with a ``SYNC`` period of 2,000 cycles written before the lock and edges every 2,000 cycles. After the first commit a report enters the record stream every 64 cycles, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` must apply at a boundary. The port must not hang or fire an assertion, its snapshots must come in the cycles of the reference timer and at least 4,096 cycles apart, every snapshot must get its map or a marker, and no map may be sent whole, since the deadline count is 0. The snapshots came exactly 4,096 cycles apart and no edge re-locked the port, in the design and in the reference timer, although *Frame timing* in *Gerygone-DBA interface specification* says that every edge re-locks a port whose nominal period is below 4,096. ``make test`` runs it on the two-port harness.
 ``short_lock_2000_n4``      As ``short_lock_2000_n1`` at N = 4.
 ``short_lock_200_n1``       As ``short_lock_2000_n1`` with a ``SYNC`` period and edges of 200 cycles.
 ``short_lock_200_n4``       As ``short_lock_200_n1`` at N = 4.
-``short_period_2000_n1``    As ``short_lock_2000_n1``, but the port locks at the nominal period with traffic and then takes a ``SYNC`` write of 2,000 cycles, which lowers the period below the frame count, and edges every 2,000 cycles. The design starts the frame and fires its snapshot two cycles after the cycle in which the write response is first valid, and the reference timer in that cycle, so every later snapshot is two cycles off the reference timer and the boundary of the commit fails the check of ``hint_tready_o``. *Frame timing* in *Gerygone-DBA interface specification* does not give the cycle. The test is listed for ``make test-top-hazard``.
+``short_period_2000_n1``    As ``short_lock_2000_n1``, but the port locks at the nominal period with traffic and then takes a ``SYNC`` write of 2,000 cycles, which lowers the period below the frame count, and edges every 2,000 cycles. The design fires the snapshot of the frame that the write starts two cycles after the cycle in which the write response is first valid, and the reference timer in that cycle, so every later snapshot is two cycles off the reference timer and the boundary of the commit fails the check of ``hint_tready_o``. *Frame timing* in *Gerygone-DBA interface specification* does not give the cycle. The test is listed for ``make test-top-hazard``.
 ``short_period_2000_n4``    As ``short_period_2000_n1`` at N = 4.
 ``short_period_200_n1``     As ``short_period_2000_n1`` with a ``SYNC`` period and edges of 200 cycles.
 ``short_period_200_n4``     As ``short_period_200_n1`` at N = 4.

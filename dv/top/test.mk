@@ -45,7 +45,7 @@ TOP_TB_CI += relock_commit deadline_guard_t15
 TOP_TB_CI += frame_num_recent
 TOP_TB_CI += calendar_bit_order renumber_late_records
 TOP_TB_CI += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 reset_frame_reads
-TOP_TB_CI += snapshot_work
+TOP_TB_CI += snapshot_work snapshot_work_spaced
 TOP_TB_CI += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
 TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
@@ -89,7 +89,7 @@ TOP_TB_TWO += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 
 TOP_TB_TWO += spill_wakes spill_wakes_full
 TOP_TB_TWO += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_TWO += snapshot_at_deadline_idle
-TOP_TB_TWO += snapshot_work
+TOP_TB_TWO += snapshot_work snapshot_work_spaced
 TOP_TB_TWO += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
 TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
 

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <deque>
+#include <functional>
 
 #include "tb_cal.h"
 #include "tb_plan.h"
@@ -18,6 +19,9 @@ namespace {
 constexpr int kSnapshotBit = 50;
 constexpr int kBoundaryBit = 49;
 constexpr int kMarkerBit = 59;
+
+// Cycles between the reports sent at a short period
+constexpr uint64_t kRecordGap = 64;
 
 // Newer snapshots after which an unfinished snapshot is given up
 constexpr size_t kOpenSnapshots = 4;
@@ -102,6 +106,17 @@ class WorkTracker {
     }
   }
 
+  // Run an action of the test in every cycle, ahead of the tracking
+  void set_action(std::function<void(uint64_t)> action) { action_ = std::move(action); }
+
+  // Whether the newest snapshot of every port has its work done
+  bool settled() const {
+    for (const Port& port : ports_) {
+      if (port.open.empty() || !missing(port.open.back()).empty()) return false;
+    }
+    return true;
+  }
+
   const WorkMax& max(int port, Work work) const { return ports_[port].max[work]; }
   uint64_t snapshots(int port) const { return ports_[port].snapshots; }
   uint64_t boundaries(int port) const { return ports_[port].boundaries; }
@@ -154,6 +169,7 @@ class WorkTracker {
   }
 
   void on_cycle(uint64_t cycle) {
+    if (action_) action_(cycle);
     const uint64_t copy_done = copy_done_.read();
     const uint64_t job_late = job_late_.read();
     for (int p = 0; p < kPorts; ++p) on_port(p, cycle, (copy_done >> p) & 1, (job_late >> p) & 1);
@@ -285,6 +301,7 @@ class WorkTracker {
   }
 
   Env& env_;
+  std::function<void(uint64_t)> action_;
   Signal copy_done_;
   Signal job_late_;
   std::array<Port, kPorts> ports_;
@@ -376,20 +393,28 @@ void wait_last_before_boundary(Env& env, int port, int frames) {
                  (frames + 2) * kNominalPeriod, "the last snapshot of the cycle");
 }
 
-}  // namespace
-
-// Every port with full tables, a full calendar, windows and the shortest poll interval, records at 1.6
-// times the frame, and commits that rewrite every SLA and ONU entry of every port at one boundary, at which
-// every dynamic ONU, sent to cyclic sleep before, has a wake to settle. Each
-// snapshot's commit copy, settling, calendar, placement and sweep must end less than SnapshotSpacing
-// cycles after it, and before the next snapshot of the port.
-TB_TEST(test_snapshot_work, "snapshot_work", 951) {
+// Every port with full tables, a full calendar, windows and the shortest poll interval, and commits that
+// rewrite every SLA and ONU entry of every port at one boundary, at which every dynamic ONU, sent to cyclic
+// sleep before, has a wake to settle. Each snapshot's commit copy, settling, calendar, placement and sweep
+// must end less than SnapshotSpacing cycles after it, and before the next snapshot of the port. At the
+// nominal period the records come from the ONUs' traffic at 1.6 times the frame. At a short period every
+// map is missed, so reports enter the record stream every 64 cycles instead.
+void snapshot_work(Env& env, const TestArgs& args, uint32_t period) {
   const uint64_t rounds = scaled(3, args);
-  env.set_watchdog((rounds * 16 + 30) * kNominalPeriod);
+  env.set_watchdog((rounds * (8 * kPorts + 12) + 30) * kNominalPeriod);
   env.reset();
   std::vector<FullPort> ports;
   for (int p = 0; p < kPorts; ++p) ports.push_back(full_port(env, p));
-  for (int p = 0; p < kPorts; ++p) env.start_sync(p, 100, kNominalPeriod);
+  const bool spaced = period < kSnapshotSpacing;
+  for (int p = 0; p < kPorts; ++p) {
+    if (spaced) {
+      env.write(port_reg(p, kPortSync), period | (ports[p].plan.sync_tolerance << 24));
+      env.framer(p).set_allow_truncation(true);
+      env.framer(p).set_allow_skips(true);
+    }
+    env.start_sync(p, 100, period);
+  }
+  if (spaced) rep().info("every port: SYNC period %u before the lock, edges every %u cycles", period, period);
   run_frames(env, 3, "lock and commit");
   for (int p = 0; p < kPorts; ++p) {
     const uint32_t commit = settle_commit(env, p);
@@ -406,6 +431,21 @@ TB_TEST(test_snapshot_work, "snapshot_work", 951) {
   const int long_frames = cycle_frames_of(ports[long_port].plan.setup.cycle_code);
 
   WorkTracker tracker(env);
+  if (spaced) {
+    tracker.set_action([&](uint64_t cycle) {
+      if (cycle % kRecordGap != 0) return;
+      for (int p = 0; p < kPorts; ++p) {
+        const std::vector<AllocSpec>& allocs = ports[p].plan.allocs;
+        const int index = allocs[env.rng().below(static_cast<uint32_t>(allocs.size()))].index;
+        RecordDesc record;
+        record.report_valid = true;
+        record.tag = (static_cast<uint32_t>(env.model().est(p, index).gen) << 10) | static_cast<uint32_t>(index);
+        record.frame = env.timer(p).frame() & 0xFF;
+        record.occupancy = env.rng().below(4000);
+        env.rpt(p).push(encode_record(record));
+      }
+    });
+  }
   run_frames(env, 4, "steady");
 
   // Rewrite every entry, then request every commit within the last frame before a shared boundary
@@ -436,6 +476,17 @@ TB_TEST(test_snapshot_work, "snapshot_work", 951) {
     run_frames(env, 2, "after the commit");
   }
   run_frames(env, long_frames + 1, "last frames");
+
+  // Read the counters after the work of a fresh snapshot of every port is done, since a window is
+  // counted at its placement
+  std::array<uint64_t, kPorts> seen{};
+  for (int p = 0; p < kPorts; ++p) seen[p] = tracker.snapshots(p);
+  env.wait_until([&] {
+    for (int p = 0; p < kPorts; ++p) {
+      if (tracker.snapshots(p) == seen[p]) return false;
+    }
+    return tracker.settled();
+  }, 2 * kNominalPeriod, "the work of a fresh snapshot of every port");
   tracker.finish();
 
   // Largest interval of each kind per port
@@ -460,9 +511,12 @@ TB_TEST(test_snapshot_work, "snapshot_work", 951) {
     // Fail a run that did not reach its case
     const bool cycles = cycle_frames_of(ports[p].plan.setup.cycle_code) > 1;
     for (Work work : {kCopy, kSettle, kSweep, kCalendar, kPlacement, kAllDone}) {
+      if (spaced && work == kSweep) continue;
       if (tracker.max(p, work).count == 0) rep().error("port %d: no %s was measured", p, kWorkNames[work]);
     }
-    if (cycles && tracker.max(p, kRecords).count == 0) rep().error("port %d: no %s was measured", p, kWorkNames[kRecords]);
+    if (!spaced && cycles && tracker.max(p, kRecords).count == 0) {
+      rep().error("port %d: no %s was measured", p, kWorkNames[kRecords]);
+    }
     if (tracker.max(p, kCalendar).count < rounds) {
       rep().error("port %d: %llu calendar copies measured for %llu commits", p,
                   static_cast<unsigned long long>(tracker.max(p, kCalendar).count),
@@ -475,5 +529,13 @@ TB_TEST(test_snapshot_work, "snapshot_work", 951) {
     return all;
   }());
 }
+
+}  // namespace
+
+TB_TEST(test_snapshot_work, "snapshot_work", 951) { snapshot_work(env, args, kNominalPeriod); }
+
+// The same with edges and a SYNC period of 2,000 cycles from the lock, so that the snapshots come
+// SnapshotSpacing apart
+TB_TEST(test_snapshot_work_spaced, "snapshot_work_spaced", 952) { snapshot_work(env, args, 2000); }
 
 }  // namespace tb
