@@ -47,6 +47,7 @@ TOP_TB_CI += calendar_bit_order renumber_late_records
 TOP_TB_CI += report_ahead_reads sweep_writes renumber_reads sweep_writes_poll8 reset_frame_reads
 TOP_TB_CI += snapshot_work snapshot_work_spaced
 TOP_TB_CI += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
+TOP_TB_CI += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
 TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
@@ -91,12 +92,14 @@ TOP_TB_TWO += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_TWO += snapshot_at_deadline_idle
 TOP_TB_TWO += snapshot_work snapshot_work_spaced
 TOP_TB_TWO += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
+TOP_TB_TWO += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
 TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
 TOP_TB_KNOWN_FAIL := reset_frame_reads report_ahead_reads sweep_writes_poll8 spill_wakes_full
+TOP_TB_KNOWN_FAIL += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
@@ -130,7 +133,7 @@ TOP_TB_FAIL_LINES := 40
 
 # Hazard tests that do not pass yet, run by make test-top-hazard on the two-port harness and
 # moved into the lists above once they pass. Each drives ports 0 and 1 only.
-TOP_TB_HAZARD := short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
+TOP_TB_HAZARD :=
 TOP_TB_HAZARD_RUNS = $(addprefix $(TOP_TB_TEST_DIR)/hazard-,$(addsuffix .result,$(TOP_TB_HAZARD)))
 
 # Acceptance runs, each a separate target so that make -j2 runs two at a time. The epoch
