@@ -737,25 +737,39 @@ A second bench of ``test-out`` drives the whole of ``gd_out`` with a ``frame_syn
 toggle pattern for each case and a burst builder that offers one map per snapshot. A
 reference frame timer in the bench, written from the edge and event tables of *Frame
 timing*, gives the cycle of every frame start, snapshot, deadline, re-lock pulse and
-missing-edge pulse, and the bench compares them in every cycle. The cases are a late edge
-T + 2 cycles after an own-timed start, single early edges at counts from 3 to 15,000
-(below, at and above the frame spacing), three edges before one deferred start, and a lag of
-43,606 cycles at the nominal period that shrinks back to the edges. Each case also checks
-the start cycles that the spacing rule gives in closed form, and that every map is sent
-whole. At T = 15 with every edge 15 cycles early, the last beat of each map is offered from
-6 cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
-beat comes in the deadline cycle or later, and every map sent whole must have its last beat
-taken at least 8,500 cycles before the toggle that starts its frame, both with a framer that
-is always ready and with one that takes beats from the deadline on. Two more cases end a frame
-early. A ``SYNC`` write below the count must fire the open deadline with the next frame
-start, with the map sent whole when its last beat had entered and missed when it had not.
-A snapshot offset of 12,000, above the spacing, must give a frame that a re-lock ends at
-the spacing no snapshot, so the map of the frame after it has neither beats nor a marker.
-A ``SYNC`` write that raises the period from 20,000 to 30,000 while a deferred start is
-pending must move that start to the spacing of the new period, and at a period of 8,000,
-where the spacing is 1, an early edge must start its frame at once. A nominal period of
-131,071 with edges one cycle slower must start every frame on the port's own timing, one
-cycle before its edge, which realigns it, while ``P`` stays at 131,071.
+missing-edge pulse, and the bench compares them in every cycle. In every case it also
+checks that snapshots are at least 4,096 cycles apart and that each frame has exactly one
+snapshot and then one deadline before the next start. Where *Frame timing* leaves a case
+open, the reference takes an edge in the cycle of a held start by the restarted count,
+with the held start still firing in that cycle, and the count reaching ``P`` while a start
+waits restarts the count and the wait for an edge without starting a frame.
+
+The 34 cases are these.
+
+* Late edges ``T + 2`` to ``T + 5`` after an own-timed start, with the next snapshot held
+  by the spacing, and edges exactly ``T + 1`` after an own-timed start at ``T = 2`` and
+  ``T = 5``, which must give both pulses in the cycle of the edge.
+* Single early edges at counts from 3 to 15,000, three edges in one frame, a jump of
+  43,606 cycles at the nominal period, and early edges 7,448 and 10,500 cycles after an
+  on-time edge at ``P = 20,000`` and ``SNAPSHOT`` 9,980, before and after the snapshot.
+  The frame must start at each edge, or one cycle after the snapshot that the edge forces,
+  and the later deadlines must come at least 8,520 cycles before their edges.
+* Two bursts of ten re-lock edges 1 to 50 cycles apart, nominal periods of 200 and 2,000
+  for 30 frames, and edges in the cycle of a held start that realign or re-lock again.
+* Snapshot offsets of 20,000 and 40,000 at ``P = 20,000``, with and without edges, where
+  the snapshot must fire at the frame end and the start one cycle later.
+* At T = 15 with every edge 15 cycles early, the last beat of each map is offered from 6
+  cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
+  beat comes in the deadline cycle or later, and every map sent whole must have its last
+  beat taken at least 8,500 cycles before the toggle that starts its frame, both with a
+  framer that is always ready and with one that takes beats from the deadline on.
+* A ``SYNC`` write below the count must fire the open deadline with the next frame start,
+  with the map sent whole when its last beat had entered and missed when it had not. A
+  write that raises the period from 20,000 to 30,000 after an early edge, and an early
+  edge at a period of 8,000, must start their frames at the edges.
+* A nominal period of 131,071 with edges one cycle slower must start every frame on the
+  port's own timing, one cycle before its edge, which realigns it, while ``P`` stays at
+  131,071.
 
 ``test-hint`` drives ``gd_hint`` as two builds (four ports and two ports). It plays the
 frame timing, the calendar view of every port and the calendar copy, and judges every
