@@ -137,6 +137,13 @@ class LeadTracker {
   std::array<uint64_t, kPorts> markers_{};
 };
 
+// Allow the marker of a map that a re-lock edge cuts off. When that edge comes right after the
+// boundary, the job has not started and the marker has no_job = 1, which the harness takes as a skip.
+void allow_relock_markers(Env& env, int port) {
+  env.framer(port).set_allow_truncation(true);
+  env.framer(port).set_allow_skips(true);
+}
+
 // Wait until every map that the model expects of a port is resolved
 void wait_resolved(Env& env, int port) {
   Framer& framer = env.framer(port);
@@ -187,7 +194,7 @@ void run_early_lead(Env& env, const TestArgs& args, uint32_t early) {
   const uint64_t after = scaled(5, args) + 1;
   env.set_watchdog((before + after + 12) * 2 * kRelockPeriod + 8 * kNominalPeriod);
   env.reset();
-  env.framer(kPort).set_allow_truncation(true);
+  allow_relock_markers(env, kPort);
   env.gnt(kPort).set_ready_prob(1.0);
   PlanShape shape;
   shape.onus = 3;
@@ -325,7 +332,7 @@ TB_TEST(test_relock_late_commit, "relock_late_commit", 923) {
   env.set_watchdog(((kLastLate - kFirstLate + 1) * (between + 4) + after + 20) * 2 * kRelockPeriod +
                    8 * kNominalPeriod);
   env.reset();
-  env.framer(kPort).set_allow_truncation(true);
+  allow_relock_markers(env, kPort);
   std::array<PortPlan, 2> plans;
   for (int p = 0; p < 2; ++p) {
     PlanShape shape;
@@ -421,7 +428,7 @@ TB_TEST(test_sync_missing_t_plus_1, "sync_missing_t_plus_1", 924) {
   env.set_watchdog(24 * kRelockPeriod + 8 * kNominalPeriod);
   env.reset();
   for (int p = 0; p < 2; ++p) {
-    env.framer(p).set_allow_truncation(true);
+    allow_relock_markers(env, p);
     PortSetup setup;
     setup.snapshot_offset = 1000;
     env.setup_port(p, setup);

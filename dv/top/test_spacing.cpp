@@ -86,6 +86,10 @@ TB_TEST(test_relock_commit, "relock_commit", 901) {
   env.set_watchdog((after + 60) * 2 * kPeriod + 8 * kNominalPeriod);
   env.reset();
   MapCounter counter(env);
+
+  // Allow the marker of the map that the late edge cuts off, whose job has not started then
+  env.framer(kPort).set_allow_truncation(true);
+  env.framer(kPort).set_allow_skips(true);
   std::array<PortPlan, 2> plans;
   for (int p = 0; p < 2; ++p) {
     PlanShape shape;
@@ -163,6 +167,10 @@ TB_TEST(test_relock_commit, "relock_commit", 901) {
     rep().info("port %d: %llu maps whole, %llu markers, %llu mismatched", p,
                static_cast<unsigned long long>(counter[p].whole), static_cast<unsigned long long>(counter[p].markers),
                static_cast<unsigned long long>(env.framer(p).stats().mismatched_maps));
+  }
+  if (env.framer(kPort).stats().missed_maps > 1) {
+    rep().error("port %d: %llu maps missed, only the map of the frame that the late edge starts may be", kPort,
+                static_cast<unsigned long long>(env.framer(kPort).stats().missed_maps));
   }
   final_checks(env, {0, 1});
 }
