@@ -271,7 +271,7 @@ Test                        What it covers
 ``axil_unaligned``          Reads of 0x0001, 0x0006, 0x0103 and 0x018E (``EQD_FIFO`` of port 0, empty) and a write of 0x0016 with full strobes get SLVERR, read data 0 and leave ``IRQ_ENABLE`` unchanged. Once two ranging results have been posted to ``EQD_FIFO`` of ports 0 and 1, reads of its three unaligned addresses on each port (0x018D to 0x018F and 0x028D to 0x028F) get SLVERR and read data 0, and the aligned reads that follow return both entries in order, as the model gives them, and then find the FIFO empty.
 ``main_small``              All four ports with small tables, bit-exact maps.
 ``main_full``               Full tables on all four ports.
-``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load. The phase jump of 20,000 cycles comes after an own-timed start and gives one re-lock before the snapshot offset of port 2, so the snapshot fires at the edge and the next frame starts in the cycle after it. Port 2 must count 2 missing edges and 1 re-lock.
+``frame_timing``            Periods 100 ppm off, a missing edge, a phase jump, jitter after an own-timing start, N changed 1, 4, 2 under traffic and a frame counter load. The phase jump of 20,000 cycles comes after an own-timed start and gives one re-lock before the snapshot offset of port 2, so the snapshot fires at the edge and the next frame starts in the cycle after it. Port 2 must count 2 missing edges and 1 re-lock, and only the map of that frame may be missed, with a marker that the harness takes as a skip.
 ``dr1_snapshot_rule``       Records accepted at S-2, S-1, S and S+1 with the ingest FIFO full.
 ``late_demand``             A record after the snapshot reports new demand for an alloc whose snapshot demand was zero.
 ``status_demand_gaps``      Ports 0 and 1 at N = 4, one without FEC and a snapshot offset of 12,000 cycles and one with FEC and 27,000, each with 16 ONUs of one status-reported non-assured and one status-reported best-effort alloc. Every alloc has fixed words, so it is granted and reports in every cycle, and its traffic keeps the port overloaded. The equalization delays are one to one and a half frames, and the stale limit is the one that *Report age* in *Gerygone-DBA allocation and packing* gives. The demand checker below prints every alloc's demand and ONU queue at each boundary. The test fails unless a counted report reached the age of 8 frames. ``make test`` runs it on the two-port harness.
@@ -389,7 +389,7 @@ Test                        What it covers
 ``hint_reset``              Reset with hints stored, and a hint offered from the first cycle after reset.
 ``hint_rate_off_store``     Port 0 at N = 1 stores a hint for each of the 15 frames after the map frame, then its rate goes off for one frame and on again, and in a second round from 10G to 2.5G. Every map from the change on must give the low-latency entry its default size, and the maps reach each stored frame's epoch residue modulo 16. On the ``EPOCH_BITS = 9`` build a third round keeps the port off with a ``SYNC`` nominal period of 2,000 cycles and frame syncs at that period until 4 frames before the stored epochs wrap, then writes the nominal period of 53,125 cycles back, and the maps then reach each stored epoch modulo 512. A control round first shows that hints are used while the rate stays. ``make test`` runs it on the two-port harness without the third round, and ``make accept`` on the ``EPOCH_BITS = 9`` build with it. No wrap was run with frames of the nominal period.
 ``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Only the map closed at the own-timed start may be missed, and its marker has ``no_job = 1``, which the harness takes as a skip. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
-``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
+``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing, so the jobs of those frames are skipped and marked. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
 ``relock_early_lead``       Port 0 at 10G, N = 1, ``SNAPSHOT`` 9,980, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under traffic and a framer that takes every beat at once. One toggle of ``frame_sync_i`` comes 7,448 cycles after the one before, ahead of the snapshot offset, and the source then keeps its period. Every frame whose toggle comes one period, within T, after the one before must have its map sent whole with its last beat at least 8,500 cycles before that toggle at the pin. The map of the frame that the early edge starts may be missed and marked. ``CNT_RELOCK`` must read 1 and ``CNT_SYNC_MISS`` 0. ``make test`` runs it on the two-port harness.
 ``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.

@@ -198,8 +198,10 @@ TB_TEST(test_early_edges, "early_edges", 902) {
   for (int p = 0; p < kPorts; ++p) ports.push_back(p);
   run_frames(env, 5, "warm-up");
 
-  // Early edges on port 0, markers allowed there only
+  // Early edges on port 0, markers allowed there only. A start held for its snapshot fires the
+  // deadline of the map that the snapshot closes one cycle later, so that map's job is skipped.
   env.framer(0).set_allow_truncation(true);
+  env.framer(0).set_allow_skips(true);
   const uint64_t relocks_before = env.sync_relocks(0);
   for (size_t phase = 0; phase < 3; ++phase) {
     const uint64_t drive = env.sync(0).next_drive();

@@ -84,6 +84,10 @@ TB_TEST(test_frame_timing, "frame_timing", 201) {
   }
   run_frames(env, phase, "lock");
 
+  // Allow the marker of the map that the phase jump of port 2 cuts off, whose job has not started
+  env.framer(2).set_allow_truncation(true);
+  env.framer(2).set_allow_skips(true);
+
   // Missing edge, late edge after own timing, N to 4
   rep().info("port 2: one missing edge, port 3: edge one cycle late");
   env.sync(2).skip_next();
@@ -132,6 +136,10 @@ TB_TEST(test_frame_timing, "frame_timing", 201) {
     rep().error("port 2 reference counted %llu missing and %llu re-locks, the stimulus makes 2 and 1",
                 static_cast<unsigned long long>(env.sync_missing(2)),
                 static_cast<unsigned long long>(env.sync_relocks(2)));
+  }
+  if (env.framer(2).stats().missed_maps > 1) {
+    rep().error("port 2: %llu maps missed, only the map of the frame that the jump's edge starts may be",
+                static_cast<unsigned long long>(env.framer(2).stats().missed_maps));
   }
   std::vector<int> ports = {0, 1, 2, 3};
   final_checks(env, ports);
