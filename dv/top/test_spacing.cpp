@@ -86,6 +86,10 @@ TB_TEST(test_relock_commit, "relock_commit", 901) {
   env.set_watchdog((after + 60) * 2 * kPeriod + 8 * kNominalPeriod);
   env.reset();
   MapCounter counter(env);
+
+  // Allow the marker of the map that the late edge cuts off, whose job has not started then
+  env.framer(kPort).set_allow_truncation(true);
+  env.framer(kPort).set_allow_skips(true);
   std::array<PortPlan, 2> plans;
   for (int p = 0; p < 2; ++p) {
     PlanShape shape;
@@ -164,6 +168,10 @@ TB_TEST(test_relock_commit, "relock_commit", 901) {
                static_cast<unsigned long long>(counter[p].whole), static_cast<unsigned long long>(counter[p].markers),
                static_cast<unsigned long long>(env.framer(p).stats().mismatched_maps));
   }
+  if (env.framer(kPort).stats().missed_maps > 1) {
+    rep().error("port %d: %llu maps missed, only the map of the frame that the late edge starts may be", kPort,
+                static_cast<unsigned long long>(env.framer(kPort).stats().missed_maps));
+  }
   final_checks(env, {0, 1});
 }
 
@@ -190,8 +198,10 @@ TB_TEST(test_early_edges, "early_edges", 902) {
   for (int p = 0; p < kPorts; ++p) ports.push_back(p);
   run_frames(env, 5, "warm-up");
 
-  // Early edges on port 0, markers allowed there only
+  // Early edges on port 0, markers allowed there only. A start held for its snapshot fires the
+  // deadline of the map that the snapshot closes one cycle later, so that map's job is skipped.
   env.framer(0).set_allow_truncation(true);
+  env.framer(0).set_allow_skips(true);
   const uint64_t relocks_before = env.sync_relocks(0);
   for (size_t phase = 0; phase < 3; ++phase) {
     const uint64_t drive = env.sync(0).next_drive();
