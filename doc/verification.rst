@@ -2123,15 +2123,27 @@ its own, the build and run of the unchanged RTL, which ccache mostly served.
 Row   File               Line  Class    Operator        Target                                   Time (s)  What caught it
 ====  =================  ====  =======  ==============  =======================================  ========  =================================================================================================================================================
 M053  ``gd_cfg_tables``  188   control  ``eq-swap``     ``test-cal-cfg``                         22        The assertion ``a_count_holds_old_entry`` of ``gd_cfg_tables`` after round 1.
-M054  ``gd_out_timing``  166   data     ``const-step``  ``test-out``                             11        The assertion ``a_defer_at_relock`` of ``gd_out_timing``. ``test-cal-top`` also kills it (83 s).
 M055  ``gd_alloc_jobq``  63    control  ``rel-swap``    ``test-alloc-two``                       28        The assertion ``a_head_when_valid`` of ``gd_alloc_jobq`` in ``all-fit``.
 M056  ``gd_burst``       200   control  ``eq-swap``     ``test-burst-small``                     79        The assertion ``a_job_expected`` of ``gd_burst_link`` in ``single_onu``.
 M057  ``gd_alloc_jobq``  65    data     ``const-step``  ``test-alloc-full``                      42        The assertion ``a_one_head`` of ``gd_alloc_jobq`` in ``queue``.
 M058  ``gd_est``         191   data     ``add-sub``     ``test-top-two:snapshot_near_deadline``  59        The assertion ``a_cancel_waits`` of ``gd_est`` at cycle 173,503, see below.
 M059  ``gd_est``         182   control  ``and-or``      ``test-cal-top``                         28        A beat of type 14 on ``gnt`` at cycle 99,609.
-M060  ``gd_out_timing``  147   control  ``rel-swap``    ``test-out``                             12        A frame start and a snapshot missing against the reference after a late edge T + 2 after an own start, then the assertion ``a_deferred_in_time``.
 M061  ``gd_burst``       256   data     ``const-step``  ``test-burst-small``                     99        In ``late_jobs`` a write-back that differs from the model after the late job 1.
+M062  ``gd_out_timing``  186   data     ``const-step``  ``test-out``                             42        No re-lock pulse at the late edge ``T + 2`` after an own start (cycle 80,113), against the reference.
+M063  ``gd_out_timing``  206   control  ``and-or``      ``test-out``                             42        A frame start and a deadline in cycle 104 that the reference does not give, in the case of a late edge ``T + 2`` after an own start.
 ====  =================  ====  =======  ==============  =======================================  ========  =================================================================================================================================================
+
+M054 and M060 sat on lines of the frame spacing, which the held start replaced, so their
+lines are gone and ``scripts/mutants.py prune`` moved them to ``dv/mutants/pruned.tsv``.
+The changed lines of ``gd_out_timing`` then got two rows of their own, drawn and
+committed before they ran, with their target set to ``test-out``:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --units gd_out --files rtl/out/gd_out_timing.sv --since b071490 --count 2
+
+They ran together with ``scripts/mutants.py run --ids M054 M060 M062 M063 --jobs 2
+--build-jobs 1``, which gave ``line-gone`` for M054 and M060. The table has 53 rows.
 
 M057 survived ``test-alloc-two`` (11 s), whose two ports never hold two jobs that were
 queued in different cycles, so it runs on the four-port bench of ``test-alloc-full``.

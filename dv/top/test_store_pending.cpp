@@ -24,6 +24,9 @@ constexpr uint16_t kLowAllocId = 9000;
 // Frame-sync period while the port is off, short enough that the epochs wrap in a few minutes
 constexpr uint32_t kFastPeriod = 2000;
 
+// Cycles per epoch at that period, whose snapshots the spacing holds apart
+constexpr uint64_t kFastEpoch = kFastPeriod > kSnapshotSpacing ? kFastPeriod : kSnapshotSpacing + 1;
+
 // A placement end this late after its boundary shows the report plan waiting for the copies
 constexpr uint64_t kLatePlacement = 1000;
 
@@ -251,7 +254,7 @@ TB_TEST(test_hint_rate_off_store, "hint_rate_off_store", 881) {
     const uint32_t fast_until = stored + epoch_span - 4;
     rep().info("wrap: hints stored at epoch M, rate off at M%+d, frames of %u cycles until M%+d", static_cast<int>(wrap_off - stored),
                kFastPeriod, static_cast<int>(fast_until - stored));
-    env.wait_until([&] { return env.timer(0).epoch() >= fast_until; }, (epoch_span + 64) * kFastPeriod,
+    env.wait_until([&] { return env.timer(0).epoch() >= fast_until; }, (epoch_span + 64) * kFastEpoch,
                    "the short frames");
     set_sync_period(env, kFastPeriod, kNominalPeriod, plan.sync_tolerance);
     const uint32_t wrap_on = commit_rate(2);
