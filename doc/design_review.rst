@@ -691,8 +691,7 @@ the plan and the released specification and worked cases through the change. The
        ``deadline_guard_t15`` (top), the frame timing bench of ``test-out``, the
        ``late-job`` tests of ``test-alloc`` and ``late_jobs`` of ``test-burst``, all in
        ``make test``
-     - Passes in ``make test``. A nominal period shorter than one boundary's copy,
-       settling and sweep is still open (README *Known issues*).
+     - Passes in ``make test``.
    * - DR-18
      - At 10G with FEC a trim for an extra report slot frees words per grant, while a
        burst encoded as one block shrinks by fewer, so a later grant lands on a parity
@@ -763,3 +762,38 @@ top-level cases. Each fixed fault has a test that fails on the RTL before the fi
      - The timer keeps the rule of the snapshot that the frame used.
      - ``snapshot_at_deadline_idle`` (top, ``make test``)
      - Passes in ``make test``.
+   * - RV-32
+     - After a re-lock edge before the frame spacing, the frame started only at the
+       spacing, so the port's frames, snapshots and deadlines lagged the edges for up to
+       6 frames, and the maps of frames whose toggles came on time led them by as little
+       as 5,818 cycles, or came after them, without a marker.
+     - fixed
+     - A re-lock edge starts its frame at the edge. A start that comes before the
+       current frame's snapshot forces that snapshot and follows it one cycle later, and
+       snapshots keep 4,096 cycles apart (*Frame timing*).
+     - ``relock_early_lead``, ``relock_after_snapshot``, ``relock_late_commit``,
+       ``relock_commit`` and ``early_edges`` (top), the frame timing bench of
+       ``test-out``, all in ``make test``
+     - Passes in ``make test``. The smallest lead at the pin is 9,728 cycles.
+   * - RV-33
+     - An edge exactly ``T + 1`` cycles after an own-timed start counted a re-lock but
+       not the missing edge.
+     - fixed
+     - Both pulses fire in the cycle of that edge, and ``a_sync_pulses_together``
+       allows them only there.
+     - ``sync_missing_t_plus_1`` (top) and the frame timing bench of ``test-out``, in
+       ``make test``
+     - Passes in ``make test``.
+   * - RV-34
+     - A nominal period shorter than one snapshot's commit copy, settling and sweep
+       overflowed the event FIFO of ``gd_est``, cut a window placement, or, with a
+       commit at the boundary, stopped the port.
+     - fixed
+     - The snapshot spacing holds every snapshot 4,096 cycles after the one before. The
+       longest work of a snapshot measured at the top level is 3,063 cycles.
+     - ``snapshot_work``, ``snapshot_work_spaced``, ``short_lock_2000_n1``,
+       ``short_lock_2000_n4``, ``short_lock_200_n1`` and ``short_lock_200_n4`` (top),
+       in ``make test``
+     - Passes in ``make test``. ``short_period_2000_n1``, ``short_period_2000_n4``,
+       ``short_period_200_n1`` and ``short_period_200_n4``, which lower the period of a
+       locked port, disagree with the harness timer by two cycles (README *Known issues*).
