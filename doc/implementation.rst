@@ -156,17 +156,25 @@ override each of the settings below on the make command line.
 =========================  ==================================  ==========================
 Setting                    Value                               Units
 =========================  ==================================  ==========================
-``CORE_UTILIZATION``       30                                  Every unit but ``gd_cal``
-``PLACE_DENSITY``          0.60                                Every unit but ``gd_cal``
+``CORE_UTILIZATION``       30                                  Every other unit
+``PLACE_DENSITY``          0.60                                Every other unit
 ``CORE_UTILIZATION``       20                                  ``gd_cal``
 ``PLACE_DENSITY``          0.45                                ``gd_cal``
+``CORE_UTILIZATION``       25                                  ``gd_alloc``
+``PLACE_DENSITY``          0.45                                ``gd_alloc``
+``CORE_UTILIZATION``       27                                  ``gd_burst``
+``PLACE_DENSITY``          0.50                                ``gd_burst``
 ``DETAIL_PLACEMENT_ARGS``  ``-max_displacement {2000 400}``    Every unit
-``SETUP_SLACK_MARGIN``     80 (ps)                             ``gd_est``, ``gd_burst``
+``SETUP_SLACK_MARGIN``     80 (ps)                             ``gd_est``
+``SETUP_SLACK_MARGIN``     40 (ps)                             ``gd_burst``
 ``NUM_CORES``              every core                          Every unit
 =========================  ==================================  ==========================
 
 ``gd_cal`` is spread out because its router ran out of memory in its second pass, with
-6,440 violations, at the defaults.
+6,440 violations, at the defaults. ``gd_alloc`` is spread out because a layout of this
+RTL at the defaults stopped in global routing with 1,098 overflows around its macros, and
+``gd_burst`` because its router, with an 80 ps setup margin, left one violation that 33
+passes did not clear.
 
 The displacement limit of detailed placement is in microns, beyond any die here
 (``GD_MAX_DISPLACEMENT``). In ``gd_burst``, three flip-flops that global placement left
@@ -175,12 +183,13 @@ and 100 rows. The search goes outward from each cell, so a unit that legalizes w
 the default gets the same placement.
 
 The setup margin asks every timing repair of the flow (at floorplan, after clock tree
-synthesis and after global routing) for 80 ps of setup slack to spare. ``syn/config.mk``
-sets it per unit, in ``GD_SETUP_MARGIN_gd_est`` and ``GD_SETUP_MARGIN_gd_burst``, for the
-two units whose worst paths run from their input ports through the hold buffers described
-under *Constraints*. A layout of ``gd_est`` without it met setup after global routing,
-and detailed routing then took 35.5 ps from such paths. The first layout of
-``gd_burst``, also without it, missed setup at ``WC`` by 27.0 ps on such paths.
+synthesis and after global routing) for setup slack to spare, 80 ps in ``gd_est`` and
+40 ps in ``gd_burst``. ``syn/config.mk`` sets it per unit, in ``GD_SETUP_MARGIN_gd_est``
+and ``GD_SETUP_MARGIN_gd_burst``, for the two units whose worst paths run from their
+input ports through the hold buffers described under *Constraints*. A layout of
+``gd_est`` without it met setup after global routing, and detailed routing then took
+35.5 ps from such paths. The first layout of ``gd_burst``, also without it, missed setup
+at ``WC`` by 27.0 ps on such paths, and its router stalled with 80 ps.
 
 Power grid
 ~~~~~~~~~~
