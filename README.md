@@ -255,8 +255,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Design**
 
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
-- After an early re-lock the port's frames lag the sync edges by up to `P - 8,519 - T` cycles, shrinking by 8,519 a frame (up to 6 frames at the nominal period), and the maps of those frames keep their lead before the port's own frame starts, not before the edges, so at the pin their lead is smaller by the lag.
-- *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response, and no test has an edge or a frame end between the two.
+- *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response. Four tests that lower the period of a locked port below its count (`short_period_2000_n1`, `short_period_2000_n4`, `short_period_200_n1`, `short_period_200_n4`, `make test`, listed in `TOP_TB_KNOWN_FAIL`) see the design start the frame two cycles after the harness timer and stay two cycles off, with no hang, no assertion and a map or marker for every frame.
 - *Quiet windows* lets a window fill the frame that it runs into, which a window of almost two frames does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after the frame of its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
@@ -265,7 +264,8 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - A `RANGE_CMD` write is held up to 2,273 cycles (`range_hold_longest`) and a profile write behind a calendar store 275 (`calendar_store_profile`), in `make test`, and writes behind them wait too.
 - The specification gives 16 global registers no reset value, so neither the header's (all 0) nor the design's are held to one (see *Top-level harness* in *Gerygone-DBA verification*).
 - `include/gd_regs.h` lacks the [7:0] field of `IRQ_GLB` and `IRQ_GLB_EN`, its generator unchanged.
-- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write, and a nominal period shorter than one snapshot's copy, settling and sweep overflows the `gd_est` event FIFO, ends a window placement at the next boundary (`a_boundary_idle`) or, with a commit at that boundary, stops the port (see *gd_alloc* in *Gerygone-DBA units*).
+- By reading, a job that starts in time but writes back after the next boundary marker can take the newer job's epoch after a `FRAME_NUM` write (see *gd_alloc* in *Gerygone-DBA units*).
+- The snapshot spacing of 4,096 cycles rests on the longest work of one snapshot measured at the top level, 3,063 cycles on port 3 with every port committing full tables at one boundary (`snapshot_work`, `make test`), not on a bound worked out from the RTL.
 - A burst builder a frame behind its snapshots drops its maps, can lose a hint for frame f to one for f + 16, and no top-level test makes a walk late (see *Frame tags* in *Gerygone-DBA units*).
 - Only simulation checks `a_range_judged_alone`, `a_done_owed_room` and the ONU set check of `gd_qwin`.
 
