@@ -5,17 +5,18 @@ OLT ports, written in SystemVerilog. Each port serves 256 ONUs and 1,024 alloc e
 at 9.95328 or 2.48832 Gb/s, and the block builds every port's 125 us bandwidth map in
 hardware from allocation records, on one clock near 425 MHz (53,125 cycles per frame).
 
-This is release 1.0 with its first set of fixes: a frame spacing and a deadline guard
-that keep every map 8,500 cycles ahead of its frame when the sync edges glitch, the skip
-of a job that is late, the calendar bit rule of the ONU table and the hold of records
-after a renumbering. On this RTL `.ci/run` passes, and the new layouts of `gd_cfg`,
-`gd_est` and `gd_out` meet timing and routing. `gd_alloc` and `gd_burst` have no layout
-of this RTL (a new `gd_alloc` layout stopped in global routing with congestion), so the
-layout table keeps their release 1.0 rows, where `gd_burst` misses setup by 27.0 ps.
-Synthesis and the gate-level runs were repeated on the RTL before its last two fixes, and
-the acceptance runs were not repeated. On release 1.0, 19 of the 20 acceptance runs passed
-(`fairness_b` misses its fairness bound on one alloc by about 0.0001 words). *What was
-run* below says which run was made on which RTL.
+This is release 1.0 with its first set of fixes: frame timing that keeps a port's
+frames on its sync edges when they glitch, with a snapshot spacing that no edge pattern
+or nominal period can undercut, a deadline guard that keeps every map 8,500 cycles ahead
+of its frame, the skip of a job that is late, the calendar bit rule of the ONU table and
+the hold of records after a renumbering. On this RTL `.ci/run` passes, and the layouts of
+`gd_cfg`, `gd_est` and `gd_out` meet timing and routing. The new `gd_alloc` layout routes
+and meets setup but misses hold at the fast corner by 17.3 ps, and `gd_burst` has no
+layout of this RTL, so the layout table keeps its release 1.0 row, where it misses setup
+by 27.0 ps. Synthesis and the gate-level runs were made on earlier RTL of this version,
+and the acceptance runs were not repeated. On release 1.0, 19 of the 20 acceptance runs
+passed (`fairness_b` misses its fairness bound on one alloc by about 0.0001 words).
+*What was run* below says which run was made on which RTL.
 
 ```
  AXI4-Lite --> gd_cfg (registers, shadow tables, commit check, interrupts) ---------+
@@ -103,21 +104,25 @@ The checks run side by side, so their times overlap.
 
 ## What was run
 
-The RTL of this version differs from release 1.0 in `gd_out` (frame spacing, deadline
+The RTL of this version differs from release 1.0 in `gd_out` (frame timing, deadline
 guard and the saturation of a measured period), `gd_alloc`, `gd_est` and `gd_burst` (skip
 of a late job, record hold after a renumbering), `gd_cfg` (calendar bit rule, with a new
-count RAM) and `gd_top`. Its last two fixes judge a job late at a deadline in the cycle of
-its post (`gd_alloc`) and saturate the measured period at 131,071 cycles (`gd_out`).
+count RAM) and `gd_top`. Its last change is in `gd_out_timing` alone: a re-lock edge
+starts its frame at the edge, a frame ends only after its snapshot, snapshots keep 4,096
+cycles apart, and an edge `T + 1` cycles after an own-timed start also counts the missing
+edge. Before that, the last two fixes judged a job late at a deadline in the cycle of its
+post (`gd_alloc`) and saturated the measured period at 131,071 cycles (`gd_out`).
 
-- On the RTL of this version: `.ci/run` (every check of CI) and the layouts of `gd_cfg`,
-  `gd_est` and `gd_out`.
-- On the RTL before its last two fixes, which is the same in every other unit: `make
-  synth`, `make synth-pnr`, `make gl`, `make gl-top` with `main_full` and `main_small`,
-  and a layout of `gd_alloc` that stopped in global routing (see *Known issues*).
-- On release 1.0 or earlier RTL: the 20 runs of `make accept`, and the layouts of
-  `gd_alloc` and `gd_burst` in the layout table, both units changed since. The layouts of
-  `gd_cal`, `gd_hint`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were made on
-  release 1.0 or earlier RTL that is the same in those units as this RTL.
+- On the RTL of this version: `.ci/run` (every check of CI) and the layouts of `gd_alloc`
+  and `gd_out`. The layouts of `gd_cfg` and `gd_est` were made on the RTL before the
+  last change, which is the same in those units.
+- On the RTL before the last change and the two fixes before it, which is the same in
+  every unit but `gd_out` and `gd_alloc`: `make synth`, `make synth-pnr`, `make gl` and
+  `make gl-top` with `main_full` and `main_small`.
+- On release 1.0 or earlier RTL: the 20 runs of `make accept`, and the layout of
+  `gd_burst` in the layout table, which has changed since. The layouts of `gd_cal`,
+  `gd_hint`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were made on release 1.0
+  or earlier RTL that is the same in those units as this RTL.
 - Each layout row is the `make pnr-report` output of that unit's own layout, and no
   `make pnr-report` over all eleven units in one go was run.
 - Not run: a layout of the whole block, and timing of the paths between units after
@@ -207,14 +212,14 @@ slacks are at the 2,353 ps clock with extracted parasitics. A unit has met when 
 or hold slack is negative at either corner, the router reports no violation and every
 net is routed.
 
-The rows of `gd_cfg`, `gd_est` and `gd_out` are layouts of the RTL of this version. The
-rows of `gd_alloc` and `gd_burst` are layouts of release 1.0, and both units have changed
-since. The other six units are the same in this RTL as in the RTL of their layouts.
+The rows of `gd_alloc`, `gd_cfg`, `gd_est` and `gd_out` are layouts of the RTL of this
+version. The row of `gd_burst` is a layout of release 1.0, and the unit has changed since.
+The other six units are the same in this RTL as in the RTL of their layouts.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `gd_cfg` | 31,378 | 8 | 21,061.2 | 33.0% | +39.6 | 0.0 | +0.3 | +531.1 | +51.4 | 0 | 0 | yes |
-| `gd_alloc` | 62,610 | 11 | 33,758.5 | 33.0% | +618.6 | 0.0 | +16.5 | +1173.4 | +52.6 | 0 | 0 | yes |
+| `gd_alloc` | 64,772 | 11 | 40,602.6 | 28.0% | +40.8 | 0.0 | -17.3 | +522.6 | +35.6 | 0 | 0 | no |
 | `gd_hint` | 11,488 | 0 | 3,072.6 | 36.0% | +635.5 | 0.0 | +23.5 | +868.6 | +22.9 | 0 | 0 | yes |
 | `gd_est` | 62,543 | 22 | 43,921.3 | 33.0% | +9.0 | 0.0 | +5.1 | +544.9 | +43.9 | 0 | 0 | yes |
 | `gd_cal` | 40,676 | 11 | 34,226.5 | 23.0% | +168.6 | 0.0 | +33.3 | +590.9 | +79.2 | 0 | 0 | yes |
@@ -222,7 +227,7 @@ since. The other six units are the same in this RTL as in the RTL of their layou
 | `gd_qwin` | 15,145 | 1 | 5,561.3 | 36.0% | +188.4 | 0.0 | +14.6 | +605.5 | +45.1 | 0 | 0 | yes |
 | `gd_burst` | 61,351 | 16 | 40,472.2 | 34.0% | -27.0 | -679.6 | +7.0 | +504.4 | +39.6 | 0 | 0 | no |
 | `gd_rpt` | 1,665 | 1 | 1,291.5 | 33.0% | +637.1 | 0.0 | +1.0 | +804.2 | +4.5 | 0 | 0 | yes |
-| `gd_out` | 5,091 | 0 | 1,870.9 | 34.0% | +418.5 | 0.0 | +19.4 | +714.4 | +15.5 | 0 | 0 | yes |
+| `gd_out` | 5,053 | 0 | 1,852.3 | 34.0% | +423.6 | 0.0 | +17.8 | +714.1 | +13.1 | 0 | 0 | yes |
 | `gd_pwr_wake` | 331 | 0 | 107.5 | 40.0% | +825.5 | 0.0 | +30.5 | +888.0 | +8.3 | 0 | 0 | yes |
 
 ## Known issues
@@ -231,8 +236,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 **Targets and measured figures**
 
-- On release 1.0, `gd_burst` misses WC setup by 27.0 ps (TNS -679.6 ps) in `make pnr`, on input paths through the hold buffers of the port delays, and its second layout, with an 80 ps setup margin (+9.99 ps after global routing), was stopped in detailed routing after 53 of 64 passes with 1 violation left.
-- `gd_alloc` and `gd_burst` have no layout of this RTL, so their layout rows are of release 1.0. A layout of `gd_alloc` on the RTL before its last fix stopped in global routing (GRT-0116, 1,098 overflows, 12.3% of the routing resources used) at the settings of its release 1.0 layout (core utilization 30%, placement density 0.60). A second attempt at 25% and 0.50 was stopped before global routing to free the machine, so no setting is known to route it. `make accept` was not run on this RTL, and `make synth`, `make gl` and `make gl-top` ran on the RTL before its last two fixes.
+- `gd_alloc` misses BC hold by 17.3 ps (TNS -1,791.7 ps, 164 endpoints) in `make pnr`, all on the data pins of its beat register file, whose single TT library stands in for the fast corner. It routes with no violation and meets WC setup by +40.8 ps. This is its third layout on the fixed RTL: the first, at the release 1.0 settings (core utilization 30%, placement density 0.60), stopped in global routing with 1,098 overflows, and the second, at 25% and 0.50, was stopped before global routing to free the machine. The miss is listed here after those attempts.
+- `gd_burst` has no layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays. A second layout on release 1.0, with an 80 ps setup margin, was stopped in detailed routing after 53 of 64 passes with 1 violation left. A layout of this RTL at core utilization 27%, placement density 0.50 and a 40 ps setup margin passed global routing and was stopped in the third pass of detailed routing (14,349 violations after the first pass, 5,138 after the second), because its passes of 10 to 20 minutes would not have ended before the CI run needed the machine.
+- `make accept` was not run on this RTL, and `make synth`, `make synth-pnr`, `make gl` and `make gl-top` ran on the RTL before its last three fixes.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, the gather of the boundary that takes the write reads every entry of the port, 34.25 and 34.28 table reads per active alloc against 4 (`renumber_reads`, `make test`), as that boundary sets every active bit. The design sets them there also when no commit applies at that boundary.
