@@ -144,6 +144,8 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 |---|---|---|---|
 | Grants matching the reference model | every grant | every grant of every map in the 110 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded, 200 frames | at least 8,500 cycles | 24,059 cycles smallest over 800 maps | `make accept` (`overload_long`) |
+| Release margin of the maps after an early re-lock edge, at the toggle, 10G, `SYNC` period 20,000 | at least 8,500 cycles for every frame whose toggle comes one period after the one before | 9,728 cycles smallest (`relock_early_lead`), 9,730 (`relock_after_snapshot`), 15,604 (`relock_late_commit`) | `make test` |
+| Work of one snapshot (commit copy, settling, calendar, placement, sweep), every port committing full tables at one boundary | below the snapshot spacing of 4,096 cycles | 3,063 cycles longest, on port 3 | `make test` (`snapshot_work`) |
 | Enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | allocator 1.02%, burst builders 0.34% to 0.35% | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | The same with the other 224 ONUs of each port asleep, and with one wake a frame per port | at most 4 | 3.25 asleep, 3.35 with wakes | `make accept` (`activity_asleep`, `activity_wakes`) |
@@ -169,7 +171,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
 `spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures
 were measured on release 1.0, and the tests of `make test` check their targets on this
-RTL. On the netlist of the layout build of the RTL before its last two fixes, `make gl`
+RTL. On the netlist of the layout build of earlier RTL of this version (see *What was run*), `make gl`
 found all 11 control outputs known in each of 1,508 cycles from the second cycle of reset and read `ID` and `STATUS` as specified, and
 `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
@@ -178,7 +180,7 @@ found all 11 control outputs known in each of 1,508 cycles from the second cycle
 
 Both builds are synthesized for ASAP7 with the register-file and RAM macros, at a
 2,353 ps clock, with each unit kept as a module of its own. The figures are before
-placement, on the RTL before its last two fixes (see *What was run*), with each port's
+placement, on earlier RTL of this version (see *What was run*), with each port's
 units summed in the full-size build.
 
 | Unit | Full-size cells | Flip-flops | Macros | Layout build cells | Flip-flops | Macros |
