@@ -145,7 +145,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Grants matching the reference model | every grant | every grant of every map in the 110 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded, 200 frames | at least 8,500 cycles | 24,059 cycles smallest over 800 maps | `make accept` (`overload_long`) |
 | Release margin of the maps after an early re-lock edge, at the toggle, 10G, `SYNC` period 20,000 | at least 8,500 cycles for every frame whose toggle comes one period after the one before | 9,728 cycles smallest (`relock_early_lead`), 9,730 (`relock_after_snapshot`), 15,604 (`relock_late_commit`) | `make test` |
-| Work of one snapshot (commit copy, settling, calendar, placement, sweep), every port committing full tables at one boundary | below the snapshot spacing of 4,096 cycles | 3,063 cycles longest, on port 3 | `make test` (`snapshot_work`) |
+| Work of one snapshot (commit copy, settling, calendar, placement, sweep), every port committing full tables at one boundary | below the snapshot spacing of 4,096 cycles | 3,063 cycles longest, on port 3 of the four-port harness, and 2,795 on the two-port harness | `snapshot_work` on the four-port harness alone, and in `make test` on two ports |
 | Enable activity, 32 of 1,024 allocs active per port | at most 10% of cycles | allocator 1.02%, burst builders 0.34% to 0.35% | `make accept` (`activity`) |
 | Table SRAM reads per active alloc per frame, same run | at most 4 | 3.25 | `make accept` (`activity`) |
 | The same with the other 224 ONUs of each port asleep, and with one wake a frame per port | at most 4 | 3.25 asleep, 3.35 with wakes | `make accept` (`activity_asleep`, `activity_wakes`) |
