@@ -224,8 +224,8 @@ Memory and cores
 
 A layout uses every core of the machine unless you set ``NUM_CORES``. The table gives
 what the layouts of the layout table used on an 8-core machine with 23 GB, those of
-``gd_cfg``, ``gd_est`` and ``gd_out`` on the RTL of this version and the others on
-release 1.0. Their wall times were taken with other work on the machine and are only a
+``gd_alloc``, ``gd_cfg``, ``gd_est`` and ``gd_out`` on the RTL of this version and the
+others on release 1.0, and what the stopped layout of ``gd_burst`` on this RTL used. Their wall times were taken with other work on the machine and are only a
 guide. The router of
 ``gd_alloc``, ``gd_est``, ``gd_cal`` or ``gd_burst`` needs 19 GB or more, so run no other
 layout beside one of them.
@@ -245,10 +245,10 @@ layout beside one of them.
      - 1,506
      - 12.9
    * - ``gd_alloc``
-     - 6
-     - 9,962
-     - 5,023
-     - 20.2
+     - 7
+     - 3,309
+     - 1,873
+     - 22.9
    * - ``gd_hint``
      - 2
      - 10,303
@@ -284,6 +284,11 @@ layout beside one of them.
      - stopped after 9,060
      - stopped after 7,900
      - 20.2
+   * - ``gd_burst``, this RTL, 40 ps setup margin
+     - 4, 6 from detailed routing
+     - stopped after about 4,600
+     - stopped after about 2,200
+     - 22.0
    * - ``gd_rpt``
      - 1
      - 399
@@ -291,9 +296,9 @@ layout beside one of them.
      - 1.2
    * - ``gd_out``
      - 1
-     - 1,139
-     - 797
-     - 2.0
+     - 968
+     - 751
+     - 2.5
    * - ``gd_pwr_wake``
      - 4
      -
@@ -305,11 +310,15 @@ Blank cells were not recorded. The ``gd_est`` layout ran to global routing besid
 waited for the machine. A ``gd_cfg`` layout with ``NUM_CORES=2`` was stopped in the
 second pass of detailed routing after 35 minutes, with its router at 10.2 GB, and laid out
 again from global routing. The first ``gd_burst`` row is its first layout, without the setup margin, and
-the second its layout with the margin, which was stopped in detailed routing. Its
+the second its layout with the 80 ps margin, which was stopped in detailed routing. Its
 router took the count of violations from 13,805 after the first pass to 1 after the
 20th, then spent 33 more passes on the last one without clearing it, and single passes grew to 26 minutes.
-It was stopped in the 54th of 64 passes, so that layout has no routed figures. Allow
-about four hours for a ``gd_burst`` layout with the margin.
+It was stopped in the 54th of 64 passes, so that layout has no routed figures. The third
+``gd_burst`` row ran to global routing beside the ``gd_out`` layout and then alone. Its
+router took 10 and 20 minutes for its first two passes (14,349 and 5,138 violations), and
+it was stopped in the third. Allow
+about four hours for a ``gd_burst`` layout with the margin. The ``gd_alloc`` layout ran
+alone, with the unit testbenches beside it.
 
 Report
 ~~~~~~
