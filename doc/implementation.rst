@@ -318,7 +318,7 @@ It was stopped in the 54th of 64 passes, so that layout has no routed figures. T
 router took 10 and 20 minutes for its first two passes (14,349 and 5,138 violations), and
 it was stopped in the third. Allow
 about four hours for a ``gd_burst`` layout with the margin. The ``gd_alloc`` layout ran
-alone, with the unit testbenches beside it.
+with simulations beside it and no other layout.
 
 Report
 ~~~~~~
