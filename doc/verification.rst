@@ -1383,8 +1383,9 @@ a fixed-interval one, because the map assembly does not see the entry's class.
 The counts of the same run are below. Every point was hit.
 ``gd_burst.c_record_waits_place`` came with the fourth review of the RTL, so this run
 does not count it.
-``gd_out_timing.c_relock_deferred`` and ``gd_out_timing.c_deferred_start`` came with the
-frame spacing, so this run does not count them either.
+The points of ``gd_out_timing`` came later with the held start and the snapshot spacing
+(``c_missing_and_relock``, ``c_start_held``, ``c_snapshot_spaced``, ``c_relock_held``), so
+this run does not count them either.
 
 ========================================================  ======
 Cover point                                               Count
