@@ -605,7 +605,7 @@ Offset   Name                   Access  Reset    Fields
 0x04     ``COMMIT``             RW      0        write [0]=1 requests a commit. Read: [0] pending, [1] last refused (set by a refusal, cleared when a later commit applies), [7:4] last refusal reason, [31:16] commits applied
 0x08     ``FRAME_NUM``          live    0        [15:0] number of the current frame. A write to a locked port numbers the frame after its next cycle boundary (see *Loading the frame number*).
 0x0C     ``SNAPSHOT``           shadow  0        [15:0] snapshot offset in cycles
-0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125, any value, see *Frame timing*), [27:24] tolerance T (reset 8)
+0x10     ``SYNC``               live    see      [16:0] nominal period (reset 53,125), [27:24] tolerance T (reset 8)
 0x14     ``PROFILE0``           shadow  0        [7:0] guard words, [15:8] preamble and delimiter words, [16] FEC
 0x18     ``PROFILE1``           shadow  0        same
 0x1C     ``PROFILE2``           shadow  0        same
