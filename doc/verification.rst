@@ -555,10 +555,10 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 105 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
-in a process of its own and side by side, one per core. The 15 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 76 of ``TOP_TB_TWO`` on the two-port harness,
-and the other 14 on the four-port harness with the macro models. ``dr4_wake_all`` and
+``make test`` runs the 119 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+in a process of its own and side by side, one per core. The 17 of ``TOP_TB_COV`` run on
+the four-port harness with coverage, the 89 of ``TOP_TB_TWO`` on the two-port harness,
+and the other 13 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
 ``make test-top`` counts 110 runs.
@@ -1244,9 +1244,11 @@ of ``gd_cfg``) whose lines and branches other instances hit, so they were left o
 unit by unit and line by line, and the same holes. The tests that never counted coverage
 were not in the choice. A test that is added later and reaches new logic
 must be added to the list to count. ``frame_num_cycle`` is in it because it alone hits
-the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load. It is the
-only test on the list that was added after the list was chosen, so what the later tests
-reach is not counted, for example the return of every parked entry of a port that
+the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load.
+``early_edges`` and ``sync_missing_t_plus_1`` are in it for the cover points of the held
+start, the snapshot spacing, a re-lock while a start waits and an edge ``T + 1`` cycles
+after an own-timed start. Those three are the only tests on the list that were added
+after the list was chosen, so what the other later tests reach is not counted, for example the return of every parked entry of a port that
 ``commit_parked_reads`` makes.
 
 The two-port harness built with coverage stops with a segmentation fault in its first

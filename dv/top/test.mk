@@ -61,6 +61,7 @@ TOP_TB_COV := axil_access commit_during_table_command deleted_alloc_record
 TOP_TB_COV += eqd_back_to_back eqd_overflow error_records frame_num_cycle
 TOP_TB_COV += frame_timing hint_deleted_alloc hint_snapshot_edges rate_switch_window reset_asleep
 TOP_TB_COV += table_write_held truncation_markers uc5_windows
+TOP_TB_COV += early_edges sync_missing_t_plus_1
 
 # Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
 # when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a
@@ -93,7 +94,7 @@ TOP_TB_TWO += snapshot_at_deadline_idle
 TOP_TB_TWO += snapshot_work snapshot_work_spaced
 TOP_TB_TWO += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
 TOP_TB_TWO += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
-TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
+TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a

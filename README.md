@@ -280,9 +280,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 80 top-level tests and the seven top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 89 top-level tests and the seven top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 15 of the 109 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`.
+- Coverage counts 17 of the 119 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges` and `sync_missing_t_plus_1`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
