@@ -82,7 +82,7 @@ ccache (cache in `build/ccache`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | the unit testbenches, the model's self-test, the register header check and the 110 top-level runs |
+| `make test` | the unit testbenches, the model's self-test, the register header check and the 124 top-level runs |
 | `make mutants` | the 53 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
 | `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
@@ -142,7 +142,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 110 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 124 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded, 200 frames | at least 8,500 cycles | 24,059 cycles smallest over 800 maps | `make accept` (`overload_long`) |
 | Release margin of the maps after an early re-lock edge, at the toggle, 10G, `SYNC` period 20,000 | at least 8,500 cycles for every frame whose toggle comes one period after the one before | 9,728 cycles smallest (`relock_early_lead`), 9,730 (`relock_after_snapshot`), 15,604 (`relock_late_commit`) | `make test` |
 | Work of one snapshot (commit copy, settling, calendar, placement, sweep), every port committing full tables at one boundary | below the snapshot spacing of 4,096 cycles | 3,063 cycles longest, on port 3 of the four-port harness, and 2,795 on the two-port harness | `snapshot_work` on the four-port harness alone, and in `make test` on two ports |
