@@ -95,9 +95,10 @@ ccache (cache in `build/ccache`).
 | `make format` | formats every RTL file in place with Verible |
 
 On the RTL of this version, `.ci/run` in a clean clone with an empty HOME and an empty
-compiler cache passed in 1,147 s on 8 cores (models 237 s, lint 18 s, elab 35 s, formal
-339 s, test 908 s, mutants 496 s, coverage 2 s, 8,558 s of CPU time in all), with 106
-top-level runs passed and the 4 known failures failing as listed. Its two-core time was
+compiler cache passed in 1,211 s on 8 cores, with two synthesis runs at low priority
+beside it (models 267 s, lint 26 s, elab 36 s, formal 268 s, test 943 s, mutants 462 s,
+coverage 1 s, 8,534 s of CPU time in all), with 116 top-level runs passed and the 8 known
+failures failing as listed. Its two-core time was
 not measured. On release 1.0, one `.ci/run` on two cores (`taskset
 -c 0,1`, so `nproc` gives 2), with nothing else running, took 3,862 s (64.4 minutes).
 The checks run side by side, so their times overlap.
@@ -164,7 +165,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Report region at 2.5G with 200 of 256 ONUs asleep | inside the frame, no assured words lost | 1,575 of 9,720 words, 0 overcommitted jobs | `make test` (`r2_5_sleepers`) |
 | `PWR_STATE` read while a snapshot settles | every field of the settled state | 14 reads, 0 mismatches, answered at most 204 cycles after a snapshot without a commit (bound 267) | `make test` (`pwr_state_walk`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
-| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.0% of lines and 98.2% of branches, every unit at least 97.8% and 95.2%, 41 of 41 cover points | `make coverage` |
+| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.1% of lines and 98.2% of branches, every unit at least 97.8% and 95.1%, 43 of 43 cover points | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
 | Mutants of the ten units | each killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
 
