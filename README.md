@@ -13,8 +13,8 @@ the hold of records after a renumbering. On this RTL `.ci/run` passes, and the l
 `gd_cfg`, `gd_est` and `gd_out` meet timing and routing. The new `gd_alloc` layout routes
 and meets setup but misses hold at the fast corner by 17.3 ps, and `gd_burst` has no
 layout of this RTL, so the layout table keeps its release 1.0 row, where it misses setup
-by 27.0 ps. Synthesis and the gate-level runs were made on earlier RTL of this version,
-and the acceptance runs were not repeated. On release 1.0, 19 of the 20 acceptance runs
+by 27.0 ps. Synthesis and the gate-level runs were repeated on this RTL, and the
+acceptance runs were not. On release 1.0, 19 of the 20 acceptance runs
 passed (`fairness_b` misses its fairness bound on one alloc by about 0.0001 words).
 *What was run* below says which run was made on which RTL.
 
@@ -115,11 +115,9 @@ edge. Before that, the last two fixes judged a job late at a deadline in the cyc
 post (`gd_alloc`) and saturated the measured period at 131,071 cycles (`gd_out`).
 
 - On the RTL of this version: `.ci/run` (every check of CI), the layouts of `gd_alloc`
-  and `gd_out`, `make synth-pnr` and `make gl`. The layouts of `gd_cfg` and `gd_est` were made on the RTL before the
+  and `gd_out`, `make synth`, `make synth-pnr`, `make gl`, and `make gl-top` with
+  `main_full` and `main_small`. The layouts of `gd_cfg` and `gd_est` were made on the RTL before the
   last change, which is the same in those units.
-- On the RTL before the last change and the two fixes before it, which is the same in
-  every unit but `gd_out` and `gd_alloc`: `make synth` and `make gl-top` with `main_full`
-  and `main_small`.
 - On release 1.0 or earlier RTL: the 20 runs of `make accept`, and the layout of
   `gd_burst` in the layout table, which has changed since. The layouts of `gd_cal`,
   `gd_hint`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were made on release 1.0
@@ -174,40 +172,38 @@ The coverage, proof and mutant rows are from `.ci/run` on the RTL of this versio
 were measured on release 1.0, and the tests of `make test` check their targets on this
 RTL. On the netlist of the layout build of this RTL, `make gl` found all 11 control
 outputs known in each of 1,508 cycles from the second cycle of reset and read `ID` and
-`STATUS` as specified. On that of earlier RTL of this version (see *What was run*),
-`make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
+`STATUS` as specified, and `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
 
 ## Synthesis
 
 Both builds are synthesized for ASAP7 with the register-file and RAM macros, at a
 2,353 ps clock, with each unit kept as a module of its own. The figures are before
-placement, with each port's units summed in the full-size build. The layout build
-columns are of the RTL of this version (`make synth-pnr`), and the full-size columns of
-earlier RTL of this version (see *What was run*).
+placement, on the RTL of this version, with each port's units summed in the full-size
+build.
 
 | Unit | Full-size cells | Flip-flops | Macros | Layout build cells | Flip-flops | Macros |
 |---|---|---|---|---|---|---|
-| `gd_cfg` | 109,510 | 16,307 | 36 | 24,729 | 3,810 | 8 |
-| `gd_alloc` | 56,542 | 9,102 | 23 | 51,771 | 8,842 | 11 |
+| `gd_cfg` | 109,517 | 16,307 | 36 | 24,729 | 3,810 | 8 |
+| `gd_alloc` | 56,233 | 9,102 | 23 | 51,771 | 8,842 | 11 |
 | `gd_hint` | 13,488 | 273 | 0 | 9,456 | 270 | 0 |
 | wake intake | 386 | 43 | 0 | 208 | 40 | 0 |
-| `gd_est` | 335,798 | 39,868 | 104 | 52,538 | 7,891 | 22 |
-| `gd_cal` | 117,309 | 18,644 | 44 | 29,013 | 4,661 | 11 |
-| `gd_pwr` | 173,546 | 26,136 | 16 | 14,720 | 2,090 | 2 |
-| `gd_qwin` | 50,709 | 5,160 | 8 | 11,915 | 1,267 | 1 |
-| `gd_burst` | 190,226 | 32,528 | 84 | 40,666 | 7,220 | 16 |
+| `gd_est` | 336,814 | 39,868 | 104 | 52,538 | 7,891 | 22 |
+| `gd_cal` | 117,340 | 18,644 | 44 | 29,013 | 4,661 | 11 |
+| `gd_pwr` | 173,479 | 26,136 | 16 | 14,720 | 2,090 | 2 |
+| `gd_qwin` | 50,394 | 5,160 | 8 | 11,915 | 1,267 | 1 |
+| `gd_burst` | 189,051 | 32,528 | 84 | 40,666 | 7,220 | 16 |
 | `gd_rpt` | 4,553 | 640 | 4 | 1,142 | 160 | 1 |
-| `gd_out` | 17,214 | 2,404 | 0 | 4,230 | 613 | 0 |
+| `gd_out` | 16,948 | 2,452 | 0 | 4,230 | 613 | 0 |
 | top-level glue | 298 | 2 | 0 | 78 | 2 | 0 |
-| total | 1,069,579 | 151,107 | 319 | 240,466 | 36,866 | 72 |
+| total | 1,068,501 | 151,155 | 319 | 240,466 | 36,866 | 72 |
 
 The worst data-path setup slack at the slow (WC) corner, with ideal clocks and no wire
-load, is +605.6 ps in the full-size build (`make synth`, earlier RTL) and +684.9 ps in the
-layout build (`make synth-pnr`, this RTL). Both paths start at the read pointer of the power unit's
+load, is +591.1 ps in the full-size build (`make synth`) and +684.9 ps in the layout build
+(`make synth-pnr`). Both paths start at the read pointer of the power unit's
 report list and end at the extra report words of the report unit of the burst assembly. The reset recovery checks are reported apart, because the reset is one
 unbuffered net until layout (see *Known issues*). The largest single unit is port 3's
-`gd_est`, at 84,767 cells.
+`gd_est` of port 2, at 84,628 cells.
 
 ## Layout
 
@@ -243,7 +239,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 - `gd_alloc` misses BC hold by 17.3 ps (TNS -1,791.7 ps, 164 endpoints) in `make pnr`, all on the data pins of its beat register file, whose single TT library stands in for the fast corner. It routes with no violation and meets WC setup by +40.8 ps. This is its third layout on the fixed RTL: the first, at the release 1.0 settings (core utilization 30%, placement density 0.60), stopped in global routing with 1,098 overflows, and the second, at 25% and 0.50, was stopped before global routing to free the machine. The miss is listed here after those attempts.
 - `gd_burst` has no layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays. A second layout on release 1.0, with an 80 ps setup margin, was stopped in detailed routing after 53 of 64 passes with 1 violation left. A layout of this RTL at core utilization 27%, placement density 0.50 and a 40 ps setup margin passed global routing and was stopped in the third pass of detailed routing (14,349 violations after the first pass, 5,138 after the second), because its passes of 10 to 20 minutes would not have ended before the CI run needed the machine.
-- `make accept` was not run on this RTL, and `make synth` and `make gl-top` ran on earlier RTL of this version (see *What was run*).
+- `make accept` was not run on this RTL.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
 - After a `FRAME_NUM` renumbering, the gather of the boundary that takes the write reads every entry of the port, 34.25 and 34.28 table reads per active alloc against 4 (`renumber_reads`, `make test`), as that boundary sets every active bit. The design sets them there also when no commit applies at that boundary.
@@ -255,7 +251,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 
 **Timing and gate level**
 
-- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset is one unbuffered net whose recovery checks fail by up to 606,734.2 ps in `make synth`.
+- The whole block is timed only before placement (`make synth`, `make synth-pnr`), where the reset is one unbuffered net whose recovery checks fail by up to 607,022.6 ps in `make synth`.
 - Paths between units, such as the hint intake's compare of `hint_tdata_i` with the port's 64 calendar entries, are not timed after placement, as unit layouts take fixed port delays.
 - The unit layouts' port delays carry no clock latency of the driving unit, so hold repair pads every input that reaches a register, long paths included, and adding it means a new layout of each.
 - Each macro has one timing library (TT, 25 C), used at both corners, so its pins lack corner data.
