@@ -222,7 +222,7 @@ Bits     Field         Meaning
 55:40    frame         Number of the newest frame whose map the marker covers.
 39:24    grants_sent   Grant beats of that map that were sent before the cut.
 23:17    reserved
-16       no_job        A covered map was missed while its cycle had no job running.
+16       no_job        A covered map was missed before the job of its cycle started.
 15:0     maps_missed   Maps that the marker covers, 1 to 65,535.
 =======  ============  ===================================================================
 
@@ -287,7 +287,9 @@ the edges and the nominal period do.
 A re-lock therefore keeps the port's frames on the edges. When the source jumps, only the
 frame that the jump cuts short and the map of the frame that its edge starts are affected:
 that map is missed and marked unless its last beat had entered the output buffer before
-the edge. The maps of the frames after it are timed from their own edges. The period
+the edge. The maps of the frames after it are timed from their own edges. This holds
+at every N: a job whose gather has not started when the edge fires that map's deadline
+runs on for the later frames of its cycle (see *Cycle without a job*). The period
 follows a source that is slower or faster than ``P`` by up to ``T`` cycles a frame, so the
 reset tolerance of 8 cycles covers a source 100 ppm off the nominal period (5.3 cycles).
 Each event below fires in the cycle in which ``c`` equals its time, unless the snapshot
@@ -480,10 +482,11 @@ The job of a DBA cycle is skipped in two cases.
   boundary at which it still holds four cycles, the job of the new cycle is skipped and
   no job is posted.
 * A posted job is late when its gather has not started in a cycle before the deadline
-  of the first frame of its cycle. It is skipped in that deadline cycle. It leaves the
+  of the last frame of its cycle. It is skipped in that deadline cycle. It leaves the
   allocator's queue, or the allocator drops it while it waits for its port, and no unit
   of the port waits for it. A job that still waits at the next boundary cycle is skipped
-  there, which the deadline rule leaves for a frame that ends before its deadline.
+  there as well. The deadline of the last frame comes before that boundary, so this
+  second check finds no job in the design, and it is kept as a guard.
 
 A skipped job gives no grant, and the allocator and the other ports' jobs are not held
 up. The port's state changes as *Gerygone-DBA allocation and packing* states for a
@@ -492,11 +495,19 @@ skipped job, so the demand of every alloc is kept for the next job. The job numb
 late posts its own job as usual, so the port runs normally again from the first job
 that starts in time, with no reset.
 
-Every frame of a cycle without a job is missed at its deadline, counted in
-``CNT_MISS`` and raised as above. Its marker has ``grants_sent = 0`` and ``no_job = 1``,
-unless it is merged into a marker that is still waiting, which then has ``no_job = 1``
-as well. A marker with ``no_job = 1`` therefore shows that the job of the cycle of its
-frame was skipped, and a job that runs never gives one.
+A map whose deadline passes while the job of its cycle has not started its gather is
+missed at that deadline, counted in ``CNT_MISS`` and raised as above. Its marker has
+``grants_sent = 0`` and ``no_job = 1``, unless it is merged into a marker that is still
+waiting, which then has ``no_job = 1`` as well. This holds for every frame of a skipped
+cycle, and at N = 2 or 4 also for the first frames of a cycle whose job starts late. Such
+a job runs as usual. The maps whose deadlines it missed are dropped when they arrive, and
+their grants stay in the history as granted, as for any missed map. The maps of the later
+frames of its cycle are built and sent by the rules above. A re-lock edge that starts a
+frame soon after a boundary, before the job could start, therefore loses only the map of
+that frame. A marker with ``no_job = 1`` shows that the job of its frame's cycle had not
+started its gather by the frame's deadline. The job was skipped when every frame of its
+cycle has such a marker, and it started late otherwise. A job that starts before the
+first deadline of its cycle never gives one.
 
 The output takes or drops every beat of a map by the map's deadline, and every deadline
 of a cycle comes before the next boundary. A port whose jobs end before its next
@@ -506,10 +517,10 @@ never skips a job. A skip for want of a context needs jobs that end after the ne
 snapshot, which is outside the timing rules, or a burst builder run alone against a
 stream that is never drained.
 A late job needs a job queue or a settling of the port that is slower than the time
-from the boundary to the first deadline, for example four ports with full tables under
+from the boundary to the last deadline of the cycle, for example four ports with full tables under
 overload at a short nominal period, or a snapshot offset close to the deadline count. A
 reference model need not follow a skip for want of a context. The top-level tests that
-keep every job in time check that no marker has ``no_job = 1``. The burst builder bench
+start every job before its first deadline check that no marker has ``no_job = 1``. The burst builder bench
 checks both skips, and the allocator bench checks which jobs are late.
 
 Framer backpressure

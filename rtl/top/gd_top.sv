@@ -379,9 +379,31 @@ module gd_top
     // Port state for the hint intake
     assign port_on[p] = (port_cfg[p].rate != RateOff);
 
-    // Judge a job late at the first deadline of its cycle, and at every boundary as well, also
-    // one that opens no context
-    assign late_check[p] = (frame_evt[p].snapshot & frame_evt[p].boundary) | frame_evt[p].deadline;
+    // Count the deadlines of the DBA cycle. Every frame of a cycle has one snapshot and then one
+    // deadline, so the deadline of the last frame is the N-th after the boundary. The first
+    // deadline comes in the cycle after the boundary event at the earliest, when the N that the
+    // boundary's commit put in use is on port_cfg.
+    logic [1:0] deadlines_q;
+    logic [1:0] last_count;
+    logic       last_deadline;
+
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        deadlines_q <= '0;
+      end else if (frame_evt[p].boundary) begin
+        deadlines_q <= '0;
+      end else if (frame_evt[p].deadline) begin
+        deadlines_q <= deadlines_q + 1'b1;
+      end
+    end
+
+    assign last_count    = 2'(cycle_frames(port_cfg[p].cycle_len) - 3'd1);
+    assign last_deadline = frame_evt[p].deadline & (deadlines_q == last_count);
+
+    // Judge a job late at the deadline of the last frame of its cycle, and at every boundary as
+    // well, also one that opens no context. A job that starts after an earlier deadline of its
+    // cycle runs, and only the maps whose deadlines it missed are lost.
+    assign late_check[p] = (frame_evt[p].snapshot & frame_evt[p].boundary) | last_deadline;
 
     // Post a job only at a boundary for which the burst builder opened a context
     always_comb begin
@@ -697,6 +719,23 @@ module gd_top
     `GD_ASSERT(a_offer_after_place,
                ((|grant_rec_valid[p]) || grant_job_last[p]) |-> (placed_q != finished_q), clk_i,
                rst_sync_n)
+
+    // Check that every cycle had N deadlines when its boundary ends it, the count on which the
+    // late check relies. The commit of a boundary changes port_cfg one cycle after its event.
+    logic seen_boundary_q;
+
+    always_ff @(posedge clk_i or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        seen_boundary_q <= 1'b0;
+      end else if (frame_evt[p].boundary) begin
+        seen_boundary_q <= 1'b1;
+      end
+    end
+
+    `GD_ASSERT(a_deadlines_per_cycle,
+               (frame_evt[p].boundary && seen_boundary_q) |-> (deadlines_q == last_count + 1'b1),
+               clk_i, rst_sync_n)
+    `GD_COVER(c_gather_after_deadline, gather_start[p] && (deadlines_q != '0), clk_i, rst_sync_n)
 `endif
   end
 
