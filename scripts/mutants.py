@@ -28,7 +28,7 @@ HEADER = ("# Deliberate test bugs. Each row is a fault that make mutants puts in
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "target"]
 
-UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst", "gd_cal", "gd_hint", "gd_pwr", "gd_qwin"]
+UNITS = ["gd_cfg", "gd_out", "gd_rpt", "gd_est", "gd_alloc", "gd_burst", "gd_cal", "gd_hint", "gd_pwr", "gd_qwin", "gd_top"]
 PER_UNIT = 3
 TARGETS = {"gd_alloc": "test-alloc", "gd_burst": "test-burst", "gd_hint": "test-hint"}
 SHARED = ["Makefile", "doc", "include", "scripts", "syn"]

@@ -73,6 +73,7 @@ module gd_out
     .init_done_i       (init_done_i),
     .rate_i            (port_cfg_i.rate),
     .snapshot_i        (frame_evt.snapshot),
+    .boundary_i        (frame_evt.boundary),
     .deadline_i        (frame_evt.deadline),
     .map_frame_i       (frame_evt.map_frame),
     .cycle_skipped_i   (cycle_skipped_i),

@@ -12,6 +12,7 @@ module gd_out_emit
   input  logic           init_done_i,
   input  rate_e          rate_i,
   input  logic           snapshot_i,
+  input  logic           boundary_i,
   input  logic           deadline_i,
   input  frame_t         map_frame_i,
   input  logic           cycle_skipped_i,
@@ -81,6 +82,7 @@ module gd_out_emit
   logic              cut;
   logic              alone;
   logic              miss_q;
+  logic              post_cycle_q;
 
   // Owed maps, whose marker went out before their header arrived
   logic              owed_push;
@@ -160,9 +162,19 @@ module gd_out_emit
   assign cut = deadline & (state_q == InForward);
   assign alone = deadline & (state_q != InForward) & ~cur_pushed_q & rate_on;
 
+  // Note the cycle after a boundary, in which the allocator posts the new job. A deadline then
+  // finds that job not yet counted as waiting on job_wait_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_cycle_q <= 1'b0;
+    end else begin
+      post_cycle_q <= boundary_i;
+    end
+  end
+
   // Owe the framer nothing more for a map of a cycle without a job, which never comes
   assign marker_push = cut | alone;
-  assign owed_push = alone & ~cycle_skipped_i & ~dropped_q;
+  assign owed_push   = alone & ~cycle_skipped_i & ~dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +194,7 @@ module gd_out_emit
       marker_in.grants_sent = grants_q;
     end else begin
       marker_in.frame  = map_frame_i;
-      marker_in.no_job = cycle_skipped_i | job_wait_i;
+      marker_in.no_job = cycle_skipped_i | job_wait_i | post_cycle_q;
     end
   end
 
