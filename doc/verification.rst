@@ -139,11 +139,17 @@ write-backs changed, the overcommit and shortened counts that the job added and 
 flags that its maps ended, so the next job sees the demand kept. The markers of the last
 frame of a cycle come at its deadline, before the next boundary snapshot, and a skip seen
 later fails the test. The model does not undo the windows, ranging flags, calendar grants
-or hints of a skipped cycle, so the tests that skip jobs use none of them. A job that
-starts late, after the deadline of a frame of its cycle, also gives markers with
-``no_job = 1`` and runs, so a cycle whose frames are all covered by them is not always a
-skipped one. At N = 1 the ports do not show which of the two it was, and the harness
-takes it as a skip.
+or hints of a skipped cycle, so the tests that skip jobs use none of them.
+
+A cycle of two or four frames in which only the first frames are covered by markers with
+``no_job = 1`` had a job that started its gather after their deadlines and ran. The
+harness counts it as a late job and leaves it in the model, so the maps of the later
+frames are compared with that job. A job is skipped only when it has not started by the
+deadline of the last frame of its cycle, so a cycle whose every frame has such a marker
+is a skip at every N. A marker with ``no_job = 1`` that follows a map of its own cycle
+sent whole or missed with ``no_job = 0`` fails the test, because the job had started by
+then. A marker that covers more than one map is exempt, because it carries the
+``no_job`` bit of every miss merged into it.
 
 The harness also follows the committed table versions itself, so that no map can mix old
 and new settings unnoticed. It keeps its own copy of the shadow registers and tables from
@@ -254,8 +260,9 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests
-and ``spill_wakes_full``), and in the README's known issues. ``make test`` runs it and reports it
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests,
+``spill_wakes_full``, the four ``short_period`` tests and ``relock_before_boundary``), and in the
+README's known issues. ``make test`` runs it and reports it
 as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -395,6 +402,11 @@ Test                        What it covers
 ``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.
 ``relock_late_commit``      Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. In four rounds a toggle of port 0 comes P + T + 2 to P + T + 5 cycles after the one before, so its edge comes after an own-timed start, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` whose response comes 1 to 4 cycles before that start make the commit apply at its boundary. Both ports must keep sending maps, every frame must have its map or a marker, and every frame whose toggle comes one period after the one before must have its map whole at least 8,500 cycles ahead of that toggle. Each round counts one missing edge and one re-lock. ``make test`` runs it on the two-port harness.
 ``sync_missing_t_plus_1``   Ports 0 and 1 without allocs, ``SYNC`` period 20,000 and T = 2 and T = 5. A toggle is placed so that its edge comes exactly T + 1 cycles after the own-timed start that the reference timer gives. ``STATUS`` [0] and [1] must then read 1, and ``CNT_SYNC_MISS`` and ``CNT_RELOCK`` 1 each. ``make test`` runs it on the two-port harness.
+``relock_boundary_n4``      Port 0 at 10G, N = 4, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under light traffic and a framer that takes every beat at once. In two rounds the toggle after the one that starts a boundary frame comes 13 cycles later, and the source then keeps its period. The edge re-locks the port 13 cycles after the boundary snapshot and fires the deadline of the first frame of the cycle before its job has started its gather. Only the map of the frame that the edge starts may be missed. Every frame whose toggle comes one period after the one before must have its map sent whole, matching the model, with its last beat at least 8,500 cycles before that toggle at the pin, and no job may be skipped. At least one re-lock frame must have a marker with ``no_job = 1``, which shows a job that started late and ran, and ``CNT_RELOCK`` must count every round. ``make test`` runs it on the coverage harness for ``c_gather_after_deadline`` of ``gd_top``.
+``relock_boundary_n2``      As ``relock_boundary_n4`` at N = 2, with the toggle 11 cycles after the one that starts the boundary frame. ``make test`` runs it on the two-port harness.
+``relock_boundary_sweep``   As ``relock_boundary_n4``, with one round for each edge 3, 4, 5, 6, 7, 9, 12, 16, 20, 25, 32, 40, 50 and 60 cycles after the boundary snapshot, at N = 2 on port 0 and N = 4 on port 1 side by side. In the design of this version every re-lock frame had its map missed with ``no_job = 1``, so no gather started within 60 cycles of its post. ``make test`` runs it on the two-port harness, where it takes about 45 s.
+``relock_t_plus_1_cycle``   Ports 0 and 1 as in ``relock_boundary_sweep``. In two rounds on each port, at T = 2 and then T = 5, the toggle that would start a boundary frame comes T + 1 cycles late, so that frame starts on the port's own timing with the boundary snapshot, and the edge is missing and re-locks T + 1 cycles after it. The checks of ``relock_boundary_n4`` apply, and ``CNT_SYNC_MISS`` must count every round as well. ``make test`` runs it on the two-port harness.
+``relock_before_boundary``  Ports 0 and 1 as in ``relock_boundary_sweep`` with ``SNAPSHOT`` 1,000. In two rounds the toggle after the one that starts a boundary frame comes 999 and then 996 cycles later, ahead of the snapshot offset. The edge fires the boundary snapshot at once, and the re-lock frame starts one cycle later with its deadline. The checks of ``relock_boundary_n4`` apply, and the map of each re-lock frame must be missed with ``no_job = 1``, because its job was posted one cycle before that deadline. The design sends the later maps whole but gives those markers ``no_job = 0``, so the test is listed in ``TOP_TB_KNOWN_FAIL``. ``make test`` runs it on the two-port harness.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
@@ -555,13 +567,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 119 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
-in a process of its own and side by side, one per core. The 17 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 89 of ``TOP_TB_TWO`` on the two-port harness,
+``make test`` runs the 124 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+in a process of its own and side by side, one per core. The 18 of ``TOP_TB_COV`` run on
+the four-port harness with coverage, the 93 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 13 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 110 runs.
+``make test-top`` counts 129 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -1247,8 +1259,9 @@ must be added to the list to count. ``frame_num_cycle`` is in it because it alon
 the cover points of a held, a replaced and a boundary-cycle ``FRAME_NUM`` load.
 ``early_edges`` and ``sync_missing_t_plus_1`` are in it for the cover points of the held
 start, the snapshot spacing, a re-lock while a start waits and an edge ``T + 1`` cycles
-after an own-timed start. Those three are the only tests on the list that were added
-after the list was chosen, so what the other later tests reach is not counted, for example the return of every parked entry of a port that
+after an own-timed start. ``relock_boundary_n4`` is in it for ``c_gather_after_deadline``
+of ``gd_top``, a gather that starts after an earlier deadline of its cycle. Those four are
+the only tests on the list that were added after the list was chosen, so what the other later tests reach is not counted, for example the return of every parked entry of a port that
 ``commit_parked_reads`` makes.
 
 The two-port harness built with coverage stops with a segmentation fault in its first

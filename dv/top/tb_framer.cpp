@@ -294,7 +294,7 @@ void Framer::take_marker(uint64_t marker, int header_frame, size_t grants) {
                   expected_.front().frame);
       expected_.pop_front();
     }
-    account_cycle({}, expected_.front(), true, no_job && allow_skips_);
+    account_cycle({}, expected_.front(), true, no_job && allow_skips_, missed > 1);
     expected_.pop_front();
     note_frame(covered, false);
   }
@@ -646,7 +646,7 @@ void Framer::check_report(const GrantDesc& g, const ExpectedMap& expected) {
 }
 
 void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
-                           bool truncated, bool skipped) {
+                           bool truncated, bool skipped, bool merged) {
   for (auto it = cycles_.begin(); it != cycles_.end(); ++it) {
     if (it->cycle_id != expected.cycle_id) continue;
     for (size_t i = 1; i < beats.size(); ++i) {
@@ -659,12 +659,19 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
     if (!beats.empty()) {
       for (const auto& trim : expected.info.trims) it->seen[trim.first] += trim.second;
     }
+    // Hold a no_job marker to the frames before the job's gather started. A merged marker takes the
+    // no_job bit of its newest miss, so it may cover older frames of the cycle as well.
+    if (skipped && !merged && it->skipped_maps != it->maps_seen) {
+      rep().error("port %d: marker with no_job = 1 for the map of frame %u, after a map of its cycle that "
+                  "shows the job started", port_, expected.frame);
+    }
     it->truncated |= truncated;
     it->skipped_maps += skipped;
     stats_.no_job_maps += skipped;
     ++it->maps_seen;
     if (it->maps_seen == it->frames) {
-      // A skipped job shows as no_job markers that cover every frame of its cycle
+      // A job that never started shows as no_job markers on every frame of its cycle, and the model
+      // undoes it. A job with only its first frames covered started late and ran, and the model keeps it.
       if (it->skipped_maps == it->frames) {
         ++stats_.skipped_cycles;
         if (skip_listener_) skip_listener_(port_, it->cycle_id);

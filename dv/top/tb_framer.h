@@ -128,7 +128,7 @@ class Framer {
   void check_report(const GrantDesc& grant, const ExpectedMap& expected);
   void check_windows(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated,
-                     bool skipped = false);
+                     bool skipped = false, bool merged = false);
   void evaluate_cycle(CycleCheck& check);
 
   int port_;

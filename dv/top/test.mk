@@ -52,6 +52,7 @@ TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
 TOP_TB_CI += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
+TOP_TB_CI += relock_boundary_sweep relock_boundary_n4 relock_boundary_n2 relock_t_plus_1_cycle relock_before_boundary
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -62,6 +63,7 @@ TOP_TB_COV += eqd_back_to_back eqd_overflow error_records frame_num_cycle
 TOP_TB_COV += frame_timing hint_deleted_alloc hint_snapshot_edges rate_switch_window reset_asleep
 TOP_TB_COV += table_write_held truncation_markers uc5_windows
 TOP_TB_COV += early_edges sync_missing_t_plus_1
+TOP_TB_COV += relock_boundary_n4
 
 # Runs on the two-port harness, which simulates faster than the four-port ones. A test goes here
 # when its code drives ports 0 and 1 only and it does not count coverage. Every other run goes on a
@@ -95,12 +97,14 @@ TOP_TB_TWO += snapshot_work snapshot_work_spaced
 TOP_TB_TWO += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
 TOP_TB_TWO += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
 TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit
+TOP_TB_TWO += relock_boundary_sweep relock_boundary_n2 relock_t_plus_1_cycle relock_before_boundary
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.
 # make test runs them and reports them apart, and fails when one of them passes, so that a
 # fixed issue leaves the list.
 TOP_TB_KNOWN_FAIL := reset_frame_reads report_ahead_reads sweep_writes_poll8 spill_wakes_full
 TOP_TB_KNOWN_FAIL += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
+TOP_TB_KNOWN_FAIL += relock_before_boundary
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no
