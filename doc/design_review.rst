@@ -797,3 +797,18 @@ top-level cases. Each fixed fault has a test that fails on the RTL before the fi
      - Passes in ``make test``. ``short_period_2000_n1``, ``short_period_2000_n4``,
        ``short_period_200_n1`` and ``short_period_200_n4``, which lower the period of a
        locked port, disagree with the harness timer by two cycles (README *Known issues*).
+   * - RV-35
+     - A re-lock edge soon after a boundary started its frame and fired that frame's open
+       deadline before the job could start its gather. The allocator judged every job at
+       the first deadline of its cycle, so at N = 2 or 4 the whole cycle was skipped and
+       the maps of its later frames, whose deadlines were thousands of cycles ahead, were
+       lost. An edge just before the boundary snapshot did the same through the forced
+       snapshot, and an edge ``T + 1`` after an own-timed boundary start as well.
+     - fixed
+     - ``gd_top`` counts the deadlines of each cycle and raises the late check only at the
+       deadline of its last frame and at the boundary. A job that starts after an earlier
+       deadline runs, ``gd_out`` drops the maps whose deadlines had passed, and their
+       markers have ``no_job = 1``, also for a deadline in the cycle of the post.
+     - ``relock_boundary_n4``, ``relock_boundary_n2``, ``relock_boundary_sweep``,
+       ``relock_t_plus_1_cycle`` and ``relock_before_boundary`` (top), in ``make test``
+     - Each failed on the RTL before the fix and passes in ``make test``.
