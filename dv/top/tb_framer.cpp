@@ -294,7 +294,7 @@ void Framer::take_marker(uint64_t marker, int header_frame, size_t grants) {
                   expected_.front().frame);
       expected_.pop_front();
     }
-    account_cycle({}, expected_.front(), true, no_job && allow_skips_);
+    account_cycle({}, expected_.front(), true, no_job && allow_skips_, missed == 1);
     expected_.pop_front();
     note_frame(covered, false);
   }
@@ -646,9 +646,17 @@ void Framer::check_report(const GrantDesc& g, const ExpectedMap& expected) {
 }
 
 void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected,
-                           bool truncated, bool skipped) {
+                           bool truncated, bool skipped, bool alone) {
   for (auto it = cycles_.begin(); it != cycles_.end(); ++it) {
     if (it->cycle_id != expected.cycle_id) continue;
+
+    // A job that started serves every later frame of its cycle, so no_job markers lead the cycle.
+    // A merged marker carries the OR of its misses, so only a marker of one map is judged.
+    if (skipped && alone && it->job_seen) {
+      rep().error("port %d cycle %llu: the map of frame %u has a marker with no_job = 1 after a frame of its "
+                  "cycle that its job served", port_, static_cast<unsigned long long>(it->cycle_id), expected.frame);
+    }
+    if (!skipped) it->job_seen = true;
     for (size_t i = 1; i < beats.size(); ++i) {
       if (type_of(beats[i]) != kDescGrant) continue;
       const GrantDesc g = decode_grant(beats[i]);
@@ -664,7 +672,8 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
     stats_.no_job_maps += skipped;
     ++it->maps_seen;
     if (it->maps_seen == it->frames) {
-      // A skipped job shows as no_job markers that cover every frame of its cycle
+      // A skipped job shows as no_job markers that cover every frame of its cycle, and a job that
+      // started late as no_job markers on its first frames only
       if (it->skipped_maps == it->frames) {
         ++stats_.skipped_cycles;
         if (skip_listener_) skip_listener_(port_, it->cycle_id);

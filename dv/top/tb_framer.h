@@ -33,6 +33,7 @@ struct CycleCheck {
   int frames = 1;
   int maps_seen = 0;
   int skipped_maps = 0;
+  bool job_seen = false;
   bool overcommit = false;
   bool shortened = false;
   bool truncated = false;
@@ -128,7 +129,7 @@ class Framer {
   void check_report(const GrantDesc& grant, const ExpectedMap& expected);
   void check_windows(const std::vector<uint64_t>& beats, const ExpectedMap& expected);
   void account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap& expected, bool truncated,
-                     bool skipped = false);
+                     bool skipped = false, bool alone = true);
   void evaluate_cycle(CycleCheck& check);
 
   int port_;
