@@ -140,10 +140,13 @@ flags that its maps ended, so the next job sees the demand kept. The markers of 
 frame of a cycle come at its deadline, before the next boundary snapshot, and a skip seen
 later fails the test. The model does not undo the windows, ranging flags, calendar grants
 or hints of a skipped cycle, so the tests that skip jobs use none of them. A job that
-starts late, after the deadline of a frame of its cycle, also gives markers with
-``no_job = 1`` and runs, so a cycle whose frames are all covered by them is not always a
-skipped one. At N = 1 the ports do not show which of the two it was, and the harness
-takes it as a skip.
+starts its gather after an earlier deadline of its cycle runs, and only the frames whose
+deadlines came before its start have markers with ``no_job = 1``. The framer model counts
+such a cycle as one that started late and does not tell the model, whose job already
+keeps the grants of the missed maps as granted. It fails a marker of one map with
+``no_job = 1`` that follows a frame of the same cycle that was sent or missed with
+``no_job = 0``. A merged marker carries the OR of the bits of its misses, so a marker of
+several maps is not held to that order.
 
 The harness also follows the committed table versions itself, so that no map can mix old
 and new settings unnoticed. It keeps its own copy of the shadow registers and tables from
@@ -254,8 +257,8 @@ The 16 global registers without a reset value in the specification are not among
 after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
-``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests
-and ``spill_wakes_full``), and in the README's known issues. ``make test`` runs it and reports it
+``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests, the four
+``short_period`` tests, ``spill_wakes_full`` and ``late_start_n4``), and in the README's known issues. ``make test`` runs it and reports it
 as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
 line that the harness prints, as in a crash.
@@ -391,6 +394,8 @@ Test                        What it covers
 ``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Only the map closed at the own-timed start may be missed, and its marker has ``no_job = 1``, which the harness takes as a skip. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing, so the jobs of those frames are skipped and marked. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
+``late_start_n4``           Port 0 at N = 4 with small tables and a ``SYNC`` period of 10,625 cycles, a quarter of the 42,500 of ports 1 to 3, which run full tables at 2.5 times the frame at N = 1, so that every boundary of port 0 comes 50 cycles after their common boundary. ``SNAPSHOT`` is 0 on every port, and a report for an alloc of port 0, with up to 20,000 words, is sent every 128 cycles so that its later maps carry grants. Six times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 start their gather after the first deadline of their cycle, some after its second snapshot. The maps whose deadlines passed before the start must be covered by markers with ``no_job = 1``, and the later maps of the cycle are sent and compared with the model. The gather start is taken from the fall of ``gather_ready_o`` of port 0's ``gd_est``, and the deadlines of the reference timer up to it must equal the no_job markers of the cycle, unless a deadline lies within 3 cycles of it. The test prints the cycles by their no_job markers, those that started late and ran, those that started after the second snapshot and those skipped. It fails when no cycle started late and ran, when a no_job marker follows a frame that the job served, when a frame has neither its map nor a marker, or when a map of any port differs from the model. It is listed in ``TOP_TB_KNOWN_FAIL``, because ``a_record_after_wb`` of ``gd_est`` fires when a report for the first frame of the cycle is accepted after that frame started and before the write-back of a job that started after it (see the README's known issues).
+``late_start_n2``           As ``late_start_n4`` at N = 2, so that every second boundary of port 0 comes after the common boundary.
 ``relock_early_lead``       Port 0 at 10G, N = 1, ``SNAPSHOT`` 9,980, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under traffic and a framer that takes every beat at once. One toggle of ``frame_sync_i`` comes 7,448 cycles after the one before, ahead of the snapshot offset, and the source then keeps its period. Every frame whose toggle comes one period, within T, after the one before must have its map sent whole with its last beat at least 8,500 cycles before that toggle at the pin. The map of the frame that the early edge starts may be missed and marked. ``CNT_RELOCK`` must read 1 and ``CNT_SYNC_MISS`` 0. ``make test`` runs it on the two-port harness.
 ``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.
 ``relock_late_commit``      Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. In four rounds a toggle of port 0 comes P + T + 2 to P + T + 5 cycles after the one before, so its edge comes after an own-timed start, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` whose response comes 1 to 4 cycles before that start make the commit apply at its boundary. Both ports must keep sending maps, every frame must have its map or a marker, and every frame whose toggle comes one period after the one before must have its map whole at least 8,500 cycles ahead of that toggle. Each round counts one missing edge and one re-lock. ``make test`` runs it on the two-port harness.
@@ -555,13 +560,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 119 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 121 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 17 of ``TOP_TB_COV`` run on
 the four-port harness with coverage, the 89 of ``TOP_TB_TWO`` on the two-port harness,
-and the other 13 on the four-port harness with the macro models. ``dr4_wake_all`` and
+and the other 15 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 110 runs.
+``make test-top`` counts 126 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the

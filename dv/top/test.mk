@@ -52,6 +52,7 @@ TOP_TB_CI += spill_wakes spill_wakes_full
 TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
 TOP_TB_CI += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
+TOP_TB_CI += late_start_n4 late_start_n2
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -101,6 +102,7 @@ TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit
 # fixed issue leaves the list.
 TOP_TB_KNOWN_FAIL := reset_frame_reads report_ahead_reads sweep_writes_poll8 spill_wakes_full
 TOP_TB_KNOWN_FAIL += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
+TOP_TB_KNOWN_FAIL += late_start_n4
 
 # Runs again on the full-size harness built with the macro models, with the scale of TOP_TB_CI,
 # and on the harness of the layout build, at full scale. The four-port runs that count no

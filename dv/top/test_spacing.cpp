@@ -1,6 +1,7 @@
 // Re-locks, late jobs and the deadline guard
 
 #include <algorithm>
+#include <map>
 
 #include "tb_maps.h"
 #include "tb_plan.h"
@@ -515,5 +516,218 @@ TB_TEST(test_snapshot_at_deadline_idle, "snapshot_at_deadline_idle", 916) {
   }
   final_checks(env, {kPort});
 }
+
+namespace {
+
+// One DBA cycle of the late port as the reference timer and the gather probe see it
+struct LateCycle {
+  uint64_t boundary = 0;
+  uint64_t second_snapshot = 0;
+  uint64_t gather = 0;
+};
+
+// Port 0 at N = 2 or 4 with small tables and frames of a quarter of the period of ports 1 to 3, so that
+// each of its boundaries at N = 4, and every second one at N = 2, comes 50 cycles after the common
+// boundary of ports 1 to 3, which run full tables under overload. Commits of every SLA entry of ports 1
+// to 3 make their jobs long, so that jobs of port 0 start after an earlier deadline of their cycle and
+// run for its later frames.
+void run_late_start(Env& env, const TestArgs& args, uint8_t cycle_code, const char* name) {
+  constexpr uint32_t kCommonPeriod = 42500;
+  constexpr uint32_t kShortPeriod = kCommonPeriod / 4;
+  constexpr uint32_t kTolerance = 8;
+  constexpr int kLatePort = 0;
+  constexpr int kSmallOnus = 4;
+  constexpr double kHeavyLoad = 2.5;
+  constexpr uint64_t kRecordGap = 128;
+  constexpr uint32_t kLargestReport = 20000;
+  constexpr uint64_t kNearDeadline = 3;
+  const int frames = cycle_frames_of(cycle_code);
+  const uint64_t rounds = scaled(6, args);
+  const uint64_t after = scaled(4, args);
+  env.set_watchdog((3 * rounds + after + 40) * 2 * kNominalPeriod);
+  env.reset();
+  MapCounter counter(env);
+  std::vector<int> ports;
+  std::array<PortPlan, kPorts> plans;
+  for (int p = 0; p < kPorts; ++p) {
+    PlanShape shape;
+    shape.onus = p == kLatePort ? kSmallOnus : 256;
+    shape.allocs_per_onu = p == kLatePort ? 2 : 4;
+    shape.cycle_code = p == kLatePort ? cycle_code : 0;
+    shape.snapshot_offset = 0;
+    shape.load = kHeavyLoad;
+    shape.fec = p == 3;
+    PortPlan& plan = plans[p];
+    plan = make_plan(env.rng(), shape);
+    plan.sync_tolerance = kTolerance;
+    apply_plan(env, p, plan);
+    set_sync(env, p, p == kLatePort ? kShortPeriod : kCommonPeriod, kTolerance);
+    env.gnt(p).set_ready_prob(1.0);
+    ports.push_back(p);
+  }
+  env.framer(kLatePort).set_allow_truncation(true);
+  env.framer(kLatePort).set_allow_skips(true);
+
+  // Record the boundaries, second snapshots and deadlines of port 0 from the reference timer
+  std::map<uint16_t, LateCycle> cycles;
+  std::map<uint16_t, uint64_t> deadlines;
+  uint16_t current = 0;
+  bool have_cycle = false;
+  env.set_frame_hook([&](const FrameEvent& event) {
+    if (event.port != kLatePort) return;
+    if (event.snapshot && event.boundary) {
+      current = event.map_frame;
+      have_cycle = true;
+      cycles[current] = LateCycle();
+      cycles[current].boundary = event.cycle;
+    } else if (event.snapshot && have_cycle && cycles[current].second_snapshot == 0) {
+      cycles[current].second_snapshot = event.cycle;
+    }
+    if (event.deadline) deadlines[event.deadline_frame] = event.cycle;
+  });
+
+  // Take each gather start of port 0 from the fall of gather_ready_o of its est unit, and send reports of
+  // its allocs at a fixed rate so that its maps carry grants
+  std::string reason;
+  if (!env.probes().resolve(env.context(), reason)) rep().fatal("probes cannot be read: %s", reason.c_str());
+  bool ready = false;
+  bool reports = false;
+  env.set_step_hook([&](uint64_t cycle) {
+    const bool now = env.probes().now("gather_ready", kLatePort) != 0;
+    if (ready && !now && have_cycle && cycles[current].gather == 0) cycles[current].gather = cycle;
+    ready = now;
+    if (!reports || cycle % kRecordGap != 0) return;
+    const std::vector<AllocSpec>& allocs = plans[kLatePort].allocs;
+    const int index = allocs[env.rng().below(static_cast<uint32_t>(allocs.size()))].index;
+    RecordDesc record;
+    record.report_valid = true;
+    record.tag = (static_cast<uint32_t>(env.model().est(kLatePort, index).gen) << 10) | static_cast<uint32_t>(index);
+    record.frame = env.timer(kLatePort).frame() & 0xFF;
+    record.occupancy = env.rng().below(kLargestReport);
+    env.rpt(kLatePort).push(encode_record(record));
+  });
+
+  // Sort every finished cycle of port 0 by its no_job markers, and hold them to its gather start
+  std::vector<uint64_t> by_no_job(frames + 1, 0);
+  uint64_t after_second = 0;
+  uint64_t earliest_late = ~0ULL;
+  uint64_t latest_late = 0;
+  uint64_t judged = 0;
+  uint64_t near = 0;
+  env.framer(kLatePort).set_cycle_listener([&](int port, const CycleCheck& check) {
+    by_no_job[std::min(check.skipped_maps, frames)] += 1;
+    const auto found = cycles.find(check.first_frame);
+    if (found == cycles.end() || found->second.boundary == 0) return;
+    const LateCycle& cycle = found->second;
+    if (check.skipped_maps == frames) return;
+    if (check.skipped_maps != 0 && cycle.gather != 0) {
+      const uint64_t delay = cycle.gather - cycle.boundary;
+      earliest_late = std::min(earliest_late, delay);
+      latest_late = std::max(latest_late, delay);
+      after_second += cycle.second_snapshot != 0 && cycle.gather > cycle.second_snapshot;
+      rep().info("port %d cycle of frame %u: gather started %llu cycles after the boundary, %d frames with "
+                 "no_job = 1", port, check.first_frame, static_cast<unsigned long long>(delay), check.skipped_maps);
+    }
+
+    // A frame whose deadline came before the gather start, or in its cycle, has a no_job marker
+    int passed = 0;
+    bool close = cycle.gather == 0;
+    for (int f = 0; f < frames; ++f) {
+      const auto deadline = deadlines.find(static_cast<uint16_t>(check.first_frame + f));
+      if (deadline == deadlines.end()) continue;
+      passed += deadline->second <= cycle.gather;
+      const uint64_t gap = deadline->second > cycle.gather ? deadline->second - cycle.gather
+                                                            : cycle.gather - deadline->second;
+      close |= gap <= kNearDeadline;
+    }
+    if (close) {
+      ++near;
+      return;
+    }
+    ++judged;
+    if (passed != check.skipped_maps) {
+      rep().error("port %d cycle of frame %u: gather started %llu cycles after the boundary, after %d of its "
+                  "deadlines, but %d of its frames have a marker with no_job = 1", port, check.first_frame,
+                  static_cast<unsigned long long>(cycle.gather - cycle.boundary), passed, check.skipped_maps);
+    }
+  });
+
+  // Start port 0 50 cycles after the others, so that its jobs queue behind theirs
+  env.start_sync(kLatePort, 150, kShortPeriod);
+  for (int p = 1; p < kPorts; ++p) env.start_sync(p, 100, kCommonPeriod);
+  rep().info("port 0: 10G, N %d, SNAPSHOT 0, SYNC period %u, %d ONUs, a report every %llu cycles; ports 1 to 3: N 1, "
+             "SYNC period %u, full tables at %.1f times the frame, boundaries together", frames, kShortPeriod,
+             kSmallOnus, static_cast<unsigned long long>(kRecordGap), kCommonPeriod, kHeavyLoad);
+  run_cycles(env, 2 * kCommonPeriod, "warm-up", ports);
+  reports = true;
+  run_cycles(env, 2 * kCommonPeriod, "warm-up with reports", ports);
+
+  // Commit every SLA entry of ports 1 to 3 again at their common boundary, so that their long
+  // commit copies come with their jobs
+  for (uint64_t round = 0; round < rounds; ++round) {
+    fast_axil(env);
+    for (int p = 1; p < kPorts; ++p) {
+      for (const AllocSpec& alloc : plans[p].allocs) env.provision_alloc(p, alloc);
+    }
+    for (int p = 1; p < kPorts; ++p) env.commit(p);
+    normal_axil(env);
+    const FramerStats& s = env.framer(kLatePort).stats();
+    rep().info("ports 1 to 3: every SLA entry written and committed again, port 0 so far %llu cycles started late "
+               "and %llu skipped", static_cast<unsigned long long>(s.late_cycles),
+               static_cast<unsigned long long>(s.skipped_cycles));
+    run_cycles(env, 2 * kCommonPeriod, "recommits", ports);
+  }
+  run_cycles(env, after * kCommonPeriod, "after the recommits", ports);
+  reports = false;
+
+  // Every frame resolved, every map matched, and the late starts seen
+  for (int p = 0; p < kPorts; ++p) check_one_per_frame(env, p, 0, 0);
+  env.set_step_hook(nullptr);
+  env.set_frame_hook(nullptr);
+  for (int p = 0; p < kPorts; ++p) {
+    const FramerStats& s = env.framer(p).stats();
+    rep().info("port %d: %llu maps whole, %llu markers, %llu with no_job, %llu cycles started late, %llu skipped "
+               "jobs, %llu followed by the model, %llu mismatched, P %u", p,
+               static_cast<unsigned long long>(counter[p].whole), static_cast<unsigned long long>(counter[p].markers),
+               static_cast<unsigned long long>(counter[p].no_job), static_cast<unsigned long long>(s.late_cycles),
+               static_cast<unsigned long long>(s.skipped_cycles),
+               static_cast<unsigned long long>(env.model().skipped_jobs(p)),
+               static_cast<unsigned long long>(s.mismatched_maps), env.timer(p).period());
+  }
+  std::string spread;
+  for (int k = 0; k <= frames; ++k) {
+    spread += strf("%s%llu with %d", k ? ", " : "", static_cast<unsigned long long>(by_no_job[k]), k);
+  }
+  const FramerStats& late = env.framer(kLatePort).stats();
+  uint64_t ran_late = 0;
+  for (int k = 1; k < frames; ++k) ran_late += by_no_job[k];
+  rep().info("%s: port 0 cycles by frames with no_job = 1: %s", name, spread.c_str());
+  rep().info("%s: port 0 %llu cycles started late and ran, %llu of them after the second snapshot of the cycle, "
+             "their gathers %llu to %llu cycles after the boundary, %llu skipped, %llu gather starts held to the "
+             "markers, %llu within %llu cycles of a deadline", name,
+             static_cast<unsigned long long>(ran_late), static_cast<unsigned long long>(after_second),
+             static_cast<unsigned long long>(ran_late ? earliest_late : 0), static_cast<unsigned long long>(latest_late),
+             static_cast<unsigned long long>(by_no_job[frames]), static_cast<unsigned long long>(judged),
+             static_cast<unsigned long long>(near), static_cast<unsigned long long>(kNearDeadline));
+  if (ran_late != late.late_cycles || by_no_job[frames] != late.skipped_cycles) {
+    rep().error("port 0: the cycle listener counted %llu late and %llu skipped cycles, the framer %llu and %llu",
+                static_cast<unsigned long long>(ran_late), static_cast<unsigned long long>(by_no_job[frames]),
+                static_cast<unsigned long long>(late.late_cycles), static_cast<unsigned long long>(late.skipped_cycles));
+  }
+  if (late.skipped_cycles != env.model().skipped_jobs(kLatePort)) {
+    rep().error("port 0: %llu skipped jobs shown by markers, the model followed %llu",
+                static_cast<unsigned long long>(late.skipped_cycles),
+                static_cast<unsigned long long>(env.model().skipped_jobs(kLatePort)));
+  }
+  if (ran_late == 0) rep().error("no cycle of port 0 started late and ran, so the test did not reach its case");
+  env.framer(kLatePort).set_cycle_listener(nullptr);
+  final_checks(env, ports);
+}
+
+}  // namespace
+
+TB_TEST(test_late_start_n4, "late_start_n4", 917) { run_late_start(env, args, 2, "late_start_n4"); }
+
+TB_TEST(test_late_start_n2, "late_start_n2", 918) { run_late_start(env, args, 1, "late_start_n2"); }
 
 }  // namespace tb

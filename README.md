@@ -264,6 +264,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
 - *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response. Four tests that lower the period of a locked port below its count (`short_period_2000_n1`, `short_period_2000_n4`, `short_period_200_n1`, `short_period_200_n4`, `make test`, listed in `TOP_TB_KNOWN_FAIL`) see the design start the frame two cycles after the harness timer and stay two cycles off, with no hang, no assertion and a map or marker for every frame.
 - *Quiet windows* lets a window fill the frame that it runs into, which a window of almost two frames does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after the frame of its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
+- A job that starts its gather after the first frame of its cycle has started, as *Cycle without a job* allows at N = 2 or 4, writes back after a record for that frame can be accepted, and `a_record_after_wb` of `gd_est` fires (`late_start_n4`, `make test`, listed in `TOP_TB_KNOWN_FAIL`). *Write-back* in *Gerygone-DBA allocation and packing* applies such a record as if the write-back had landed at the boundary snapshot and has the write-back land before the next snapshot, and neither holds for such a job. Run on past the assertion (`--keep-going`), every map still matched the model.
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
@@ -281,7 +282,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
 - 89 top-level tests and the seven top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 17 of the 119 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges` and `sync_missing_t_plus_1`.
+- Coverage counts 17 of the 121 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges` and `sync_missing_t_plus_1`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
