@@ -261,7 +261,7 @@ after reset against values written into the test.
 
 A top-level test that fails on a known issue of the design is listed in
 ``TOP_TB_KNOWN_FAIL`` of ``dv/top/test.mk`` (three of the table access tests,
-``spill_wakes_full``, the four ``short_period`` tests and ``relock_before_boundary``), and in the
+``spill_wakes_full`` and the four ``short_period`` tests), and in the
 README's known issues. ``make test`` runs it and reports it
 as a known failure without failing. It fails when such a
 test passes, so that the list is kept current, and when the test ends without the FAIL
@@ -398,6 +398,8 @@ Test                        What it covers
 ``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Only the map closed at the own-timed start may be missed, and its marker has ``no_job = 1``, which the harness takes as a skip. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing, so the jobs of those frames are skipped and marked. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
+``late_start_n4``           Port 0 at N = 4 with small tables and a ``SYNC`` period of 10,625 cycles, a quarter of the 42,500 of ports 1 to 3, which run full tables at 2.5 times the frame at N = 1, so that every boundary of port 0 comes 50 cycles after their common boundary. ``SNAPSHOT`` is 0 on every port, and a report for an alloc of port 0, with up to 20,000 words, is sent every 128 cycles so that its later maps carry grants. Six times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 start their gather after the first deadline of their cycle, some after its second snapshot. The maps whose deadlines passed before the start must be covered by markers with ``no_job = 1``, and the later maps of the cycle are sent and compared with the model. The gather start is taken from the fall of ``gather_ready_o`` of port 0's ``gd_est``, and the deadlines of the reference timer up to it must equal the no_job markers of the cycle, unless a deadline lies within 3 cycles of it. The test prints the cycles by their no_job markers, those that started late and ran, those that started after the second snapshot and those skipped. It fails when no cycle started late and ran, when a no_job marker follows a frame that the job served, when a frame has neither its map nor a marker, or when a map of any port differs from the model. Reports for the cycle's first frame are accepted after that frame started and before the write-back of a job that started after it, which ``gd_est`` must hold until the write-back lands (``a_record_after_wb``). ``make test`` runs it on the four-port harness with the macro models.
+``late_start_n2``           As ``late_start_n4`` at N = 2, so that every second boundary of port 0 comes after the common boundary.
 ``relock_early_lead``       Port 0 at 10G, N = 1, ``SNAPSHOT`` 9,980, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under traffic and a framer that takes every beat at once. One toggle of ``frame_sync_i`` comes 7,448 cycles after the one before, ahead of the snapshot offset, and the source then keeps its period. Every frame whose toggle comes one period, within T, after the one before must have its map sent whole with its last beat at least 8,500 cycles before that toggle at the pin. The map of the frame that the early edge starts may be missed and marked. ``CNT_RELOCK`` must read 1 and ``CNT_SYNC_MISS`` 0. ``make test`` runs it on the two-port harness.
 ``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.
 ``relock_late_commit``      Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. In four rounds a toggle of port 0 comes P + T + 2 to P + T + 5 cycles after the one before, so its edge comes after an own-timed start, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` whose response comes 1 to 4 cycles before that start make the commit apply at its boundary. Both ports must keep sending maps, every frame must have its map or a marker, and every frame whose toggle comes one period after the one before must have its map whole at least 8,500 cycles ahead of that toggle. Each round counts one missing edge and one re-lock. ``make test`` runs it on the two-port harness.
@@ -406,7 +408,7 @@ Test                        What it covers
 ``relock_boundary_n2``      As ``relock_boundary_n4`` at N = 2, with the toggle 11 cycles after the one that starts the boundary frame. ``make test`` runs it on the two-port harness.
 ``relock_boundary_sweep``   As ``relock_boundary_n4``, with one round for each edge 3, 4, 5, 6, 7, 9, 12, 16, 20, 25, 32, 40, 50 and 60 cycles after the boundary snapshot, at N = 2 on port 0 and N = 4 on port 1 side by side. In the design of this version every re-lock frame had its map missed with ``no_job = 1``, so no gather started within 60 cycles of its post. ``make test`` runs it on the two-port harness, where it takes about 45 s.
 ``relock_t_plus_1_cycle``   Ports 0 and 1 as in ``relock_boundary_sweep``. In two rounds on each port, at T = 2 and then T = 5, the toggle that would start a boundary frame comes T + 1 cycles late, so that frame starts on the port's own timing with the boundary snapshot, and the edge is missing and re-locks T + 1 cycles after it. The checks of ``relock_boundary_n4`` apply, and ``CNT_SYNC_MISS`` must count every round as well. ``make test`` runs it on the two-port harness.
-``relock_before_boundary``  Ports 0 and 1 as in ``relock_boundary_sweep`` with ``SNAPSHOT`` 1,000. In two rounds the toggle after the one that starts a boundary frame comes 999 and then 996 cycles later, ahead of the snapshot offset. The edge fires the boundary snapshot at once, and the re-lock frame starts one cycle later with its deadline. The checks of ``relock_boundary_n4`` apply, and the map of each re-lock frame must be missed with ``no_job = 1``, because its job was posted one cycle before that deadline. The design sends the later maps whole but gives those markers ``no_job = 0``, so the test is listed in ``TOP_TB_KNOWN_FAIL``. ``make test`` runs it on the two-port harness.
+``relock_before_boundary``  Ports 0 and 1 as in ``relock_boundary_sweep`` with ``SNAPSHOT`` 1,000. In two rounds the toggle after the one that starts a boundary frame comes 999 and then 996 cycles later, ahead of the snapshot offset. The edge fires the boundary snapshot at once, and the re-lock frame starts one cycle later with its deadline. The checks of ``relock_boundary_n4`` apply, and the map of each re-lock frame must be missed with ``no_job = 1``, because its job was posted one cycle before that deadline. ``make test`` runs it on the two-port harness.
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
@@ -567,13 +569,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 124 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 126 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 18 of ``TOP_TB_COV`` run on
 the four-port harness with coverage, the 93 of ``TOP_TB_TWO`` on the two-port harness,
-and the other 13 on the four-port harness with the macro models. ``dr4_wake_all`` and
+and the other 15 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 129 runs.
+``make test-top`` counts 131 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the

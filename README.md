@@ -264,7 +264,6 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The `STALE` reset value of 6 frames is below the report age of 8 reached at N = 4, so firmware must write 8, and records over four frames late can still zero demand (8 is the largest limit).
 - *Frame timing* does not give the cycle in which a `SYNC` write replaces `P` relative to the write's response. Four tests that lower the period of a locked port below its count (`short_period_2000_n1`, `short_period_2000_n4`, `short_period_200_n1`, `short_period_200_n4`, `make test`, listed in `TOP_TB_KNOWN_FAIL`) see the design start the frame two cycles after the harness timer and stay two cycles off, with no hang, no assertion and a map or marker for every frame.
 - *Quiet windows* lets a window fill the frame that it runs into, which a window of almost two frames does at 2.5G. That frame then has no room for report slots, so a wake accepted just after the snapshot of the window's frame is first granted 3 frames after the frame of its acceptance, against the bound of 2. The design matches the model in every map (`spill_wakes_full`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
-- A re-lock edge that comes a few cycles ahead of the snapshot offset of a boundary frame fires the boundary snapshot at once, and the frame that it starts one cycle later misses its map with a marker whose `no_job` is 0. *Cycle without a job* gives 1, because the job posted one cycle before that deadline cannot have started its gather. The later maps of the cycle are sent whole and match the model (`relock_before_boundary`, `make test`, listed in `TOP_TB_KNOWN_FAIL`).
 - A member's fill credit is clamped to two words either way, so a member refused for budget in several jobs in a row loses what it was owed beyond two words.
 - A best-effort alloc of share 0 gets the spare words that an over-full non-assured fill with fewer open members than spare words cannot place, up to 7 in 64 jobs (`random-15` in `make test`).
 - The reason-2 commit check refuses start movements that slot order already rules out, so it is stricter than needed, and the 0 words of start variation of `uc4_fronthaul` hold by construction.
