@@ -197,7 +197,9 @@ the marker that waits for the output buffer, and later misses merge into it. Whi
 ``cycle_skipped_i`` is high, the frames that reach their deadline belong to a cycle
 without a job, and their maps are missed whole without waiting for a header. A miss
 while ``cycle_skipped_i`` or ``job_wait_i`` (the port's job has not started its gather,
-or was skipped as late) is high sets ``no_job`` in its marker.
+or was skipped as late) is high sets ``no_job`` in its marker. A miss in the cycle after a
+boundary sets it as well, because the allocator posts the job of that boundary in that
+cycle and raises ``job_wait_i`` only from the next one.
 It reports ``MAP_END`` and ``MIN_MARGIN`` through ``map_end_o`` and ``min_margin_o``.
 
 The frame timing (``gd_out_timing``) fires the deadline at ``c == P - 8,520``

@@ -742,21 +742,32 @@ the next snapshot.
 dropped before its deadline must give nothing until the deadline and then one marker with
 ``grants_sent = 0`` and ``maps_missed = 1``, and the next map must be sent whole. A map
 dropped after its deadline must give its marker at the deadline, and its late marker from
-the burst builder must be taken and dropped. The expected beats come from *Map emission
-and deadline* in *Gerygone-DBA interface specification*. The bench counts no coverage.
+the burst builder must be taken and dropped. Seven more maps are missed alone at
+deadlines 1, 2, 3 and 40 cycles after a boundary snapshot, 1 cycle after a snapshot that
+is no boundary, and 40 cycles after a boundary with ``job_wait_i`` or ``cycle_skipped_i``
+high. The bench sets ``no_job`` of each marker when the job of the cycle has not started
+its gather at the deadline, as *Cycle without a job* states. The allocator posts the job
+in the cycle after the boundary and raises ``job_wait_i`` only from the next cycle, so
+the bench expects ``no_job = 1`` for the deadline 1 cycle after the boundary although
+``job_wait_i`` is low, and ``no_job = 0`` for the later deadlines with both inputs low.
+The expected beats come from *Map emission and deadline* and *Cycle without a job* in
+*Gerygone-DBA interface specification*. The bench counts no coverage.
 
 A second bench of ``test-out`` drives the whole of ``gd_out`` with a ``frame_sync_i``
 toggle pattern for each case and a burst builder that offers one map per snapshot. A
 reference frame timer in the bench, written from the edge and event tables of *Frame
-timing*, gives the cycle of every frame start, snapshot, deadline, re-lock pulse and
-missing-edge pulse, and the bench compares them in every cycle. In every case it also
+timing*, gives the cycle of every frame start, snapshot, boundary, deadline, re-lock pulse
+and missing-edge pulse, and the bench compares them in every cycle. In every case it also
 checks that snapshots are at least 4,096 cycles apart and that each frame has exactly one
 snapshot and then one deadline before the next start. Where *Frame timing* leaves a case
 open, the reference takes an edge in the cycle of a held start by the restarted count,
 with the held start still firing in that cycle, and the count reaching ``P`` while a start
-waits restarts the count and the wait for an edge without starting a frame.
+waits restarts the count and the wait for an edge without starting a frame. The bench
+keeps ``job_wait_i`` and ``cycle_skipped_i`` low, as for a job that starts its gather as
+soon as it can. Every map that a case expects missed must then have a marker with
+``no_job = 1`` exactly when its deadline comes in the cycle after a boundary snapshot.
 
-The 34 cases are these.
+The 38 cases are these.
 
 * Late edges ``T + 2`` to ``T + 5`` after an own-timed start, with the next snapshot held
   by the spacing, and edges exactly ``T + 1`` after an own-timed start at ``T = 2`` and
@@ -770,6 +781,10 @@ The 34 cases are these.
   for 30 frames, and edges in the cycle of a held start that realign or re-lock again.
 * Snapshot offsets of 20,000 and 40,000 at ``P = 20,000``, with and without edges, where
   the snapshot must fire at the frame end and the start one cycle later.
+* An early edge at count 10 of frame 2 and of frame 3 of a lock at N = 2, and of frames 4
+  and 5 at N = 4, before ``SNAPSHOT`` 1,000. The held start must fire the deadline of the
+  forced snapshot one cycle later, and the missed map must have ``no_job = 1`` where that
+  snapshot is a boundary (frames 2 and 4) and ``no_job = 0`` where it is not.
 * At T = 15 with every edge 15 cycles early, the last beat of each map is offered from 6
   cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
   beat comes in the deadline cycle or later, and every map sent whole must have its last

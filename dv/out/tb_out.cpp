@@ -37,6 +37,7 @@ constexpr unsigned kCfgCycleLen = 144;
 constexpr unsigned kCfgRate = 146;
 constexpr unsigned kEvtStart = 51;
 constexpr unsigned kEvtSnapshot = 50;
+constexpr unsigned kEvtBoundary = 49;
 constexpr unsigned kEvtDeadline = 48;
 constexpr unsigned kEvtMapFrame = 32;
 constexpr unsigned kPortEvtMissing = 6;
@@ -71,6 +72,7 @@ struct RefTimer {
   int nominal_delay = 0;
   int64_t tolerance = 8;
   int64_t snapshot_offset = 0;
+  int cycle_frames = 1;
 
   bool locked = false;
   int64_t count = 0;
@@ -85,10 +87,12 @@ struct RefTimer {
   bool any_snapshot = false;
   int64_t last_snapshot = 0;
   uint16_t frame = 0;
+  int frames_left = 0;
 
   // Events of the current cycle
   bool start = false;
   bool snapshot = false;
+  bool boundary = false;
   bool deadline = false;
   bool relock = false;
   bool missing = false;
@@ -99,6 +103,7 @@ struct RefTimer {
   int held_starts = 0;
   std::vector<int64_t> starts;
   std::vector<int64_t> snapshots;
+  std::vector<int64_t> boundaries;
   std::vector<int64_t> deadlines;
 
   int64_t deadline_count() const { return period >= kDeadlineCount ? period - kDeadlineCount : 0; }
@@ -132,7 +137,7 @@ struct RefTimer {
 
   // Step one cycle, with an edge when the synchronized toggle reaches the port
   void step(int64_t cycle, bool edge) {
-    start = snapshot = deadline = relock = missing = false;
+    start = snapshot = boundary = deadline = relock = missing = false;
 
     // Follow a written nominal period from the count of the cycle after the write
     if (nominal_delay > 0 && --nominal_delay == 0) period = nominal;
@@ -197,6 +202,11 @@ struct RefTimer {
       last_snapshot = cycle;
       map_frame = uint16_t(frame + 1);
       snapshots.push_back(cycle);
+
+      // Start a DBA cycle at the snapshot that finds no frame left, then count its other frames
+      boundary = frames_left == 0;
+      frames_left = boundary ? cycle_frames - 1 : frames_left - 1;
+      if (boundary) boundaries.push_back(cycle);
     } else if (snap_done && !deadline_done && !start && !held && count >= deadline_count()) {
       deadline = true;
     }
@@ -220,6 +230,7 @@ struct MapResult {
   uint16_t frame = 0;
   bool whole = false;
   bool marker = false;
+  bool no_job = false;
   int64_t last_taken = -1;
   int64_t deadline = -1;
 };
@@ -281,6 +292,18 @@ struct Bench {
     ref.snapshot_offset = snapshot;
   }
 
+  // Set N, the frames of a DBA cycle
+  void cycle_length(int frames) {
+    set_bits(top->port_cfg_i, kCfgCycleLen, 2, frames == 4 ? 2 : frames == 2 ? 1 : 0);
+    ref.cycle_frames = frames;
+  }
+
+  // Judge no_job by the rule of *Cycle without a job*: set when the job of the frame's cycle has not
+  // started its gather at the deadline. The bench keeps job_wait_i and cycle_skipped_i low, as for a job
+  // that starts at once. The allocator posts that job in the cycle after the boundary and can start
+  // it in the cycle after that, so only a deadline in the post cycle finds it not started.
+  bool job_missing(int64_t at) const { return std::count(ref.boundaries.begin(), ref.boundaries.end(), at - 1) != 0; }
+
   // Write the nominal period of SYNC in this cycle
   void write_period(uint32_t period) {
     set_bits(top->port_cfg_i, kCfgPeriod, 17, period);
@@ -301,6 +324,7 @@ struct Bench {
     top->map_tvalid_i = 0;
     top->map_tlast_i = 0;
     top->cycle_skipped_i = 0;
+    top->job_wait_i = 0;
     top->gnt_tready_i = 1;
     for (int i = 0; i < 4; i++) clock();
     top->rst_ni = 1;
@@ -357,12 +381,14 @@ struct Bench {
     const uint64_t evt = top->frame_evt_o;
     const bool start = bits(evt, kEvtStart, 1);
     const bool snapshot = bits(evt, kEvtSnapshot, 1);
+    const bool boundary = bits(evt, kEvtBoundary, 1);
     const bool deadline = bits(evt, kEvtDeadline, 1);
     const uint16_t map_frame = uint16_t(bits(evt, kEvtMapFrame, 16));
     const bool relock = bits(top->port_evt_o, kPortEvtRelock, 1);
     const bool missing = bits(top->port_evt_o, kPortEvtMissing, 1);
     if (start != ref.start) error(std::string("frame start ") + (start ? "seen" : "missing") + ", reference " + (ref.start ? "starts" : "does not"));
     if (snapshot != ref.snapshot) error(std::string("snapshot ") + (snapshot ? "seen" : "missing") + " against the reference");
+    if (boundary != ref.boundary) error(std::string("boundary ") + (boundary ? "seen" : "missing") + " against the reference");
     if (deadline != ref.deadline) error(std::string("deadline ") + (deadline ? "seen" : "missing") + " against the reference");
     if (relock != ref.relock) error(std::string("re-lock pulse ") + (relock ? "seen" : "missing") + " against the reference");
     if (missing != ref.missing) error(std::string("missing-edge pulse ") + (missing ? "seen" : "missing") + " against the reference");
@@ -403,7 +429,10 @@ struct Bench {
       if (type == kDescHeader) out_frame = frame;
       if (type == kDescTruncated) marker_frames.insert(frame);
       for (MapResult& result : results) {
-        if (type == kDescTruncated && result.frame == frame) result.marker = true;
+        if (type == kDescTruncated && result.frame == frame) {
+          result.marker = true;
+          result.no_job = bits(beat, 16, 1);
+        }
         if (type != kDescTruncated && result.frame == out_frame && top->gnt_tlast_o) {
           result.whole = true;
           result.last_taken = cycle;
@@ -464,11 +493,15 @@ struct Bench {
   void expect_maps(const std::set<int64_t>& missed_at) {
     int whole = 0;
     int missed = 0;
+    int no_job_markers = 0;
     for (const MapResult& result : results) {
       if (result.deadline < 0) continue;
       if (missed_at.count(result.deadline)) {
         if (result.whole && !result.marker) error("map of frame " + std::to_string(result.frame) + " sent whole, expected missed at its deadline in cycle " + std::to_string(result.deadline));
         if (!result.marker) error("map of frame " + std::to_string(result.frame) + " missed without a marker");
+        const bool no_job = job_missing(result.deadline);
+        if (result.marker && result.no_job != no_job) error("marker of frame " + std::to_string(result.frame) + " has no_job " + std::to_string(int(result.no_job)) + ", expected " + std::to_string(int(no_job)) + " for its deadline in cycle " + std::to_string(result.deadline));
+        if (no_job) no_job_markers++;
         missed++;
         continue;
       }
@@ -477,7 +510,7 @@ struct Bench {
     }
     if (missed != int(missed_at.size())) error(std::to_string(missed) + " maps owed at the deadlines expected missed, expected " + std::to_string(missed_at.size()));
     if (design_misses != int(missed_at.size())) error(std::to_string(design_misses) + " maps missed, expected " + std::to_string(missed_at.size()));
-    std::printf("out-timing: %s: %d maps sent whole, %d missed\n", name.c_str(), whole, design_misses);
+    std::printf("out-timing: %s: %d maps sent whole, %d missed, %d of them with no_job\n", name.c_str(), whole, design_misses, no_job_markers);
   }
 
   // Expect a pulse in exactly the given cycles
@@ -1068,6 +1101,31 @@ int test_edge_at_held_start(bool late) {
   return bench.finish();
 }
 
+// An early edge at c = 10 of frame k, before the snapshot offset, at N = 2 or 4. The edge fires the
+// snapshot at once and the held start fires its deadline one cycle later, so the map is missed. The
+// snapshot is a boundary when k is a multiple of N.
+int test_held_start_cycle(int frames, int k) {
+  Bench bench("held start in frame " + std::to_string(k) + " of a lock at N = " + std::to_string(frames));
+  const int64_t period = 20000;
+  bench.reset();
+  bench.configure(uint32_t(period), 8, 1000);
+  bench.cycle_length(frames);
+  const int64_t first = 100;
+  lock_steady(bench, first, period, k);
+  const int64_t frame_edge = first + k * period + kPinToEdge;
+  const int64_t early = frame_edge + 10 - kPinToEdge;
+  for (int i = 0; i < 2 * frames + 1; i++) bench.toggle_at(early + i * period);
+  bench.run(early + (2 * frames + 1) * period);
+
+  const int64_t edge = early + kPinToEdge;
+  const bool at_boundary = std::count(bench.ref.boundaries.begin(), bench.ref.boundaries.end(), edge) != 0;
+  std::printf("out-timing: %s: snapshot at the edge %s\n", bench.name.c_str(), at_boundary ? "starts a DBA cycle" : "is inside a DBA cycle");
+  if (at_boundary != (k % frames == 0)) bench.error("reference boundary at the edge " + std::to_string(int(at_boundary)) + ", the lock gives " + std::to_string(int(k % frames == 0)));
+  bench.expect_starts({frame_edge, edge + 1, edge + period, edge + 2 * period}, "start held for the snapshot at the edge");
+  bench.expect_maps({edge + 1});
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1100,6 +1158,9 @@ int main(int argc, char** argv) {
   for (int64_t offset : {20000, 40000}) count(test_snapshot_at_period(offset, true));
   count(test_snapshot_at_period(20000, false));
   for (bool late : {true, false}) count(test_edge_at_held_start(late));
+  for (int frames : {2, 4}) {
+    for (int k : {frames, frames + 1}) count(test_held_start_cycle(frames, k));
+  }
   std::printf("out-timing: %s, %d of %d cases failed\n", failed ? "FAILED" : "PASS", failed, run);
   return failed ? 1 : 0;
 }

@@ -30,7 +30,14 @@ struct Bench {
   uint64_t cycle = 0;
   int errors = 0;
   int misses = 0;
+  int no_job_cases = 0;
   std::vector<uint64_t> out;
+
+  // Job of the current DBA cycle, as the allocator reports it
+  int64_t snapshot_cycle = -1;
+  int64_t boundary_cycle = -1;
+  bool job_wait = false;
+  bool cycle_skipped = false;
 
   void error(const std::string& text) {
     errors++;
@@ -51,6 +58,7 @@ struct Bench {
     top.eval();
     cycle++;
     top.snapshot_i = 0;
+    top.boundary_i = 0;
     top.deadline_i = 0;
   }
 
@@ -59,14 +67,48 @@ struct Bench {
   }
 
   void snapshot(uint16_t frame) {
+    snapshot_cycle = int64_t(cycle);
     top.map_frame_i = frame;
     top.snapshot_i = 1;
     tick();
   }
 
+  // Start a DBA cycle with this snapshot
+  void boundary(uint16_t frame) {
+    boundary_cycle = int64_t(cycle);
+    top.boundary_i = 1;
+    snapshot(frame);
+  }
+
   void deadline() {
     top.deadline_i = 1;
     tick();
+  }
+
+  // Judge no_job by the rule of *Cycle without a job*: set when the job of the frame's cycle has not
+  // started its gather at the deadline. The allocator posts the job in the cycle after the boundary and
+  // reports it on job_wait_i only from the cycle after the post, so the job has not started at a
+  // deadline in the post cycle although job_wait_i is still low there.
+  bool job_missing(int64_t at) const {
+    const bool in_post_cycle = boundary_cycle >= 0 && at == boundary_cycle + 1;
+    return cycle_skipped || job_wait || in_post_cycle;
+  }
+
+  // Fire a deadline a given number of cycles after the last snapshot, with the job flags as set, and
+  // expect the marker of the map missed alone there
+  void deadline_after_snapshot(uint16_t frame, int64_t after, const std::string& what) {
+    idle(int(snapshot_cycle + after - int64_t(cycle)));
+    top.job_wait_i = job_wait;
+    top.cycle_skipped_i = cycle_skipped;
+    const bool no_job = job_missing(int64_t(cycle));
+    std::printf("out: %s: deadline %" PRId64 " cycles after the snapshot, job_wait_i %d, cycle_skipped_i %d, model no_job %d\n",
+                what.c_str(), after, int(job_wait), int(cycle_skipped), int(no_job));
+    deadline();
+    top.job_wait_i = 0;
+    top.cycle_skipped_i = 0;
+    idle(6);
+    expect_out({marker(frame, 0, no_job, 1)}, what);
+    no_job_cases++;
   }
 
   // Offer one beat with tlast until the unit takes it
@@ -112,6 +154,7 @@ struct Bench {
     top.init_done_i = 0;
     top.rate_i = kRate10G;
     top.snapshot_i = 0;
+    top.boundary_i = 0;
     top.deadline_i = 0;
     top.map_frame_i = 0;
     top.cycle_skipped_i = 0;
@@ -169,6 +212,49 @@ struct Bench {
     idle(6);
     expect_out({header(8, 0)}, "map of frame 8");
     expect_misses(2, "frame 8");
+
+    // Maps missed alone at deadlines near the boundary. Each owes its frame, so its header is
+    // offered afterwards and dropped.
+    std::printf("out: no_job of maps missed near a boundary\n");
+    struct NoJobCase {
+      int64_t after;
+      bool boundary;
+      bool job_wait;
+      bool skipped;
+      const char* what;
+    };
+    const std::vector<NoJobCase> cases = {
+        {1, true, false, false, "deadline in the post cycle"},
+        {2, true, false, false, "deadline two cycles after the boundary"},
+        {3, true, false, false, "deadline three cycles after the boundary"},
+        {40, true, false, false, "deadline 40 cycles after the boundary"},
+        {1, false, false, false, "deadline one cycle after a snapshot that is no boundary"},
+        {40, true, true, false, "deadline while the job waits"},
+        {40, true, false, true, "deadline in a skipped cycle"},
+    };
+    uint16_t frame = 20;
+    int expected_misses = 2;
+    for (const NoJobCase& test : cases) {
+      if (test.boundary) {
+        boundary(frame);
+      } else {
+        snapshot(frame);
+      }
+      job_wait = test.job_wait;
+      cycle_skipped = test.skipped;
+      deadline_after_snapshot(frame, test.after, std::string(test.what) + ", frame " + std::to_string(frame));
+      job_wait = false;
+      cycle_skipped = false;
+      expected_misses++;
+      expect_misses(expected_misses, "frame " + std::to_string(frame));
+      if (!test.skipped) {
+        offer(header(frame, 0), "late header of frame " + std::to_string(frame));
+        idle(10);
+        expect_out({}, "nothing sent for the late map of frame " + std::to_string(frame));
+      }
+      frame++;
+    }
+    std::printf("out: %d no_job cases\n", no_job_cases);
 
     top.final();
     std::printf("out: %s after %" PRIu64 " cycles, %d errors\n", errors ? "FAILED" : "PASS", cycle, errors);

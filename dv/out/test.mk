@@ -32,8 +32,8 @@ $(OUT_TIMING_TB_DIR)/Vgd_out: $(OUT_TIMING_RTL_FILES) dv/out/tb_out.cpp dv/out/t
 
 out-tb: $(OUT_TB_DIR)/Vgd_out_emit $(OUT_TIMING_TB_DIR)/Vgd_out
 
-# Maps dropped before and after their deadline, each beside a map sent whole, then sync
-# edges off their period and the deadline lead at T = 15
+# Maps dropped before and after their deadline, each beside a map sent whole, no_job of maps
+# missed near a boundary, then sync edges off their period and the deadline lead at T = 15
 test-out: $(OUT_TB_DIR)/Vgd_out_emit $(OUT_TIMING_TB_DIR)/Vgd_out
 	@echo "out: running the gd_out_emit bench"
 	$(OUT_TB_DIR)/Vgd_out_emit 2>&1 | tee $(OUT_TB_DIR)/run.log
