@@ -1298,7 +1298,7 @@ builds are not cycle-identical (``weight_sweep`` ran 662,491 cycles on two ports
 quiet, and the shared units arbitrate between two ports only. The harness refuses a port
 outside its build when a test uses that port's agents or register addresses, but it sends
 hint and wake descriptors for such a port without a check, so ``power_states``, which
-sends a wake to port 2, stays on four ports. The seven mutant rows that need the top level
+sends a wake to port 2, stays on four ports. The nine mutant rows that need the top level
 run tests of the two-port harness, so no mutant row checks ports 2 and 3.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
@@ -1515,11 +1515,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row names a one-line fault in
 the RTL (old text, new text), its unit, whether the line is control or data logic, and
 the target that must catch it. ``scripts/mutants.py draw`` shuffles the lines of every
-built unit with ``shuf`` from a fixed random source and takes three per unit. The ten
+built unit with ``shuf`` from a fixed random source and takes three per unit. The eleven
 units are taken in the order ``gd_cfg``, ``gd_out``, ``gd_rpt``, ``gd_est``, ``gd_alloc``,
-``gd_burst``, ``gd_cal``, ``gd_hint``, ``gd_pwr`` and ``gd_qwin``. The first unit and every
-second one after it get two control lines and one data line, and the others one control
-line and two data lines, so that 15 of the 30 rows are control. ``make mutants-draw``
+``gd_burst``, ``gd_cal``, ``gd_hint``, ``gd_pwr``, ``gd_qwin`` and ``gd_top``. The first unit
+and every second one after it get two control lines and one data line, and the others one
+control line and two data lines, so that 17 of 33 rows are control. ``make mutants-draw``
 draws for every built unit that is short of rows, and
 ``MUTANT_DRAW_ARGS="--units gd_hint"`` limits the new rows to the units named.
 ``--files`` limits them further to the lines of the files named, in the same shuffled
@@ -2203,3 +2203,42 @@ included, and ended with ``mutants: 9 passed, 0 failed`` (9 killed). The rows to
 ``make mutants``, and the two new top-level tests about 30 s to ``make test``. The whole
 table of 53 rows runs in ``make mutants``, whose result *Measured results* in the README
 gives.
+
+Rows for the late check at the last deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gd_top`` now raises the late check of ``gd_alloc`` at the deadline of the last frame of
+a DBA cycle, and ``gd_out_emit`` sets ``no_job`` for a deadline in the cycle after a
+boundary. ``gd_top`` joined the units of the draw, and M064 and M065 were drawn on its new
+lines with the target ``test-top``. M066 was drawn on the new lines of ``gd_out_emit``
+with the command below. All three were committed before they ran, and each was then given
+a single test as its target.
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --units gd_out --files rtl/out/gd_out_emit.sv --since 069a744 --count 1
+
+The rows ran with ``scripts/mutants.py run --ids ... --jobs 1 --build-jobs 3`` under
+``choom`` on the shared 8-core machine, M064 and M065 first, then M064 and M066. The time
+is the row's wall-clock time as the runner printed it. It includes the build of the faulty
+copy, and for the first row of each run also the wait for the build of the unchanged RTL.
+
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+Row   File             Line  Class    Operator     Target                               Time (s)  What caught it
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+M064  ``gd_top``       396   data     ``add-sub``  ``test-top-two:relock_early_lead``   158       The assertion ``a_deadlines_per_cycle`` of ``gd_top`` for port 0 at N = 1, at cycle 31,727 of ``relock_early_lead``.
+M065  ``gd_top``       401   control  ``eq-swap``  ``test-top-two:relock_boundary_n2``  88        Both re-lock rounds of ``relock_boundary_n2``: the job was skipped at the first deadline, so the map of the frame after each re-lock frame was missed.
+M066  ``gd_out_emit``  197   data     ``and-or``   ``test-out``                         25        The ``gd_out_emit`` bench: markers of frames 25 and 26 with ``no_job = 0``, where the job waits and where the cycle is skipped.
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+
+M064 survived ``test-top-two:relock_boundary_n2`` (237 s). It counts the deadlines of a
+cycle down, and the 2-bit count wraps. At N = 2 the count never meets the last count, so
+the late check comes only at boundaries, and it still reads 2 at the boundary, which
+``a_deadlines_per_cycle`` accepts. At N = 4 the check comes at the second deadline, and it
+shows only where a job still waits there. At N = 1 the count reads 3 at the second
+boundary, and the assertion fails there, which is how ``relock_early_lead`` kills the row.
+No top-level run at N = 4 was tried against it.
+
+M066 needed new cases in the ``gd_out_emit`` bench, since no case of ``test-out`` raised
+``job_wait_i`` or ``cycle_skipped_i`` before. The table has 56 rows, 26 of them control.
+``gd_out`` now has nine and ``gd_top`` two.

@@ -83,7 +83,7 @@ ccache (cache in `build/ccache`).
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
 | `make test` | the unit testbenches, the model's self-test, the register header check and the 124 top-level runs |
-| `make mutants` | the 53 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
+| `make mutants` | the 56 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
 | `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
 | `make ci` | the models of `make test`, then the six checks above side by side, with the time of each |
@@ -165,7 +165,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
 | Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.1% of lines and 98.2% of branches, every unit at least 97.8% and 95.1%, 43 of 43 cover points | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
-| Mutants of the ten units | each killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 equivalent, 2 waived (M006, M044) | `make mutants` |
+| Mutants of the eleven units | each killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 equivalent, 2 waived (M006, M044); M064 to M066, drawn later, killed in their own runs | `make mutants` |
 
 The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
 `spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures
@@ -280,7 +280,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 93 top-level tests and the seven top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 93 top-level tests and the nine top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
 - Coverage counts 18 of the 124 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges`, `sync_missing_t_plus_1` and `relock_boundary_n4`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
