@@ -744,21 +744,32 @@ the next snapshot.
 dropped before its deadline must give nothing until the deadline and then one marker with
 ``grants_sent = 0`` and ``maps_missed = 1``, and the next map must be sent whole. A map
 dropped after its deadline must give its marker at the deadline, and its late marker from
-the burst builder must be taken and dropped. The expected beats come from *Map emission
-and deadline* in *Gerygone-DBA interface specification*. The bench counts no coverage.
+the burst builder must be taken and dropped. Seven more maps are missed alone at
+deadlines 1, 2, 3 and 40 cycles after a boundary snapshot, 1 cycle after a snapshot that
+is no boundary, and 40 cycles after a boundary with ``job_wait_i`` or ``cycle_skipped_i``
+high. The bench sets ``no_job`` of each marker when the job of the cycle has not started
+its gather at the deadline, as *Cycle without a job* states. The allocator posts the job
+in the cycle after the boundary and raises ``job_wait_i`` only from the next cycle, so
+the bench expects ``no_job = 1`` for the deadline 1 cycle after the boundary although
+``job_wait_i`` is low, and ``no_job = 0`` for the later deadlines with both inputs low.
+The expected beats come from *Map emission and deadline* and *Cycle without a job* in
+*Gerygone-DBA interface specification*. The bench counts no coverage.
 
 A second bench of ``test-out`` drives the whole of ``gd_out`` with a ``frame_sync_i``
 toggle pattern for each case and a burst builder that offers one map per snapshot. A
 reference frame timer in the bench, written from the edge and event tables of *Frame
-timing*, gives the cycle of every frame start, snapshot, deadline, re-lock pulse and
-missing-edge pulse, and the bench compares them in every cycle. In every case it also
+timing*, gives the cycle of every frame start, snapshot, boundary, deadline, re-lock pulse
+and missing-edge pulse, and the bench compares them in every cycle. In every case it also
 checks that snapshots are at least 4,096 cycles apart and that each frame has exactly one
 snapshot and then one deadline before the next start. Where *Frame timing* leaves a case
 open, the reference takes an edge in the cycle of a held start by the restarted count,
 with the held start still firing in that cycle, and the count reaching ``P`` while a start
-waits restarts the count and the wait for an edge without starting a frame.
+waits restarts the count and the wait for an edge without starting a frame. The bench
+keeps ``job_wait_i`` and ``cycle_skipped_i`` low, as for a job that starts its gather as
+soon as it can. Every map that a case expects missed must then have a marker with
+``no_job = 1`` exactly when its deadline comes in the cycle after a boundary snapshot.
 
-The 34 cases are these.
+The 38 cases are these.
 
 * Late edges ``T + 2`` to ``T + 5`` after an own-timed start, with the next snapshot held
   by the spacing, and edges exactly ``T + 1`` after an own-timed start at ``T = 2`` and
@@ -772,6 +783,10 @@ The 34 cases are these.
   for 30 frames, and edges in the cycle of a held start that realign or re-lock again.
 * Snapshot offsets of 20,000 and 40,000 at ``P = 20,000``, with and without edges, where
   the snapshot must fire at the frame end and the start one cycle later.
+* An early edge at count 10 of frame 2 and of frame 3 of a lock at N = 2, and of frames 4
+  and 5 at N = 4, before ``SNAPSHOT`` 1,000. The held start must fire the deadline of the
+  forced snapshot one cycle later, and the missed map must have ``no_job = 1`` where that
+  snapshot is a boundary (frames 2 and 4) and ``no_job = 0`` where it is not.
 * At T = 15 with every edge 15 cycles early, the last beat of each map is offered from 6
   cycles before to 5 cycles after its deadline. A map must be missed exactly when its last
   beat comes in the deadline cycle or later, and every map sent whole must have its last
@@ -1285,7 +1300,7 @@ builds are not cycle-identical (``weight_sweep`` ran 662,491 cycles on two ports
 quiet, and the shared units arbitrate between two ports only. The harness refuses a port
 outside its build when a test uses that port's agents or register addresses, but it sends
 hint and wake descriptors for such a port without a check, so ``power_states``, which
-sends a wake to port 2, stays on four ports. The seven mutant rows that need the top level
+sends a wake to port 2, stays on four ports. The nine mutant rows that need the top level
 run tests of the two-port harness, so no mutant row checks ports 2 and 3.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
@@ -1502,11 +1517,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row names a one-line fault in
 the RTL (old text, new text), its unit, whether the line is control or data logic, and
 the target that must catch it. ``scripts/mutants.py draw`` shuffles the lines of every
-built unit with ``shuf`` from a fixed random source and takes three per unit. The ten
+built unit with ``shuf`` from a fixed random source and takes three per unit. The eleven
 units are taken in the order ``gd_cfg``, ``gd_out``, ``gd_rpt``, ``gd_est``, ``gd_alloc``,
-``gd_burst``, ``gd_cal``, ``gd_hint``, ``gd_pwr`` and ``gd_qwin``. The first unit and every
-second one after it get two control lines and one data line, and the others one control
-line and two data lines, so that 15 of the 30 rows are control. ``make mutants-draw``
+``gd_burst``, ``gd_cal``, ``gd_hint``, ``gd_pwr``, ``gd_qwin`` and ``gd_top``. The first unit
+and every second one after it get two control lines and one data line, and the others one
+control line and two data lines, so that 17 of 33 rows are control. ``make mutants-draw``
 draws for every built unit that is short of rows, and
 ``MUTANT_DRAW_ARGS="--units gd_hint"`` limits the new rows to the units named.
 ``--files`` limits them further to the lines of the files named, in the same shuffled
@@ -2190,3 +2205,42 @@ included, and ended with ``mutants: 9 passed, 0 failed`` (9 killed). The rows to
 ``make mutants``, and the two new top-level tests about 30 s to ``make test``. The whole
 table of 53 rows runs in ``make mutants``, whose result *Measured results* in the README
 gives.
+
+Rows for the late check at the last deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gd_top`` now raises the late check of ``gd_alloc`` at the deadline of the last frame of
+a DBA cycle, and ``gd_out_emit`` sets ``no_job`` for a deadline in the cycle after a
+boundary. ``gd_top`` joined the units of the draw, and M064 and M065 were drawn on its new
+lines with the target ``test-top``. M066 was drawn on the new lines of ``gd_out_emit``
+with the command below. All three were committed before they ran, and each was then given
+a single test as its target.
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --units gd_out --files rtl/out/gd_out_emit.sv --since 069a744 --count 1
+
+The rows ran with ``scripts/mutants.py run --ids ... --jobs 1 --build-jobs 3`` under
+``choom`` on the shared 8-core machine, M064 and M065 first, then M064 and M066. The time
+is the row's wall-clock time as the runner printed it. It includes the build of the faulty
+copy, and for the first row of each run also the wait for the build of the unchanged RTL.
+
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+Row   File             Line  Class    Operator     Target                               Time (s)  What caught it
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+M064  ``gd_top``       396   data     ``add-sub``  ``test-top-two:relock_early_lead``   158       The assertion ``a_deadlines_per_cycle`` of ``gd_top`` for port 0 at N = 1, at cycle 31,727 of ``relock_early_lead``.
+M065  ``gd_top``       401   control  ``eq-swap``  ``test-top-two:relock_boundary_n2``  88        Both re-lock rounds of ``relock_boundary_n2``: the job was skipped at the first deadline, so the map of the frame after each re-lock frame was missed.
+M066  ``gd_out_emit``  197   data     ``and-or``   ``test-out``                         25        The ``gd_out_emit`` bench: markers of frames 25 and 26 with ``no_job = 0``, where the job waits and where the cycle is skipped.
+====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+
+M064 survived ``test-top-two:relock_boundary_n2`` (237 s). It counts the deadlines of a
+cycle down, and the 2-bit count wraps. At N = 2 the count never meets the last count, so
+the late check comes only at boundaries, and it still reads 2 at the boundary, which
+``a_deadlines_per_cycle`` accepts. At N = 4 the check comes at the second deadline, and it
+shows only where a job still waits there. At N = 1 the count reads 3 at the second
+boundary, and the assertion fails there, which is how ``relock_early_lead`` kills the row.
+No top-level run at N = 4 was tried against it.
+
+M066 needed new cases in the ``gd_out_emit`` bench, since no case of ``test-out`` raised
+``job_wait_i`` or ``cycle_skipped_i`` before. The table has 56 rows, 26 of them control.
+``gd_out`` now has nine and ``gd_top`` two.
