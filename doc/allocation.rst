@@ -433,8 +433,8 @@ are fixed at the boundary because a ``FRAME_NUM`` write takes effect at a bounda
 After a renumbering the slots of older frames keep their old numbers, and the rules
 above compare them with the new ones by their difference modulo 256.
 
-The write-back of a job lands after its packing and before the next snapshot of the
-port. A record accepted after the job's boundary snapshot is applied as if the write-back
+The write-back of a job that starts in time lands after its packing and before the next
+snapshot of the port. A record accepted after the job's boundary snapshot is applied as if the write-back
 had landed at that snapshot. Without a renumbering, step 4 of *Applying a record* gives
 the same ``h`` before and after the write-back of its alloc for every frame up to
 ``F - 1``, so the record is applied at once. Before the write-back, a frame more than
@@ -445,6 +445,14 @@ the same slot value before and after. A record for a frame of the new cycle itse
 accepted only after that frame has started. The write-back follows the packing that the
 map of frame ``F`` waits for, and the est takes write-backs ahead of records, so the
 write-back has landed long before.
+
+A job that starts its gather after the first deadline of its cycle (see *Cycle without a
+job* in *Gerygone-DBA interface specification*) can write back after the first frame of
+its cycle has started. The port therefore holds a record for a frame of the cycle of its
+newest job until every write-back of that job has landed, or until the job is skipped.
+A held record stays ahead of the events behind it, also past a snapshot, so it still
+belongs to the inputs of the map that it would have reached without the hold, and the
+result is the one that this section gives.
 
 After a renumbering to lower numbers this is not so. A late record of a frame before the
 renumbering can carry the number of a frame of the new cycle, whose slot the write-back

@@ -300,13 +300,17 @@ for that job and every earlier one. ``gd_est`` takes it on ``wb_done_i`` and
 that cycle posted a job, must enter the apply pipeline after every write-back of that
 job, because before the write-back the history reads those frames as 0. Without a
 renumbering such a record is accepted only once its frame has started, long after the
-write-back. After a renumbering to lower numbers a late record of an earlier frame can
+write-back of a job that started in time. A job that started its gather after the first
+deadline of its cycle can write back after its first frame started, so ``gd_est`` holds
+every record for a frame of the newest cycle until ``wb_done_i`` for that job, or until
+the job is cancelled as late. After a renumbering to lower numbers a late record of an earlier frame can
 carry such a number. ``gd_est`` therefore keeps the last frame ``H`` of the newest job
 and holds records after a boundary as *Write-back* in *Gerygone-DBA allocation and
 packing* states, from the boundary marker of the job until ``wb_done_i`` for that job.
 The held records stay in the ingest FIFO, so ``rpt_tready_o`` can go low until the
-write-back has landed. ``a_hold_until_wb`` checks that the hold has ended by the next
-snapshot.
+write-back has landed. ``a_hold_until_wb`` checks that the hold after a renumbering has
+ended by the next snapshot. The hold of a late job can last past snapshots, and their
+markers wait behind the held record in the FIFO.
 ``a_record_after_wb`` checks that no write-back of the newest cycle's job enters the
 pipeline after such a record, and ``a_wb_before_done`` that none enters after the pulse
 for that job. The pulse comes one or more cycles after the last write-back is taken, so
