@@ -805,10 +805,24 @@ top-level cases. Each fixed fault has a test that fails on the RTL before the fi
        lost. An edge just before the boundary snapshot did the same through the forced
        snapshot, and an edge ``T + 1`` after an own-timed boundary start as well.
      - fixed
-     - ``gd_top`` counts the deadlines of each cycle and raises the late check only at the
-       deadline of its last frame and at the boundary. A job that starts after an earlier
-       deadline runs, ``gd_out`` drops the maps whose deadlines had passed, and their
-       markers have ``no_job = 1``, also for a deadline in the cycle of the post.
+     - ``gd_top`` raises the late check at every snapshot of the port and, at N = 1, at
+       the deadline. At N = 2 or 4 a job that starts after the first deadline runs, and
+       one that has not started by the second snapshot is skipped, because it would find
+       the power states and sweep of a later frame. ``gd_out`` drops the map whose
+       deadline had passed, and its marker has ``no_job = 1``, also for a deadline in the
+       cycle of the post.
      - ``relock_boundary_n4``, ``relock_boundary_n2``, ``relock_boundary_sweep``,
-       ``relock_t_plus_1_cycle`` and ``relock_before_boundary`` (top), in ``make test``
-     - Each failed on the RTL before the fix and passes in ``make test``.
+       ``relock_t_plus_1_cycle``, ``relock_before_boundary`` and ``late_first_frame_n2``
+       (top), in ``make test``
+     - The first five failed on the RTL before the fix. All six pass in ``make test``.
+   * - RV-36
+     - A job that starts its gather after the first deadline of its cycle writes back after
+       that frame has started. A record for the frame could then be applied before the
+       write-back, read the frame's history as 0 and fire ``a_record_after_wb``.
+     - fixed
+     - ``gd_est`` holds a record for a frame of the newest cycle until the write-backs of
+       the job have landed, or until the job is skipped, as it does after a renumbering.
+     - ``late_start_n4`` and ``late_start_n2`` (top), and ``short_lock_2000_n4``,
+       ``short_lock_200_n4`` and ``snapshot_work_spaced``, which stopped on the assertion
+       before the hold, in ``make test``
+     - Passes in ``make test``.

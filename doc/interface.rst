@@ -481,12 +481,13 @@ The job of a DBA cycle is skipped in two cases.
   from its boundary until every map of the cycle has been taken by the output. At a
   boundary at which it still holds four cycles, the job of the new cycle is skipped and
   no job is posted.
-* A posted job is late when its gather has not started in a cycle before the deadline
-  of the last frame of its cycle. It is skipped in that deadline cycle. It leaves the
-  allocator's queue, or the allocator drops it while it waits for its port, and no unit
-  of the port waits for it. A job that still waits at the next boundary cycle is skipped
-  there as well. The deadline of the last frame comes before that boundary, so this
-  second check finds no job in the design, and it is kept as a guard.
+* A posted job is late when its gather has not started in a cycle before the next
+  snapshot of its port, or, in a cycle of one frame, before the deadline of that frame,
+  which comes first. At N = 2 or 4 that snapshot is the second of the cycle, so the job
+  may start after the first deadline, and later it would find the power states and the
+  sweep of a later frame. A late job is skipped in the cycle of that snapshot or
+  deadline. It leaves the allocator's queue, or the allocator drops it while it waits
+  for its port, and no unit of the port waits for it.
 
 A skipped job gives no grant, and the allocator and the other ports' jobs are not held
 up. The port's state changes as *Gerygone-DBA allocation and packing* states for a
@@ -499,14 +500,16 @@ A map whose deadline passes while the job of its cycle has not started its gathe
 missed at that deadline, counted in ``CNT_MISS`` and raised as above. Its marker has
 ``grants_sent = 0`` and ``no_job = 1``, unless it is merged into a marker that is still
 waiting, which then has ``no_job = 1`` as well. This holds for every frame of a skipped
-cycle, and at N = 2 or 4 also for the first frames of a cycle whose job starts late. Such
-a job runs as usual. The maps whose deadlines it missed are dropped when they arrive, and
-their grants stay in the history as granted, as for any missed map. The maps of the later
+cycle, and at N = 2 or 4 also for the first frame of a cycle whose job starts late. Such
+a job runs as usual. The map of its first frame is dropped when it arrives, and its
+grants stay in the history as granted, as for any missed map. The maps of the later
 frames of its cycle are built and sent by the rules above. A re-lock edge that starts a
 frame soon after a boundary, before the job could start, therefore loses only the map of
 that frame. A marker with ``no_job = 1`` shows that the job of its frame's cycle had not
-started its gather by the frame's deadline. The job was skipped when every frame of its
-cycle has such a marker, and it started late otherwise. A job that starts before the
+started its gather by the frame's deadline. When each marker covers one map, the
+job was skipped if every frame of its cycle has such a marker, and it started late
+otherwise. A merged marker carries the OR of the bits of its misses, so it does not tell
+the two apart. A job that starts before the
 first deadline of its cycle never gives one.
 
 The output takes or drops every beat of a map by the map's deadline, and every deadline
@@ -517,7 +520,7 @@ never skips a job. A skip for want of a context needs jobs that end after the ne
 snapshot, which is outside the timing rules, or a burst builder run alone against a
 stream that is never drained.
 A late job needs a job queue or a settling of the port that is slower than the time
-from the boundary to the last deadline of the cycle, for example four ports with full tables under
+from the boundary to the second snapshot of the cycle (the deadline at N = 1), for example four ports with full tables under
 overload at a short nominal period, or a snapshot offset close to the deadline count. A
 reference model need not follow a skip for want of a context. The top-level tests that
 start every job before its first deadline check that no marker has ``no_job = 1``. The burst builder bench

@@ -390,27 +390,28 @@ on ``port_evt_o[p]``. It takes the dynamic region start of each frame of the cyc
 ``ds(k)``, on ``dyn_start_i`` from ``gd_pwr`` once ``dyn_ready_i`` is high. Each grant
 record carries its fill words ``P(g)`` in ``grant_rec_t.fill``.
 
-The job of a port must start its gather (``gather_start_o``) in a cycle before the
-deadline of the last frame of its cycle, because a later gather can make no map of the
-cycle, and one after the next boundary would read the regions ``ds(k)`` of the next cycle.
-``gd_alloc`` judges the job on ``late_check_i``, which ``gd_top`` raises at the deadline
-of the last frame of the port's cycle and at every boundary of the port, also a boundary
-for which ``gd_burst`` opened no context. ``gd_top`` counts the deadlines since the
-boundary and compares the count with the N of ``port_cfg``, which the boundary's commit
-sets before the first deadline can come (``a_deadlines_per_cycle`` checks that every cycle
-has N deadlines). A job that still waits there is late and is skipped, as *Cycle without
-a job* in *Gerygone-DBA interface specification* states. ``gd_alloc`` takes it out of the
-job queue, drops it in its wait for the port, or holds back its ``gather_start_o`` pulse
-when the start falls in that cycle, and it pulses ``job_late_o[p]`` for ``gd_est`` and
-``gd_burst``. A late check in the cycle of the post also makes the job late. At N = 1,
-with a ``SNAPSHOT`` offset at or above one less than the deadline count, the deadline
-fires in the cycle after the boundary snapshot, which is that cycle, and the job is then
-never queued. A job that starts after an earlier deadline of its cycle runs, and
-``gd_out`` drops the maps whose deadlines had passed.
+The job of a port must start its gather (``gather_start_o``) in a cycle before the next
+snapshot of the port, and at N = 1 before the deadline of its frame. A later gather
+would find the power states and sweep of a later frame, or, after the next boundary, read
+the regions ``ds(k)`` of the next cycle. ``gd_alloc`` judges the job on
+``late_check_i``, which ``gd_top`` raises at every snapshot of the port, also a boundary
+for which ``gd_burst`` opened no context, and at every deadline when the port's N is 1.
+The boundary's commit puts its N on ``port_cfg`` in the cycle after the boundary event,
+before the first deadline of the cycle can come. A job that still waits there is late
+and is skipped, as *Cycle without a job* in *Gerygone-DBA interface specification*
+states. ``gd_alloc`` takes it out of the job queue, drops it in its wait for the port,
+or holds back its ``gather_start_o`` pulse when the start falls in that cycle, and it
+pulses ``job_late_o[p]`` for ``gd_est`` and ``gd_burst``. A late check in the cycle of
+the post also makes the job late. At N = 1, with a ``SNAPSHOT`` offset at or above one
+less than the deadline count, the deadline fires in the cycle after the boundary
+snapshot, which is that cycle, and the job is then never queued. At N = 2 or 4 a job
+that starts after the first deadline runs, and ``gd_out`` drops the map whose deadline
+had passed.
 ``job_wait_o[p]`` is high from the cycle after the post of a job until its gather starts,
 in the cycle of a post that is late at once, and from a skip at a deadline until the next
 boundary, so that ``gd_out`` marks every frame whose deadline passes before the job
-starts, and every frame of a skipped cycle.
+starts, and every frame of a skipped cycle. A skip at a snapshot inside the cycle is held
+in ``gd_top`` until the next boundary for the same purpose.
 
 The job queue keeps a valid bit per port and an age matrix, so a port has at most one
 queued job, a late job leaves it without a search, and the queue cannot overflow. Jobs

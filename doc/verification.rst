@@ -141,12 +141,12 @@ frame of a cycle come at its deadline, before the next boundary snapshot, and a 
 later fails the test. The model does not undo the windows, ranging flags, calendar grants
 or hints of a skipped cycle, so the tests that skip jobs use none of them.
 
-A cycle of two or four frames in which only the first frames are covered by markers with
-``no_job = 1`` had a job that started its gather after their deadlines and ran. The
+A cycle of two or four frames in which only the first frame is covered by a marker with
+``no_job = 1`` had a job that started its gather after that deadline and ran. The
 harness counts it as a late job and leaves it in the model, so the maps of the later
-frames are compared with that job. A job is skipped only when it has not started by the
-deadline of the last frame of its cycle, so a cycle whose every frame has such a marker
-is a skip at every N. A marker with ``no_job = 1`` that follows a map of its own cycle
+frames are compared with that job. A job that has not started by the second snapshot of
+its cycle (by its deadline at N = 1) is skipped, and every frame of its cycle then gets
+such a marker, so a cycle whose every frame has one is a skip at every N. A marker with ``no_job = 1`` that follows a map of its own cycle
 sent whole or missed with ``no_job = 0`` fails the test, because the job had started by
 then. A marker that covers more than one map is exempt, because it carries the
 ``no_job`` bit of every miss merged into it.
@@ -398,7 +398,7 @@ Test                        What it covers
 ``relock_commit``           Ports 0 and 1 at 10G, N = 1, ``SNAPSHOT`` 0, ``SYNC`` period 20,000 and T = 8 with dynamic allocs and traffic. One edge of port 0 comes P + 10 cycles after the one before, after a ``TBL_CMD`` write that changes an SLA entry, and a ``COMMIT`` gets its response two cycles after the own-timed frame start. The late edge comes T + 2 cycles after that start, so it counts one missing edge and one re-lock and starts its frame at once. The snapshot of that frame waits for the spacing, 4,096 cycles after the own-timed one, and the commit applies there. Only the map closed at the own-timed start may be missed, and its marker has ``no_job = 1``, which the harness takes as a skip. Every frame of both ports must have its map or a marker, and every map must match the model. ``make test`` runs it on the two-port harness.
 ``early_edges``             Port 0 at N = 1 gets 50 edges every 200 cycles, 50 every 3,000 with a ``FRAME_NUM`` write among them and 50 every 4,000, then edges of the nominal period, while ports 1 to 3 run full tables at 2.5 times the frame. Each edge re-locks the port, and frame starts wait for the snapshot spacing, so the jobs of those frames are skipped and marked. The first edge of the nominal period must start its frame in time, and at least one start must have waited for its snapshot. Every frame of every port must have its map or a marker, every map must match the model, and port 0 must send no marker once it is back on its edges. ``make test`` runs the 50 edges of each phase in full, because the three phases together last less than eight frames.
 ``short_period_skip``       Port 0 at N = 1 with small tables and a ``SYNC`` period of 10,625 cycles, a fifth of the nominal one, so that every fifth boundary of port 0 comes 50 cycles after the common boundary of ports 1 to 3, which run full tables at 2.5 times the frame. Three times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 are late and skipped, shown by markers with ``no_job = 1`` that the model follows. Then a ``SYNC`` write and edges of 53,125 cycles come again. The test prints the skips and fails when there is none, when a frame has neither its map nor a marker, when a map differs from the model or when port 0 sends a marker after the period is back.
-``late_start_n4``           Port 0 at N = 4 with small tables and a ``SYNC`` period of 10,625 cycles, a quarter of the 42,500 of ports 1 to 3, which run full tables at 2.5 times the frame at N = 1, so that every boundary of port 0 comes 50 cycles after their common boundary. ``SNAPSHOT`` is 0 on every port, and a report for an alloc of port 0, with up to 20,000 words, is sent every 128 cycles so that its later maps carry grants. Six times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 start their gather after the first deadline of their cycle, some after its second snapshot. The maps whose deadlines passed before the start must be covered by markers with ``no_job = 1``, and the later maps of the cycle are sent and compared with the model. The gather start is taken from the fall of ``gather_ready_o`` of port 0's ``gd_est``, and the deadlines of the reference timer up to it must equal the no_job markers of the cycle, unless a deadline lies within 3 cycles of it. The test prints the cycles by their no_job markers, those that started late and ran, those that started after the second snapshot and those skipped. It fails when no cycle started late and ran, when a no_job marker follows a frame that the job served, when a frame has neither its map nor a marker, or when a map of any port differs from the model. Reports for the cycle's first frame are accepted after that frame started and before the write-back of a job that started after it, which ``gd_est`` must hold until the write-back lands (``a_record_after_wb``). ``make test`` runs it on the four-port harness with the macro models.
+``late_start_n4``           Port 0 at N = 4 with small tables and a ``SYNC`` period of 10,625 cycles, a quarter of the 42,500 of ports 1 to 3, which run full tables at 2.5 times the frame at N = 1, so that every boundary of port 0 comes 50 cycles after their common boundary. ``SNAPSHOT`` is 0 on every port, and a report for an alloc of port 0, with up to 20,000 words, is sent every 128 cycles so that its later maps carry grants. Six times every SLA entry of ports 1 to 3 is written and committed again, so that the jobs after their commit copies are long and jobs of port 0 start their gather after the first deadline of their cycle, or are skipped at its second snapshot. The maps whose deadlines passed before the start must be covered by markers with ``no_job = 1``, and the later maps of the cycle are sent and compared with the model. The gather start is taken from the fall of ``gather_ready_o`` of port 0's ``gd_est``, and the deadlines of the reference timer up to it must equal the no_job markers of the cycle, unless a deadline lies within 3 cycles of it. The test prints the cycles by their no_job markers, those that started late and ran, those that started after the second snapshot and those skipped. It fails when no cycle started late and ran, when a gather started more than 3 cycles after the second snapshot of its cycle, when a no_job marker follows a frame that the job served, when a frame has neither its map nor a marker, or when a map of any port differs from the model. Reports for the cycle's first frame are accepted after that frame started and before the write-back of a job that started after it, which ``gd_est`` must hold until the write-back lands (``a_record_after_wb``). ``make test`` runs it on the four-port harness with the macro models.
 ``late_start_n2``           As ``late_start_n4`` at N = 2, so that every second boundary of port 0 comes after the common boundary.
 ``relock_early_lead``       Port 0 at 10G, N = 1, ``SNAPSHOT`` 9,980, ``SYNC`` period 20,000 and T = 8, with 6 dynamic allocs under traffic and a framer that takes every beat at once. One toggle of ``frame_sync_i`` comes 7,448 cycles after the one before, ahead of the snapshot offset, and the source then keeps its period. Every frame whose toggle comes one period, within T, after the one before must have its map sent whole with its last beat at least 8,500 cycles before that toggle at the pin. The map of the frame that the early edge starts may be missed and marked. ``CNT_RELOCK`` must read 1 and ``CNT_SYNC_MISS`` 0. ``make test`` runs it on the two-port harness.
 ``relock_after_snapshot``   As ``relock_early_lead`` with the toggle 10,500 cycles after the one before, between the snapshot offset and the deadline count.
@@ -412,6 +412,7 @@ Test                        What it covers
 ``deadline_guard_t15``      One port at 10G, N = 1, ``SYNC`` period 20,000 and T = 15, no allocs. ``SNAPSHOT`` is set so that the map ends from 4 cycles before to 6 cycles after the deadline count of the harness, and at each setting one toggle of ``frame_sync_i`` comes 15 cycles early. A map sent whole must have its last beat at least 8,500 cycles before that toggle at the pin, and every frame must have its map or a marker. A job that the early toggle makes late is skipped, shown by markers with ``no_job = 1`` that the model follows. The test prints each margin and fails unless a map counted on time had its last beat in its deadline cycle or the cycle before. ``make test`` runs it on the two-port harness.
 ``snapshot_near_deadline``  Port 0 at 10G, N = 1, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2, 5 and 9 cycles below the deadline count in turn, each for eight frames with a ``COMMIT`` every third frame and 16 records for one alloc just before each snapshot, and each followed by nine frames at 1,000. A job is then late unless its gather starts within that many cycles of its post, and the records hold the snapshot event in ``gd_est`` past the deadline. Every map must match the model, which follows the skips shown by markers with ``no_job = 1``. The test fails when no job is skipped, or when a marker comes after a return to 1,000. ``make test`` runs it on the two-port harness.
 ``snapshot_at_deadline``    As ``snapshot_near_deadline``, with ``SNAPSHOT`` committed at the deadline count and 2,000 cycles above it. The deadline then comes in the cycle after the snapshot, before any gather can start, so none of the six frames counted at each of those offsets may have its map sent whole, and at least one must have a marker with ``no_job = 1``. ``make test`` runs it on the two-port harness.
+``late_first_frame_n2``     Port 0 at 10G, N = 2, ``SYNC`` period 20,000 and T = 8 with 16 dynamic allocs under load. ``SNAPSHOT`` is committed at 2 and 1 cycles below the deadline count and at it, each for eight frames, so that the first deadline of every cycle comes 2, 1 and 0 cycles after the cycle of the job's post, before the job can start its gather. The job then runs, and the test fails when fewer than one marker with ``no_job = 1`` per cycle, less one, comes at any of the offsets. ``make test`` runs it on the two-port harness.
 ``snapshot_work``           Ports at 10G with 256 ONUs, 1,024 allocs, 64 calendar entries, discovery windows, ``SNAPSHOT`` 0 and a poll interval of 8 frames, at N = 1, 4, 2 and 1 on ports 0 to 3, with records at 1.6 times the frame. Three times every dynamic ONU is sent to cyclic sleep, every SLA and ONU entry of every port is written again, every dynamic ONU gets a wake, and every port commits at one shared boundary. Probes time each snapshot's commit copy (``copy_done_o``), settling (``pwr_frame_ready_o``), calendar (``dyn_ready_o`` of ``gd_cal``), window placement (``place_done_o``) and sweep (``gather_ready_o`` of ``gd_est`` at a boundary, the first record held behind the marker at other snapshots). The test fails when any of them takes 4,096 cycles (``SnapshotSpacing``) or more after its snapshot, or when a snapshot finds the work of the one before it not done. On the four-port harness without coverage the longest was 3,063 cycles, from the boundary of the commit to ``gather_ready_o`` of port 3. The copies of ports 0 to 3 ended 1,420, 1,554, 1,688 and 1,822 cycles after that boundary, and the two-port harness gave the figures of ports 0 and 1. ``make test`` runs it on the two-port harness, where it takes about 75 s.
 ``snapshot_work_spaced``    As ``snapshot_work`` with a ``SYNC`` period and edges of 2,000 cycles from the lock, so that the snapshots of every port come exactly 4,096 cycles apart and every map is missed. A report enters the record stream of every port every 64 cycles. The jobs are late at their first deadline, so the sweep of a boundary is not timed. On the four-port harness without coverage no snapshot found the work of the one before it not done, the longest was 2,897 cycles, to ``place_done_o`` of port 3, and the sweep of a snapshot that is not a boundary let the first held record in at most 407 cycles after it. ``make test`` runs it on the two-port harness, where it takes about 60 s.
 ``short_lock_2000_n1``      Port 0 at 10G, N = 1, ``SNAPSHOT`` 0, 16 dynamic allocs, with a ``SYNC`` period of 2,000 cycles written before the lock and edges every 2,000 cycles. After the first commit a report enters the record stream every 64 cycles, and a ``TBL_CMD`` write of an SLA entry and a ``COMMIT`` must apply at a boundary. The port must not hang or fire an assertion, its snapshots must come in the cycles of the reference timer and at least 4,096 cycles apart, every snapshot must get its map or a marker, and no map may be sent whole, since the deadline count is 0. The snapshots came exactly 4,096 cycles apart and no edge re-locked the port, in the design and in the reference timer, although *Frame timing* in *Gerygone-DBA interface specification* says that every edge re-locks a port whose nominal period is below 4,096. ``make test`` runs it on the two-port harness.

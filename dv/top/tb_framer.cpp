@@ -671,7 +671,7 @@ void Framer::account_cycle(const std::vector<uint64_t>& beats, const ExpectedMap
     ++it->maps_seen;
     if (it->maps_seen == it->frames) {
       // A job that never started shows as no_job markers on every frame of its cycle, and the model
-      // undoes it. A job with only its first frames covered started late and ran, and the model keeps it.
+      // undoes it. A job with only its first frame covered started late and ran, and the model keeps it.
       if (it->skipped_maps == it->frames) {
         ++stats_.skipped_cycles;
         if (skip_listener_) skip_listener_(port_, it->cycle_id);

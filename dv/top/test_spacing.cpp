@@ -529,8 +529,8 @@ struct LateCycle {
 // Port 0 at N = 2 or 4 with small tables and frames of a quarter of the period of ports 1 to 3, so that
 // each of its boundaries at N = 4, and every second one at N = 2, comes 50 cycles after the common
 // boundary of ports 1 to 3, which run full tables under overload. Commits of every SLA entry of ports 1
-// to 3 make their jobs long, so that jobs of port 0 start after an earlier deadline of their cycle and
-// run for its later frames.
+// to 3 make their jobs long, so that jobs of port 0 start after the first deadline of their cycle and
+// run for its later frames, or are skipped at its second snapshot.
 void run_late_start(Env& env, const TestArgs& args, uint8_t cycle_code, const char* name) {
   constexpr uint32_t kCommonPeriod = 42500;
   constexpr uint32_t kShortPeriod = kCommonPeriod / 4;
@@ -624,7 +624,7 @@ void run_late_start(Env& env, const TestArgs& args, uint8_t cycle_code, const ch
       const uint64_t delay = cycle.gather - cycle.boundary;
       earliest_late = std::min(earliest_late, delay);
       latest_late = std::max(latest_late, delay);
-      after_second += cycle.second_snapshot != 0 && cycle.gather > cycle.second_snapshot;
+      after_second += cycle.second_snapshot != 0 && cycle.gather > cycle.second_snapshot + kNearDeadline;
       rep().info("port %d cycle of frame %u: gather started %llu cycles after the boundary, %d frames with "
                  "no_job = 1", port, check.first_frame, static_cast<unsigned long long>(delay), check.skipped_maps);
     }
@@ -720,6 +720,10 @@ void run_late_start(Env& env, const TestArgs& args, uint8_t cycle_code, const ch
                 static_cast<unsigned long long>(env.model().skipped_jobs(kLatePort)));
   }
   if (ran_late == 0) rep().error("no cycle of port 0 started late and ran, so the test did not reach its case");
+  if (after_second != 0) {
+    rep().error("port 0: %llu jobs started their gather after the second snapshot of their cycle, where they are late",
+                static_cast<unsigned long long>(after_second));
+  }
   env.framer(kLatePort).set_cycle_listener(nullptr);
   final_checks(env, ports);
 }

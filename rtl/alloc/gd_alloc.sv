@@ -238,9 +238,8 @@ module gd_alloc
   end
 
   // Skip a job whose gather has not started at a late check of its port, which gd_top gives at
-  // the deadline of the last frame of the cycle and at every boundary. A later gather could make
-  // no map of the cycle, and one after the next boundary would read the regions of the next
-  // cycle while the units of the port waited on it.
+  // every snapshot and at the deadline of a cycle of one frame. A gather after the next boundary
+  // would read the regions of the next cycle while the units of the port waited on it.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_late
     assign late_check[p] = late_check_i[p] | frame_evt_i[p].boundary;
   end

@@ -879,11 +879,12 @@ module gd_est
   // well. Such a frame has started, so the record comes first only when the job started its
   // gather after the cycle's first deadline, as after a re-lock edge or in frames shorter than
   // the deadline count.
-  assign late_hold  = cycle_job_q && rec_newest;
-  assign rec_hold   = (renumber_hold_q || late_hold) && !wb_landed_q;
+  assign late_hold = est_rec_valid_i && !est_rec_i.marker && rec_op.access && cycle_job_q &&
+                     rec_newest;
+  assign rec_hold = (renumber_hold_q || late_hold) && !wb_landed_q;
 
   assign newest_rec = sel_rec && op_ready && rec_op.access && cycle_job_q && rec_newest;
-  assign newest_wb  = sel_wb && op_ready && (hist_wb_i.first_frame == job_frame_q);
+  assign newest_wb = sel_wb && op_ready && (hist_wb_i.first_frame == job_frame_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -930,7 +931,7 @@ module gd_est
     clk_i, rst_ni)
   `GD_ASSERT(a_wb_range, hist_wb_valid_i |-> 32'(hist_wb_i.index) < NUM_ALLOCS, clk_i, rst_ni)
   `GD_ASSERT(a_record_after_wb, newest_wb |-> !rec_applied_q, clk_i, rst_ni)
-  `GD_ASSERT(a_hold_until_wb, frame_evt_i.snapshot |-> !(renumber_hold_q && !wb_landed_q), clk_i,
+  `GD_ASSERT(a_hold_until_wb, frame_evt_i.snapshot && frame_evt_i.boundary |-> !rec_hold, clk_i,
              rst_ni)
   `GD_ASSERT(a_wb_before_done, newest_wb |-> !wb_landed_q, clk_i, rst_ni)
 

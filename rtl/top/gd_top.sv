@@ -97,6 +97,7 @@ module gd_top
   logic         [NUM_PORTS-1:0]                 late_check;
   logic         [NUM_PORTS-1:0]                 job_late;
   logic         [NUM_PORTS-1:0]                 job_wait;
+  logic         [NUM_PORTS-1:0]                 out_job_wait;
 
   // Commit copies
   sla_copy_t    [NUM_PORTS-1:0]                 sla_copy;
@@ -379,31 +380,31 @@ module gd_top
     // Port state for the hint intake
     assign port_on[p] = (port_cfg[p].rate != RateOff);
 
-    // Count the deadlines of the DBA cycle. Every frame of a cycle has one snapshot and then one
-    // deadline, so the deadline of the last frame is the N-th after the boundary. The first
-    // deadline comes in the cycle after the boundary event at the earliest, when the N that the
-    // boundary's commit put in use is on port_cfg.
-    logic [1:0] deadlines_q;
-    logic [1:0] last_count;
-    logic       last_deadline;
+    // Judge a job late at every snapshot of its port, and at the deadline of a cycle of one
+    // frame. A job that has not started by the second snapshot of its cycle would find the power
+    // states and sweep of a later frame, and one that starts after the first deadline of a longer
+    // cycle runs, losing only the maps whose deadlines it missed. The N on port_cfg is the one
+    // that the boundary's commit put in use from the cycle after the boundary event, before the
+    // first deadline can come.
+    assign late_check[p] = frame_evt[p].snapshot |
+                           (frame_evt[p].deadline & (port_cfg[p].cycle_len == Cycle1));
+
+    // Hold a skip at a snapshot inside the cycle until the next boundary, so that gd_out marks
+    // the later frames of the cycle as ones without a job. The allocator holds a skip at a
+    // deadline itself.
+    logic late_skip_q;
 
     always_ff @(posedge clk_i or negedge rst_sync_n) begin
       if (!rst_sync_n) begin
-        deadlines_q <= '0;
+        late_skip_q <= 1'b0;
       end else if (frame_evt[p].boundary) begin
-        deadlines_q <= '0;
-      end else if (frame_evt[p].deadline) begin
-        deadlines_q <= deadlines_q + 1'b1;
+        late_skip_q <= 1'b0;
+      end else if (job_late[p] && frame_evt[p].snapshot) begin
+        late_skip_q <= 1'b1;
       end
     end
 
-    assign last_count    = 2'(cycle_frames(port_cfg[p].cycle_len) - 3'd1);
-    assign last_deadline = frame_evt[p].deadline & (deadlines_q == last_count);
-
-    // Judge a job late at the deadline of the last frame of its cycle, and at every boundary as
-    // well, also one that opens no context. A job that starts after an earlier deadline of its
-    // cycle runs, and only the maps whose deadlines it missed are lost.
-    assign late_check[p] = (frame_evt[p].snapshot & frame_evt[p].boundary) | last_deadline;
+    assign out_job_wait[p] = job_wait[p] | late_skip_q;
 
     // Post a job only at a boundary for which the burst builder opened a context
     always_comb begin
@@ -471,7 +472,7 @@ module gd_top
       .map_tready_o      (map_tready[p]),
       .map_tlast_i       (map_tlast[p]),
       .cycle_skipped_i   (cycle_skipped[p]),
-      .job_wait_i        (job_wait[p]),
+      .job_wait_i        (out_job_wait[p]),
       .gnt_tdata_o       (gnt_tdata_o[p]),
       .gnt_tvalid_o      (gnt_tvalid_o[p]),
       .gnt_tready_i      (gnt_tready_i[p]),
@@ -720,22 +721,20 @@ module gd_top
                ((|grant_rec_valid[p]) || grant_job_last[p]) |-> (placed_q != finished_q), clk_i,
                rst_sync_n)
 
-    // Check that every cycle had N deadlines when its boundary ends it, the count on which the
-    // late check relies. The commit of a boundary changes port_cfg one cycle after its event.
-    logic seen_boundary_q;
+    // Note a deadline of the cycle, to cover a job that starts after it
+    logic deadline_seen_q;
 
     always_ff @(posedge clk_i or negedge rst_sync_n) begin
       if (!rst_sync_n) begin
-        seen_boundary_q <= 1'b0;
+        deadline_seen_q <= 1'b0;
       end else if (frame_evt[p].boundary) begin
-        seen_boundary_q <= 1'b1;
+        deadline_seen_q <= 1'b0;
+      end else if (frame_evt[p].deadline) begin
+        deadline_seen_q <= 1'b1;
       end
     end
 
-    `GD_ASSERT(a_deadlines_per_cycle,
-               (frame_evt[p].boundary && seen_boundary_q) |-> (deadlines_q == last_count + 1'b1),
-               clk_i, rst_sync_n)
-    `GD_COVER(c_gather_after_deadline, gather_start[p] && (deadlines_q != '0), clk_i, rst_sync_n)
+    `GD_COVER(c_gather_after_deadline, gather_start[p] && deadline_seen_q, clk_i, rst_sync_n)
 `endif
   end
 
