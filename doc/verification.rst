@@ -289,6 +289,7 @@ Test                        What it covers
 ``dr12_fec_packed``         FEC on, N = 4, fully packed, no assured shortfall.
 ``dr3_idle_poll``           Idle allocs provisioned and traffic started later. The test prints the frames from the commit to the first poll of each alloc and holds them to no limit, because the sweep visits each entry once per poll interval, so the first poll can come up to about twice the interval later (19 frames at an interval of 16 in ``make accept``). It holds the later polls, and the first grant after the traffic starts, to the interval plus two frames.
 ``truncation_markers``      ``tready`` held low across two deadlines, and the markers cover at least the two missed maps.
+``truncation_markers_n4``   As ``truncation_markers`` at N = 4, where the stall covers frames after the second snapshot of a cycle whose job ran, so every marker must have ``no_job = 0``. ``make test`` runs it on the two-port harness.
 ``calendar_check``          Calendar entries refused for reason 2 on one ONU and applied across two, with commits right after the writes.
 ``calendar_bit_order``      At 10G and N = 1, a dynamic alloc on an invalid dynamic ONU and then the ONU written valid with the calendar bit set, which must be refused, and a fixed-interval alloc with its calendar entry on an invalid calendar ONU and then the ONU written valid and dynamic, also refused. Each ONU is then made valid with its own bit, and finally moved to the other kind by deleting its SLA entries, changing the bit while the ONU is invalid and provisioning again. After each commit and a report for the dynamic allocs, the test prints the calendar and dynamic grants of both ONUs and the most bursts of one ONU in a frame, and fails on an ONU with both kinds of grant or two bursts in a frame. ``make test`` runs it on the two-port harness.
 ``weight_sweep``            Two ports of 256 allocs (10G at N = 2, 2.5G at N = 4) whose fill allocs carry every weight from 1 to 255 and one alloc of elig 0 with weight 0, then a second commit that gives each fill alloc the weight 256 - w. The commit copies look up every reciprocal of ``gd_recip_rom``, and every map is compared with the model.
@@ -570,13 +571,13 @@ default size. Its demand builds up over the first frames through poll grants, an
 
 The tests above run in ``make test``, except ``power_states``, ``uc4_fronthaul_short``,
 ``record_history_window`` and ``uc6_reprovision``, which run only in ``make accept``.
-``make test`` runs the 126 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
+``make test`` runs the 128 top-level tests of ``TOP_TB_CI`` in ``dv/top/test.mk``, each
 in a process of its own and side by side, one per core. The 18 of ``TOP_TB_COV`` run on
-the four-port harness with coverage, the 93 of ``TOP_TB_TWO`` on the two-port harness,
+the four-port harness with coverage, the 95 of ``TOP_TB_TWO`` on the two-port harness,
 and the other 15 on the four-port harness with the macro models. ``dr4_wake_all`` and
 ``uc5_windows`` run again on the harness with the macro models, and ``main_full``,
 ``main_small`` and ``axil_edges`` on the harness of the layout build, so
-``make test-top`` counts 131 runs.
+``make test-top`` counts 133 runs.
 Each run writes its log to ``build/top-tb/tests``, a failed run prints the end of its log,
 and ``make test-top`` closes with the count of runs passed and failed.
 ``uc4_fronthaul`` (200 frames, ``make accept``) runs the
@@ -1301,8 +1302,9 @@ builds are not cycle-identical (``weight_sweep`` ran 662,491 cycles on two ports
 quiet, and the shared units arbitrate between two ports only. The harness refuses a port
 outside its build when a test uses that port's agents or register addresses, but it sends
 hint and wake descriptors for such a port without a check, so ``power_states``, which
-sends a wake to port 2, stays on four ports. The nine mutant rows that need the top level
-run tests of the two-port harness, so no mutant row checks ports 2 and 3.
+sends a wake to port 2, stays on four ports. Nine of the ten mutant rows that need the top
+level run tests of the two-port harness, and M070 runs ``late_start_n2`` on the four-port
+harness with the macro models.
 
 The rules follow from the cost of the counters. On the four-port harness a coverage run
 of ``dr14_commit_window`` took 81.0 s of processor time against 45.3 s without coverage,
@@ -2207,41 +2209,35 @@ included, and ended with ``mutants: 9 passed, 0 failed`` (9 killed). The rows to
 table of 53 rows runs in ``make mutants``, whose result *Measured results* in the README
 gives.
 
-Rows for the late check at the last deadline
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rows for the late-job rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``gd_top`` now raises the late check of ``gd_alloc`` at the deadline of the last frame of
-a DBA cycle, and ``gd_out_emit`` sets ``no_job`` for a deadline in the cycle after a
-boundary. ``gd_top`` joined the units of the draw, and M064 and M065 were drawn on its new
-lines with the target ``test-top``. M066 was drawn on the new lines of ``gd_out_emit``
-with the command below. All three were committed before they ran, and each was then given
-a single test as its target.
+``gd_top`` raises the late check of ``gd_alloc`` at every snapshot of a port and, at
+N = 1, at its deadline, and holds a skip inside a cycle until the next boundary.
+``gd_out_emit`` sets ``no_job`` for a deadline in the cycle after a boundary, and
+``gd_est`` holds a record of the newest cycle's frames until a late job's write-backs
+have landed. ``gd_top`` joined the units of the draw. Rows were drawn on the changed lines
+with ``--since 069a744``, one command per unit and file, as below for ``gd_out``.
 
 .. code-block:: sh
 
    python3 scripts/mutants.py draw --units gd_out --files rtl/out/gd_out_emit.sv --since 069a744 --count 1
 
-The rows ran with ``scripts/mutants.py run --ids ... --jobs 1 --build-jobs 3`` under
-``choom`` on the shared 8-core machine, M064 and M065 first, then M064 and M066. The time
-is the row's wall-clock time as the runner printed it. It includes the build of the faulty
-copy, and for the first row of each run also the wait for the build of the unchanged RTL.
+M064 and M065 sat on the deadline counter of an earlier form of the ``gd_top`` change,
+and M067 on an earlier form of the ``gd_est`` hold. Their lines are gone, so they left the
+table for ``pruned.tsv``. Each row was committed before it ran and then given a single
+test as its target. M068 survived ``test-top-two:short_lock_2000_n4``, where every map is
+missed, so a skip and a job that ran look alike, and ``truncation_markers_n4`` was written
+for it.
 
-====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
-Row   File             Line  Class    Operator     Target                               Time (s)  What caught it
-====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
-M064  ``gd_top``       396   data     ``add-sub``  ``test-top-two:relock_early_lead``   158       The assertion ``a_deadlines_per_cycle`` of ``gd_top`` for port 0 at N = 1, at cycle 31,727 of ``relock_early_lead``.
-M065  ``gd_top``       401   control  ``eq-swap``  ``test-top-two:relock_boundary_n2``  88        Both re-lock rounds of ``relock_boundary_n2``: the job was skipped at the first deadline, so the map of the frame after each re-lock frame was missed.
-M066  ``gd_out_emit``  197   data     ``and-or``   ``test-out``                         25        The ``gd_out_emit`` bench: markers of frames 25 and 26 with ``no_job = 0``, where the job waits and where the cycle is skipped.
-====  ===============  ====  =======  ===========  ===================================  ========  ======================================================================================================================================================
+====  ===============  ====  =======  ==============  =======================================  ======================================================================================
+Row   File             Line  Class    Operator        Target                                   What catches it
+====  ===============  ====  =======  ==============  =======================================  ======================================================================================
+M066  ``gd_out_emit``  197   data     ``and-or``      ``test-out``                             The ``gd_out_emit`` bench: markers with ``no_job = 0`` where the job waits and where the cycle is skipped.
+M068  ``gd_top``       402   control  ``and-or``      ``test-top-two:truncation_markers_n4``   Markers with ``no_job = 1`` for maps that the stalled framer missed after the second snapshot of a cycle whose job ran.
+M069  ``gd_top``       399   data     ``const-step``  ``test-top-two:truncation_markers_n4``   The same, with the skip held from the first boundary on.
+M070  ``gd_est``       882   control  ``and-or``      ``test-top:late_start_n2``               Records held until a write-back, also after a job that was skipped.
+====  ===============  ====  =======  ==============  =======================================  ======================================================================================
 
-M064 survived ``test-top-two:relock_boundary_n2`` (237 s). It counts the deadlines of a
-cycle down, and the 2-bit count wraps. At N = 2 the count never meets the last count, so
-the late check comes only at boundaries, and it still reads 2 at the boundary, which
-``a_deadlines_per_cycle`` accepts. At N = 4 the check comes at the second deadline, and it
-shows only where a job still waits there. At N = 1 the count reads 3 at the second
-boundary, and the assertion fails there, which is how ``relock_early_lead`` kills the row.
-No top-level run at N = 4 was tried against it.
-
-M066 needed new cases in the ``gd_out_emit`` bench, since no case of ``test-out`` raised
-``job_wait_i`` or ``cycle_skipped_i`` before. The table has 56 rows, 26 of them control.
-``gd_out`` now has nine and ``gd_top`` two.
+The kills are those of the ``make mutants`` run in ``.ci/run`` that *Measured results* in
+the README gives. The table has 57 rows.

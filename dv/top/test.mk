@@ -53,7 +53,7 @@ TOP_TB_CI += snapshot_at_deadline snapshot_near_deadline
 TOP_TB_CI += snapshot_at_deadline_idle
 TOP_TB_CI += relock_early_lead relock_after_snapshot relock_late_commit sync_missing_t_plus_1
 TOP_TB_CI += relock_boundary_sweep relock_boundary_n4 relock_boundary_n2 relock_t_plus_1_cycle relock_before_boundary
-TOP_TB_CI += late_start_n4 late_start_n2 late_first_frame_n2
+TOP_TB_CI += late_start_n4 late_start_n2 late_first_frame_n2 truncation_markers_n4
 
 # Runs that count coverage. With the files of the unit benches, these runs hit every line, branch
 # and cover point of the report that an earlier and larger set of coverage runs hit. A later test
@@ -98,7 +98,7 @@ TOP_TB_TWO += snapshot_work snapshot_work_spaced
 TOP_TB_TWO += short_lock_2000_n1 short_lock_2000_n4 short_lock_200_n1 short_lock_200_n4
 TOP_TB_TWO += short_period_2000_n1 short_period_2000_n4 short_period_200_n1 short_period_200_n4
 TOP_TB_TWO += relock_early_lead relock_after_snapshot relock_late_commit
-TOP_TB_TWO += late_first_frame_n2
+TOP_TB_TWO += late_first_frame_n2 truncation_markers_n4
 TOP_TB_TWO += relock_boundary_sweep relock_boundary_n2 relock_t_plus_1_cycle relock_before_boundary
 
 # Runs that fail on a known issue of the design, each listed in the README's known issues.

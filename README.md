@@ -8,14 +8,15 @@ hardware from allocation records, on one clock near 425 MHz (53,125 cycles per f
 This is release 1.0 with its first set of fixes: frame timing that keeps a port's
 frames on its sync edges when they glitch, with a snapshot spacing that no edge pattern
 or nominal period can undercut, a deadline guard that keeps every map 8,500 cycles ahead
-of its frame, the skip of a job that is late, the calendar bit rule of the ONU table and
-the hold of records after a renumbering. On this RTL `.ci/run` passes, and the layouts of
-`gd_cfg`, `gd_est` and `gd_out` meet timing and routing. The new `gd_alloc` layout routes
-and meets setup but misses hold at the fast corner by 17.3 ps, and `gd_burst` has no
-layout of this RTL, so the layout table keeps its release 1.0 row, where it misses setup
-by 27.0 ps. Synthesis and the gate-level runs were repeated on this RTL, and the
-acceptance runs were not. On release 1.0, 19 of the 20 acceptance runs
-passed (`fairness_b` misses its fairness bound on one alloc by about 0.0001 words).
+of its frame, a late-job rule that loses only the maps a late job cannot reach, the
+calendar bit rule of the ONU table and the hold of records after a renumbering or a late
+job. On this RTL `.ci/run` passes. The last change, the late-job rule, touches `gd_est`
+and `gd_out`, whose layouts were made on the RTL before it and were not repeated.
+Of the units unchanged by it, `gd_cfg` meets timing and routing, `gd_alloc` routes and
+meets setup but misses hold at the fast corner by 17.3 ps, and `gd_burst` has no routed layout of this RTL after two attempts, so the layout table keeps its release 1.0 row, where it misses setup by 27.0 ps.
+Synthesis, the gate-level runs and the acceptance runs were not repeated on this RTL. On
+release 1.0, 19 of the 20 acceptance runs passed (`fairness_b` misses its fairness bound
+on one alloc by about 0.0001 words).
 *What was run* below says which run was made on which RTL.
 
 ```
@@ -82,8 +83,8 @@ ccache (cache in `build/ccache`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout build, and the Verible format check |
 | `make elab` | Yosys reads both builds and rejects latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | the unit testbenches, the model's self-test, the register header check and the 124 top-level runs |
-| `make mutants` | the 56 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
+| `make test` | the unit testbenches, the model's self-test, the register header check and the 133 top-level runs |
+| `make mutants` | the 57 rows of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test or eqy proof |
 | `make coverage` | lines, branches and cover points of the runs of `make test`, per unit and in all, against 90% |
 | `make formal` | the 11 SymbiYosys proofs of `dv/formal` |
 | `make ci` | the models of `make test`, then the six checks above side by side, with the time of each |
@@ -141,7 +142,7 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Grants matching the reference model | every grant | every grant of every map in the 124 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
+| Grants matching the reference model | every grant | every grant of every map in the 133 top-level runs and in the 20 acceptance runs, and every grant record of the allocator benches | `make test`, `make accept` |
 | Release margin before the frame, 4 ports at 10G, full tables, overloaded, 200 frames | at least 8,500 cycles | 24,059 cycles smallest over 800 maps | `make accept` (`overload_long`) |
 | Release margin of the maps after an early re-lock edge, at the toggle, 10G, `SYNC` period 20,000 | at least 8,500 cycles for every frame whose toggle comes one period after the one before | 9,728 cycles smallest (`relock_early_lead`), 9,730 (`relock_after_snapshot`), 15,604 (`relock_late_commit`) | `make test` |
 | Work of one snapshot (commit copy, settling, calendar, placement, sweep), every port committing full tables at one boundary | below the snapshot spacing of 4,096 cycles | 3,063 cycles longest, on port 3 of the four-port harness, and 2,795 on the two-port harness | `snapshot_work` on the four-port harness alone, and in `make test` on two ports |
@@ -238,7 +239,8 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Targets and measured figures**
 
 - `gd_alloc` misses BC hold by 17.3 ps (TNS -1,791.7 ps, 164 endpoints) in `make pnr`, all on the data pins of its beat register file, whose single TT library stands in for the fast corner. It routes with no violation and meets WC setup by +40.8 ps. This is its third layout on the fixed RTL: the first, at the release 1.0 settings (core utilization 30%, placement density 0.60), stopped in global routing with 1,098 overflows, and the second, at 25% and 0.50, was stopped before global routing to free the machine. The miss is listed here after those attempts.
-- `gd_burst` has no layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays. A second layout on release 1.0, with an 80 ps setup margin, was stopped in detailed routing after 53 of 64 passes with 1 violation left. A layout of this RTL at core utilization 27%, placement density 0.50 and a 40 ps setup margin passed global routing and was stopped in the third pass of detailed routing (14,349 violations after the first pass, 5,138 after the second), because its passes of 10 to 20 minutes would not have ended before the CI run needed the machine.
+- `gd_burst` has no routed layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays, the best figure of any of its layouts. Two layouts of this RTL at core utilization 27% and placement density 0.50 passed global routing and were stopped in detailed routing: the first, with a 40 ps setup margin, in its third pass (14,349 violations after the first, 5,138 after the second), and the second, with a 20 ps margin, after 25 passes and 114 minutes, with 12 violations left that the last 6 passes had not cleared (17,699 after the first pass, 4,931, 4,623, 1,267, then 65 after the 13th). A release 1.0 layout with an 80 ps margin stalled the same way at 1 violation. The miss is listed here after those attempts.
+- The last change touches `gd_est` (record hold of a late job) and `gd_out` (the `no_job` bit of a deadline in the cycle after a boundary), and their layouts in the table are of the RTL before it. No layout of either was made on this RTL.
 - `make accept` was not run on this RTL.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
 - Table reads per active alloc are 25.30 to 31.50 against 4 in the three frames after a commit copy writes a parked entry (`commit_parked_reads`, `make test`), as the next gather returns all of them.
@@ -279,9 +281,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Verification**
 
 - CI runs no `make accept`, so it lacks `power_states`, `uc6_reprovision` and the top-level epoch wraps (`make test` has narrower tests), and no wrap ran with frames of the nominal period.
-- 93 top-level tests and the nine top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
+- 95 top-level tests and nine of the ten top-level mutant rows run on the two-port harness, which checks neither that ports 2 and 3 stay quiet nor arbitration among more than two ports.
 - The two-port harness crashes in its first evaluation when built with coverage, and without it needs `-fno-tree-vectorize`, and the cause of neither crash was found.
-- Coverage counts 18 of the 124 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges`, `sync_missing_t_plus_1` and `relock_boundary_n4`.
+- Coverage counts 18 of the 128 top-level tests (`TOP_TB_COV`), no run of `test-out` or `test-qwin` and, of the tests added since the list was chosen, only `frame_num_cycle`, `early_edges`, `sync_missing_t_plus_1` and `relock_boundary_n4`.
 - `make coverage` leaves unhit the return of all parked entries, the wait limit of `gd_est` generation reads, a dropped map's skipped pieces, the dropped-map marker and a countdown above a cut period.
 - Proofs are small (`rpt` 10 cycles, `pwr` 24, `burst` 34, `burst-lead` 22, FIFOs 4 entries, `hint` with epoch = map frame), and `gd_est`, `gd_alloc`, `gd_cal`, `gd_qwin`, `gd_out` and most of `gd_cfg` have none.
 - Non-overlap is proved only at frames of at most 63 words, with guard and preamble of at most 15 words and 2 pieces a frame: for the dynamic grants of one-frame cycles without other grants (`burst`, 34 cycles, with FEC), and for the calendar, planned and extra report and window grants of the first map of a cycle of 1, 2 or 4 frames without dynamic grants (`burst-lead`, 22 cycles, with FEC).
@@ -293,6 +295,9 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 - The model posts a ranging result to `EQD_FIFO` two cycles after its acceptance, while the design posts it behind the records accepted ahead of it on the port (*Ranging results*), so a test with records just ahead of a result and an `EQD_FIFO` read soon after it would disagree, and no top-level test was checked for that case.
 - The harness cannot check a `PWR_STATE` read whose address is taken in the cycle before a snapshot, nor follow a `FRAME_NUM` write answered after a boundary, so the tests avoid both.
 - `a_record_after_wb` misses a job with no write-back.
+- Mutant M069, which resets the late-skip flag of `gd_top` to 1, survives `truncation_markers_n4`. The flag is cleared at the first boundary, and no deadline can come before it, so by reasoning no output changes, but no proof was run and the row has no kill.
+- A marker that merges misses carries the OR of their `no_job` bits, so a merged marker of a late job's first frame and a later map missed under framer backpressure looks like a skipped cycle, and the harness would then undo a job that ran. No test merges such markers.
+- By reading, a record held for the write-back of a late job also holds the marker of the next snapshot behind it. With frames near the snapshot spacing, the sweep of that snapshot can then run after the port's power states have settled for the one after, and read later awake bits. No test shows it.
 - After a `FRAME_NUM` write to the number of the current frame, the new job has the same first frame as the last one, so a write-back of the last job that landed after the next boundary marker would get the new job's epoch in `gd_est` and end the new job's record hold. No test has a write-back that late.
 - M006 and M044 are waived, the most allowed, as eqy left partitions of M006 open and M044 needs `gd_qwin`, `gd_alloc` and `gd_est` in one proof, and by reasoning neither changes an output.
 - `uc6_reprovision` reprovisions 24 ONUs of 3 allocs and one calendar ONU a port, not full tables, and changes no snapshot offset, poll, stale or discovery register and sends no hints.
