@@ -225,7 +225,7 @@ Memory and cores
 A layout uses every core of the machine unless you set ``NUM_CORES``. The table gives
 what the layouts of the layout table used on an 8-core machine with 23 GB, those of
 ``gd_alloc``, ``gd_cfg``, ``gd_est`` and ``gd_out`` on the RTL of this version and the
-others on release 1.0, and what the stopped layout of ``gd_burst`` on this RTL used. Their wall times were taken with other work on the machine and are only a
+others on release 1.0, and what the two stopped layouts of ``gd_burst`` on this RTL used. Their wall times were taken with other work on the machine and are only a
 guide. The router of
 ``gd_alloc``, ``gd_est``, ``gd_cal`` or ``gd_burst`` needs 19 GB or more, so run no other
 layout beside one of them.
@@ -289,6 +289,11 @@ layout beside one of them.
      - stopped after about 4,600
      - stopped after about 2,200
      - 22.0
+   * - ``gd_burst``, this RTL, 20 ps setup margin
+     - 6
+     - stopped after about 9,100
+     - stopped after about 6,800
+     - 22.9
    * - ``gd_rpt``
      - 1
      - 399
@@ -316,7 +321,10 @@ router took the count of violations from 13,805 after the first pass to 1 after 
 It was stopped in the 54th of 64 passes, so that layout has no routed figures. The third
 ``gd_burst`` row ran to global routing beside the ``gd_out`` layout and then alone. Its
 router took 10 and 20 minutes for its first two passes (14,349 and 5,138 violations), and
-it was stopped in the third. Allow
+it was stopped in the third. The fourth row ran alone with ``SETUP_SLACK_MARGIN`` set to
+20 in a copy of ``syn/config.mk``. Its router took the count of violations from 17,699
+after the first pass to 65 after the 13th and 2 after the 22nd, which the next three
+passes did not clear, and it was stopped in the 26th pass with 2 left. Allow
 about four hours for a ``gd_burst`` layout with the margin. The ``gd_alloc`` layout ran
 with simulations beside it and no other layout.
 

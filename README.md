@@ -96,10 +96,10 @@ ccache (cache in `build/ccache`).
 | `make format` | formats every RTL file in place with Verible |
 
 On the RTL of this version, `.ci/run` in a clean clone with an empty HOME and an empty
-compiler cache passed in 1,211 s on 8 cores, with two synthesis runs at low priority
-beside it (models 267 s, lint 26 s, elab 36 s, formal 268 s, test 943 s, mutants 462 s,
-coverage 1 s, 8,534 s of CPU time in all), with 116 top-level runs passed and the 8 known
-failures failing as listed. Its two-core time was
+compiler cache passed in 1,219 s on 8 cores with nothing else running (models 246 s,
+lint 23 s, elab 33 s, formal 278 s, test 971 s, mutants 578 s, coverage 2 s, 9,190 s of
+CPU time in all), with 125 top-level runs passed and the 8 known failures failing as
+listed. Its two-core time was
 not measured. On release 1.0, one `.ci/run` on two cores (`taskset
 -c 0,1`, so `nproc` gives 2), with nothing else running, took 3,862 s (64.4 minutes).
 The checks run side by side, so their times overlap.
@@ -107,18 +107,25 @@ The checks run side by side, so their times overlap.
 ## What was run
 
 The RTL of this version differs from release 1.0 in `gd_out` (frame timing, deadline
-guard and the saturation of a measured period), `gd_alloc`, `gd_est` and `gd_burst` (skip
-of a late job, record hold after a renumbering), `gd_cfg` (calendar bit rule, with a new
-count RAM) and `gd_top`. Its last change is in `gd_out_timing` alone: a re-lock edge
-starts its frame at the edge, a frame ends only after its snapshot, snapshots keep 4,096
-cycles apart, and an edge `T + 1` cycles after an own-timed start also counts the missing
-edge. Before that, the last two fixes judged a job late at a deadline in the cycle of its
-post (`gd_alloc`) and saturated the measured period at 131,071 cycles (`gd_out`).
+guard, the saturation of a measured period and the `no_job` bit), `gd_alloc`, `gd_est`
+and `gd_burst` (skip of a late job, record hold after a renumbering or a late job),
+`gd_cfg` (calendar bit rule, with a new count RAM) and `gd_top`. Its last change is the
+late-job rule: `gd_top` judges a job late at every snapshot of its port and, at N = 1,
+at the deadline, so at N = 2 or 4 a job that starts after the first deadline runs and only
+the first map of its cycle is lost. With it `gd_est` holds records of the newest cycle's
+frames until a late job's write-backs land, and `gd_out` marks a map missed in the cycle
+after a boundary with `no_job = 1`. `gd_alloc` changed in a comment only. Before that,
+`gd_out_timing` alone changed: a re-lock edge starts its frame at the edge, a frame ends
+only after its snapshot, snapshots keep 4,096 cycles apart, and an edge `T + 1` cycles
+after an own-timed start also counts the missing edge.
 
-- On the RTL of this version: `.ci/run` (every check of CI), the layouts of `gd_alloc`
-  and `gd_out`, `make synth`, `make synth-pnr`, `make gl`, and `make gl-top` with
-  `main_full` and `main_small`. The layouts of `gd_cfg` and `gd_est` were made on the RTL before the
-  last change, which is the same in those units.
+- On the RTL of this version: `.ci/run` (every check of CI), and the two stopped layouts
+  of `gd_burst`, which is the same in this RTL as in the RTL of the first of them.
+- On the RTL before the last change: the layouts of `gd_alloc` and `gd_out`, `make synth`,
+  `make synth-pnr`, `make gl`, and `make gl-top` with `main_full` and `main_small`. The
+  layouts of `gd_cfg` and `gd_est` were made on the RTL before the change of
+  `gd_out_timing`, which is the same in those units. The `gd_alloc` and `gd_cfg` layouts
+  stand for this RTL, and those of `gd_est` and `gd_out` do not.
 - On release 1.0 or earlier RTL: the 20 runs of `make accept`, and the layout of
   `gd_burst` in the layout table, which has changed since. The layouts of `gd_cal`,
   `gd_hint`, `gd_pwr`, `gd_qwin`, `gd_rpt` and the wake intake were made on release 1.0
@@ -164,14 +171,14 @@ Each row names the make target that measured it. Cycle counts are at the nominal
 | Report region at 2.5G with 200 of 256 ONUs asleep | inside the frame, no assured words lost | 1,575 of 9,720 words, 0 overcommitted jobs | `make test` (`r2_5_sleepers`) |
 | `PWR_STATE` read while a snapshot settles | every field of the settled state | 14 reads, 0 mismatches, answered at most 204 cycles after a snapshot without a commit (bound 267) | `make test` (`pwr_state_walk`) |
 | Allocation job of 1,024 overloaded allocs | | 3,388 cycles with one fill searching a level, 4,591 with both | `make test` (`test-alloc`) |
-| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.1% of lines and 98.2% of branches, every unit at least 97.8% and 95.1%, 43 of 43 cover points | `make coverage` |
+| Line and branch coverage, each unit and the whole RTL | at least 90% each | 99.1% of lines and 98.2% of branches, every unit at least 96.8% (`top`) and 90.0% (`top`), 44 of 44 cover points | `make coverage` |
 | SymbiYosys proofs at 1 port, 4 ONUs and 8 allocs | non-overlap and the power states proved at a stated depth | 11 of 11 proofs pass. Missed in part: non-overlap is proved for dynamic grants alone, with FEC (`burst`, 34 cycles), and for calendar, report and window grants without dynamic grants, with FEC and cycles of 1, 2 and 4 frames (`burst-lead`, 22 cycles, the first map of a cycle), at frames of at most 63 words. No proof covers dynamic grants beside other grants or the trims and shifts of extra report slots | `make formal` |
-| Mutants of the eleven units | each killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 equivalent, 2 waived (M006, M044); M064 to M066, drawn later, killed in their own runs | `make mutants` |
+| Mutants of the eleven units | each killed or proved equivalent, at most two waived | 57 rows: 48 killed, 6 equivalent, 2 waived (M006, M044), 1 surviving and listed in the known issues (M069) | `make mutants` |
 
 The coverage, proof and mutant rows are from `.ci/run` on the RTL of this version, and the
 `spill_wakes` and `spill_wakes_full` rows from their own runs on it. The other figures
 were measured on release 1.0, and the tests of `make test` check their targets on this
-RTL. On the netlist of the layout build of this RTL, `make gl` found all 11 control
+RTL. On the netlist of the layout build of the RTL before the last change, `make gl` found all 11 control
 outputs known in each of 1,508 cycles from the second cycle of reset and read `ID` and
 `STATUS` as specified, and `make gl-top` matched every grant of `main_full` (408 grants in 6 maps) and of
 `main_small` (115 grants in 24 maps) with the model.
@@ -180,7 +187,7 @@ outputs known in each of 1,508 cycles from the second cycle of reset and read `I
 
 Both builds are synthesized for ASAP7 with the register-file and RAM macros, at a
 2,353 ps clock, with each unit kept as a module of its own. The figures are before
-placement, on the RTL of this version, with each port's units summed in the full-size
+placement, on the RTL before the last change, with each port's units summed in the full-size
 build.
 
 | Unit | Full-size cells | Flip-flops | Macros | Layout build cells | Flip-flops | Macros |
@@ -214,9 +221,11 @@ slacks are at the 2,353 ps clock with extracted parasitics. A unit has met when 
 or hold slack is negative at either corner, the router reports no violation and every
 net is routed.
 
-The rows of `gd_alloc`, `gd_cfg`, `gd_est` and `gd_out` are layouts of the RTL of this
-version. The row of `gd_burst` is a layout of release 1.0, and the unit has changed since.
-The other six units are the same in this RTL as in the RTL of their layouts.
+The rows of `gd_alloc` and `gd_cfg` are layouts of RTL that is the same in those units
+as this RTL. The rows of `gd_est` and `gd_out` are layouts of the RTL before the last
+change, which changed both units. The row of `gd_burst` is a layout of release 1.0, and
+the unit has changed since. The other six units are the same in this RTL as in the RTL
+of their layouts.
 
 | Unit | Cells | Macros | Core area (um^2) | Utilization | WC setup WNS (ps) | WC setup TNS (ps) | BC hold WNS (ps) | BC setup WNS (ps) | WC hold WNS (ps) | Router DRC | Unrouted nets | Met |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -239,7 +248,7 @@ Each line gives a missed or unmeasured target or a weakness that a test, a probe
 **Targets and measured figures**
 
 - `gd_alloc` misses BC hold by 17.3 ps (TNS -1,791.7 ps, 164 endpoints) in `make pnr`, all on the data pins of its beat register file, whose single TT library stands in for the fast corner. It routes with no violation and meets WC setup by +40.8 ps. This is its third layout on the fixed RTL: the first, at the release 1.0 settings (core utilization 30%, placement density 0.60), stopped in global routing with 1,098 overflows, and the second, at 25% and 0.50, was stopped before global routing to free the machine. The miss is listed here after those attempts.
-- `gd_burst` has no routed layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays, the best figure of any of its layouts. Two layouts of this RTL at core utilization 27% and placement density 0.50 passed global routing and were stopped in detailed routing: the first, with a 40 ps setup margin, in its third pass (14,349 violations after the first, 5,138 after the second), and the second, with a 20 ps margin, after 25 passes and 114 minutes, with 12 violations left that the last 6 passes had not cleared (17,699 after the first pass, 4,931, 4,623, 1,267, then 65 after the 13th). A release 1.0 layout with an 80 ps margin stalled the same way at 1 violation. The miss is listed here after those attempts.
+- `gd_burst` has no routed layout of this RTL, so its row is of release 1.0, where it misses WC setup by 27.0 ps (TNS -679.6 ps) on input paths through the hold buffers of the port delays, the best figure of any of its layouts. Two layouts of this RTL at core utilization 27% and placement density 0.50 passed global routing and were stopped in detailed routing: the first, with a 40 ps setup margin, in its third pass (14,349 violations after the first, 5,138 after the second), and the second, with a 20 ps margin, after 25 passes and 114 minutes, with 2 violations left that the last 3 passes had not cleared (17,699 after the first pass, 4,931, 4,623, 1,267, then 65 after the 13th and 2 after the 22nd). A release 1.0 layout with an 80 ps margin stalled the same way at 1 violation. The miss is listed here after those attempts.
 - The last change touches `gd_est` (record hold of a late job) and `gd_out` (the `no_job` bit of a deadline in the cycle after a boundary), and their layouts in the table are of the RTL before it. No layout of either was made on this RTL.
 - `make accept` was not run on this RTL.
 - `fairness_b` (`make accept`) fails on 1 of 240 best-effort allocs at N = 4, 3 words in 64 cycles against 4.00, about 0.0001 words past the allowance, as grants stray by credit range plus debt.
